@@ -1,0 +1,24 @@
+// =============================================================================
+// vz_reset_sync.v : asynchronous-assert, synchronous-release reset
+// =============================================================================
+
+module vz_reset_sync #(
+  parameter STAGES = 2
+) (
+  input  wire clk,
+  input  wire rst_in_n,
+  output wire rst_out_n
+);
+
+  reg [STAGES-1:0] sync_q;
+
+  always @(posedge clk or negedge rst_in_n) begin
+    if (!rst_in_n)
+      sync_q <= {STAGES{1'b0}};
+    else
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+  end
+
+  assign rst_out_n = sync_q[STAGES-1];
+
+endmodule
