@@ -80,3 +80,20 @@ localparam LLR_MAX_N    = 10;
 localparam CSI_W        = `VZ_CSI_W;
 localparam SB_DATA_W    = `VZ_SB_DATA_W;
 localparam RP_DATA_W    = `VZ_RP_DATA_W;
+
+// -----------------------------------------------------------------------------
+// Acquisition timing error bound
+// -----------------------------------------------------------------------------
+// The first correlator region after lock is widened on both sides by N >> 4
+// groups, the bound the acquisition guarantees on its preamble position.
+localparam ACQ_ERR_SHIFT = 4;
+
+// -----------------------------------------------------------------------------
+// Default configuration after rst_n (N 1,024, L 256, B 16, D 12, 16-QAM, K 16)
+// -----------------------------------------------------------------------------
+localparam [NCODE_W-1:0] CFG_DEF_N = NCODE_1K;
+localparam [LCODE_W-1:0] CFG_DEF_L = 8'd32;
+localparam [BCODE_W-1:0] CFG_DEF_B = BCODE_16;
+localparam [DCODE_W-1:0] CFG_DEF_D = DCODE_12;
+localparam [MCODE_W-1:0] CFG_DEF_M = MCODE_16Q;
+localparam [KDATA_W-1:0] CFG_DEF_K = 8'd16;
