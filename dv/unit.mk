@@ -1,0 +1,32 @@
+# =============================================================================
+# unit.mk : runs one unit's cocotb tests on every parameter set
+# =============================================================================
+
+ROOT     ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+PYTHON   ?= python3
+SIM      ?= event
+SEED     ?= 1
+UNIT_DIR  = dv/unit/$(UNIT)
+BUILD     = $(ROOT)/build/test/$(UNIT)
+
+include $(ROOT)/tools/tools.mk
+include $(ROOT)/$(UNIT_DIR)/test.mk
+
+TB_RUNS  ?= default
+TB_DUT   ?=
+
+.PHONY: all $(TB_RUNS)
+all: $(TB_RUNS)
+	$(PYTHON) $(ROOT)/dv/bin/check_results.py --unit $(UNIT) \
+	  $(foreach r,$(TB_RUNS),$(BUILD)/$(SIM)_$(r)/results.xml)
+
+ifeq ($(SIM),verilator)
+$(TB_RUNS):
+	$(PYTHON) $(ROOT)/dv/bin/run_verilator.py --root $(ROOT) \
+	  --build $(BUILD)/$(SIM)_$@ --top $(or $(TB_TOP_$@),$(TB_TOP)) --module $(or $(TB_MODULE_$@),$(TB_MODULE)) \
+	  --unit-dir $(ROOT)/$(UNIT_DIR) --seed $(SEED) $(VERILATOR_EXTRA) \
+	  $(addprefix --param ,$(TB_PARAMS_$@)) $(addprefix --file ,$(TB_FILES))
+else
+$(TB_RUNS):
+	$(call tool_sim_cocotb,$(BUILD)/$(SIM)_$@,$(or $(TB_TOP_$@),$(TB_TOP)),$(TB_FILES),$(TB_PARAMS_$@),$(or $(TB_MODULE_$@),$(TB_MODULE)),$(or $(TB_DUT_$@),$(TB_DUT)),$(SEED))
+endif

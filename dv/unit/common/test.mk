@@ -1,0 +1,16 @@
+# =============================================================================
+# test.mk : wrapper tests
+# =============================================================================
+
+TB_TOP           := tb_common
+TB_MODULE        := test_common
+TB_DUT           := tb_common
+TB_RUNS          := deep shallow
+TB_FILES         := rtl/common/vz_fifo.v \
+                    rtl/common/vz_ram_sp.v \
+                    rtl/common/vz_ram_dp.v \
+                    rtl/common/vz_reset_sync.v \
+                    dv/sva/vz_common_sva.sv \
+                    dv/unit/common/tb_common.sv
+TB_PARAMS_deep   := FIFO_DEPTH=8 RAM_DEPTH=64
+TB_PARAMS_shallow := FIFO_DEPTH=3 RAM_DEPTH=16
