@@ -28,6 +28,10 @@ def main():
             failed += 1
         for run in runs:
             results = run / "results.xml"
+            rc = run / "sim.rc"
+            if rc.exists() and rc.read_text().strip() != "0":
+                print(f"{unit}/{run.name}: simulator stopped on an assertion or error")
+                failed += 1
             if not results.exists():
                 print(f"{unit}/{run.name}: no results file")
                 failed += 1
