@@ -19,7 +19,7 @@ mkdir -p $(1) && cd $(1) && rm -f results.xml && \
   COCOTB_TEST_MODULES=$(5) COCOTB_TOPLEVEL=$(2) COCOTB_RANDOM_SEED=$(7) \
   PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(COCOTB_GPI)" \
   PYTHONPATH=$(ROOT)/dv/model:$(ROOT)/dv/common:$(ROOT)/$(UNIT_DIR):$$PYTHONPATH \
-  $(POPPY) sim $(addprefix $(ROOT)/,$(3)) --top $(2) -I$(ROOT)/rtl/include \
+  $(POPPY) sim $(foreach f,$(TB_FLISTS),-F $(ROOT)/$(f)) $(addprefix $(ROOT)/,$(3)) --top $(2) -I$(ROOT)/rtl/include \
     $(addprefix -G,$(4)) $(TB_DEFINES) --timescale 1ns/1ps --seed $(7) \
     $(if $(6),--two-state=random:$(7) --two-state-module $(6)) \
     -vpi $(COCOTB_VPI) > sim.log 2>&1; echo $$? > sim.rc
@@ -30,5 +30,5 @@ endef
 # -----------------------------------------------------------------------------
 # $(call tool_elab,top,file list,params,log)
 define tool_elab
-$(GATESYN) lint --top $(1) --rules chip --no-latches -f $(2) $(addprefix -G,$(3)) > $(4) 2>&1
+$(GATESYN) lint --top $(1) --rules chip --no-latches -F $(2) $(addprefix -G,$(3)) > $(4) 2>&1
 endef
