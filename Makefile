@@ -13,6 +13,8 @@ UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk))
 
 .PHONY: all lint test elab $(addprefix test-,$(UNITS))
 
+BUILDS  := large small
+
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -26,3 +28,24 @@ test:
 
 $(addprefix test-,$(UNITS)): test-%:
 	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$* SIM=$(SIM) SEED=$(SEED)
+
+# -----------------------------------------------------------------------------
+# Lint of both builds (waivers with reasons in rtl/lint/verilator.vlt)
+# -----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --lint-only -Wall --top-module vz_ofdmrx_$* -Irtl/include \
+	  rtl/lint/verilator.vlt -F rtl/vz_ofdmrx_$*.f
+	slang --top vz_ofdmrx_$* -Irtl/include -Wextra -Werror -F rtl/vz_ofdmrx_$*.f
+
+# -----------------------------------------------------------------------------
+# Synthesis elaboration: no latch, loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	mkdir -p build/elab
+	$(call tool_elab,vz_ofdmrx_$*,rtl/vz_ofdmrx_$*.f,,build/elab/$*.log) || \
+	  { cat build/elab/$*.log; exit 1; }
+	@echo "elab $*: clean"

@@ -25,7 +25,8 @@ $(TB_RUNS):
 	$(PYTHON) $(ROOT)/dv/bin/run_verilator.py --root $(ROOT) \
 	  --build $(BUILD)/$(SIM)_$@ --top $(or $(TB_TOP_$@),$(TB_TOP)) --module $(or $(TB_MODULE_$@),$(TB_MODULE)) \
 	  --unit-dir $(ROOT)/$(UNIT_DIR) --seed $(SEED) $(VERILATOR_EXTRA) \
-	  $(addprefix --param ,$(TB_PARAMS_$@)) $(addprefix --file ,$(TB_FILES))
+	  $(addprefix --param ,$(TB_PARAMS_$@)) $(addprefix --flist ,$(TB_FLISTS)) \
+	  $(addprefix --file ,$(TB_FILES))
 else
 $(TB_RUNS):
 	$(call tool_sim_cocotb,$(BUILD)/$(SIM)_$@,$(or $(TB_TOP_$@),$(TB_TOP)),$(TB_FILES),$(TB_PARAMS_$@),$(or $(TB_MODULE_$@),$(TB_MODULE)),$(or $(TB_DUT_$@),$(TB_DUT)),$(SEED))

@@ -20,6 +20,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--file", action="append", default=[])
+    parser.add_argument("--flist", action="append", default=[])
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--coverage", action="store_true")
     args = parser.parse_args()
@@ -42,6 +43,8 @@ def main():
         "--x-initial", "unique",
         "-O2",
     ]
+    for flist in args.flist:
+        build_args += ["-F", str(root / flist)]
     if args.coverage:
         build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
 

@@ -1,0 +1,8 @@
+// =============================================================================
+// verilator.vlt : lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// Macro simulation models stand in for hard macros and are not design logic
+lint_off -rule DECLFILENAME -file "*/rtl/macros/*"

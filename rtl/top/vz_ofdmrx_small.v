@@ -1,0 +1,68 @@
+// =============================================================================
+// vz_ofdmrx_small.v : small build, two antennas and N up to 2,048
+// =============================================================================
+
+`include "vz_ports.vh"
+
+module vz_ofdmrx_small (
+  input  wire                        clk,
+  input  wire                        rst_n,
+  input  wire [1:0]                  adc_valid,
+  input  wire [2*`VZ_SAMPLE_W-1:0]   adc_i,
+  input  wire [2*`VZ_SAMPLE_W-1:0]   adc_q,
+  output wire                        sb_tvalid,
+  input  wire                        sb_tready,
+  output wire [`VZ_SB_DATA_W-1:0]    sb_tdata,
+  output wire [`VZ_SB_USER_W-1:0]    sb_tuser,
+  output wire                        sb_tlast,
+  output wire                        rp_tvalid,
+  input  wire                        rp_tready,
+  output wire [`VZ_RP_DATA_W-1:0]    rp_tdata,
+  output wire [`VZ_RP_USER_W-1:0]    rp_tuser,
+  output wire                        rp_tlast,
+  input  wire                        apb_psel,
+  input  wire                        apb_penable,
+  input  wire                        apb_pwrite,
+  input  wire [`VZ_APB_ADDR_W-1:0]   apb_paddr,
+  input  wire [`VZ_APB_DATA_W-1:0]   apb_pwdata,
+  input  wire [`VZ_APB_DATA_W/8-1:0] apb_pstrb,
+  input  wire [2:0]                  apb_pprot,
+  output wire [`VZ_APB_DATA_W-1:0]   apb_prdata,
+  output wire                        apb_pready,
+  output wire                        apb_pslverr,
+  output wire                        irq
+);
+
+  vz_ofdmrx #(
+    .NUM_ANT     (2),
+    .LOG2_NMAX   (11)
+  ) u_rx (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .adc_valid   (adc_valid),
+    .adc_i       (adc_i),
+    .adc_q       (adc_q),
+    .sb_tvalid   (sb_tvalid),
+    .sb_tready   (sb_tready),
+    .sb_tdata    (sb_tdata),
+    .sb_tuser    (sb_tuser),
+    .sb_tlast    (sb_tlast),
+    .rp_tvalid   (rp_tvalid),
+    .rp_tready   (rp_tready),
+    .rp_tdata    (rp_tdata),
+    .rp_tuser    (rp_tuser),
+    .rp_tlast    (rp_tlast),
+    .apb_psel    (apb_psel),
+    .apb_penable (apb_penable),
+    .apb_pwrite  (apb_pwrite),
+    .apb_paddr   (apb_paddr),
+    .apb_pwdata  (apb_pwdata),
+    .apb_pstrb   (apb_pstrb),
+    .apb_pprot   (apb_pprot),
+    .apb_prdata  (apb_prdata),
+    .apb_pready  (apb_pready),
+    .apb_pslverr (apb_pslverr),
+    .irq         (irq)
+  );
+
+endmodule
