@@ -6,3 +6,6 @@
 
 // Macro simulation models stand in for hard macros and are not design logic
 lint_off -rule DECLFILENAME -file "*/rtl/macros/*"
+
+// Shared include files declare every field and code; each unit uses a part
+lint_off -rule UNUSEDPARAM -file "*/rtl/include/*"
