@@ -1,0 +1,92 @@
+Report Assembler
+================
+
+``vz_report`` builds one report per tracked symbol from the window report
+half (descriptor, timing, delay spread, demodulated flag), the NCO increment
+at that moment (the CFO), the FFT saturation flag and the channel
+estimator's SNR, and sends it on the report AXI4-Stream port. The SNR of a
+symbol arrives about 2·2^LOG2_NMAX FFT pushes after its window report, so
+early halves wait in a FIFO.
+
+Ports
+-----
+
+The table lists the ports.
+
+================  ===========  ====  ===============================================
+Port              Width        Dir   Meaning
+================  ===========  ====  ===============================================
+clk               1            in    clock
+rst_n             1            in    asynchronous reset, active low
+reg_srst_req      1            in    soft reset request
+in_nco_inc        NCO_W        in    NCO increment, taken with win_rpt_valid
+win_rpt_valid     1            in    window report half present
+win_rpt_desc      DESC_W       in    descriptor of the symbol
+win_rpt_timing    OFFSET_W     in    timing offset
+win_rpt_spread    OFFSET_W     in    delay spread
+win_rpt_demod     1            in    the symbol was windowed (an SNR follows)
+fft_valid, _sos   1            in    first FFT output item of a symbol
+fft_desc          DESC_W       in    FFT descriptor (FLAG_FFT_SAT)
+ce_snr_valid      1            in    SNR present
+ce_snr_seq        SEQ_W        in    sequence number of the SNR
+ce_snr            SNR_W        in    SNR
+rp_tvalid         1            out   AXI4-Stream TVALID
+rp_tready         1            in    AXI4-Stream TREADY
+rp_tdata          RP_DATA_W    out   TDATA
+rp_tuser          RP_USER_W    out   TUSER, abort flag
+rp_tlast          1            out   TLAST, third beat of a report
+rp_drop           1            out   pulse, a report was dropped
+rp_quiet          1            out   soft reset close-out complete
+================  ===========  ====  ===============================================
+
+Join
+----
+
+Every window report half is pushed into the early-half FIFO with the CFO.
+Its depth is ceil((2·2^LOG2_NMAX + 64) / 263) + 1, which is 33 in the large
+build and 17 in the small one. Each ``fft_sos`` pushes its sequence number
+and saturation flag into an eight-entry FIFO. An SNR is held in one register
+until its symbol reaches the head of the early-half FIFO. All sequence
+comparisons take the difference modulo 2^16 as a signed number.
+
+In every cycle the head half is resolved as follows.
+
+1. A half with ``win_rpt_demod`` = 0 is reported at once, without SNR.
+2. A demodulated half whose SNR is held is reported with it, and the SNR is
+   consumed.
+3. A demodulated half while a newer SNR is held lost its own SNR, and is
+   reported without SNR. The held SNR stays for the next half.
+4. A held SNR older than the head demodulated half is discarded.
+5. Otherwise the head waits.
+
+Saturation entries older than the head demodulated half are discarded first.
+An entry with the head's sequence number sets FLAG_FFT_SAT in the report and
+is consumed with it. Reports therefore leave in the order of the window
+report halves. A report goes into an eight-entry output FIFO. When that FIFO
+is full, or when a half finds the early-half FIFO full, the report is
+dropped and ``rp_drop`` pulses once. Bound checks assert that the early-half
+and saturation FIFOs are never full when written.
+
+Packet
+------
+
+A report is three 64-bit beats with TLAST on the third. The beat layout is
+given in the interface section of the streams. The descriptor's flags are
+reported with FLAG_FFT_SAT taken from the FFT.
+
+Soft reset close-out
+--------------------
+
+The close-out follows the output buffer. When ``reg_srst_req`` is seen, no
+new half, saturation flag or SNR is taken and no new beat is loaded. The
+presented beat stays until taken. If a report is then open (its first or
+second beat was taken), one close-out beat follows with TLAST, TUSER abort
+set and zero TDATA. Then ``rp_quiet`` is raised and TVALID stays low until
+``rst_n``.
+
+Reset
+-----
+
+``rst_n`` empties the three FIFOs, clears the held SNR, the beat counter, the
+port and the close-out state. TVALID is low while it is low, and a half in
+the first cycle after reset is taken normally.

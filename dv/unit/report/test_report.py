@@ -1,0 +1,309 @@
+# =============================================================================
+# test_report.py : report assembler joins, drops and close-out
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+# descriptor fields
+D_SEQ, D_FRAME, D_SYM, D_TAG, D_N, D_L, D_B, D_D, D_M, D_K, D_MOVE, D_FLAG = (
+    0, 16, 32, 40, 44, 47, 55, 57, 59, 62, 70, 78)
+FLAG_FFT_SAT = 1
+EARLY_DEPTH = {11: 17, 12: 33}
+OUT_DEPTH = 8
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+class Half:
+    """One window report half and the FFT and SNR events that follow it."""
+
+    def __init__(self, rng, seq, demod=True, sat=False, snr=True):
+        self.seq = seq & 0xFFFF
+        self.frame = rng.getrandbits(16)
+        self.sym = rng.getrandbits(8)
+        self.tag = rng.getrandbits(4)
+        self.codes = dict(n=rng.randrange(5), l=rng.getrandbits(8), b=rng.randrange(3),
+                          d=rng.randrange(3), m=rng.randrange(5))
+        self.k = rng.getrandbits(8)
+        self.move = rng.getrandbits(8)
+        self.flags = rng.getrandbits(8) & ~(1 << FLAG_FFT_SAT) & 0xFF
+        self.timing = rng.getrandbits(16)
+        self.spread = rng.getrandbits(16)
+        self.cfo = rng.getrandbits(32)
+        self.demod = demod
+        self.sat = sat and demod
+        self.snr = rng.getrandbits(16) if (snr and demod) else None
+
+    def desc(self, sat=False):
+        word = (self.seq << D_SEQ | self.frame << D_FRAME | self.sym << D_SYM
+                | self.tag << D_TAG | self.codes["n"] << D_N | self.codes["l"] << D_L
+                | self.codes["b"] << D_B | self.codes["d"] << D_D | self.codes["m"] << D_M
+                | self.k << D_K | self.move << D_MOVE | self.flags << D_FLAG)
+        if sat:
+            word |= 1 << (D_FLAG + FLAG_FFT_SAT)
+        return word
+
+    def beats(self):
+        """Expected three TDATA words."""
+        snr_ok = self.snr is not None
+        flags = self.flags | (int(self.sat) << FLAG_FFT_SAT)
+        b0 = (self.seq | self.frame << 16 | self.sym << 32 | self.tag << 40
+              | flags << 44 | int(snr_ok) << 52 | int(self.demod) << 53)
+        b1 = (self.timing | self.spread << 16 | (self.snr if snr_ok else 0) << 32
+              | self.move << 48)
+        b2 = (self.cfo | self.codes["n"] << 32 | self.codes["l"] << 35
+              | self.codes["b"] << 43 | self.codes["d"] << 45 | self.codes["m"] << 47)
+        return [b0, b1, b2]
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.actions = {}
+        self.ready = {}
+        self.srst = {}
+        self.rst = {}
+        self.beats = []
+        self.drops = []
+        self.quiet = []
+        self.valid = []
+
+    def at(self, cycle, action):
+        self.actions.setdefault(cycle, []).append(action)
+
+    def half(self, cycle, half):
+        self.at(cycle, ("rpt", half))
+
+    def fft(self, cycle, half):
+        self.at(cycle, ("fft", half))
+
+    def snr(self, cycle, half, seq=None):
+        self.at(cycle, ("snr", half, half.seq if seq is None else seq))
+
+    async def run(self, cycles):
+        dut = self.dut
+        for cycle in range(cycles):
+            await FallingEdge(dut.clk)
+            # TREADY set here meets the TVALID seen here at the next rising edge
+            ready = self.ready.get(cycle, 1)
+            if int(dut.rp_tvalid.value):
+                self.valid.append(cycle)
+                if ready:
+                    self.beats.append((cycle, int(dut.rp_tdata.value),
+                                       int(dut.rp_tuser.value), int(dut.rp_tlast.value)))
+            if int(dut.rp_drop.value):
+                self.drops.append(cycle)
+            if int(dut.rp_quiet.value):
+                self.quiet.append(cycle)
+            dut.win_rpt_valid.value = 0
+            dut.fft_valid.value = 0
+            dut.fft_sos.value = 0
+            dut.ce_snr_valid.value = 0
+            dut.rp_tready.value = ready
+            dut.reg_srst_req.value = self.srst.get(cycle, 0)
+            dut.rst_n.value = self.rst.get(cycle, 1)
+            for action in self.actions.get(cycle, []):
+                if action[0] == "rpt":
+                    half = action[1]
+                    dut.win_rpt_valid.value = 1
+                    dut.win_rpt_desc.value = half.desc()
+                    dut.win_rpt_timing.value = half.timing
+                    dut.win_rpt_spread.value = half.spread
+                    dut.win_rpt_demod.value = int(half.demod)
+                    dut.in_nco_inc.value = half.cfo
+                elif action[0] == "fft":
+                    half = action[1]
+                    dut.fft_valid.value = 1
+                    dut.fft_sos.value = 1
+                    dut.fft_desc.value = half.desc(sat=half.sat)
+                else:
+                    dut.ce_snr_valid.value = 1
+                    dut.ce_snr_seq.value = action[2]
+                    dut.ce_snr.value = action[1].snr if action[1].snr is not None else 0
+
+    def packets(self):
+        out, cur = [], []
+        for beat in self.beats:
+            cur.append(beat)
+            if beat[3]:
+                out.append(cur)
+                cur = []
+        return out, cur
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.reg_srst_req.value = 0
+    dut.in_nco_inc.value = 0
+    dut.win_rpt_valid.value = 0
+    dut.win_rpt_desc.value = 0
+    dut.win_rpt_timing.value = 0
+    dut.win_rpt_spread.value = 0
+    dut.win_rpt_demod.value = 0
+    dut.fft_valid.value = 0
+    dut.fft_sos.value = 0
+    dut.fft_desc.value = 0
+    dut.ce_snr_valid.value = 0
+    dut.ce_snr_seq.value = 0
+    dut.ce_snr.value = 0
+    dut.rp_tready.value = 1
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    return Bench(dut)
+
+
+def check_reports(bench, halves):
+    packets, partial = bench.packets()
+    assert not partial
+    assert len(packets) == len(halves), f"{len(packets)} reports for {len(halves)} halves"
+    for packet, half in zip(packets, halves):
+        assert [b[1] for b in packet] == half.beats(), f"seq {half.seq}"
+        assert [b[3] for b in packet] == [0, 0, 1]
+        assert all(b[2] == 0 for b in packet)
+
+
+def schedule_stream(bench, rng, halves, first=10, spacing=70, latency=1500):
+    """Halves every spacing cycles; FFT start and SNR follow in order."""
+    for i, half in enumerate(halves):
+        c = first + i * spacing
+        bench.half(c, half)
+        if half.demod:
+            # the FFT output starts about a symbol before the SNR is ready
+            bench.fft(c + latency - spacing - rng.randrange(spacing // 2), half)
+            if half.snr is not None:
+                bench.snr(c + latency + rng.randrange(20), half)
+    return first + len(halves) * spacing + latency + 200
+
+
+@cocotb.test()
+async def join_in_order(dut):
+    """SNR and saturation join their early half by seq, long after it."""
+    bench = await start(dut)
+    log2 = int(dut.LOG2_NMAX.value)
+    rng = random.Random(2)
+    halves = [Half(rng, 65530 + i, demod=rng.random() < 0.8, sat=rng.random() < 0.3)
+              for i in range(60)]
+    # as many symbols in flight as the FIFO formula allows
+    spacing = 64
+    latency = (EARLY_DEPTH[log2] - 2) * spacing
+    end = schedule_stream(bench, rng, halves, spacing=spacing, latency=latency)
+    for c in range(0, end, 7):
+        bench.ready[c] = 0
+    await bench.run(end)
+    check_reports(bench, halves)
+    assert not bench.drops
+    assert sum(h.snr is None for h in halves) > 5 and sum(h.sat for h in halves) > 5
+
+
+@cocotb.test()
+async def reports_without_snr(dut):
+    """Undemodulated symbols report at once; a lost SNR leaves its symbol without."""
+    bench = await start(dut)
+    rng = random.Random(4)
+    halves = [Half(rng, 10 + i, demod=i % 3 != 0) for i in range(24)]
+    for i in (4, 11, 17):
+        halves[i].snr = None
+    end = schedule_stream(bench, rng, halves, spacing=50, latency=400)
+    # an SNR for a seq that has already left is discarded
+    bench.snr(end - 100, halves[0], seq=5)
+    await bench.run(end)
+    check_reports(bench, halves)
+    assert not bench.drops
+
+
+@cocotb.test()
+async def output_fifo_full_drops(dut):
+    """With TREADY low, reports past the output FIFO are dropped and counted."""
+    bench = await start(dut)
+    rng = random.Random(6)
+    halves = [Half(rng, 200 + i, demod=False) for i in range(20)]
+    for i, half in enumerate(halves):
+        bench.half(10 + 3 * i, half)
+    for c in range(0, 400):
+        bench.ready[c] = 0
+    await bench.run(600)
+    packets, partial = bench.packets()
+    assert not partial
+    kept = [h for h in halves if any(p[0][1] & 0xFFFF == h.seq for p in packets)]
+    assert len(kept) == OUT_DEPTH, f"{len(kept)} reports kept"
+    assert kept == halves[:OUT_DEPTH]
+    check_reports(bench, kept)
+    assert len(bench.drops) == len(halves) - OUT_DEPTH
+
+
+@cocotb.test()
+async def soft_reset_close_out(dut):
+    """Soft reset completes the beat, closes with abort, goes quiet; reset after."""
+    bench = await start(dut)
+    rng = random.Random(8)
+    first = Half(rng, 40, demod=False)
+    fresh = Half(rng, 41, demod=False)
+    bench.half(10, first)
+    # beat 0 leaves at once, beat 1 waits with TREADY low
+    for c in range(14, 120):
+        bench.ready[c] = 0
+    for c in range(40, 196):
+        bench.srst[c] = 1
+    for c in range(190, 196):
+        bench.rst[c] = 0
+    bench.half(196, fresh)
+    await bench.run(260)
+    before = [b for b in bench.beats if b[0] < 190]
+    after = [b for b in bench.beats if b[0] >= 196]
+    assert [b[1] for b in before[:2]] == first.beats()[:2]
+    assert before[1][0] >= 120, "the stalled beat was not completed"
+    assert len(before) == 3
+    closing = before[2]
+    assert closing[1] == 0 and closing[2] == 1 and closing[3] == 1
+    assert bench.quiet and bench.quiet[0] > closing[0]
+    assert not [v for v in bench.valid if bench.quiet[0] <= v < 196]
+    assert [b[1] for b in after] == fresh.beats()
+
+
+@cocotb.test()
+async def soft_reset_without_open_packet(dut):
+    """With no packet open the port goes quiet without a close-out beat."""
+    bench = await start(dut)
+    rng = random.Random(9)
+    half = Half(rng, 50, demod=False)
+    bench.half(10, half)
+    for c in range(60, 120):
+        bench.srst[c] = 1
+    for c in range(110, 116):
+        bench.rst[c] = 0
+    # an early half arriving while the request is pending is not taken
+    bench.half(70, Half(rng, 51, demod=False))
+    await bench.run(160)
+    packets, partial = bench.packets()
+    assert not partial and len(packets) == 1
+    assert [b[1] for b in packets[0]] == half.beats()
+    assert bench.quiet and not [v for v in bench.valid if v > 60]
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """rst_n in mid-report clears it; a half in the first cycle after is reported."""
+    bench = await start(dut)
+    rng = random.Random(12)
+    first = Half(rng, 60)
+    fresh = Half(rng, 61, demod=False)
+    bench.half(10, first)
+    bench.fft(30, first)
+    for c in range(15, 40):
+        bench.ready[c] = 0
+    for c in range(40, 44):
+        bench.rst[c] = 0
+    bench.snr(41, first)
+    bench.half(44, fresh)
+    await bench.run(120)
+    assert not [v for v in bench.valid if 41 <= v < 44]
+    after = [b for b in bench.beats if b[0] >= 44]
+    assert [b[1] for b in after] == fresh.beats()
