@@ -1,0 +1,277 @@
+Subblock Correlator
+===================
+
+``vz_sbc`` owns the delay line of the time-domain stream and estimates, once
+per tracked symbol, the symbol timing, the end of the inter-symbol
+interference (ISI) region, the prefix end and the fractional carrier
+frequency offset. The method is the subblock correlation of "Timing and Delay
+Spread Estimation Scheme in OFDM Systems", section III. Every observation
+region is split into subblocks of B groups at a spacing of B/2, each subblock
+is correlated with the one N groups later, and the normalized coefficient is
+compared against a threshold without division or square root. A moving
+average over 1 to 16 symbols steadies the decision on a slow channel.
+
+The unit has five parts: the delay line (``vz_sbc_dline``), the region queue
+and position sequencer (``vz_sbc_rgn``), the correlator banks
+(``vz_sbc_bank``), the history and moving average (``vz_sbc_hist``) and the
+evaluator (``vz_sbc_eval``). ``vz_sbc_norm`` is the shared mantissa and
+exponent normalizer.
+
+Ports
+-----
+
+The table lists the ports. Widths named in capitals come from the shared
+include files.
+
+=================  =====================  ====  ===========================================
+Port               Width                  Dir   Meaning
+=================  =====================  ====  ===========================================
+clk                1                      in    clock
+rst_n              1                      in    asynchronous reset, active low
+in_td_valid        1                      in    TD bus sample present
+in_td_slot         SLOT_W                 in    TD bus slot (antenna)
+in_td_i, in_td_q   SAMPLE_W               in    TD bus sample
+in_td_time         TIME_W                 in    TD bus group time base
+in_ant_en          NUM_ANT                in    enabled antennas
+seq_lock           1                      in    receiver is tracking
+reg_act_cfg        CFG_W                  in    active configuration (N in search)
+reg_sbc_thresh     16                     in    squared threshold T² (Q0.16)
+reg_sbc_avg        5                      in    moving-average length M
+win_rgn_valid      1                      in    region descriptor strobe
+win_rgn_start      TIME_W                 in    first group of the region
+win_rgn_end        TIME_W                 in    one past the last group of the region
+win_rgn_sched      TIME_W                 in    scheduled prefix start
+win_rgn_first      1                      in    first region after lock
+win_rgn_desc       DESC_W                 in    symbol descriptor
+sbc_tap_*          see section 2          out   delay-line taps
+sbc_est_valid      1                      out   estimate strobe (one cycle)
+sbc_est_seq        SEQ_W                  out   descriptor sequence number
+sbc_est_tag        TAG_W                  out   descriptor configuration tag
+sbc_est_max        OFFSET_W               out   position of the maximum
+sbc_est_isi        OFFSET_W               out   end of the ISI region
+sbc_est_end        OFFSET_W               out   prefix end
+sbc_est_noisi      1                      out   no position above the threshold
+sbc_est_cfo_ok     1                      out   sbc_est_cfo_inc is valid
+sbc_est_cfo_inc    NCO_W                  out   fractional CFO as an NCO increment
+=================  =====================  ====  ===========================================
+
+Offsets are two's complement samples relative to ``win_rgn_sched``. The
+estimate outputs hold their values between strobes.
+
+Delay Line
+----------
+
+The delay line is a one-port RAM of 2^LOG2_NMAX words. Word t mod
+2^LOG2_NMAX holds the sample group with time base t, all antennas
+side by side (NUM_ANT·32 bits). Each four-cycle frame that carries a group
+performs, in this order, a read at lag N_tap/2, a read at lag N_tap, the write
+of the group and, only while N_proc differs from N_tap, a read at lag N_proc.
+The frame of a group is identified by ``in_td_valid`` in slot 0.
+
+N_tap is the lag of the taps. In search (``seq_lock`` low) it follows the N
+field of ``reg_act_cfg``. While tracking it changes only at region starts. The
+group whose time base t satisfies t - start >= 0 for the oldest region not yet
+started (difference taken modulo 2^32 as a signed number) and every later
+group use that region's N. N changes only at a preamble, so in practice the
+lag switches at the preamble region start. N_proc is the N of the oldest
+region still waiting for or under correlation (section 3), and N_tap when no
+region is queued.
+
+The taps repeat the TD bus eight cycles later. The table defines them.
+
+===================  ====================================================
+Tap                  Value in cycle k
+===================  ====================================================
+sbc_tap_valid        in_td_valid of cycle k-8
+sbc_tap_slot         in_td_slot of cycle k-8
+sbc_tap_time         in_td_time of cycle k-8
+sbc_tap_cur_i/q      in_td_i/q of cycle k-8, r(t) of that slot
+sbc_tap_half_i/q     same slot of group t - N_tap/2
+sbc_tap_full_i/q     same slot of group t - N_tap
+===================  ====================================================
+
+Half and full are only defined in cycles with ``sbc_tap_valid`` high and
+after at least N_tap groups have been written since reset. Before that they
+carry whatever the RAM held. A group that is not released leaves no word,
+so the time base, not the frame count, addresses the RAM.
+
+Regions
+-------
+
+A region descriptor strobe enters a queue of four regions two cycles later,
+so it must come at least two cycles before the frame of its start group. A
+region is outstanding from its strobe until its correlation ends or it is
+dropped. A strobe that finds four regions outstanding is ignored, and so is a
+region whose length e - s needs more than LOG2_NMAX bits or holds fewer than
+two half-subblocks (section 4). The region's positions
+refer to the earlier sample of each correlated pair, so the correlation of a
+region with start s, end e and lag N runs while the groups s + N to e + N - 1
+pass the taps. The correlation of the oldest queued region starts with the
+group whose time base equals s + N. If that group has already passed when the
+region becomes oldest, the region is dropped without an estimate.
+
+At the start of the correlation the unit samples ``reg_sbc_thresh`` and
+``reg_sbc_avg``, so a rewrite while tracking takes effect at the next region.
+M is the sampled value limited to 1 to 16 (0 counts as 1, values above 16
+count as 16).
+
+A fall of ``seq_lock`` empties the queue, abandons a region under
+correlation without an estimate and empties the history. Regions already
+strobed for later symbols are dropped with it.
+
+Correlation
+-----------
+
+For each group t of the region and each enabled antenna a (``in_ant_en``),
+with x = r_a(t) and y = r_a(t + N), the unit forms
+
+* c = x·conj(y), as cr = xi·yi + xq·yq and ci = xq·yi - xi·yq
+* e1 = xi² + xq² and e2 = yi² + yq²
+
+and sums them over the enabled antennas and over half-subblocks of B/2
+groups. Half-subblock h covers the groups s + h·B/2 to s + (h+1)·B/2 - 1. With
+H = floor((e - s)/(B/2)) complete half-subblocks, the region has J = H - 1
+positions. Position j is the subblock made of half-subblocks j and j+1, which
+is the first correlator bank for even j and the second bank, offset by B/2,
+for odd j. Its offset is o(j) = (s - sched) + j·B/2, and its triple
+(C, P1, P2) is the exact integer sum of c, e1 and e2 over its B groups. All
+four values (Cr, Ci, P1, P2) fit in 40 bits signed. Groups after the last
+complete half-subblock are ignored.
+
+Normalization
+~~~~~~~~~~~~~
+
+A set of two's complement values v is normalized to W-bit mantissas with one
+shared exponent as follows. Let k be the highest bit index at which any value
+differs from its own sign bit, or -1 when every value is 0 or -1. The exponent
+is E = max(0, k - (W - 2)) and each mantissa is floor(v / 2^E), so the
+mantissas fit in W bits signed and the largest magnitude uses all of them.
+
+Every triple is normalized to 16-bit mantissas (exponent 0 to 24). The value
+that enters the history, the moving average and the CFO sum is the
+normalized value m·2^E, an exact integer.
+
+Moving Average and History
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The history RAM holds the normalized triples (four mantissas and the
+exponent, 69 bits) of up to 16 symbols per position, and a sum RAM holds, per
+position, the running sums S of the last M symbols (four 44-bit signed
+values). The history is a ring of 16·J_MAX words with
+J_MAX = 2^LOG2_NMAX/16 + 7, the largest J of a normal region (L = N/4, B = 8).
+
+A region uses the history when it is not a first region and J <= J_MAX. Such a
+region continues the history of the previous region if the history is not
+empty and the region key is unchanged. The key is N, L, B, M, s - sched and
+e - s. Otherwise the history is emptied first. Let c be the number of
+symbols stored since the history was last emptied (counted up to 16). For each
+position j the unit forms
+
+* S(j) = (c >= 1 ? S_old(j) : 0) + new(j) - (c >= M ? old(j) : 0),
+
+where S_old is the stored running sum and old(j) the entry stored M symbols
+earlier. It stores new(j) and S(j). At the region's last position c grows by
+one. Emptying the history only resets c, so no RAM is swept.
+
+A first region (``win_rgn_first``), or a region longer than J_MAX positions,
+is evaluated from its own triples (S = new), writes nothing and empties the
+history. Every change of N, L, B or M, a loss of lock and a reset therefore
+empty the history, because positions no longer line up across symbols.
+
+Evaluation
+~~~~~~~~~~
+
+Positions are evaluated as they stream. S is normalized to 16-bit mantissas
+(Cr, Ci, P1, P2), and
+
+* num = Cr² + Ci², an unsigned value below 2^31
+* den = P1·P2, an unsigned value below 2^30
+
+Position j is above the threshold when den > 0 and num·2^16 >= T2·den, where
+T2 is the sampled ``reg_sbc_thresh``. This is the test |C|² >= T²·P1·P2 with
+the shared exponent cancelled.
+
+For the maximum, num and den are each reduced to a 16-bit mantissa with a
+leading one and a signed exponent: for a nonzero value u of b significant
+bits, m = floor(u·2^(16-b)) and x = b - 16 (the shift is left for b < 16). A
+position whose num or den is zero has a zero metric. Position a is greater
+than position b when, with p1 = m_num(a)·m_den(b), p2 = m_num(b)·m_den(a) and
+d = (x_num(a) + x_den(b)) - (x_num(b) + x_den(a)), one of these holds: d >= 2,
+d = 1 and 2·p1 > p2, d = 0 and p1 > p2, or d = -1 and p1 > 2·p2. The
+maximum starts as position 0 and is replaced by every later position with a
+nonzero metric that is greater, or whose predecessor in that role had a zero
+metric.
+
+Estimate
+~~~~~~~~
+
+The table defines the estimate fields. i_first and i_last are the first and
+last positions above the threshold.
+
+================  ===========================================================
+Field             Value
+================  ===========================================================
+sbc_est_seq/tag   seq and tag fields of the region's descriptor
+sbc_est_max       o(maximum)
+sbc_est_isi       o(i_first), or L when no position is above the threshold
+sbc_est_end       o(i_last) + B, or L when no position is above the threshold
+sbc_est_noisi     no position above the threshold
+sbc_est_cfo_ok    a position is above the threshold and the CFO sum is nonzero
+sbc_est_cfo_inc   -a·2^(8 - ncode) when sbc_est_cfo_ok, else 0
+================  ===========================================================
+
+The delay-spread estimate is sbc_est_isi - sbc_est_end + L, so a region
+without any position above the threshold reports a delay spread of L.
+
+The CFO sum X is the sum of the current symbol's normalized C over the
+positions i_first to i_last inclusive, held in 50 bits signed. X is
+normalized to 18-bit mantissas (exponent 0 to 32) and passed to the
+vectoring CORDIC, whose angle a (units of pi/2^15) equals -2·pi times the
+offset in subcarrier spacings, because C correlates r(t) with r(t + N). The
+increment therefore measures the offset in NCO units, where one subcarrier
+spacing is 2^32/N, and is positive when the received signal turns
+counter-clockwise. ncode is the region's N code (log2(N) - 8).
+
+The estimate strobe comes 41 cycles after the tap-bus cycle that carries slot
+NUM_ANT - 1 of the last group of the region's last complete half-subblock
+(measured in simulation). Consecutive regions are at least N - 4B >= 128
+groups apart on the tap bus, so the estimate always leaves before the next
+correlation starts.
+
+Reset
+-----
+
+``rst_n`` resets every control register, empties the queue (strobed regions
+included) and the history and clears the estimate outputs. RAM contents are not reset and are never
+read before being written since the last history reset. A region in
+correlation when reset is asserted gives no estimate. Regions strobed in the
+first cycle after reset are accepted.
+
+Test Channel and Targets
+------------------------
+
+The correlator testbench uses the exponential power-delay profile of the
+reference paper, section II: 15 complex Gaussian paths at delays
+round(k·127/14) for k = 0 to 14 (0 to 127 samples), with variances
+proportional to exp(-d/12), one realization per seed, scaled to unit power
+and static over the run.
+
+The reference delay spread D_ref of a test channel is the smallest delay d
+such that the paths at delays d and above carry less than -13 dB (5 %) of the
+channel's total power. The estimator cannot see weaker paths. The level was
+chosen before any measurement from the threshold used in the target run
+(T² = 0.90). At 15 dB the coefficient of an ISI-free subblock is 0.969, and the
+threshold lies three standard deviations of a 64-sample average below it, so
+the crossing is reached where a subblock still holds roughly 5 % of residual
+power at its first sample. The testbench also prints the estimate against
+the largest path delay.
+
+The target run (N = 1,024, L = 256, B = 16, one antenna, 15 dB SNR, 256
+symbols, M = 4, T² register 58,982) counts two figures:
+
+* the window lies in the ISI-free region, D_ref <= w <= L, for at least 99 %
+  of symbols, where w is the window start offset that the window rule gives
+  (section of window control: scheduled prefix end minus the backoff, with the
+  schedule moved by the estimates)
+* the delay-spread estimate lies in [D_ref, D_ref + B] for at least 95 % of
+  symbols, counted from the fourth symbol on.

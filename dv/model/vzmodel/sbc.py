@@ -1,0 +1,301 @@
+# =============================================================================
+# sbc.py : bit-exact model of the subblock correlator
+# =============================================================================
+"""Estimates of the subblock correlator from a sample stream and a list of
+regions, following the correlator section of the specification. Only NumPy
+is used, so the module imports on its own."""
+
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# -----------------------------------------------------------------------------
+# Widths
+# -----------------------------------------------------------------------------
+MAN_W = 16
+CFO_W = 50
+CFO_IN_W = 18
+HIST_DEPTH = 16
+TIME_MOD = 1 << 32
+
+# -----------------------------------------------------------------------------
+# Arithmetic helpers
+# -----------------------------------------------------------------------------
+
+
+def wrap(value, width):
+    """Two's complement wrap of an integer to width bits."""
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def time_diff(a, b):
+    """a - b on the time base, as a signed 32-bit number."""
+    return wrap(a - b, 32)
+
+
+def normalize(values, width):
+    """Shared-exponent normalization to width-bit signed mantissas."""
+    top = -1
+    for v in values:
+        u = v if v >= 0 else ~v
+        if u:
+            top = max(top, u.bit_length() - 1)
+    exp = max(0, top - (width - 2))
+    return [v >> exp for v in values], exp
+
+
+def leading_one(u):
+    """16-bit mantissa with a leading one and signed exponent, or (0, 0)."""
+    if u == 0:
+        return 0, 0
+    b = u.bit_length()
+    m = u >> (b - 16) if b >= 16 else u << (16 - b)
+    return m, b - 16
+
+
+def greater(a, b):
+    """Metric of position a strictly greater than that of position b."""
+    (na, xna), (da, xda) = a
+    (nb, xnb), (db, xdb) = b
+    p1 = na * db
+    p2 = nb * da
+    d = (xna + xdb) - (xnb + xda)
+    if d >= 2:
+        return True
+    if d == 1:
+        return 2 * p1 > p2
+    if d == 0:
+        return p1 > p2
+    if d == -1:
+        return p1 > 2 * p2
+    return False
+
+
+# -----------------------------------------------------------------------------
+# Vectoring CORDIC (pipelined CORDIC section of the specification)
+# -----------------------------------------------------------------------------
+ANGLE_W = 16
+Z_GUARD = 3
+X_GUARD = 3
+STAGES = 16
+ZW = ANGLE_W + Z_GUARD
+
+
+def _atan_z(i):
+    q31 = int(round(math.atan(2.0 ** -i) / math.pi * 2 ** 31))
+    return (q31 + (1 << (31 - ZW))) >> (32 - ZW)
+
+
+ATAN_Z = [_atan_z(i) for i in range(STAGES)]
+
+
+def cordic_angle(x, y):
+    """Vectoring angle of (x, y) in units of pi/2^15."""
+    xs = x << X_GUARD
+    ys = y << X_GUARD
+    if x < 0:
+        xs, ys = -xs, -ys
+        z = -(1 << (ZW - 1))
+    else:
+        z = 0
+    for i in range(STAGES):
+        if ys < 0:
+            xs, ys, z = xs - (ys >> i), ys + (xs >> i), z - ATAN_Z[i]
+        else:
+            xs, ys, z = xs + (ys >> i), ys - (xs >> i), z + ATAN_Z[i]
+        z = wrap(z, ZW)
+    z = wrap(z + (1 << (Z_GUARD - 1)), ZW)
+    return wrap(z >> Z_GUARD, ANGLE_W)
+
+
+# -----------------------------------------------------------------------------
+# Regions and estimates
+# -----------------------------------------------------------------------------
+
+
+@dataclass
+class Region:
+    start: int
+    end: int
+    sched: int
+    ncode: int
+    lcode: int
+    bcode: int
+    seq: int = 0
+    tag: int = 0
+    first: bool = False
+
+    @property
+    def n(self):
+        return 256 << self.ncode
+
+    @property
+    def l(self):
+        return 8 * self.lcode
+
+    @property
+    def b(self):
+        return 8 << self.bcode
+
+
+@dataclass
+class Estimate:
+    seq: int
+    tag: int
+    max: int
+    isi: int
+    end: int
+    noisi: bool
+    cfo_ok: bool
+    cfo_inc: int
+    rho: list = field(default_factory=list, repr=False)
+    offsets: list = field(default_factory=list, repr=False)
+
+    def key(self):
+        return (self.seq, self.tag, self.max, self.isi, self.end,
+                int(self.noisi), int(self.cfo_ok), self.cfo_inc)
+
+
+def clamp_avg(avg):
+    return min(max(avg, 1), HIST_DEPTH)
+
+
+class Sbc:
+    """Correlator state across regions: history and its key."""
+
+    def __init__(self, num_ant, log2_nmax):
+        self.num_ant = num_ant
+        self.j_max = (1 << log2_nmax) // 16 + 7
+        self.empty()
+
+    def empty(self):
+        self.key = None
+        self.stored = []
+
+    # -------------------------------------------------------------------------
+    # Triples of one region
+    # -------------------------------------------------------------------------
+    def triples(self, stream, rgn, ant_en):
+        """Normalized triples (list of (Cr, Ci, P1, P2) values m·2^E)."""
+        i_arr, q_arr, t0 = stream
+        half = rgn.b // 2
+        length = time_diff(rgn.end, rgn.start)
+        halves = length // half
+        base = time_diff(rgn.start, t0)
+        idx = base + np.arange(halves * half)
+        mask = np.array([(ant_en >> a) & 1 for a in range(self.num_ant)],
+                        dtype=np.int64)
+        xi = i_arr[idx] * mask
+        xq = q_arr[idx] * mask
+        yi = i_arr[idx + rgn.n] * mask
+        yq = q_arr[idx + rgn.n] * mask
+        cr = (xi * yi + xq * yq).sum(axis=1)
+        ci = (xq * yi - xi * yq).sum(axis=1)
+        e1 = (xi * xi + xq * xq).sum(axis=1)
+        e2 = (yi * yi + yq * yq).sum(axis=1)
+        hs = [np.add.reduceat(v, np.arange(0, halves * half, half))
+              for v in (cr, ci, e1, e2)]
+        out = []
+        for j in range(halves - 1):
+            raw = [int(h[j]) + int(h[j + 1]) for h in hs]
+            mant, exp = normalize(raw, MAN_W)
+            out.append(tuple(m << exp for m in mant))
+        return out
+
+    # -------------------------------------------------------------------------
+    # One region
+    # -------------------------------------------------------------------------
+    def region(self, stream, rgn, thresh, avg, ant_en):
+        avg = clamp_avg(avg)
+        new = self.triples(stream, rgn, ant_en)
+        count = len(new)
+        offset0 = time_diff(rgn.start, rgn.sched)
+        length = time_diff(rgn.end, rgn.start)
+
+        # moving average
+        if rgn.first or count > self.j_max:
+            sums = new
+            self.empty()
+        else:
+            key = (rgn.ncode, rgn.lcode, rgn.bcode, avg, offset0, length)
+            if key != self.key:
+                self.empty()
+                self.key = key
+            window = (self.stored + [new])[-avg:]
+            sums = [tuple(sum(col) for col in zip(*rows)) for rows in zip(*window)]
+            self.stored = (self.stored + [new])[-HIST_DEPTH:]
+
+        # evaluation
+        above = []
+        metrics = []
+        rho = []
+        for s in sums:
+            (cr, ci, p1, p2), _ = normalize(list(s), MAN_W)
+            num = cr * cr + ci * ci
+            den = p1 * p2
+            above.append(den > 0 and (num << 16) >= thresh * den)
+            metrics.append((leading_one(num), leading_one(den)))
+            rho.append(math.sqrt(num / den) if den > 0 else 0.0)
+        best = 0
+        for j in range(1, count):
+            zero_j = metrics[j][0][0] == 0 or metrics[j][1][0] == 0
+            zero_b = metrics[best][0][0] == 0 or metrics[best][1][0] == 0
+            if not zero_j and (zero_b or greater(metrics[j], metrics[best])):
+                best = j
+
+        offsets = [offset0 + j * rgn.b // 2 for j in range(count)]
+        hits = [j for j in range(count) if above[j]]
+        noisi = not hits
+        if noisi:
+            isi = end = rgn.l
+            xr = xi = 0
+        else:
+            first, last = hits[0], hits[-1]
+            isi = offsets[first]
+            end = offsets[last] + rgn.b
+            xr = sum(new[j][0] for j in range(first, last + 1))
+            xi = sum(new[j][1] for j in range(first, last + 1))
+            xr, xi = wrap(xr, CFO_W), wrap(xi, CFO_W)
+        cfo_ok = (not noisi) and (xr != 0 or xi != 0)
+        if cfo_ok:
+            (nr, ni), _ = normalize([xr, xi], CFO_IN_W)
+            angle = cordic_angle(nr, ni)
+            cfo_inc = wrap(-angle << (8 - rgn.ncode), 32)
+        else:
+            cfo_inc = 0
+        return Estimate(rgn.seq, rgn.tag, offsets[best] if count else offset0,
+                        isi, end, noisi, cfo_ok, cfo_inc, rho, offsets)
+
+
+# -----------------------------------------------------------------------------
+# Taps
+# -----------------------------------------------------------------------------
+
+
+def tap_lags(times, lock, act_n, starts):
+    """Lag N_tap of each group.
+
+    times, lock and act_n are per group; starts lists (group index at which
+    the region was strobed, start time, N) in strobe order."""
+    lags = np.zeros(len(times), dtype=np.int64)
+    pending = []
+    nxt = 0
+    lag = act_n[0]
+    was_locked = False
+    for g, t in enumerate(times):
+        while nxt < len(starts) and starts[nxt][0] < g:
+            pending.append(starts[nxt][1:])
+            nxt += 1
+        if was_locked and not lock[g]:
+            pending = []
+        if pending and time_diff(t, pending[0][0]) >= 0:
+            if lock[g]:
+                lag = pending[0][1]
+            pending.pop(0)
+        if not lock[g]:
+            lag = act_n[g]
+        lags[g] = lag
+        was_locked = lock[g]
+    return lags

@@ -1,0 +1,104 @@
+// =============================================================================
+// vz_sbc_sva.sv : bound checks for the subblock correlator
+// =============================================================================
+
+module vz_sbc_sva (
+  input wire        clk,
+  input wire        rst_n,
+  input wire        in_td_valid,
+  input wire [1:0]  in_td_slot,
+  input wire [31:0] in_td_time,
+  input wire [15:0] in_td_i,
+  input wire [15:0] in_td_q,
+  input wire        sbc_tap_valid,
+  input wire [1:0]  sbc_tap_slot,
+  input wire [31:0] sbc_tap_time,
+  input wire [15:0] sbc_tap_cur_i,
+  input wire [15:0] sbc_tap_cur_q,
+  input wire        sbc_est_valid,
+  input wire [15:0] sbc_est_isi,
+  input wire [15:0] sbc_est_end,
+  input wire        sbc_est_noisi,
+  input wire        sbc_est_cfo_ok,
+  input wire [2:0]  rgn_count,
+  input wire        rgn_drop,
+  input wire        rgn_pop_unstarted,
+  input wire        tri_valid,
+  input wire        sum_valid,
+  input wire        sum_p1_sign,
+  input wire        sum_p2_sign,
+  input wire        ctx_start,
+  input wire        eval_busy,
+  input wire [4:0]  hist_count
+);
+
+  // taps repeat the TD bus eight cycles later
+  a_tap_delay: assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n, 8) |-> (sbc_tap_valid == $past(in_td_valid, 8)) &&
+                         (sbc_tap_slot == $past(in_td_slot, 8)));
+  a_tap_data: assert property (@(posedge clk) disable iff (!rst_n)
+    ($past(rst_n, 8) && sbc_tap_valid) |->
+      (sbc_tap_time == $past(in_td_time, 8)) && (sbc_tap_cur_i == $past(in_td_i, 8)) &&
+      (sbc_tap_cur_q == $past(in_td_q, 8)));
+
+  // region queue bounds and ordering
+  a_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    rgn_count <= 3'd4);
+  a_no_late_region: assert property (@(posedge clk) disable iff (!rst_n)
+    !rgn_drop);
+  a_pop_started: assert property (@(posedge clk) disable iff (!rst_n)
+    !rgn_pop_unstarted);
+
+  // one triple at most every sixteen cycles (B/2 groups of four cycles)
+  a_triple_spacing: assert property (@(posedge clk) disable iff (!rst_n)
+    tri_valid |=> !tri_valid [*15]);
+
+  // running energies never go negative
+  a_energy_sign: assert property (@(posedge clk) disable iff (!rst_n)
+    sum_valid |-> !sum_p1_sign && !sum_p2_sign);
+
+  // a region never starts while the previous estimate is pending
+  a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_start |-> !eval_busy);
+
+  // history depth
+  a_hist_count: assert property (@(posedge clk) disable iff (!rst_n)
+    hist_count <= 5'd16);
+
+  // estimate strobe and no-ISI-free coding
+  a_est_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+    sbc_est_valid |=> !sbc_est_valid);
+  a_noisi_fields: assert property (@(posedge clk) disable iff (!rst_n)
+    (sbc_est_valid && sbc_est_noisi) |-> (sbc_est_isi == sbc_est_end) && !sbc_est_cfo_ok);
+
+endmodule
+
+bind vz_sbc vz_sbc_sva u_vz_sbc_sva (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .in_td_valid       (in_td_valid),
+  .in_td_slot        (in_td_slot),
+  .in_td_time        (in_td_time),
+  .in_td_i           (in_td_i),
+  .in_td_q           (in_td_q),
+  .sbc_tap_valid     (sbc_tap_valid),
+  .sbc_tap_slot      (sbc_tap_slot),
+  .sbc_tap_time      (sbc_tap_time),
+  .sbc_tap_cur_i     (sbc_tap_cur_i),
+  .sbc_tap_cur_q     (sbc_tap_cur_q),
+  .sbc_est_valid     (sbc_est_valid),
+  .sbc_est_isi       (sbc_est_isi),
+  .sbc_est_end       (sbc_est_end),
+  .sbc_est_noisi     (sbc_est_noisi),
+  .sbc_est_cfo_ok    (sbc_est_cfo_ok),
+  .rgn_count         (rgn_count),
+  .rgn_drop          (rgn_drop),
+  .rgn_pop_unstarted (rgn_pop_unstarted),
+  .tri_valid         (tri_valid),
+  .sum_valid         (sum_valid),
+  .sum_p1_sign       (sum_p1[43]),
+  .sum_p2_sign       (sum_p2[43]),
+  .ctx_start         (ctx_start),
+  .eval_busy         (eval_busy),
+  .hist_count        (hist_count)
+);

@@ -1,0 +1,283 @@
+# =============================================================================
+# test_sbc.py : subblock correlator tests
+# =============================================================================
+
+import numpy as np
+import cocotb
+
+from vzmodel import sbc as model
+import sbc_stim as stim
+from sbc_run import compare, expected, play, read_taps
+
+T2_TARGET = 58982
+LEVEL_DB = -13.0
+
+
+def build(dut):
+    return int(dut.NUM_ANT.value), int(dut.LOG2_NMAX.value)
+
+
+def track(plan, b, first_sym=0, seq0=0, first=False, widen=0):
+    """Regions for every symbol from first_sym on, lock from the first issue."""
+    for s in range(first_sym, len(plan.stream.prefix)):
+        plan.region(s, b, seq=seq0 + s, first=(first and s == first_sym), widen=widen)
+    plan.lock[plan.issue_frames[0] - 8:] = 1
+
+
+# -----------------------------------------------------------------------------
+# Taps and lag switch
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def taps_and_lag(dut):
+    """Taps against the stream, lag switch at a region start, gaps in the stream."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(5)
+    syms = [(512, 64)] * 4 + [(256, 32)] * 4
+    st = stim.build_stream(rng, syms, num_ant, stim.paths([0, 5], [0, -6]), 30)
+    plan = stim.Plan(st, t0=0xFFFF_F000, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 1
+    plan.add_gaps(rng, 0.1)
+    track(plan, 16)
+    got = await play(dut, plan, cap_taps=True)
+    # the last region at N 512 is still correlating when the taps switch to 256
+    assert compare(dut._log, got, expected(plan)) == 0
+
+    taps = read_taps()
+    times = np.array([plan.time(g) for g in range(st.i.shape[0])])
+    starts = [(plan.issue_frames[k], r.start, r.n) for k, r in enumerate(plan.regions)]
+    lags = model.tap_lags(times, plan.lock, 256 << plan.act_n, starts)
+    checked = 0
+    bad = 0
+    for t, slot, ci, cq, hi, hq, fi, fq in taps:
+        g = model.time_diff(int(t), plan.t0)
+        assert 0 <= g < st.i.shape[0], f"tap time {t:08x} outside the stream"
+        assert slot < num_ant
+        lag = int(lags[g])
+        want = [st.i[g, slot], st.q[g, slot]]
+        if g - lag >= 16:
+            want += [st.i[g - lag // 2, slot], st.q[g - lag // 2, slot],
+                     st.i[g - lag, slot], st.q[g - lag, slot]]
+            got = [ci, cq, hi, hq, fi, fq]
+        else:
+            got = [ci, cq]
+        got = [model.wrap(int(v), 16) for v in got]
+        if got != [int(v) for v in want]:
+            bad += 1
+            if bad < 10:
+                dut._log.error("tap group %d slot %d lag %d: %s vs %s", g, slot, lag, got, want)
+        checked += 1
+    switch = int(np.nonzero(np.diff(lags))[0][0]) + 1
+    dut._log.info("%d taps checked, lag switch at group %d", checked, switch)
+    assert bad == 0
+    assert checked > 1000
+    assert lags[-1] == 256 and lags[switch - 1] == 512
+
+
+# -----------------------------------------------------------------------------
+# Worked case of the reference paper
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def worked_case(dut):
+    """N 1,024, L 256, B 16, delay spread 128: ISI region of eight subblocks."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(7)
+    ch = stim.paths([0, 64, 128], [0, -3, -3])
+    st = stim.build_stream(rng, [(1024, 256)] * 10, 1, ch, 30)
+    plan = stim.Plan(st, t0=1000, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.ant_en[:] = 1
+    plan.avg[:] = 4
+    track(plan, 16)
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    for k, e in enumerate(want):
+        spread = e.isi - e.end + 256
+        dut._log.info("seq %d isi %d end %d max %d spread %d (%d subblocks)",
+                      e.seq, e.isi, e.end, e.max, spread, spread // 16)
+        # the four-symbol average is full from the fourth symbol on
+        if k >= 3:
+            assert not e.noisi and e.isi == 128 and e.end == 256 and spread // 16 == 8
+
+
+# -----------------------------------------------------------------------------
+# Delay spread off the subblock grid, and equal to L
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def spread_off_grid_and_full(dut):
+    """Delay spread 100 (not a multiple of B) and delay spread equal to L."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(9)
+    st = stim.build_stream(rng, [(1024, 256)] * 8, 1, stim.paths([0, 100], [0, 0]), 30)
+    plan = stim.Plan(st, t0=77, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.ant_en[:] = 1
+    plan.avg[:] = 4
+    track(plan, 16)
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    for k, e in enumerate(want):
+        spread = e.isi - e.end + 256
+        dut._log.info("spread 100: isi %d end %d estimate %d", e.isi, e.end, spread)
+        if k >= 3:
+            assert 100 <= spread <= 116 and not e.noisi
+
+    st = stim.build_stream(rng, [(256, 64)] * 6, num_ant, stim.paths([0, 64], [0, 0]), 30)
+    plan = stim.Plan(st, t0=5, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 0
+    track(plan, 8)
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    for e in want:
+        dut._log.info("spread L: noisi %d isi %d end %d cfo_ok %d", e.noisi, e.isi, e.end, e.cfo_ok)
+        assert e.noisi and e.isi == 64 and e.end == 64 and not e.cfo_ok
+
+
+# -----------------------------------------------------------------------------
+# Threshold rewrite and average length while tracking
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def thresh_rewrite(dut):
+    """Threshold and M rewritten mid-region apply from the next region."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(11)
+    ch = stim.exponential(rng)
+    st = stim.build_stream(rng, [(512, 128)] * 10, num_ant, ch, 12)
+    plan = stim.Plan(st, t0=0x7FFF_FF00, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 1
+    plan.avg[:] = 3
+    track(plan, 16)
+    values = [40000, 64000, 20000, 60000, 52000]
+    for k, sym in enumerate(range(2, 10, 2)):
+        # middle of the region's correlation
+        mid = st.prefix[sym] + 512 + 64
+        plan.thresh[mid:] = values[k + 1]
+        if k == 2:
+            plan.avg[mid:] = 5
+    got = await play(dut, plan)
+    want = expected(plan)
+    used = [plan.reg_at_start(r, plan.thresh) for r in plan.regions]
+    dut._log.info("thresholds sampled per region: %s", used)
+    assert len(set(used)) >= 4
+    assert compare(dut._log, got, want) == 0
+
+
+# -----------------------------------------------------------------------------
+# L changes at M 16
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def l_change_m16(dut):
+    """L 256 -> 64 -> 256 at M 16: history emptied, estimates follow the new L."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(13)
+    syms = [(1024, 256)] * 20 + [(1024, 64)] * 20 + [(1024, 256)] * 20
+    ch = stim.paths([0, 20], [0, -3])
+    st = stim.build_stream(rng, syms, 1, ch, 25)
+    plan = stim.Plan(st, t0=3, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.ant_en[:] = 1
+    plan.avg[:] = 16
+    plan.thresh[:] = 55000
+    track(plan, 16)
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    wrong = 0
+    for k, e in enumerate(want):
+        l = syms[k][1]
+        # the ISI end is only checked once four symbols of the new L are averaged
+        settled = k % 20 >= 3
+        if e.end != l or e.noisi or (settled and not 16 <= e.isi <= 40):
+            wrong += 1
+            dut._log.error("symbol %d L %d: isi %d end %d noisi %d", k, l, e.isi, e.end, e.noisi)
+    assert wrong == 0
+
+
+# -----------------------------------------------------------------------------
+# Reset and loss of lock in mid-region
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def reset_and_lock_loss(dut):
+    """Reset during a correlation, loss of lock during another, CFO sign."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(17)
+    st = stim.build_stream(rng, [(512, 64)] * 14, num_ant, stim.paths([0, 9], [0, -4]), 25,
+                           cfo=0.12)
+    plan = stim.Plan(st, t0=0xFFFF_FFF0, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 1
+    plan.avg[:] = 2
+    track(plan, 8)
+    # reset inside the correlation of region 4, lock lost inside region 9
+    cut = st.prefix[4] + 512 + 20
+    plan.rst_n[cut:cut + 3] = 0
+    lost = st.prefix[9] + 512 + 30
+    plan.lock[lost:lost + 40] = 0
+    got = await play(dut, plan)
+    # the reset and the loss of lock also drop the region queued behind the cut one
+    want = expected(plan, skip={4, 5, 9, 10}, empty_before={6, 11})
+    assert compare(dut._log, got, want) == 0
+    for e in want:
+        if e.cfo_ok:
+            cfo = model.wrap(e.cfo_inc, 32) * 512 / 2 ** 32
+            assert abs(cfo - 0.12) < 0.02, f"CFO estimate {cfo}"
+
+
+# -----------------------------------------------------------------------------
+# Targets of the correlator testbench
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def target_figures(dut):
+    """Window and delay-spread figures on the exponential channel at 15 dB."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(2024)
+    ch = stim.exponential(rng)
+    d_ref = ch.residual_delay(LEVEL_DB)
+    n, l, b, nsym = 1024, 256, 16, 256
+    st = stim.build_stream(rng, [(n, l)] * nsym, 1, ch, 15.0)
+    plan = stim.Plan(st, t0=0x1234_5678, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.ant_en[:] = 1
+    plan.avg[:] = 4
+    plan.thresh[:] = T2_TARGET
+    track(plan, b)
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+
+    # window rule: backoff 8, hysteresis 2, one-sample moves, estimates act at s+2
+    backoff, hyst = 8, 2
+    offset = [0] * (nsym + 2)
+    inside = 0
+    for s in range(nsym):
+        if s >= 2:
+            e = got[s - 2]["key"]
+            isi, end, noisi = e[3] - offset[s - 1], e[4] - offset[s - 1], e[5]
+            step = 0
+            if not noisi and l - backoff < isi:
+                step = 1
+            elif not noisi and end - l > hyst:
+                step = 1
+            elif not noisi and end - l < -hyst:
+                step = -1
+            offset[s] = offset[s - 1] + step
+        w = offset[s] + l - backoff
+        inside += int(d_ref <= w <= l)
+    window_pct = 100.0 * inside / nsym
+
+    spreads = np.array([g["key"][3] - g["key"][4] + l for g in got])
+    counted = spreads[3:]
+    in_range = np.sum((counted >= d_ref) & (counted <= d_ref + b))
+    spread_pct = 100.0 * in_range / counted.size
+    values, counts = np.unique(counted, return_counts=True)
+    dut._log.info("FIGURE channel: reference delay spread %d (%.0f dB), largest path delay %d",
+                  d_ref, LEVEL_DB, ch.max_delay)
+    dut._log.info("FIGURE delay-spread estimates after 4-symbol averaging: %s",
+                  dict(zip(values.tolist(), counts.tolist())))
+    dut._log.info("FIGURE window in the ISI-free region: %.1f %% of %d symbols (target 99 %%)",
+                  window_pct, nsym)
+    dut._log.info("FIGURE estimate in [D_ref, D_ref + B] = [%d, %d]: %.1f %% of %d symbols "
+                  "(target 95 %%)", d_ref, d_ref + b, spread_pct, counted.size)
+    dut._log.info("FIGURE estimate against the largest path delay %d: mean %.1f, "
+                  "%.1f %% within [%d, %d]", ch.max_delay, counted.mean(),
+                  100.0 * np.mean((counted >= ch.max_delay) & (counted <= ch.max_delay + b)),
+                  ch.max_delay, ch.max_delay + b)
+    assert window_pct >= 99.0, "window target missed"
+    assert spread_pct >= 95.0, "delay-spread target missed"

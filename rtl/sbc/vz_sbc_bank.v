@@ -1,0 +1,234 @@
+// =============================================================================
+// vz_sbc_bank.v : subblock correlator banks
+// =============================================================================
+
+`include "vz_ports.vh"
+
+module vz_sbc_bank #(
+    parameter NUM_ANT   = 4,
+    parameter LOG2_NMAX = 12
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                    dl_valid,
+    input wire [             1:0] dl_slot,
+    input wire [`VZ_SAMPLE_W-1:0] dl_cur_i,
+    input wire [`VZ_SAMPLE_W-1:0] dl_cur_q,
+    input wire [`VZ_SAMPLE_W-1:0] dl_lag_i,
+    input wire [`VZ_SAMPLE_W-1:0] dl_lag_q,
+    input wire [     NUM_ANT-1:0] in_ant_en,
+
+    input wire                    grp_acc,
+    input wire                    grp_clr,
+    input wire                    grp_hend,
+    input wire                    grp_emit,
+    input wire                    grp_pfirst,
+    input wire                    grp_plast,
+    input wire [   LOG2_NMAX-3:0] grp_pos,
+    input wire [`VZ_OFFSET_W-1:0] grp_off,
+
+    output reg                    tri_valid,
+    output reg [            39:0] tri_cr,
+    output reg [            39:0] tri_ci,
+    output reg [            39:0] tri_p1,
+    output reg [            39:0] tri_p2,
+    output reg                    tri_first,
+    output reg                    tri_last,
+    output reg [   LOG2_NMAX-3:0] tri_pos,
+    output reg [`VZ_OFFSET_W-1:0] tri_off
+);
+
+  // Shared include files hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vz_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam POS_W = LOG2_NMAX - 2;
+  localparam PROD_W = 2 * SAMPLE_W;
+  localparam TERM_W = PROD_W + 1;
+  localparam TRI_W = 40;
+  localparam SIDE_W = 2 + POS_W + OFFSET_W;
+  localparam [SLOT_W-1:0] SLOT_LAST = NUM_ANT[SLOT_W-1:0] - 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: sample pair
+  // ---------------------------------------------------------------------------
+  reg                       b1_valid;
+  reg        [  SLOT_W-1:0] b1_slot;
+  reg signed [SAMPLE_W-1:0] b1_xi;
+  reg signed [SAMPLE_W-1:0] b1_xq;
+  reg signed [SAMPLE_W-1:0] b1_yi;
+  reg signed [SAMPLE_W-1:0] b1_yq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b1_valid <= 1'b0;
+    else b1_valid <= dl_valid;
+  end
+
+  always @(posedge clk) begin
+    b1_slot <= dl_slot;
+    b1_xi   <= dl_lag_i;
+    b1_xq   <= dl_lag_q;
+    b1_yi   <= dl_cur_i;
+    b1_yq   <= dl_cur_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: products
+  // ---------------------------------------------------------------------------
+  reg     b1_enabled;
+  wire    b1_first_slot;
+  wire    b1_last_slot;
+  integer a;
+
+  always @(*) begin
+    b1_enabled = 1'b0;
+    for (a = 0; a < NUM_ANT; a = a + 1) if (b1_slot == a[SLOT_W-1:0]) b1_enabled = in_ant_en[a];
+  end
+
+  assign b1_first_slot = b1_valid && (b1_slot == {SLOT_W{1'b0}});
+  assign b1_last_slot  = b1_valid && (b1_slot == SLOT_LAST);
+
+  reg                     b2_use;
+  reg                     b2_clr;
+  reg                     b2_hend;
+  reg                     b2_emit;
+  reg        [SIDE_W-1:0] b2_side;
+  reg signed [PROD_W-1:0] b2_xiyi;
+  reg signed [PROD_W-1:0] b2_xqyq;
+  reg signed [PROD_W-1:0] b2_xqyi;
+  reg signed [PROD_W-1:0] b2_xiyq;
+  reg signed [PROD_W-1:0] b2_xixi;
+  reg signed [PROD_W-1:0] b2_xqxq;
+  reg signed [PROD_W-1:0] b2_yiyi;
+  reg signed [PROD_W-1:0] b2_yqyq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b2_use  <= 1'b0;
+      b2_clr  <= 1'b0;
+      b2_hend <= 1'b0;
+      b2_emit <= 1'b0;
+    end else begin
+      b2_use  <= b1_valid && b1_enabled && grp_acc;
+      b2_clr  <= b1_first_slot && grp_clr;
+      b2_hend <= b1_last_slot && grp_hend;
+      b2_emit <= b1_last_slot && grp_emit;
+    end
+  end
+
+  always @(posedge clk) begin
+    b2_side <= {grp_pfirst, grp_plast, grp_pos, grp_off};
+    b2_xiyi <= b1_xi * b1_yi;
+    b2_xqyq <= b1_xq * b1_yq;
+    b2_xqyi <= b1_xq * b1_yi;
+    b2_xiyq <= b1_xi * b1_yq;
+    b2_xixi <= b1_xi * b1_xi;
+    b2_xqxq <= b1_xq * b1_xq;
+    b2_yiyi <= b1_yi * b1_yi;
+    b2_yqyq <= b1_yq * b1_yq;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: per-sample terms
+  // ---------------------------------------------------------------------------
+  reg                     b3_clr;
+  reg                     b3_hend;
+  reg                     b3_emit;
+  reg        [SIDE_W-1:0] b3_side;
+  reg signed [TERM_W-1:0] b3_cr;
+  reg signed [TERM_W-1:0] b3_ci;
+  reg signed [TERM_W-1:0] b3_e1;
+  reg signed [TERM_W-1:0] b3_e2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b3_clr  <= 1'b0;
+      b3_hend <= 1'b0;
+      b3_emit <= 1'b0;
+    end else begin
+      b3_clr  <= b2_clr;
+      b3_hend <= b2_hend;
+      b3_emit <= b2_emit;
+    end
+  end
+
+  always @(posedge clk) begin
+    b3_side <= b2_side;
+    if (b2_use) begin
+      b3_cr <= {b2_xiyi[PROD_W-1], b2_xiyi} + {b2_xqyq[PROD_W-1], b2_xqyq};
+      b3_ci <= {b2_xqyi[PROD_W-1], b2_xqyi} - {b2_xiyq[PROD_W-1], b2_xiyq};
+      b3_e1 <= {b2_xixi[PROD_W-1], b2_xixi} + {b2_xqxq[PROD_W-1], b2_xqxq};
+      b3_e2 <= {b2_yiyi[PROD_W-1], b2_yiyi} + {b2_yqyq[PROD_W-1], b2_yqyq};
+    end else begin
+      b3_cr <= {TERM_W{1'b0}};
+      b3_ci <= {TERM_W{1'b0}};
+      b3_e1 <= {TERM_W{1'b0}};
+      b3_e2 <= {TERM_W{1'b0}};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: half-subblock accumulators
+  // ---------------------------------------------------------------------------
+  // Both banks share these sums. Bank 0 owns even positions and bank 1 the
+  // odd ones, each the sum of two neighbouring half-subblocks.
+  localparam EXT_W = TRI_W - TERM_W;
+
+  reg                     b4_hend;
+  reg                     b4_emit;
+  reg        [SIDE_W-1:0] b4_side;
+  reg signed [ TRI_W-1:0] acc_cr;
+  reg signed [ TRI_W-1:0] acc_ci;
+  reg signed [ TRI_W-1:0] acc_e1;
+  reg signed [ TRI_W-1:0] acc_e2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b4_hend <= 1'b0;
+      b4_emit <= 1'b0;
+    end else begin
+      b4_hend <= b3_hend;
+      b4_emit <= b3_emit;
+    end
+  end
+
+  always @(posedge clk) begin
+    b4_side <= b3_side;
+    acc_cr  <= (b3_clr ? {TRI_W{1'b0}} : acc_cr) + {{EXT_W{b3_cr[TERM_W-1]}}, b3_cr};
+    acc_ci  <= (b3_clr ? {TRI_W{1'b0}} : acc_ci) + {{EXT_W{b3_ci[TERM_W-1]}}, b3_ci};
+    acc_e1  <= (b3_clr ? {TRI_W{1'b0}} : acc_e1) + {{EXT_W{b3_e1[TERM_W-1]}}, b3_e1};
+    acc_e2  <= (b3_clr ? {TRI_W{1'b0}} : acc_e2) + {{EXT_W{b3_e2[TERM_W-1]}}, b3_e2};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: triples
+  // ---------------------------------------------------------------------------
+  reg signed [TRI_W-1:0] prev_cr;
+  reg signed [TRI_W-1:0] prev_ci;
+  reg signed [TRI_W-1:0] prev_e1;
+  reg signed [TRI_W-1:0] prev_e2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tri_valid <= 1'b0;
+    else tri_valid <= b4_emit;
+  end
+
+  always @(posedge clk) begin
+    if (b4_hend) begin
+      prev_cr <= acc_cr;
+      prev_ci <= acc_ci;
+      prev_e1 <= acc_e1;
+      prev_e2 <= acc_e2;
+    end
+    if (b4_emit) begin
+      tri_cr <= prev_cr + acc_cr;
+      tri_ci <= prev_ci + acc_ci;
+      tri_p1 <= prev_e1 + acc_e1;
+      tri_p2 <= prev_e2 + acc_e2;
+      {tri_first, tri_last, tri_pos, tri_off} <= b4_side;
+    end
+  end
+
+endmodule

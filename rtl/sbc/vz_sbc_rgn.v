@@ -1,0 +1,370 @@
+// =============================================================================
+// vz_sbc_rgn.v : correlator region queue and position sequencer
+// =============================================================================
+
+`include "vz_ports.vh"
+
+// NUM_ANT is unused here and kept for a uniform parameter list
+/* verilator lint_off UNUSEDPARAM */
+module vz_sbc_rgn #(
+    parameter NUM_ANT   = 4,
+    parameter LOG2_NMAX = 12
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                  in_td_valid,
+    input wire [           1:0] in_td_slot,
+    input wire [`VZ_TIME_W-1:0] in_td_time,
+    input wire                  dl_valid,
+    input wire [           1:0] dl_slot,
+    input wire [`VZ_TIME_W-1:0] dl_time,
+
+    input wire                 seq_lock,
+    // only the N field of the configuration and a few descriptor fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`VZ_CFG_W-1:0] reg_act_cfg,
+    input wire [         15:0] reg_sbc_thresh,
+    input wire [          4:0] reg_sbc_avg,
+
+    input wire                  win_rgn_valid,
+    input wire [`VZ_TIME_W-1:0] win_rgn_start,
+    input wire [`VZ_TIME_W-1:0] win_rgn_end,
+    input wire [`VZ_TIME_W-1:0] win_rgn_sched,
+    input wire                  win_rgn_first,
+    input wire [`VZ_DESC_W-1:0] win_rgn_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output reg  [2:0] tap_ncode,
+    output wire [2:0] proc_ncode,
+
+    output reg                    grp_acc,
+    output reg                    grp_clr,
+    output reg                    grp_hend,
+    output reg                    grp_emit,
+    output reg                    grp_pfirst,
+    output reg                    grp_plast,
+    output reg [   LOG2_NMAX-3:0] grp_pos,
+    output reg [`VZ_OFFSET_W-1:0] grp_off,
+
+    output reg                 ctx_start,
+    output reg [         15:0] ctx_thresh,
+    output reg [          4:0] ctx_avg,
+    output reg                 ctx_use_hist,
+    output reg                 ctx_hist_clear,
+    output reg [LOG2_NMAX-3:0] ctx_npos,
+    output reg [          2:0] ctx_ncode,
+    output reg [          7:0] ctx_lcode,
+    output reg [          1:0] ctx_bcode,
+    output reg [`VZ_SEQ_W-1:0] ctx_seq,
+    output reg [`VZ_TAG_W-1:0] ctx_tag,
+
+    output wire       rgn_active,
+    output wire [2:0] rgn_count,
+    output wire       rgn_drop,
+    output wire       rgn_pop_unstarted
+);
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Shared include files hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vz_defs.vh"
+  `include "vz_desc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam QPTR_W = 3;
+  localparam [QPTR_W-1:0] QDEPTH = 3'd4;
+  localparam LEN_W = LOG2_NMAX;
+  localparam POS_W = LOG2_NMAX - 2;
+  localparam HALF_W = 5;
+  localparam AVG_W = 5;
+  localparam KEY_W = NCODE_W + LCODE_W + BCODE_W + AVG_W + OFFSET_W + LEN_W;
+  localparam [POS_W-1:0] J_MAX = (1 << LOG2_NMAX) / 16 + 7;
+  localparam [AVG_W-1:0] AVG_MAX = 5'd16;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor intake
+  // ---------------------------------------------------------------------------
+  reg               in_valid;
+  reg [ TIME_W-1:0] in_start;
+  reg [ TIME_W-1:0] in_end;
+  reg [ TIME_W-1:0] in_sched;
+  reg               in_first;
+  reg [  SEQ_W-1:0] in_seq;
+  reg [  TAG_W-1:0] in_tag;
+  reg [NCODE_W-1:0] in_ncode;
+  reg [LCODE_W-1:0] in_lcode;
+  reg [BCODE_W-1:0] in_bcode;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_valid <= 1'b0;
+    else in_valid <= win_rgn_valid;
+  end
+
+  always @(posedge clk) begin
+    in_start <= win_rgn_start;
+    in_end   <= win_rgn_end;
+    in_sched <= win_rgn_sched;
+    in_first <= win_rgn_first;
+    in_seq   <= win_rgn_desc[DESC_SEQ_LSB+:SEQ_W];
+    in_tag   <= win_rgn_desc[DESC_TAG_LSB+:TAG_W];
+    in_ncode <= win_rgn_desc[DESC_N_LSB+:NCODE_W];
+    in_lcode <= win_rgn_desc[DESC_L_LSB+:LCODE_W];
+    in_bcode <= win_rgn_desc[DESC_B_LSB+:BCODE_W];
+  end
+
+  wire [TIME_W-1:0] in_len_full;
+  // offsets of a legal region fit OFFSET_W bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TIME_W-1:0] in_off_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TIME_W-1:0] in_cstart;
+  wire [ LEN_W-1:0] in_len;
+  wire [ POS_W-1:0] in_halves;
+  wire              in_ok;
+
+  assign in_len_full = in_end - in_start;
+  assign in_off_full = in_start - in_sched;
+  assign in_cstart = in_start + ({{(TIME_W - 1) {1'b0}}, 1'b1} << (LOG2_NMIN + in_ncode));
+  assign in_len = in_len_full[LEN_W-1:0];
+  assign in_halves = in_len[LEN_W-1:2] >> in_bcode;
+  assign in_ok = (in_len_full[TIME_W-1:LEN_W] == {(TIME_W - LEN_W) {1'b0}}) && (in_halves >= 2);
+
+  // ---------------------------------------------------------------------------
+  // Region queue
+  // ---------------------------------------------------------------------------
+  reg  [  TIME_W-1:0] q_start [0:3];
+  reg  [  TIME_W-1:0] q_cstart[0:3];
+  reg  [   LEN_W-1:0] q_len   [0:3];
+  reg  [OFFSET_W-1:0] q_off   [0:3];
+  reg  [   POS_W-1:0] q_halves[0:3];
+  reg                 q_first [0:3];
+  reg  [   SEQ_W-1:0] q_seq   [0:3];
+  reg  [   TAG_W-1:0] q_tag   [0:3];
+  reg  [ NCODE_W-1:0] q_ncode [0:3];
+  reg  [ LCODE_W-1:0] q_lcode [0:3];
+  reg  [ BCODE_W-1:0] q_bcode [0:3];
+
+  reg  [  QPTR_W-1:0] wr_ptr;
+  reg  [  QPTR_W-1:0] st_ptr;
+  reg  [  QPTR_W-1:0] rd_ptr;
+  wire [  QPTR_W-1:0] q_used;
+  wire                q_full;
+  wire                q_push;
+  wire [         1:0] wr_idx;
+  wire [         1:0] st_idx;
+  wire [         1:0] rd_idx;
+
+  assign q_used = wr_ptr - rd_ptr;
+  assign q_full = (q_used == QDEPTH);
+  assign q_push = in_valid && in_ok && !q_full;
+  assign wr_idx = wr_ptr[1:0];
+  assign st_idx = st_ptr[1:0];
+  assign rd_idx = rd_ptr[1:0];
+
+  always @(posedge clk) begin
+    if (q_push) begin
+      q_start[wr_idx]  <= in_start;
+      q_cstart[wr_idx] <= in_cstart;
+      q_len[wr_idx]    <= in_len;
+      q_off[wr_idx]    <= in_off_full[OFFSET_W-1:0];
+      q_halves[wr_idx] <= in_halves;
+      q_first[wr_idx]  <= in_first;
+      q_seq[wr_idx]    <= in_seq;
+      q_tag[wr_idx]    <= in_tag;
+      q_ncode[wr_idx]  <= in_ncode;
+      q_lcode[wr_idx]  <= in_lcode;
+      q_bcode[wr_idx]  <= in_bcode;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Region starts on the input side (tap lag)
+  // ---------------------------------------------------------------------------
+  reg               lock_q;
+  wire              lock_fall;
+  wire              in_grp;
+  wire [TIME_W-1:0] st_diff;
+  wire              st_hit;
+
+  assign lock_fall = lock_q && !seq_lock;
+  assign in_grp    = in_td_valid && (in_td_slot == 2'd0);
+  assign st_diff   = in_td_time - q_start[st_idx];
+  assign st_hit    = in_grp && (st_ptr != wr_ptr) && !st_diff[TIME_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q    <= 1'b0;
+      tap_ncode <= CFG_DEF_N;
+    end else begin
+      lock_q <= seq_lock;
+      if (!seq_lock) tap_ncode <= reg_act_cfg[CFG_N_LSB+:NCODE_W];
+      else if (st_hit) tap_ncode <= q_ncode[st_idx];
+    end
+  end
+
+  assign proc_ncode = (rd_ptr != wr_ptr) ? q_ncode[rd_idx] : tap_ncode;
+
+  // ---------------------------------------------------------------------------
+  // Correlation on the tap side
+  // ---------------------------------------------------------------------------
+  reg                 active;
+  reg  [   LEN_W-1:0] grp_count;
+  reg  [  HALF_W-1:0] half_count;
+  reg  [   POS_W-1:0] half_index;
+  reg  [OFFSET_W-1:0] pos_off;
+  reg  [   LEN_W-1:0] act_len;
+  reg  [   POS_W-1:0] act_halves;
+  reg  [ BCODE_W-1:0] act_bcode;
+
+  wire                dl_grp;
+  wire                head_valid;
+  wire [  TIME_W-1:0] head_diff;
+  wire                head_hit;
+  wire                head_late;
+  wire                start_now;
+  wire                drop_now;
+  wire                end_now;
+  wire [  HALF_W-1:0] half_len;
+  wire [  HALF_W-1:0] half_last;
+  wire                acc_now;
+  wire                hend_now;
+
+  assign dl_grp     = dl_valid && (dl_slot == 2'd0);
+  assign head_valid = (rd_ptr != wr_ptr);
+  assign head_diff  = dl_time - q_cstart[rd_idx];
+  assign head_hit   = (head_diff == {TIME_W{1'b0}});
+  assign head_late  = !head_diff[TIME_W-1] && !head_hit;
+  assign start_now  = dl_grp && !active && head_valid && head_hit && !lock_fall;
+  assign drop_now   = dl_grp && !active && head_valid && head_late && !lock_fall;
+  assign end_now    = dl_grp && active && (grp_count == act_len - 1'b1) && !lock_fall;
+
+  assign half_len   = 5'd4 << act_bcode;
+  assign half_last  = half_len - 1'b1;
+  assign acc_now    = (half_index < act_halves);
+  assign hend_now   = acc_now && (half_count == half_last);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr <= {QPTR_W{1'b0}};
+      st_ptr <= {QPTR_W{1'b0}};
+      rd_ptr <= {QPTR_W{1'b0}};
+      active <= 1'b0;
+    end else if (lock_fall) begin
+      st_ptr <= wr_ptr + {2'b00, q_push};
+      rd_ptr <= wr_ptr + {2'b00, q_push};
+      wr_ptr <= wr_ptr + {2'b00, q_push};
+      active <= 1'b0;
+    end else begin
+      if (q_push) wr_ptr <= wr_ptr + 1'b1;
+      if (st_hit) st_ptr <= st_ptr + 1'b1;
+      if (drop_now || end_now) rd_ptr <= rd_ptr + 1'b1;
+      if (start_now) active <= 1'b1;
+      else if (end_now) active <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_now) begin
+      grp_count  <= {{(LEN_W-1){1'b0}}, 1'b1};
+      half_count <= {{(HALF_W-1){1'b0}}, 1'b1};
+      half_index <= {POS_W{1'b0}};
+      pos_off    <= q_off[rd_idx];
+      act_len    <= q_len[rd_idx];
+      act_halves <= q_halves[rd_idx];
+      act_bcode  <= q_bcode[rd_idx];
+    end else if (dl_grp && active) begin
+      grp_count <= grp_count + 1'b1;
+      if (half_count == half_last) begin
+        half_count <= {HALF_W{1'b0}};
+        half_index <= half_index + 1'b1;
+      end else begin
+        half_count <= half_count + 1'b1;
+      end
+      if (hend_now && (half_index != {POS_W{1'b0}}))
+        pos_off <= pos_off + {{(OFFSET_W - HALF_W) {1'b0}}, half_len};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group flags
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_acc    <= 1'b0;
+      grp_clr    <= 1'b0;
+      grp_hend   <= 1'b0;
+      grp_emit   <= 1'b0;
+      grp_pfirst <= 1'b0;
+      grp_plast  <= 1'b0;
+    end else if (dl_grp) begin
+      grp_acc    <= start_now || (active && !lock_fall && acc_now);
+      grp_clr    <= start_now || (active && (half_count == {HALF_W{1'b0}}));
+      grp_hend   <= active && !lock_fall && hend_now;
+      grp_emit   <= active && !lock_fall && hend_now && (half_index != {POS_W{1'b0}});
+      grp_pfirst <= (half_index == {{(POS_W-1){1'b0}}, 1'b1});
+      grp_plast  <= (half_index == act_halves - 1'b1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dl_grp) begin
+      grp_pos <= half_index - 1'b1;
+      grp_off <= pos_off;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Region context and history key
+  // ---------------------------------------------------------------------------
+  reg              key_valid;
+  reg  [KEY_W-1:0] key;
+  wire [AVG_W-1:0] avg_clamped;
+  wire [POS_W-1:0] head_npos;
+  wire             head_use_hist;
+  wire [KEY_W-1:0] head_key;
+
+  assign avg_clamped   = (reg_sbc_avg == {AVG_W{1'b0}}) ? 5'd1 :
+                         (reg_sbc_avg > AVG_MAX)        ? AVG_MAX : reg_sbc_avg;
+  assign head_npos = q_halves[rd_idx] - 1'b1;
+  assign head_use_hist = !q_first[rd_idx] && (head_npos <= J_MAX);
+  assign head_key = {
+    q_ncode[rd_idx], q_lcode[rd_idx], q_bcode[rd_idx], avg_clamped, q_off[rd_idx], q_len[rd_idx]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_valid <= 1'b0;
+      ctx_start <= 1'b0;
+    end else begin
+      ctx_start <= start_now;
+      if (lock_fall) key_valid <= 1'b0;
+      else if (start_now) key_valid <= head_use_hist;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_now) begin
+      key            <= head_key;
+      ctx_thresh     <= reg_sbc_thresh;
+      ctx_avg        <= avg_clamped;
+      ctx_use_hist   <= head_use_hist;
+      ctx_hist_clear <= !head_use_hist || !key_valid || (key != head_key);
+      ctx_npos       <= head_npos;
+      ctx_ncode      <= q_ncode[rd_idx];
+      ctx_lcode      <= q_lcode[rd_idx];
+      ctx_bcode      <= q_bcode[rd_idx];
+      ctx_seq        <= q_seq[rd_idx];
+      ctx_tag        <= q_tag[rd_idx];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checker view
+  // ---------------------------------------------------------------------------
+  assign rgn_active        = active;
+  assign rgn_count         = q_used;
+  assign rgn_drop          = drop_now;
+  assign rgn_pop_unstarted = (drop_now || end_now) && (st_ptr == rd_ptr);
+
+endmodule
