@@ -1,0 +1,163 @@
+Acquisition
+===========
+
+``vz_acq`` searches for the preamble by its half-symbol periodicity. It keeps
+exact running sums of the lag-N/2 autocorrelation over the delay-line taps,
+detects the plateau of the normalized metric, times the preamble from the
+middle of the above-threshold interval and measures the coarse CFO with the
+shared CORDIC. While tracking it checks every scheduled preamble.
+
+Ports
+-----
+
+The table lists the ports other than ``clk`` and ``rst_n``.
+
+==================  ==========  ====  ==============================================
+Port                Width       Dir   Meaning
+==================  ==========  ====  ==============================================
+sbc_tap_*           see taps    in    delay-line taps: cur r(n), half r(n-N/2),
+                                      full r(n-N) of each slot
+seq_search          1           in    receiver is searching
+seq_search_start    1           in    receiver enters search
+reg_act_cfg         CFG_W       in    active configuration (N and L used)
+reg_acq_thresh      16          in    threshold Ta, Q0.16
+reg_acq_plateau     12          in    plateau length in groups, 0 counts as 1
+win_rgn_valid       1           in    region descriptor strobe
+win_rgn_sched       32          in    scheduled prefix start
+win_rgn_desc        DESC_W      in    descriptor (symbol index, N, L, B used)
+acq_found           1           out   preamble found, search only
+acq_pre_time        32          out   estimated first prefix sample t0
+acq_cfo_inc         32          out   residual CFO as an NCO increment
+acq_chk_valid       1           out   preamble check result
+acq_chk_ok          1           out   1 confirmed, 0 missed
+==================  ==========  ====  ==============================================
+
+``acq_pre_time`` and ``acq_cfo_inc`` hold their values until the next
+``acq_found``. ``acq_chk_ok`` is valid with ``acq_chk_valid``.
+
+Running sums
+------------
+
+For the group with time base n the sums run over the last W groups, where W
+is N/2 or the number of groups since the last restart if that is smaller.
+Sums run over all slots, and disabled antennas add nothing because their
+samples are zero.
+
+* P(n) = Σ cur·conj(half), 46 bits signed per component.
+* E_cur(n) = Σ \|cur\|² and E_half(n) = Σ \|half\|², 46 bits.
+* R(n) = max(E_cur(n), E_half(n)).
+
+Each slot adds the entering terms, and once N/2 groups have been added since
+the restart it subtracts the leaving terms, formed from the same slot's taps
+(half·conj(full), \|half\|² and \|full\|²). These are exactly the terms added
+N/2 groups earlier, so the sums never drift. The metric of a group is valid
+once N/2 groups have been added since the restart.
+
+R is the larger half energy so that |P| <= R always holds and the metric
+falls off symmetrically on both sides of the plateau, including after
+silence, where one half of the window carries no signal.
+
+Restarts
+--------
+
+A restart clears the sums, and the group at which it happens is the first one
+added. The table lists the causes.
+
+===============================================  ====================================================
+Cause                                            Restart point and N in force afterwards
+===============================================  ====================================================
+reset                                            8th group after reset, N of ``reg_act_cfg`` then
+``seq_search_start``                             8 groups later, N of ``reg_act_cfg`` then
+N field of ``reg_act_cfg`` changes in search     8 groups later, N of ``reg_act_cfg`` then
+preamble descriptor (symbol index 0) while not   first group with time - (sched - 2B + 8) >= 0,
+searching, with N different from the N in force  the descriptor's N
+===============================================  ====================================================
+
+Search start and an N change in search make the metric invalid at once. The
+delay of 8 groups keeps every product of the old lag out of the new sums,
+because the taps switch lag at the region start (sched - 2B) while tracking
+and a few cycles after the register change in search.
+
+Threshold test
+--------------
+
+The test |P| >= Ta·R, with Ta = ``reg_acq_thresh``/2^16, is made without a
+divider on normalized mantissas, as follows.
+
+1. s = max(0, bitlen(R) - 17), Rm = R >> s, Pm = P >> s (arithmetic, per
+   component, 18 bits signed).
+2. X = floor(Ta_code·Rm / 2^16) (17 bits).
+3. The group is above threshold when the metric is valid and
+   Pm_re² + Pm_im² >= X².
+
+A run is a sequence of consecutive groups above the threshold. It ends at the
+first group that is not. A run longer than 2N groups is not a preamble and is
+never reported. Its P mantissas are summed over its first 2N + 1 groups into
+32-bit sums S.
+
+Preamble position and coarse CFO
+--------------------------------
+
+In search (``seq_search`` high when the run ends), a run of at least
+``reg_acq_plateau`` and at most 2N groups is reported. With its first group
+at time t_s and its last at t_e, the midpoint is m = t_s + floor((t_e -
+t_s)/2). With P summed over the last N/2 groups, the plateau of a preamble
+whose first prefix sample is t0 spans n from t0 + N - 1 to t0 + N - 1 + L, so
+the reported position is as follows (L from ``reg_act_cfg``, modulo 2^32).
+
+    acq_pre_time = m - (N - 1) - L/2
+
+The coarse CFO is the angle of S, which has the angle of P at the midpoint in
+the absence of noise and a smaller variance. S is shifted right
+(arithmetically) by max(0, bitlen(\|S_re\| OR \|S_im\|) - 16) and vectored by
+the CORDIC (IN_W 18, ANGLE_W 16, 16 stages). The angle a codes pi·eps for a
+CFO of eps subcarriers, so the increment is as follows, with a sign-extended
+to 32 bits.
+
+    acq_cfo_inc = a << (17 - log2 N)
+
+The range is ±1 subcarrier. ``acq_found`` pulses 36 cycles after the tap
+cycle of the last slot of the group that ends the run. Only one result is in
+flight at a time, so a run that ends within 20 cycles of a reported one is
+dropped, which needs a run shorter than five groups.
+
+Preamble check
+--------------
+
+While not searching, a region descriptor with symbol index 0 arms a check
+two cycles later with its sched, N and L. The preamble is confirmed when some
+group with time in [sched + N - 1 - N/16, sched + N - 1 + L + N/16] is above
+threshold and ends a run of at least ``reg_acq_plateau`` groups so far. The
+result is given at the first group past the window, 14 cycles after the tap
+cycle of its last slot. A new descriptor replaces a pending check, and search
+cancels it. Note that ``reg_acq_plateau`` must stay below L + N/16 for a
+preamble to be confirmable.
+
+Timing error bound
+------------------
+
+In AWGN the position error is bounded as follows, for every N, L from B to
+N/4, SNR from 5 to 30 dB, CFO within ±0.9 subcarrier, Ta = 0.5 and a plateau
+of 16 groups, with the preamble preceded by data symbols or by silence.
+
+    \|acq_pre_time - t0\| <= N/32 + 8 groups
+
+This lies within the N/16 (N >> ACQ_ERR_SHIFT) by which the first correlator
+region after lock is widened. The coarse CFO error is below 0.05 subcarrier
+under the same conditions. The table gives the worst errors seen by the unit
+test on both builds (two or four streams per N and L, two or four antennas)
+with the bound for comparison.
+
+=======  ==================  ===========  ===================
+N        worst error         bound        worst CFO error
+=======  ==================  ===========  ===================
+256      8                   16           0.0080
+512      14                  24           0.0092
+1,024    19                  40           0.0058
+2,048    25                  72           0.0059
+4,096    36                  136          0.0011
+=======  ==================  ===========  ===================
+
+Multipath was not measured. A channel with delay spread D shortens the
+plateau at its start, so the estimate is later by about D/2, which the bound
+above does not include.

@@ -1,0 +1,180 @@
+Input Stage
+===========
+
+``vz_input`` aligns the per-antenna sample strobes into sample groups, removes
+DC, measures power, counts clipped and lost samples and derotates every group
+by the NCO. Its output is the TD bus. All per-antenna arithmetic runs on one
+shared datapath in which antenna a uses slot a of each four-cycle frame.
+
+Ports
+-----
+
+The table lists the ports other than ``clk`` and ``rst_n``.
+
+====================  ================  ====  =========================================
+Port                  Width             Dir   Meaning
+====================  ================  ====  =========================================
+adc_valid             NUM_ANT           in    sample strobe per antenna
+adc_i, adc_q          NUM_ANT x 16      in    sample of antenna a in bits 16a+15:16a
+reg_ant_en            NUM_ANT           in    antenna enable
+reg_dc_shift          4                 in    DC integrator shift k, 0 disables
+reg_pwr_len           4                 in    power window 2^P groups
+reg_lop_level         16                in    loss-of-power level, 0 disables
+reg_cfo_shift         4                 in    loop gain 2^-reg_cfo_shift
+seq_search_start      1                 in    receiver enters search
+seq_lock              1                 in    receiver is tracking
+win_sym_bound         1                 in    symbol boundary, increment update
+acq_found             1                 in    preamble found in search
+acq_cfo_inc           32                in    residual CFO measured on the preamble
+sbc_est_valid         1                 in    fractional CFO estimate strobe
+sbc_est_cfo_ok        1                 in    estimate usable
+sbc_est_cfo_inc       32                in    residual CFO as an increment
+in_td_*               see TD bus        out   derotated sample stream
+in_ant_en             NUM_ANT           out   enables in force
+in_nco_inc            32                out   NCO increment in force
+in_pwr                NUM_ANT x 32      out   window power of antenna a in bits 32a+31:32a
+in_pwr_valid          1                 out   new window powers
+in_ovf                NUM_ANT           out   sample lost, one pulse per sample
+in_clip               NUM_ANT           out   full-scale sample, one pulse per sample
+in_lop                1                 out   loss of power
+====================  ================  ====  =========================================
+
+Alignment and release
+---------------------
+
+Each antenna has a four-entry FIFO. A strobe of an enabled antenna writes its
+sample at the next clock edge. A strobe of a disabled antenna is ignored.
+
+The stage keeps a free-running slot count, visible as ``in_td_slot``. The
+release decision is made in every cycle in which ``in_td_slot`` is 0, on the
+FIFO contents at the start of that cycle. When at least one antenna is enabled
+and every enabled FIFO holds a sample, the oldest sample of every enabled
+antenna forms a group and leaves its FIFO. Disabled antennas contribute zeros.
+With no antenna enabled no group is released. At most one group is released
+per frame, so strobes with a skew of up to three cycles between antennas lose
+nothing.
+
+A group released in decision cycle c appears on the TD bus with slot a in
+cycle c + 24 + a. Its time base is the number of groups released since reset,
+modulo 2^32, so the first group after reset has time 0.
+
+Antenna enable
+--------------
+
+``reg_ant_en`` is taken in the first cycle after reset and in every cycle
+with ``seq_search_start``, and is shown on ``in_ant_en`` from the next cycle.
+In such a cycle every FIFO is emptied, no group is released, and a sample
+arriving in that cycle is kept if its antenna is enabled by the new value.
+Groups formed before the change still complete on the bus.
+
+Overflow
+--------
+
+A sample whose enabled FIFO holds four entries at the start of its arrival
+cycle is lost, even when a group is released in that cycle. ``in_ovf[a]``
+pulses in the next cycle. The time base then no longer matches the antenna's
+sample stream, and the sequencer drops lock. The next search start realigns
+the FIFOs.
+
+DC removal
+----------
+
+Each enabled antenna has one integrator A per component, 34 bits signed with
+16 fraction bits, reset to zero. For a sample x of a released group the stage
+computes the following.
+
+1. d = floor(A / 2^16) and y = x - d (18 bits, no overflow).
+2. With k = ``reg_dc_shift`` from 1 to 15, A becomes A + floor(y·2^16 / 2^k).
+3. The bus sample is y saturated to 16 bits.
+
+The time constant is about 2^k groups. While k is 0 every integrator is held
+at zero and samples pass unchanged. k is read when the sample is processed
+(cycle c + 3 + a). A disabled antenna's slot carries y = 0 and its integrators
+keep their value.
+
+Clipping
+--------
+
+A sample of an enabled antenna whose raw I or Q equals +32,767 or -32,768
+raises ``in_clip[a]`` for one cycle, in cycle c + 3 + a.
+
+Power and loss of power
+-----------------------
+
+Power is measured after DC removal and saturation, as p = I² + Q² per
+sample. A window covers 2^P released groups, with P = ``reg_pwr_len`` read at
+the first group of the window. Windows follow each other from reset. At the
+end of a window every antenna's result floor(Σp / 2^P), at most 2^31, is
+shown on ``in_pwr`` and ``in_pwr_valid`` pulses, in cycle c + 9 + NUM_ANT,
+where c is the decision cycle of the window's last group. Disabled antennas
+report 0. ``in_pwr`` holds its value until the next window.
+
+The loss-of-power condition holds at a window end when at least one antenna
+is enabled, ``reg_lop_level`` is not 0 and every enabled antenna reports less
+than ``reg_lop_level``·256. ``in_lop`` pulses one cycle after ``in_pwr_valid``
+when the condition holds and did not hold at the previous window end, so a
+lasting loss gives one pulse. A full-scale complex tone reads 2^30, so the
+level spans about -66 dB to -18 dB of that.
+
+NCO
+---
+
+The NCO holds a 32-bit phase accumulator psi, reset to 0, counting in units
+of 2^-32 cycles. At each release the group takes the angle psi[31:16] and psi
+becomes psi - inc, where inc is the increment in force. Every sample of the
+group is rotated by that angle through the shared CORDIC (IN_W 18, ANGLE_W 16,
+16 stages). The CORDIC output (x, y) is scaled back to unit gain by
+round((v·79,594) / 2^17), computed as (v·79,594 + 2^16) >> 17 with an
+arithmetic shift, and saturated to 16 bits. The bus sample is therefore close
+to y·exp(-j·2·pi·phi/2^32), with phi the sum of the increments of all earlier
+groups, and a positive increment removes a positive frequency offset. The
+phase never jumps when the increment changes.
+
+Increment control
+-----------------
+
+The increment in force (``in_nco_inc``) is the sum of a coarse value and a
+loop integrator. The table gives the register updates, each at the end of the
+cycle in which its cause is seen.
+
+===============================================  ==============================================
+Cause                                            Update
+===============================================  ==============================================
+``acq_found``                                    coarse = ``acq_cfo_inc`` + increment in force,
+                                                 integrator = 0, estimates gated off
+``win_sym_bound`` with ``seq_lock``              increment = coarse + integrator,
+                                                 estimates gated on
+``seq_search_start``                             estimates gated off
+estimate e in cycle t, gated on, ``seq_lock``,   integrator = integrator + (e >>> reg_cfo_shift)
+``sbc_est_cfo_ok``                               at the end of cycle t + 1
+===============================================  ==============================================
+
+The increment changes only at a symbol boundary while locked, and a new
+value sets the phase step of every group released after that cycle. A boundary
+loads the coarse value and integrator as they stand in its own cycle, so an
+``acq_found`` one cycle before it, or an estimate two cycles before it, is
+already included. All sums wrap modulo 2^32.
+
+The acquisition measures the residual CFO of samples that the NCO has already
+derotated, so the coarse value adds the increment that was in force while the
+preamble was measured. The increment holds through search, and it changes only
+at ``acq_found`` and at boundaries while locked, so that increment is the one
+in force at ``acq_found``. With a true offset of +0.8 subcarrier the first
+lock sets 0.8, and a reacquisition measures a residual near 0 and sets
+0 + 0.8 again. Taking the measurement alone would lock at 0, and taking it on
+top of a cleared increment would count the offset twice.
+
+Estimates that arrive between ``acq_found`` and the next boundary are ignored,
+because they were measured with the increment of the previous lock.
+
+Note that the coarse range of ±1 subcarrier applies to the residual seen at
+each acquisition, relative to the held increment. A wrong lock by a whole
+number of subcarriers is not detected here and persists until reset.
+
+Reset
+-----
+
+``rst_n`` empties the FIFOs, clears the integrators, power windows, phase,
+increment registers and time base, and drops every group in flight. A sample
+strobed in the first cycle after reset is accepted with the enables read in
+that cycle.

@@ -1,0 +1,90 @@
+// =============================================================================
+// vz_input_sva.sv : bound checks for the input stage
+// =============================================================================
+
+module vz_input_sva #(
+  parameter NUM_ANT = 4
+) (
+  input wire               clk,
+  input wire               rst_n,
+  input wire [1:0]         slot_q,
+  input wire               release_grp,
+  input wire [NUM_ANT-1:0] fifo_push,
+  input wire [NUM_ANT-1:0] fifo_full,
+  input wire [NUM_ANT-1:0] adc_valid,
+  input wire               seq_lock,
+  input wire               win_sym_bound,
+  input wire               in_td_valid,
+  input wire [1:0]         in_td_slot,
+  input wire [31:0]        in_td_time,
+  input wire [31:0]        in_nco_inc,
+  input wire               in_pwr_valid,
+  input wire [NUM_ANT-1:0] in_ovf,
+  input wire               in_lop
+);
+
+  reg        seen_group;
+  reg [31:0] last_time;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_group <= 1'b0;
+      last_time  <= 32'd0;
+    end else if (in_td_valid && in_td_slot == 2'd0) begin
+      seen_group <= 1'b1;
+      last_time  <= in_td_time;
+    end
+  end
+
+  // release and FIFO discipline
+  a_release_slot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    release_grp |-> slot_q == 2'd3);
+  a_no_push_full: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (fifo_push & fifo_full) == {NUM_ANT{1'b0}});
+  a_ovf_cause: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (in_ovf & ~$past(adc_valid)) == {NUM_ANT{1'b0}});
+
+  // TD bus framing
+  a_slot_runs: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    $past(rst_n) |-> in_td_slot == $past(in_td_slot) + 2'd1);
+  a_valid_slots: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    in_td_valid |-> in_td_slot < NUM_ANT);
+  a_frame_whole: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (in_td_slot != 2'd0 && in_td_slot < NUM_ANT) |-> in_td_valid == $past(in_td_valid));
+  a_time_frame: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (in_td_valid && in_td_slot != 2'd0) |-> in_td_time == $past(in_td_time));
+  a_time_step: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (in_td_valid && in_td_slot == 2'd0 && seen_group) |-> in_td_time == last_time + 32'd1);
+
+  // increment changes only at a symbol boundary while locked
+  a_inc_bound: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ($past(rst_n) && in_nco_inc != $past(in_nco_inc)) |-> $past(win_sym_bound && seq_lock));
+
+  // power report and loss of power
+  a_pwr_pulse: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    in_pwr_valid |=> !in_pwr_valid);
+  a_lop_after_pwr: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    in_lop |-> $past(in_pwr_valid));
+
+endmodule
+
+bind vz_input vz_input_sva #(
+  .NUM_ANT       (NUM_ANT)
+) u_vz_input_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .slot_q        (slot_q),
+  .release_grp   (release_grp),
+  .fifo_push     (fifo_push),
+  .fifo_full     (fifo_full),
+  .adc_valid     (adc_valid),
+  .seq_lock      (seq_lock),
+  .win_sym_bound (win_sym_bound),
+  .in_td_valid   (in_td_valid),
+  .in_td_slot    (in_td_slot),
+  .in_td_time    (in_td_time),
+  .in_nco_inc    (in_nco_inc),
+  .in_pwr_valid  (in_pwr_valid),
+  .in_ovf        (in_ovf),
+  .in_lop        (in_lop)
+);

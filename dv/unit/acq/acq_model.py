@@ -1,0 +1,201 @@
+# =============================================================================
+# acq_model.py : acquisition model and frame generator from the specification
+# =============================================================================
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "cordic"))
+import cordic_model  # noqa: E402
+
+MASK32 = (1 << 32) - 1
+NORM_W = 17          # mantissa width of R after normalization
+SUM_NORM_W = 16      # magnitude bits of the CFO sum at the CORDIC input
+
+
+# -----------------------------------------------------------------------------
+# Frame generation
+# -----------------------------------------------------------------------------
+def lfsr_values(n):
+    s = 0x7FF
+    out = np.zeros(n, dtype=int)
+    for m in range(n):
+        f = ((s >> 10) ^ (s >> 8)) & 1
+        out[m] = f
+        s = ((s << 1) | f) & 0x7FF
+    return 1 - 2 * out
+
+
+def preamble_body(n):
+    ku = 13 * n // 32
+    p = lfsr_values(n)
+    spec = np.zeros(n, dtype=complex)
+    for k in range(-n // 2, n // 2):
+        if k != 0 and abs(k) <= ku and k % 2 == 0:
+            spec[k % n] = p[k + n // 2]
+    return np.fft.ifft(spec) * n / np.sqrt(2 * ku // 2 * 1.0)
+
+
+def data_body(n, rng):
+    ku = 13 * n // 32
+    spec = np.zeros(n, dtype=complex)
+    idx = [k % n for k in range(-ku, ku + 1) if k != 0]
+    spec[idx] = (rng.choice([-1, 1], len(idx)) + 1j * rng.choice([-1, 1], len(idx))) / np.sqrt(2)
+    return np.fft.ifft(spec) * n / np.sqrt(len(idx))
+
+
+def make_stream(n, l, k_data, frames, lead, rng, snr_db, cfo, ants, rms=3000.0,
+                preamble=True, tail=0):
+    """Complex baseband groups per antenna (int16 I/Q) and the true t0 list."""
+    parts = [np.zeros(lead, dtype=complex)]
+    t0s = []
+    pos = lead
+    for _ in range(frames):
+        syms = [preamble_body(n) if preamble else data_body(n, rng)]
+        syms += [data_body(n, rng) for _ in range(k_data)]
+        for j, body in enumerate(syms):
+            if j == 0:
+                t0s.append(pos)
+            parts.append(np.concatenate([body[-l:], body]))
+            pos += n + l
+    parts.append(np.zeros(tail, dtype=complex))
+    clean = np.concatenate(parts)
+    total = len(clean)
+    clean *= np.exp(2j * np.pi * cfo * np.arange(total) / n)
+    signal_on = np.zeros(total, dtype=bool)
+    signal_on[lead:pos] = True
+    noise_std = rms / np.sqrt(10 ** (snr_db / 10.0))
+    out_i = np.zeros((total, ants), dtype=np.int64)
+    out_q = np.zeros((total, ants), dtype=np.int64)
+    for a in range(ants):
+        gain = rms * np.exp(2j * np.pi * rng.random())
+        x = clean * gain + (rng.normal(0, noise_std / np.sqrt(2), total)
+                            + 1j * rng.normal(0, noise_std / np.sqrt(2), total))
+        out_i[:, a] = np.clip(np.round(x.real), -32768, 32767)
+        out_q[:, a] = np.clip(np.round(x.imag), -32768, 32767)
+    return out_i, out_q, t0s
+
+
+# -----------------------------------------------------------------------------
+# Metric
+# -----------------------------------------------------------------------------
+def bitlen(x):
+    x = np.asarray(x, dtype=np.int64)
+    out = np.zeros(x.shape, dtype=np.int64)
+    y = x.copy()
+    for _ in range(64):
+        nz = y > 0
+        if not nz.any():
+            break
+        out += nz
+        y = y >> 1
+    return out
+
+
+def metric(pr, pi, r, thresh):
+    s = np.maximum(0, bitlen(r) - NORM_W)
+    rm = r >> s
+    prm = pr >> s
+    pim = pi >> s
+    x = (thresh * rm) >> 16
+    above = prm * prm + pim * pim >= x * x
+    return above, prm, pim
+
+
+# -----------------------------------------------------------------------------
+# Tap-level model used against the RTL
+# -----------------------------------------------------------------------------
+def tap_sums(cur_i, cur_q, half_i, half_q, full_i, full_q, restarts, n_after):
+    """Running sums from the taps themselves. restarts: group indices where
+    the sums restart; n_after[j]: N in force from restart j on. Returns Pr,
+    Pi, R and a metric-valid flag per group."""
+    total = cur_i.shape[0]
+    new_re = (cur_i * half_i + cur_q * half_q).sum(axis=1)
+    new_im = (cur_q * half_i - cur_i * half_q).sum(axis=1)
+    old_re = (half_i * full_i + half_q * full_q).sum(axis=1)
+    old_im = (half_q * full_i - half_i * full_q).sum(axis=1)
+    e_cur = (cur_i * cur_i + cur_q * cur_q).sum(axis=1)
+    e_half = (half_i * half_i + half_q * half_q).sum(axis=1)
+    e_full = (full_i * full_i + full_q * full_q).sum(axis=1)
+    pr = np.zeros(total, dtype=np.int64)
+    pi = np.zeros(total, dtype=np.int64)
+    ec = np.zeros(total, dtype=np.int64)
+    eh = np.zeros(total, dtype=np.int64)
+    valid = np.zeros(total, dtype=bool)
+    cuts = list(restarts) + [total]
+    for j, (start, stop) in enumerate(zip(cuts[:-1], cuts[1:])):
+        half = n_after[j] // 2
+        idx = np.arange(stop - start)
+        sub = idx >= half
+        seg = slice(start, stop)
+        pr[seg] = np.cumsum(new_re[seg] - np.where(sub, old_re[seg], 0))
+        pi[seg] = np.cumsum(new_im[seg] - np.where(sub, old_im[seg], 0))
+        ec[seg] = np.cumsum(e_cur[seg] - np.where(sub, e_half[seg], 0))
+        eh[seg] = np.cumsum(e_half[seg] - np.where(sub, e_full[seg], 0))
+        valid[seg] = idx >= half - 1
+    return pr, pi, np.maximum(ec, eh), valid
+
+
+def run_logic(times, above, valid, prm, pim, hold, n_at, l_search, search, checks,
+              kill=(), skip=()):
+    """Group-by-group run logic. n_at[k]: N in force at group k. checks: list
+    of (first group index at which the check is armed, lo, hi). Returns found
+    events and check results, each with the group index that produced it."""
+    hold = max(1, hold)
+    found = []
+    results = []
+    run = 0
+    sr = si = 0
+    start = end = 0
+    pending = None
+    check_iter = iter(sorted(checks, key=lambda c: c[0]))
+    next_check = next(check_iter, None)
+    for k in range(len(times)):
+        if k in kill:
+            run = 0
+            pending = None
+        if k in skip:
+            continue
+        n = int(n_at[k])
+        run_max = 2 * n
+        while next_check is not None and next_check[0] <= k:
+            pending = dict(lo=next_check[1], hi=next_check[2], ok=False)
+            next_check = next(check_iter, None)
+        hit = bool(valid[k] and above[k])
+        run_next = run if run > run_max else run + 1
+        if pending is not None and not search[k]:
+            t = times[k]
+            lo_d = (t - pending["lo"]) & MASK32
+            hi_d = (pending["hi"] - t) & MASK32
+            if lo_d < 2 ** 31 and hi_d < 2 ** 31 and hit and run_next >= hold:
+                pending["ok"] = True
+            if hi_d >= 2 ** 31:
+                results.append(dict(index=k, ok=pending["ok"]))
+                pending = None
+        elif search[k]:
+            pending = None
+        if hit:
+            if run == 0:
+                start = times[k]
+                sr, si = int(prm[k]), int(pim[k])
+            elif run <= run_max:
+                sr += int(prm[k])
+                si += int(pim[k])
+            run = run_next
+            end = times[k]
+            continue
+        if hold <= run <= run_max and search[k]:
+            span = (end - start) & MASK32
+            mid = (start + (span >> 1)) & MASK32
+            pre = (mid - (n - 1) - l_search // 2) & MASK32
+            mag = abs(sr) | abs(si)
+            sh = max(0, int(mag).bit_length() - SUM_NORM_W)
+            _, _, ang = cordic_model.cordic([sr >> sh], [si >> sh], [0], [False], 18, 16, 16)
+            ang = int(ang[0])
+            log2n = n.bit_length() - 1
+            inc = (ang << (17 - log2n)) & MASK32
+            found.append(dict(index=k, pre=pre, inc=inc, angle=ang, run=run, mid=mid))
+        run = 0
+    return found, results

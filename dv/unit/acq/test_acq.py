@@ -1,0 +1,381 @@
+# =============================================================================
+# test_acq.py : acquisition tests on NumPy streams played as delay-line taps
+# =============================================================================
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+import acq_model as am
+
+MASK32 = am.MASK32
+BASE = 8               # reset rows before the first group
+FOUND_LATENCY = 36     # last slot of the group ending the run to acq_found
+CHECK_LATENCY = 14     # last slot of the deciding group to acq_chk_valid
+RESULT_LATENCY = 13    # last slot of a group to its threshold decision
+
+
+def ncode(n):
+    return n.bit_length() - 1 - 8
+
+
+def cfg_word(n, l, b=16):
+    return ncode(n) | ((l // 8) << 3) | ({8: 0, 16: 1, 32: 2}[b] << 11)
+
+
+def desc_word(sym, n, l, b=16):
+    # seq 0, frame 0, symbol index at bit 32, N at 44, L at 47, B at 55
+    return (sym << 32) | (ncode(n) << 44) | ((l // 8) << 47) | ({8: 0, 16: 1, 32: 2}[b] << 55)
+
+
+class Scenario:
+    """Group stream, tap lags and per-cycle control for one play."""
+
+    def __init__(self, ants, r_i, r_q, t_off=0):
+        self.ants = ants
+        self.groups = r_i.shape[0]
+        self.r_i = np.zeros((self.groups, 4), dtype=np.int64)
+        self.r_q = np.zeros((self.groups, 4), dtype=np.int64)
+        self.r_i[:, :ants] = r_i[:, :ants]
+        self.r_q[:, :ants] = r_q[:, :ants]
+        self.t_off = t_off
+        self.cycles = BASE + 4 * self.groups + 64
+        n = self.cycles
+        self.rst_n = np.ones(n, dtype=np.int64)
+        self.rst_n[:BASE - 2] = 0
+        self.search = np.ones(n, dtype=np.int64)
+        self.search_start = np.zeros(n, dtype=np.int64)
+        self.rgn_valid = np.zeros(n, dtype=np.int64)
+        self.sched = np.zeros(n, dtype=np.int64)
+        self.desc = [0] * n
+        self.cfg = np.zeros(n, dtype=np.int64)
+        self.thresh = np.zeros(n, dtype=np.int64)
+        self.plateau = np.zeros(n, dtype=np.int64)
+        self.lag = np.zeros(self.groups, dtype=np.int64)
+
+    def cycle_of(self, group, slot=0):
+        return BASE + 4 * group + slot
+
+    def time_of(self, group):
+        return (self.t_off + group) & MASK32
+
+    def taps(self):
+        idx = np.arange(self.groups)
+        hi = idx - self.lag // 2
+        fi = idx - self.lag
+        def pick(x, j):
+            out = x[np.maximum(j, 0)]
+            out[j < 0] = 0
+            return out
+        return (self.r_i, self.r_q, pick(self.r_i, hi), pick(self.r_q, hi),
+                pick(self.r_i, fi), pick(self.r_q, fi))
+
+    def write(self, path):
+        ci, cq, hi, hq, fi, fq = self.taps()
+        with open(path, "w") as handle:
+            for c in range(self.cycles):
+                w = int(self.rst_n[c]) | int(self.search[c]) << 1 | int(self.search_start[c]) << 2
+                w |= int(self.rgn_valid[c]) << 3
+                g, s = divmod(c - BASE, 4)
+                if c >= BASE and g < self.groups and s < self.ants:
+                    w |= 1 << 4 | s << 5 | self.time_of(g) << 7
+                    for v, off in ((ci[g, s], 39), (cq[g, s], 55), (hi[g, s], 71),
+                                   (hq[g, s], 87), (fi[g, s], 103), (fq[g, s], 119)):
+                        w |= (int(v) & 0xFFFF) << off
+                w |= int(self.cfg[c]) << 135 | int(self.thresh[c]) << 161
+                w |= int(self.plateau[c]) << 177 | (int(self.sched[c]) & MASK32) << 189
+                w |= int(self.desc[c]) << 221
+                handle.write(f"{w:080x}\n")
+
+    def model(self):
+        """Expected events from the specification's rules."""
+        ci, cq, hi, hq, fi, fq = self.taps()
+        n_cfg = lambda c: 256 << (int(self.cfg[c]) & 7)
+        restarts, n_after, invalid = [], [], []
+        count = 8
+        pending = ("count", None, None)
+        n_force = 1024
+        search_groups = np.zeros(self.groups, dtype=bool)
+        checks = []
+        prev_act = None
+        resets, starts = [], []
+        for c in range(self.cycles):
+            if not self.rst_n[c]:
+                g = max(0, (c - BASE + 3) // 4)
+                if not resets or resets[-1][1] != c - 1:
+                    resets.append([c, c])
+                    invalid.append(g)
+                    checks = [x for x in checks if x[0] < c]
+                resets[-1][1] = c
+                pending, count, n_force, prev_act = ("count", None, None), 8, 1024, 1024
+                continue
+            g, s = divmod(c - BASE, 4)
+            is_group = c >= BASE and g < self.groups and s == 0
+            act = n_cfg(c)
+            change = self.search[c] and act != prev_act
+            prev_act = act
+            if is_group and pending is not None:
+                due = count == 0 if pending[0] == "count" else \
+                    ((self.time_of(g) - pending[1]) & MASK32) < 2 ** 31
+                if due and not (self.search_start[c] or change):
+                    restarts.append(g)
+                    n_force = act if pending[0] == "count" else pending[2]
+                    n_after.append(n_force)
+                    pending = None
+                elif pending[0] == "count":
+                    count -= 1
+            if self.search_start[c]:
+                starts.append(c)
+            if self.search_start[c] or change:
+                pending, count = ("count", None, None), 8
+                invalid.append(g + 1 if s > 0 else g)
+            elif self.rgn_valid[c] and ((self.desc[c] >> 32) & 0xFF) == 0 and not self.search[c]:
+                d_n = 256 << ((self.desc[c] >> 44) & 7)
+                d_l = ((self.desc[c] >> 47) & 0xFF) * 8
+                d_b = 8 << ((self.desc[c] >> 55) & 3)
+                if d_n != n_force:
+                    pending = ("time", (int(self.sched[c]) - 2 * d_b + 8) & MASK32, d_n)
+                lo = (int(self.sched[c]) + d_n - 1 - d_n // 16) & MASK32
+                hi_t = (int(self.sched[c]) + d_n - 1 + d_l + d_n // 16) & MASK32
+                checks.append((c + 2, lo, hi_t))
+        pr, pi, r, valid = am.tap_sums(ci, cq, hi, hq, fi, fq, restarts, n_after)
+        for start in invalid:
+            nxt = [x for x in restarts if x >= start]
+            stop = nxt[0] if nxt else self.groups
+            valid[start:stop] = False
+        n_at = np.zeros(self.groups, dtype=np.int64)
+        cur = 1024
+        marks = dict(zip(restarts, n_after))
+        for g in range(self.groups):
+            cur = marks.get(g, cur)
+            n_at[g] = cur
+        result_cycle = np.array([self.cycle_of(g, self.ants - 1) + RESULT_LATENCY
+                                 for g in range(self.groups)])
+        thresh = int(self.thresh[BASE])
+        above, prm, pim = am.metric(pr, pi, r, thresh)
+        search = np.array([bool(self.search[min(c, self.cycles - 1)]) for c in result_cycle])
+        check_groups = [(int(np.searchsorted(result_cycle, c0)), lo, hi_t) for c0, lo, hi_t in checks]
+        l_search = ((int(self.cfg[BASE]) >> 3) & 0xFF) * 8
+        times = [self.time_of(g) for g in range(self.groups)]
+        kill, skip = set(), set()
+        for c0, c1 in resets:
+            for g in range(self.groups):
+                tap = self.cycle_of(g, self.ants - 1)
+                if tap <= c1 and result_cycle[g] >= c0:
+                    skip.add(g)
+            kill.add(int(np.searchsorted(result_cycle, c1 + 1)))
+        for c0 in starts:
+            kill.add(int(np.searchsorted(result_cycle, c0 + 1)))
+        found, results = am.run_logic(times, above, valid, prm, pim, int(self.plateau[BASE]),
+                                      n_at, l_search, search, check_groups, kill, skip)
+        trace = {self.time_of(g): bool(above[g] and valid[g]) for g in range(self.groups)}
+        for f in found:
+            f["cycle"] = int(result_cycle[f["index"]]) + FOUND_LATENCY - RESULT_LATENCY
+        for r_ in results:
+            r_["cycle"] = int(result_cycle[r_["index"]]) + CHECK_LATENCY - RESULT_LATENCY
+        return found, results, trace
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.load.value = 0
+    dut.play_len.value = 0
+    await ClockCycles(dut.clk, 3)
+
+
+async def play(dut, scen):
+    scen.write("stim.hex")
+    await FallingEdge(dut.clk)
+    dut.play_len.value = scen.cycles
+    dut.load.value = 1
+    await FallingEdge(dut.clk)
+    dut.load.value = 0
+    await RisingEdge(dut.done)
+    await ClockCycles(dut.clk, 2)
+    found, checks, trace = [], [], {}
+    with open("capture.txt") as handle:
+        for line in handle:
+            f = line.split()
+            if f[0] == "F":
+                found.append(dict(cycle=int(f[1]), pre=int(f[2], 16), inc=int(f[3], 16)))
+            elif f[0] == "C":
+                checks.append(dict(cycle=int(f[1]), ok=int(f[2])))
+            else:
+                trace[int(f[2], 16)] = bool(int(f[3]))
+    return found, checks, trace
+
+
+def compare(scen, got, label):
+    g_found, g_checks, g_trace = got
+    e_found, e_checks, e_trace = scen.model()
+    mism = [t for t, v in e_trace.items() if t in g_trace and g_trace[t] != v]
+    assert not mism, f"{label}: threshold decisions differ at times {mism[:5]}"
+    assert [(f["cycle"], f["pre"], f["inc"]) for f in g_found] == \
+        [(f["cycle"], f["pre"], f["inc"]) for f in e_found], \
+        f"{label}: found {g_found} expected {e_found}"
+    assert [(c["cycle"], c["ok"]) for c in g_checks] == \
+        [(c["cycle"], int(c["ok"])) for c in e_checks], \
+        f"{label}: checks {g_checks} expected {e_checks}"
+    return e_found, e_checks
+
+
+def s32(x):
+    x &= MASK32
+    return x - 2 ** 32 if x >= 2 ** 31 else x
+
+
+def sizes(dut):
+    top = int(dut.LOG2_NMAX.value)
+    return [256 << k for k in range(top - 7)]
+
+
+@cocotb.test()
+async def search_sweep(dut):
+    """N 256 up to N max, short and long L, 5 to 30 dB, CFO within +-0.9
+    subcarrier: bit-exact events, position bound and coarse CFO accuracy."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(11)
+    worst = {}
+    for n in sizes(dut):
+        for l in (max(8, n // 32), n // 4):
+            for snr in (5, 30) if n != 1024 else (5, 10, 20, 30):
+                cfo = float(rng.uniform(-0.9, 0.9))
+                lead = int(rng.integers(n, 2 * n))
+                r_i, r_q, t0s = am.make_stream(n, l, 1, 2, lead, rng, snr, cfo, ants, tail=n)
+                t_off = int(rng.integers(0, 2 ** 32)) if snr == 30 else 2 ** 32 - lead - n
+                scen = Scenario(ants, r_i, r_q, t_off)
+                scen.lag[:] = n
+                scen.cfg[:] = cfg_word(n, l)
+                scen.thresh[:] = int(0.5 * 65536)
+                scen.plateau[:] = 16
+                got = await play(dut, scen)
+                label = f"N={n} L={l} {snr} dB cfo {cfo:+.3f}"
+                e_found, _ = compare(scen, got, label)
+                for t0 in t0s:
+                    errs = [s32(f["pre"] - scen.time_of(t0)) for f in got[0]]
+                    near = [e for e in errs if abs(e) <= n // 4]
+                    assert near, f"{label}: preamble at {t0} not found ({errs})"
+                    err = min(near, key=abs)
+                    f = got[0][errs.index(err)]
+                    cfo_err = s32(f["inc"]) * n / 2 ** 32 - cfo
+                    worst[n] = max(worst.get(n, (0, 0)), (abs(err), abs(cfo_err)))
+                    assert abs(err) <= n // 32 + 8, f"{label}: position error {err}"
+                    assert abs(cfo_err) <= 0.05, f"{label}: CFO error {cfo_err:.4f}"
+                assert len(got[0]) == len(t0s), f"{label}: extra found events {got[0]}"
+    for n, (err, cfo_err) in sorted(worst.items()):
+        dut._log.info("N=%d worst position error %d (bound %d), CFO error %.4f",
+                      n, err, n // 32 + 8, cfo_err)
+
+
+def tracked(dut, rng, n1, n2, l, frames1, frames2, missing=(), snr=20, k_data=1):
+    """Search at n1, then tracking with region descriptors; the taps switch
+    to n2 at the first n2 preamble region start."""
+    ants = int(dut.NUM_ANT.value)
+    cfo = 0.3
+    lead = 3 * n1 // 2
+    parts_i, parts_q = [], []
+    t0s, ns = [], []
+    pos = lead
+    segs = [(n1, frames1), (n2, frames2)]
+    sym_list = []
+    for n, count in segs:
+        for f in range(count):
+            for j in range(k_data + 1):
+                sym_list.append((pos, n, j))
+                pos += n + l
+    total = pos + n2
+    clean = np.zeros(total, dtype=complex)
+    for p, n, j in sym_list:
+        body = am.preamble_body(n) if (j == 0 and p not in missing) else am.data_body(n, rng)
+        clean[p:p + l + n] = np.concatenate([body[-l:], body])
+    clean *= np.exp(2j * np.pi * cfo * np.arange(total) / n1)
+    std = 3000 / np.sqrt(10 ** (snr / 10))
+    r_i = np.zeros((total, ants), dtype=np.int64)
+    r_q = np.zeros((total, ants), dtype=np.int64)
+    for a in range(ants):
+        x = clean * 3000 + rng.normal(0, std / np.sqrt(2), total) + 1j * rng.normal(0, std / np.sqrt(2), total)
+        r_i[:, a] = np.clip(np.round(x.real), -32768, 32767)
+        r_q[:, a] = np.clip(np.round(x.imag), -32768, 32767)
+    scen = Scenario(ants, r_i, r_q, t_off=5000)
+    scen.cfg[:] = cfg_word(n1, l)
+    scen.thresh[:] = int(0.5 * 65536)
+    scen.plateau[:] = 16
+    scen.lag[:] = n1
+    first_pre = sym_list[0][0]
+    # tracking starts after the first preamble's plateau
+    track_from = scen.cycle_of(first_pre + n1 + l + 3 * n1 // 8)
+    scen.search[track_from:] = 0
+    expect = []
+    b = 16
+    for p, n, j in sym_list[k_data + 1:]:
+        rgn_start = p - 2 * b
+        c = scen.cycle_of(rgn_start - 32, 1)
+        scen.rgn_valid[c] = 1
+        scen.sched[c] = scen.time_of(p)
+        scen.desc[c] = desc_word(j, n, l, b)
+        if j == 0:
+            if n != n1:
+                scen.lag[rgn_start:] = n
+            expect.append(p not in missing)
+    return scen, expect
+
+
+@cocotb.test()
+async def n_change_confirmed(dut):
+    """While tracking, preambles are confirmed before and after an N change,
+    growing and shrinking, with the sums restarted at the new region."""
+    await start(dut)
+    rng = np.random.default_rng(12)
+    nmax = sizes(dut)[-1]
+    for n1, n2 in ((512, 1024), (1024, 256), (256, nmax)):
+        scen, expect = tracked(dut, rng, n1, n2, 32, 3, 3)
+        got = await play(dut, scen)
+        _, e_checks = compare(scen, got, f"{n1}->{n2}")
+        assert [c["ok"] for c in got[1]] == [int(x) for x in expect], \
+            f"{n1}->{n2}: checks {got[1]} expected {expect}"
+
+
+@cocotb.test()
+async def missed_preamble(dut):
+    """A preamble replaced by a data symbol is reported missed, the next one
+    confirmed."""
+    await start(dut)
+    rng = np.random.default_rng(13)
+    n, l = 512, 64
+    lead = 3 * n // 2
+    frame = 2 * (n + l)
+    missing = (lead + 2 * frame, lead + 4 * frame)
+    scen, expect = tracked(dut, rng, n, n, l, 3, 3, missing=missing)
+    got = await play(dut, scen)
+    compare(scen, got, "missed")
+    assert [c["ok"] for c in got[1]] == [int(x) for x in expect]
+    assert expect.count(False) == 2 and expect.count(True) >= 2
+
+
+@cocotb.test()
+async def reset_and_search_restart(dut):
+    """A reset inside a plateau and a search start inside another: the sums
+    restart, nothing is reported from partial sums, later preambles are found."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(14)
+    n, l = 512, 64
+    r_i, r_q, t0s = am.make_stream(n, l, 1, 4, n, rng, 20, -0.4, ants, tail=n)
+    scen = Scenario(ants, r_i, r_q, t_off=100)
+    scen.lag[:] = n
+    scen.cfg[:] = cfg_word(n, l)
+    scen.thresh[:] = int(0.5 * 65536)
+    scen.plateau[:] = 16
+    cut = scen.cycle_of(t0s[0] + n + l // 2, 2)
+    scen.rst_n[cut:cut + 3] = 0
+    scen.search_start[scen.cycle_of(t0s[2] + n + l // 2, 2)] = 1
+    # a change of the active N in search restarts the sums too
+    swap = scen.cycle_of(t0s[3] - 400, 2)
+    scen.cfg[swap:swap + 40] = cfg_word(1024, l)
+    got = await play(dut, scen)
+    e_found, _ = compare(scen, got, "restart")
+    pres = [s32(f["pre"] - scen.time_of(t0s[1])) for f in got[0]]
+    assert any(abs(e) <= n // 32 + 8 for e in pres), pres
+    assert not any(abs(s32(f["pre"] - scen.time_of(t0s[0]))) < n // 4 for f in got[0])

@@ -1,0 +1,14 @@
+# =============================================================================
+# test.mk : input stage tests
+# =============================================================================
+
+TB_TOP            := tb_input
+TB_MODULE         := test_input
+TB_DUT            := vz_input
+TB_RUNS           := small large
+TB_FILES          := rtl/common/vz_cordic.v \
+                     rtl/input/vz_input.v \
+                     dv/sva/vz_input_sva.sv \
+                     dv/unit/input/tb_input.sv
+TB_PARAMS_small   := NUM_ANT=2 LOG2_NMAX=11
+TB_PARAMS_large   := NUM_ANT=4 LOG2_NMAX=12

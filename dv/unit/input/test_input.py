@@ -1,0 +1,390 @@
+# =============================================================================
+# test_input.py : input stage tests against the cycle model
+# =============================================================================
+
+import math
+import os
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+import input_model as im
+
+
+def num_ant(dut):
+    return int(dut.NUM_ANT.value)
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.load.value = 0
+    dut.play_len.value = 0
+    dut.drv_rst_n.value = 0
+    dut.drv_adc_valid.value = 0
+    dut.drv_adc_i.value = 0
+    dut.drv_adc_q.value = 0
+    dut.drv_ctrl.value = 0
+    dut.drv_acq_cfo_inc.value = 0
+    dut.drv_est_inc.value = 0
+    await ClockCycles(dut.clk, 3)
+
+
+async def play(dut, stim):
+    stim.write("stim.hex")
+    await FallingEdge(dut.clk)
+    dut.play_len.value = stim.n
+    dut.load.value = 1
+    await FallingEdge(dut.clk)
+    dut.load.value = 0
+    await RisingEdge(dut.done)
+    await ClockCycles(dut.clk, 2)
+    return im.read_capture("capture.txt", num_ant(dut))
+
+
+def base_stim(cycles, ants, rng, dc_shift=10, pwr_len=4, lop=0, amp=8000):
+    stim = im.Stim(cycles, ants)
+    stim.ant_en[:] = (1 << ants) - 1
+    stim.dc_shift[:] = dc_shift
+    stim.pwr_len[:] = pwr_len
+    stim.lop_level[:] = lop
+    stim.cfo_shift[:] = 3
+    stim.i[:, :] = np.clip(np.round(rng.normal(0, amp, (cycles, 4))), -32768, 32767)
+    stim.q[:, :] = np.clip(np.round(rng.normal(0, amp, (cycles, 4))), -32768, 32767)
+    return stim
+
+
+def strobe(stim, ant, start, stop, offset, period=4, drop=None):
+    for k in range(start + offset, stop, period):
+        if drop is None or not drop(k):
+            stim.valid[k, ant] = True
+
+
+def compare(rows, exp, stim, ants, label):
+    assert len(rows) == stim.n, f"{label}: {len(rows)} captured cycles for {stim.n}"
+    groups = 0
+    for k, row in enumerate(rows):
+        where = f"{label} cycle {k}"
+        assert row["td_valid"] == exp["td_valid"][k], f"{where}: td_valid {row['td_valid']}"
+        assert row["slot"] == exp["slot"][k], f"{where}: slot {row['slot']} != {exp['slot'][k]}"
+        if row["td_valid"]:
+            got = (row["i"], row["q"], row["time"])
+            want = (exp["i"][k], exp["q"][k], exp["time"][k])
+            assert got == want, f"{where}: TD (i, q, time) {got} expected {want}"
+            groups += row["slot"] == 0
+        assert row["inc"] == exp["inc"][k], f"{where}: inc {row['inc']:#x} != {exp['inc'][k]:#x}"
+        for name in ("ovf", "clip", "lop", "pwr_valid", "ant_en"):
+            assert row[name] == exp[name][k], f"{where}: {name} {row[name]} != {exp[name][k]}"
+        assert row["pwr"] == list(exp["pwr"][k]), f"{where}: pwr {row['pwr']} != {list(exp['pwr'][k])}"
+    return groups
+
+
+def signed16(value):
+    return value - 65536 if value >= 32768 else value
+
+
+@cocotb.test()
+async def td_framing_skew(dut):
+    """Strobe skew of 0 to 3 cycles, changing skew and missing strobes: every
+    group is released once, the bus framing and values match the model."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(1)
+    n = 12000
+    stim = base_stim(n, ants, rng)
+    for seg, (lo, hi) in enumerate([(8, 4000), (4000, 8000), (8000, n)]):
+        skews = rng.integers(0, 4, ants)
+        skews[rng.integers(0, ants)] = 0
+        if seg == 1:
+            skews[:] = 0
+            skews[-1] = 3
+        for a in range(ants):
+            strobe(stim, a, lo, hi, int(skews[a]),
+                   drop=(lambda k: (k // 4) % 97 == 13) if seg == 2 else None)
+    exp, groups = im.model(stim, ants)
+    rows = await play(dut, stim)
+    seen = compare(rows, exp, stim, ants, "skew")
+    sent = int(stim.valid[:, 0].sum())
+    assert sent - 2 <= len(groups) <= sent and seen >= sent - 10, f"{sent} samples, {len(groups)} groups"
+    assert not any(r["ovf"] for r in rows)
+
+
+@cocotb.test()
+async def disabled_antennas(dut):
+    """Enables are taken at search start; disabled slots carry zeros, report
+    zero power and are ignored by the release and the clip count."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(2)
+    n = 9000
+    stim = base_stim(n, ants, rng, pwr_len=3)
+    for a in range(ants):
+        strobe(stim, a, 8, n, a % 4)
+    pattern = 0b0101 if ants == 4 else 0b01
+    stim.ant_en[2000:] = pattern
+    stim.search_start[2001] = 1
+    # a disabled antenna with full-scale samples and a stalled strobe
+    stim.i[3000:, 1] = 32767
+    stim.valid[5000:, 1] = False
+    stim.ant_en[6000:] = (1 << ants) - 1
+    stim.search_start[6003] = 1
+    exp, groups = im.model(stim, ants)
+    rows = await play(dut, stim)
+    compare(rows, exp, stim, ants, "disable")
+    zero_slots = [r for r in rows[2100:5900] if r["td_valid"] and r["slot"] == 1]
+    assert zero_slots and all(r["i"] == 0 and r["q"] == 0 for r in zero_slots)
+    assert any(r["td_valid"] for r in rows[5200:5900]), "release stalled by a disabled antenna"
+    assert not any(r["clip"] for r in rows[2100:5900])
+    # the stalled antenna holds every group once it is enabled again
+    assert not any(r["td_valid"] for r in rows[6200:n])
+
+
+@cocotb.test()
+async def overflow(dut):
+    """An antenna that runs fast overflows its FIFO; each lost sample pulses
+    in_ovf and a search start realigns the FIFOs."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(3)
+    n = 6000
+    stim = base_stim(n, ants, rng)
+    for a in range(ants):
+        strobe(stim, a, 8, 2000, 1)
+        strobe(stim, a, 3000, n, 2)
+    strobe(stim, ants - 1, 2000, 3000, 0, period=3)
+    for a in range(ants - 1):
+        strobe(stim, a, 2000, 3000, 1)
+    stim.search_start[3100] = 1
+    exp, groups = im.model(stim, ants)
+    rows = await play(dut, stim)
+    compare(rows, exp, stim, ants, "overflow")
+    lost = sum(bin(r["ovf"]).count("1") for r in rows)
+    assert lost > 50, f"only {lost} overflow pulses"
+    assert all(r["ovf"] in (0, 1 << (ants - 1)) for r in rows)
+    assert not any(r["ovf"] for r in rows[3200:])
+
+
+@cocotb.test()
+async def dc_power_clip_lop(dut):
+    """DC removal, window power, clip pulses and loss of power against the
+    model, and against the float expectations they stand for."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(4)
+    n = 40000
+    shift = 6
+    stim = base_stim(n, ants, rng, dc_shift=shift, pwr_len=6, lop=64, amp=3000)
+    for a in range(ants):
+        strobe(stim, a, 8, n, (3 * a) % 4)
+        stim.i[:, a] += 1500 * (a + 1)
+        stim.q[:, a] -= 700 * (a + 1)
+    stim.i[:, :] = np.clip(stim.i, -32768, 32767)
+    stim.q[:, :] = np.clip(stim.q, -32768, 32767)
+    # a few full-scale samples
+    for k in (9000, 9004, 12344, 20000):
+        stim.i[k, 0] = 32767
+        stim.q[k + (3 * (ants - 1)) % 4, ants - 1] = -32768
+    # silence, then signal again
+    stim.i[24000:30000, :] = 0
+    stim.q[24000:30000, :] = 0
+    exp, groups = im.model(stim, ants)
+    rows = await play(dut, stim)
+    compare(rows, exp, stim, ants, "dc")
+    # converged DC estimate removes the offset
+    td = [(r["slot"], signed16(r["i"]), signed16(r["q"])) for r in rows[16000:24000] if r["td_valid"]]
+    for a in range(ants):
+        vals = np.array([(i, q) for s, i, q in td if s == a], dtype=float)
+        assert abs(vals[:, 0].mean()) < 150 and abs(vals[:, 1].mean()) < 150, vals.mean(axis=0)
+        reported = [r["pwr"][a] for r in rows[16000:24000] if r["pwr_valid"]]
+        assert reported and abs(np.mean(reported) / (2 * 3000 ** 2) - 1) < 0.1, np.mean(reported)
+    assert sum(bin(r["clip"]).count("1") for r in rows) >= 8
+    lops = [k for k, r in enumerate(rows) if r["lop"]]
+    assert len(lops) == 1 and 24000 < lops[0] < 26000, lops
+
+
+@cocotb.test()
+async def nco_increment_timing(dut):
+    """The increment changes only at a symbol boundary while locked, the
+    estimate loop and gating follow the model, the phase stays continuous."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(5)
+    n = 20000
+    stim = base_stim(n, ants, rng, dc_shift=0)
+    for a in range(ants):
+        strobe(stim, a, 8, n, 0)
+    # a constant tone at 0.01 cycles per group on every antenna
+    k = np.arange(n)
+    tone = 0.01
+    stim.i[:, :] = np.round(12000 * np.cos(2 * np.pi * tone * (k // 4)))[:, None]
+    stim.q[:, :] = np.round(12000 * np.sin(2 * np.pi * tone * (k // 4)))[:, None]
+    inc_tone = int(round(tone * 2 ** 32))
+    stim.lock[600:] = 1
+    stim.found[500] = 1
+    stim.acq_inc[500] = inc_tone - 40000
+    for b in range(1000, n, 1100):
+        stim.bound[b] = 1
+    stim.bound[300] = 1
+    # estimates before and after the first boundary
+    for e in range(700, n, 1100):
+        stim.est_valid[e] = 1
+        stim.est_ok[e] = 1 if (e // 1100) % 3 else 0
+        stim.est_inc[e] = 40000 // 2 + int(rng.integers(-100, 100))
+    stim.est_valid[1002] = 1
+    stim.est_ok[1002] = 1
+    stim.est_inc[1002] = 5000
+    # a boundary while unlocked is ignored
+    stim.est_valid[7950] = stim.est_ok[7950] = 1
+    stim.est_inc[7950] = 30000
+    stim.lock[8000:8500] = 0
+    stim.bound[8200] = 1
+    # a second lock closes the estimate gate until the next boundary
+    stim.found[12050] = 1
+    stim.acq_inc[12050] = 7000
+    stim.est_valid[12200] = stim.est_ok[12200] = 1
+    stim.est_inc[12200] = -90000
+    stim.est_valid[13300] = stim.est_ok[13300] = 1
+    stim.est_inc[13300] = -20000
+    exp, groups = im.model(stim, ants)
+    rows = await play(dut, stim)
+    compare(rows, exp, stim, ants, "nco")
+    incs = sorted(set(r["inc"] for r in rows))
+    assert len(incs) >= 4
+    # derotated tone: phase step per group equals tone minus increment in force
+    # Rebuild the NCO phase from the captured increments, taken in the
+    # release cycle of each group, and remove it with the tone.
+    psi = 0.0
+    resid = []
+    for k, r in enumerate(rows):
+        if r["td_valid"] and r["slot"] == 0 and k >= im.TD_LATENCY:
+            z = complex(signed16(r["i"]), signed16(r["q"]))
+            ideal = 2 * np.pi * (tone * r["time"]) + psi
+            resid.append(np.angle(z * np.exp(-1j * ideal)))
+            psi -= 2 * np.pi * im.s32(rows[k - im.TD_LATENCY]["inc"]) / 2 ** 32
+    resid = np.unwrap(np.array(resid))
+    assert np.ptp(resid) < 0.01, f"phase wanders by {np.ptp(resid):.4f} rad"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """A reset in mid-traffic clears the FIFOs, time base and loop; a sample in
+    the first cycle after reset is accepted."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(6)
+    n = 6000
+    stim = base_stim(n, ants, rng)
+    for a in range(ants):
+        strobe(stim, a, 4, n, a % 3)
+    stim.lock[100:] = 1
+    stim.found[200] = 1
+    stim.acq_inc[200] = 123456789
+    stim.bound[400] = 1
+    stim.rst_n[3001:3005] = 0
+    for a in range(ants):
+        stim.valid[3005, a] = True
+    exp, groups = im.model(stim, ants)
+    rows = await play(dut, stim)
+    compare(rows, exp, stim, ants, "reset")
+    after = [r for r in rows[3005:3100] if r["td_valid"]]
+    assert after and after[0]["time"] == 0
+    assert rows[3004]["inc"] == 0
+
+
+async def drive_cycle(dut, valid, i, q, ctrl):
+    dut.drv_adc_valid.value = valid
+    dut.drv_adc_i.value = i
+    dut.drv_adc_q.value = q
+    word = 0
+    for bit, val in ctrl.items():
+        word |= int(val) << bit
+    dut.drv_ctrl.value = word
+    await FallingEdge(dut.clk)
+
+
+@cocotb.test()
+async def reacquisition_cfo(dut):
+    """True CFO +0.8 subcarrier: lock, lose lock, reacquire; the increment in
+    force stays within 0.02 subcarrier of 0.8."""
+    await start(dut)
+    ants = num_ant(dut)
+    N = 256
+    sub = 2 ** 32 / N
+    true_cfo = 0.8
+    rng = np.random.default_rng(7)
+    half = rng.normal(0, 6000, N // 2) + 1j * rng.normal(0, 6000, N // 2)
+    base = np.tile(half, 64)
+    groups = len(base)
+    sig = base * np.exp(2j * np.pi * true_cfo * np.arange(groups) / N)
+    sig_i = np.clip(np.round(sig.real), -32768, 32767).astype(int)
+    sig_q = np.clip(np.round(sig.imag), -32768, 32767).astype(int)
+
+    # control bits in drv_ctrl: ant_en 11, dc_shift 15, pwr_len 19, cfo_shift 23
+    ctrl_static = {}
+    regs = ((1 << ants) - 1) << 11 | (0 << 15) | (4 << 19) | (4 << 23)
+    dut.drv_rst_n.value = 1
+    captured = []
+    events = {}
+
+    def measure(samples):
+        # residual CFO from the lag-N/2 correlation of the derotated samples
+        x = np.array(samples)
+        p = np.sum(x[N // 2:] * np.conj(x[:-N // 2]))
+        return np.angle(p) / np.pi
+
+    async def run_groups(first, count, found_inc=None, lock=0, search=False, bound_every=0):
+        nonlocal captured
+        out = []
+        for g in range(first, first + count):
+            for slot in range(4):
+                ctrl = {}
+                word = regs
+                if slot == 0 and g == first and search:
+                    word |= 1 << 5
+                if lock:
+                    word |= 1 << 6
+                if slot == 1 and g == first and found_inc is not None:
+                    word |= 1 << 8
+                    dut.drv_acq_cfo_inc.value = found_inc & im.MASK32
+                if slot == 2 and bound_every and (g - first) % bound_every == bound_every - 1:
+                    word |= 1 << 7
+                dut.drv_ctrl.value = word
+                valid = ((1 << ants) - 1) if slot == 0 else 0
+                iv = sum((int(sig_i[g]) & 0xFFFF) << (16 * a) for a in range(ants))
+                qv = sum((int(sig_q[g]) & 0xFFFF) << (16 * a) for a in range(ants))
+                dut.drv_adc_valid.value = valid
+                dut.drv_adc_i.value = iv
+                dut.drv_adc_q.value = qv
+                await FallingEdge(dut.clk)
+                if int(dut.in_td_valid.value) and int(dut.in_td_slot.value) == 0:
+                    out.append(complex(signed16(int(dut.in_td_i.value)),
+                                       signed16(int(dut.in_td_q.value))))
+        return out
+
+    def total():
+        return im.s32(int(dut.in_nco_inc.value)) / sub
+
+    # search from reset: NCO at zero, measure and lock
+    await run_groups(0, 4, search=True)
+    td = await run_groups(4, 2 * N)
+    first = measure(td[-N:])
+    assert abs(first - true_cfo) < 0.02, first
+    await run_groups(4 + 2 * N, 8, found_inc=int(round(first * sub)), lock=1)
+    await run_groups(12 + 2 * N, 3 * N, lock=1, bound_every=N + 32)
+    locked = total()
+    assert abs(locked - true_cfo) < 0.02, locked
+
+    # loss of lock and search with the increment held
+    g0 = 12 + 5 * N
+    await run_groups(g0, 4, lock=0, search=True)
+    td = await run_groups(g0 + 4, 2 * N)
+    residual = measure(td[-N:])
+    assert abs(residual) < 0.02, residual
+    await run_groups(g0 + 4 + 2 * N, 8, found_inc=int(round(residual * sub)), lock=1)
+    await run_groups(g0 + 12 + 2 * N, 2 * N, lock=1, bound_every=N + 32)
+    again = total()
+    dut._log.info("increment after lock %.4f, after reacquisition %.4f subcarriers", locked, again)
+    assert abs(again - true_cfo) < 0.02, f"reacquired at {again:.3f} subcarriers"
+    td = await run_groups(g0 + 12 + 4 * N, N)
+    assert abs(measure(td)) < 0.02

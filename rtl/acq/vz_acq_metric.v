@@ -1,0 +1,247 @@
+// =============================================================================
+// vz_acq_metric.v : normalized plateau threshold test for acquisition
+// =============================================================================
+
+`include "vz_ports.vh"
+
+module vz_acq_metric (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         sum_valid,
+    input  wire                         sum_full,
+    input  wire        [`VZ_TIME_W-1:0] sum_time,
+    input  wire signed [          45:0] sum_re,
+    input  wire signed [          45:0] sum_im,
+    input  wire signed [          45:0] sum_cur,
+    input  wire signed [          45:0] sum_half,
+    input  wire        [          15:0] thresh,
+    output wire                         result_valid,
+    output wire                         result_above,
+    output wire        [`VZ_TIME_W-1:0] result_time,
+    output wire signed [          17:0] result_re,
+    output wire signed [          17:0] result_im
+);
+
+  localparam TIME_W = `VZ_TIME_W;
+  localparam SUM_W = 46;
+  localparam SHIFT_W = 5;
+  localparam MAN_W = 17;  // normalized R mantissa
+  localparam PM_W = MAN_W + 1;  // normalized P mantissa, signed
+  localparam SQ_W = 2 * PM_W;
+  localparam LHS_W = SQ_W + 1;
+
+  // ===========================================================================
+  // M1: R as the larger half energy
+  // ===========================================================================
+  reg                     m1_valid;
+  reg                     m1_metric;
+  reg        [TIME_W-1:0] m1_time;
+  reg signed [ SUM_W-1:0] m1_re;
+  reg signed [ SUM_W-1:0] m1_im;
+  reg        [ SUM_W-1:0] m1_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m1_valid <= 1'b0;
+    else m1_valid <= sum_valid;
+  end
+
+  always @(posedge clk) begin
+    m1_metric <= sum_full;
+    m1_time   <= sum_time;
+    m1_re     <= sum_re;
+    m1_im     <= sum_im;
+    m1_r      <= (sum_cur > sum_half) ? sum_cur : sum_half;
+  end
+
+  // ===========================================================================
+  // M2: normalization shift
+  // ===========================================================================
+  function [SHIFT_W-1:0] norm_shift;
+    input [SUM_W-1:0] value;
+    integer b;
+    begin
+      norm_shift = {SHIFT_W{1'b0}};
+      for (b = MAN_W; b < SUM_W; b = b + 1)
+      if (value[b]) norm_shift = b[SHIFT_W-1:0] - MAN_W[SHIFT_W-1:0] + 1'b1;
+    end
+  endfunction
+
+  reg                      m2_valid;
+  reg                      m2_metric;
+  reg        [ TIME_W-1:0] m2_time;
+  reg signed [  SUM_W-1:0] m2_re;
+  reg signed [  SUM_W-1:0] m2_im;
+  reg        [  SUM_W-1:0] m2_r;
+  reg        [SHIFT_W-1:0] m2_shift;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m2_valid <= 1'b0;
+    else m2_valid <= m1_valid;
+  end
+
+  always @(posedge clk) begin
+    m2_metric <= m1_metric;
+    m2_time   <= m1_time;
+    m2_re     <= m1_re;
+    m2_im     <= m1_im;
+    m2_r      <= m1_r;
+    m2_shift  <= norm_shift(m1_r);
+  end
+
+  // coarse and fine shift stages
+  reg                     m3_valid;
+  reg                     m3_metric;
+  reg        [TIME_W-1:0] m3_time;
+  reg signed [ SUM_W-1:0] m3_re;
+  reg signed [ SUM_W-1:0] m3_im;
+  reg        [ SUM_W-1:0] m3_r;
+  reg        [       2:0] m3_fine;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m3_valid <= 1'b0;
+    else m3_valid <= m2_valid;
+  end
+
+  always @(posedge clk) begin
+    m3_metric <= m2_metric;
+    m3_time   <= m2_time;
+    m3_re     <= m2_re >>> {m2_shift[SHIFT_W-1:3], 3'b000};
+    m3_im     <= m2_im >>> {m2_shift[SHIFT_W-1:3], 3'b000};
+    m3_r      <= m2_r >> {m2_shift[SHIFT_W-1:3], 3'b000};
+    m3_fine   <= m2_shift[2:0];
+  end
+
+  reg                      m4_valid;
+  reg                      m4_metric;
+  reg         [TIME_W-1:0] m4_time;
+  reg signed  [  PM_W-1:0] m4_re;
+  reg signed  [  PM_W-1:0] m4_im;
+  reg         [ MAN_W-1:0] m4_r;
+  // after the shift only the mantissa bits can be nonzero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ SUM_W-1:0] m3_re_fine;
+  wire signed [ SUM_W-1:0] m3_im_fine;
+  wire        [ SUM_W-1:0] m3_r_fine;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m3_re_fine = m3_re >>> m3_fine;
+  assign m3_im_fine = m3_im >>> m3_fine;
+  assign m3_r_fine  = m3_r >> m3_fine;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m4_valid <= 1'b0;
+    else m4_valid <= m3_valid;
+  end
+
+  always @(posedge clk) begin
+    m4_metric <= m3_metric;
+    m4_time   <= m3_time;
+    m4_re     <= m3_re_fine[PM_W-1:0];
+    m4_im     <= m3_im_fine[PM_W-1:0];
+    m4_r      <= m3_r_fine[MAN_W-1:0];
+  end
+
+  // ===========================================================================
+  // M5 to M8: threshold test without a divider
+  // ===========================================================================
+  reg                     m5_valid;
+  reg                     m5_metric;
+  reg        [TIME_W-1:0] m5_time;
+  reg signed [  PM_W-1:0] m5_re;
+  reg signed [  PM_W-1:0] m5_im;
+  reg        [  SQ_W-1:0] m5_re_sq;
+  reg        [  SQ_W-1:0] m5_im_sq;
+  // fraction bits of the threshold product are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg        [MAN_W+15:0] m5_tr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m5_valid <= 1'b0;
+    else m5_valid <= m4_valid;
+  end
+
+  always @(posedge clk) begin
+    m5_metric <= m4_metric;
+    m5_time   <= m4_time;
+    m5_re     <= m4_re;
+    m5_im     <= m4_im;
+    m5_re_sq  <= m4_re * m4_re;
+    m5_im_sq  <= m4_im * m4_im;
+    m5_tr     <= thresh * m4_r;
+  end
+
+  reg                     m6_valid;
+  reg                     m6_metric;
+  reg        [TIME_W-1:0] m6_time;
+  reg signed [  PM_W-1:0] m6_re;
+  reg signed [  PM_W-1:0] m6_im;
+  reg        [ LHS_W-1:0] m6_lhs;
+  reg        [ MAN_W-1:0] m6_x;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m6_valid <= 1'b0;
+    else m6_valid <= m5_valid;
+  end
+
+  always @(posedge clk) begin
+    m6_metric <= m5_metric;
+    m6_time   <= m5_time;
+    m6_re     <= m5_re;
+    m6_im     <= m5_im;
+    m6_lhs    <= {1'b0, m5_re_sq} + {1'b0, m5_im_sq};
+    m6_x      <= m5_tr[MAN_W+15:16];
+  end
+
+  reg                      m7_valid;
+  reg                      m7_metric;
+  reg        [ TIME_W-1:0] m7_time;
+  reg signed [   PM_W-1:0] m7_re;
+  reg signed [   PM_W-1:0] m7_im;
+  reg        [  LHS_W-1:0] m7_lhs;
+  reg        [2*MAN_W-1:0] m7_rhs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m7_valid <= 1'b0;
+    else m7_valid <= m6_valid;
+  end
+
+  always @(posedge clk) begin
+    m7_metric <= m6_metric;
+    m7_time   <= m6_time;
+    m7_re     <= m6_re;
+    m7_im     <= m6_im;
+    m7_lhs    <= m6_lhs;
+    m7_rhs    <= m6_x * m6_x;
+  end
+
+  reg                     m8_valid;
+  reg                     m8_above;
+  reg        [TIME_W-1:0] m8_time;
+  reg signed [  PM_W-1:0] m8_re;
+  reg signed [  PM_W-1:0] m8_im;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m8_valid <= 1'b0;
+      m8_above <= 1'b0;
+    end else begin
+      m8_valid <= m7_valid;
+      m8_above <= m7_valid & m7_metric & (m7_lhs >= {{(LHS_W - 2 * MAN_W) {1'b0}}, m7_rhs});
+    end
+  end
+
+  always @(posedge clk) begin
+    m8_time <= m7_time;
+    m8_re   <= m7_re;
+    m8_im   <= m7_im;
+  end
+
+
+  assign result_valid = m8_valid;
+  assign result_above = m8_above;
+  assign result_time  = m8_time;
+  assign result_re    = m8_re;
+  assign result_im    = m8_im;
+
+endmodule
