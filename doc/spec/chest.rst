@@ -1,0 +1,247 @@
+Channel Estimator
+=================
+
+``vz_chest`` turns the frequency-domain bus into received values with an
+aligned channel estimate per item. Estimates live on the grid of spacing
+G = D/3 in one RAM word per grid point that holds every antenna. A preamble
+writes every grid point, and each data symbol updates the grid points of its
+own pilots with a recursive time filter. Frequency interpolation is linear
+between neighbouring grid points, so the output runs one and a half grid
+spans behind the input. A stored estimate is aligned to the current symbol on
+its read path: it is rotated by the phase ramp and the common phase that have
+built up since it was written, and shifted by the change of block exponent.
+The RAM is never swept. Second-order trackers predict the phase and timing
+slope of each symbol from the previous ones. Per symbol the unit measures the
+noise of every antenna, derives the combiner weights and reports an SNR.
+
+The unit accepts one item in every cycle and never stalls its input. It is
+split into ``vz_chest_est`` (item framing, alignment, update),
+``vz_chest_stats`` (pilot sums), ``vz_chest_track`` (trackers, noise,
+weights, SNR), ``vz_chest_interp`` (grid-span delay, interpolation) and three
+generated constant tables.
+
+Ports
+-----
+
+The table lists the ports. ``ce_g_exp`` is an addition to the top-level port
+list.
+
+=====================  ===============  ====  ===================================================
+Port                   Width            Dir   Meaning
+=====================  ===============  ====  ===================================================
+clk, rst_n             1                in    clock, asynchronous reset (active low)
+fft_valid/sos/eos      1                in    FD item, first and last item of a symbol
+fft_sc                 SC_W             in    subcarrier k, two's complement (checked only)
+fft_ant                2                in    antenna of the item (checked only)
+fft_i, fft_q           16               in    mantissa of the received value
+fft_desc               DESC_W           in    descriptor, valid with fft_sos
+in_ant_en              NUM_ANT          in    enabled antennas
+reg_ce_tf_shift        3                in    time-filter shift k (weight 2^-k)
+reg_ce_noise_floor     16               in    noise floor, LSB² of the FD mantissa
+ce_valid/sos/eos       1                out   output item, first and last of a symbol
+ce_sc, ce_ant          SC_W, 2          out   subcarrier and antenna of the item
+ce_kind                2                out   KIND_GUARD, KIND_DATA, KIND_PILOT or KIND_PRE
+ce_r_i, ce_r_q         16               out   received mantissa, unchanged
+ce_h_i, ce_h_q         16               out   aligned channel estimate, same scale as ce_r
+ce_desc                DESC_W           out   descriptor, valid with ce_sos
+ce_w_man, ce_w_exp     16, 6 per ant.   out   combiner weight, valid with ce_sos
+ce_g_exp               6                out   combined-gain exponent, valid with ce_sos
+ce_snr_valid           1                out   one pulse per symbol
+ce_snr_seq             SEQ_W            out   sequence number of the reported symbol
+ce_snr                 16               out   SNR in dB, Q8.8, two's complement
+=====================  ===============  ====  ===================================================
+
+Item Kinds and Reference Values
+-------------------------------
+
+The unit counts k and the antenna itself from ``fft_sos``. A bound checker
+compares the count with ``fft_sc`` and ``fft_ant``. The reference value p(k)
+comes from the LFSR of the reference sequence, reset at every ``fft_sos`` and
+stepped once per subcarrier. Preamble items at even used subcarriers are
+``KIND_PRE``. Odd used subcarriers of a preamble carry zero and are reported
+as ``KIND_GUARD``. In a data symbol with stagger phase s = (j - 1) mod 3 the
+pilots are ``KIND_PILOT``, the other used subcarriers ``KIND_DATA``. Subcarrier
+0 and the subcarriers beyond Ku are ``KIND_GUARD`` and carry h = 0.
+
+The least-squares value of an item is LS = p(k)·r, with -(-32768) saturated
+to 32767.
+
+Estimate Storage
+----------------
+
+Grid point g (a multiple of G with \|g\| <= Ku) is stored at address
+(g >> log2 G) mod 2^(LOG2_NMAX-1). A word holds NUM_ANT complex values of 16
+bits each (antenna a at bits 32a, in-phase in the lower half). The grid
+phase of g is (g/G) mod 3, so the pilots of stagger phase s are exactly the
+grid points of phase s other than 0. Subcarrier 0 has no stored value (see
+Frequency Interpolation).
+
+Per grid phase p the unit keeps the label of the symbol that last wrote it:
+timing phase R(p), common phase P(p), block exponent b(p) and the noise ratio
+v(p) of the stored value. A preamble sets R = P = 0, b = its block exponent
+and v = 1.0 for all three phases.
+
+Alignment
+---------
+
+Phases are 32-bit words in units of 2^-32 cycle. R is a phase per subcarrier,
+so a window move of m samples adds m·2^(32-log2 N). A positive move means a
+window placed m samples later, which multiplies the spectrum by
+exp(+j2πkm/N). At the start of a data symbol the unit predicts
+
+- Rpred = Rpost + ρR + move·2^(32-log2 N),
+- Ppred = Ppost + ρP,
+
+and for each phase p forms dR(p) = Rpred - R(p), dP(p) = Ppred - P(p) and
+db(p) = b(p) - bexp, clamped to ±15. The stored value w of grid point g is
+rotated by θ = dP(p) + g·dR(p) (modulo 2^32). The table index is the 10-bit
+phase φ = round(θ/2^22) mod 1024. Cosine and sine come from a quarter-wave
+table T(i) = round(65536·sin(2πi/1024)), i = 0 to 256, with the usual
+quadrant symmetry. With re = wi·c - wq·s and im = wi·s + wq·c the aligned value
+is sat16((x + 2^(sh-1)) >> sh) with sh = 16 - db(p), for x = re and im.
+
+Pilot Update
+------------
+
+For a pilot of a data symbol the new value is
+h_new = sat16(h + ((LS - h + r) >> k)) per component, with h the aligned value,
+k = ``reg_ce_tf_shift`` and r = 2^(k-1) (r = 0 for k = 0, which stores LS). The
+noise ratio of the phase follows v' = v - (v >> (k-1)) + (v >> 2k) + (1 >> 2k)
+in Q0.16 (v' = 1.0 for k = 0). A preamble stores LS at every grid point. A
+non-pilot grid point keeps its stored value and uses its aligned value.
+
+Frequency Interpolation
+-----------------------
+
+An item at k between grid points g0 = k - f and g1 = g0 + G (f = k mod G)
+gets h = (v0·(G - f) + v1·f + G/2) >> log2 G per component, where v are the
+aligned (and for pilots updated) grid values of the current symbol. The value
+at subcarrier 0 is (v(-G) + v(G)) >> 1 per component, formed when it is used.
+Items are held until the item (2G+1)·NUM_ANT places later has entered, which
+makes v(g1) and, next to subcarrier 0, v(g1 + G) available. After the last
+item of a symbol the held items drain at one per cycle. The output follows
+the item that releases it by 15 cycles.
+
+Phase and Slope Trackers
+------------------------
+
+Per data symbol the unit sums over the pilots z = Σa LS·conj(h) and
+Sφ = Σk z(k). Each z(k) is truncated to Zt = sat18(z >> 16), and
+Sd = Σk Zt(k)·conj(Zt(k - λ)) pairs pilots λ = D·2^q subcarriers apart, with
+q = log2 N - log2 G - 5 (λ is about N/10, so the slope is measured over a
+tenth of the band). The pair across subcarrier 0 in stagger phase 0 is
+skipped. Both sums are normalized so that neither part reaches 2^21 (shift by
+the bit length of the larger part minus 21, arithmetic) and are passed through
+the shared CORDIC (24-bit input and angle, 22 stages) in vectoring mode. A
+zero vector gives angle 0 and magnitude 0.
+
+The errors are eP = angle(Sφ)·2^8 and eR = (angle(Sd)·21846) >> (log2 N + 3)
+in the 32-bit units above. The trackers are second order:
+
+- Rpost = Rpred + (eR >> 2), ρR = ρR + (eR >> 4),
+- Ppost = Ppred + (eP >> 2), ρP = ρP + (eP >> 4).
+
+The rule is that a tracker applied one symbol late must carry the change per
+symbol as a state of its own and add it to the next prediction. A first-order
+loop (ρ = 0) leaves a constant error equal to the drift per symbol. At 5 ppm,
+N = 4,096 and L = 1,024 this is 0.0256 sample per symbol and limits the
+band-edge EVM near -17 dB, while the second-order loop removes it within
+about 15 symbols. The rates survive a preamble unless N changes or no
+preamble was valid before. Rpost and Ppost are cleared by every preamble.
+The labels of phase s take Rpost, Ppost and bexp after the update.
+
+Noise, Weights and SNR
+----------------------
+
+Logarithms are Q.10 values L2(x) = 1024·m + LT(i), where m is the position of
+the leading one of x, i the next six bits and LT(i) =
+round(1024·log2(1 + (i + 0.5)/64)). L2(0) = 0. For each antenna the unit sums
+the pilot residual E = Σ\|LS - h\|² and the pilot power A = Σ\|LS\|² over the
+n pilots. The measured noise is
+
+- data symbol: λmeas = L2(E) - L2(n) - L2(65536 + v) + 16384, with v the ratio
+  of the phase before its update, which removes the stored estimate's own
+  noise,
+- preamble: λmeas = L2(E) - L2(n), with E summed over the odd used
+  subcarriers, which carry noise only, and A over the even ones.
+
+The smoothed value λ is set by a preamble and follows
+λ = λ + ((λmeas - λ) >> 2) on data symbols (20-bit, arithmetic shift). At each
+symbol start λ moves by 2048·(bexp_prev - bexp), so it is always in units of
+the current mantissa. The floor is λfl = L2(``reg_ce_noise_floor``).
+
+The weight of the next symbol uses λ' = max(λ, λfl):
+x = 1024·g - λ', I = x >> 10, ``ce_w_man`` = ET(x[9:4]) with
+ET(j) = round(32768·2^(j/64)), and ``ce_w_exp`` = 15 - I, so that
+w = ``ce_w_man``·2^-``ce_w_exp`` = 2^g/σ². An exponent below 0 gives 0 with
+mantissa 65535, one above 63 gives 63. Disabled antennas, preambles and
+symbols without a valid estimate carry mantissa 0 and exponent 63.
+
+g is the combined-gain exponent ``ce_g_exp``. After each symbol
+t(a) = L2(A) - L2(n) - max(λ, λfl) over the enabled antennas and
+g = 11 - (max t >> 10) - ceil(log2 n_en), clamped to ±24. The mean combined
+gain then lies between 2^8 and 2^12, which leaves 18 dB of headroom in 18
+bits. The post-combining SINR is G·2^-g.
+
+The SNR of a data symbol is 10·log10(\|Sφ\|(1 + v)/ΣE) over the enabled
+antennas, the mean per-antenna SNR. The magnitude is the CORDIC output with
+its gain (L2 = 737) and normalization shift removed. A preamble reports
+10·log10(ΣA/ΣE), which is (S + N)/N. The Q8.8 value is
+(L2 difference·771 + 512) >> 10, saturated to 16 bits. A zero residual gives
+0x7FFF. Symbols without a valid estimate, aborted symbols and data symbols
+before the first preamble report 0x8000. Every symbol produces exactly one
+report.
+
+Mode Changes, Errors and Reset
+------------------------------
+
+N and D are taken from the preamble. A data symbol whose N or D differs from
+the last valid preamble, or that arrives before any preamble, is passed with
+h = 0 and zero weights, and it changes no state. A symbol with ``FLAG_ABORT``
+set uses the stored estimates but writes nothing. Its trackers advance by
+prediction only. An aborted preamble leaves no valid estimate until the next
+preamble.
+
+A reset drops every item in flight and clears the trackers, labels, weights
+and the valid-estimate state. The RAM is not cleared, because nothing reads it
+before a preamble has written it. Items after the reset are ignored until the
+next ``fft_sos``, and an ``fft_sos`` in the first cycle after the reset is
+processed normally.
+
+The input must leave at least 16 cycles between ``fft_eos`` and the next
+``fft_sos`` (the shortest prefix gives 28), and at most one subcarrier per
+four cycles, as the FD bus guarantees. The trackers finish within 44 cycles
+of the fourth subcarrier above Ku, so every symbol size leaves margin.
+
+Registers
+---------
+
+The table lists the registers the unit reads.
+
+===================  =====  =======  ============================================
+Register             Bits   Reset    Meaning
+===================  =====  =======  ============================================
+reg_ce_tf_shift      3      1        time-filter weight 2^-k, k = 0 replaces
+reg_ce_noise_floor   16     16       σ² floor in LSB² of the FD mantissa
+===================  =====  =======  ============================================
+
+Verification
+------------
+
+The unit tests drive the estimator and the combiner together from a file
+player and compare every item, weight, exponent and SNR report with the
+bit-exact model. The table lists what each test checks, on both builds.
+
+==========================  ==================================================================
+Test                        Checks
+==========================  ==================================================================
+preamble_every_d            preamble initialization and pilot updates at D = 6, 12, 24
+window_moves                moves of ±1 between pilot updates, +3 and -2, a move of 17 at lock
+common_phase_drift          0.03 rad per symbol of common phase, EVM after convergence
+clock_drift_second_order    5 ppm at the largest N, EVM printed, first-order model compared
+block_exponent_changes      exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
+snr_accuracy                SNR within 1 dB (mean) and 2 dB (each symbol) at 10, 20, 30 dB
+disabled_antennas           zero weights, EVM within 3 dB of the known-channel combiner
+reset_mid_symbol            reset inside a symbol, data before a preamble, restart
+config_change               N and D changes at preambles, a data symbol of a foreign size
+==========================  ==================================================================

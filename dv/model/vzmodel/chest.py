@@ -1,0 +1,430 @@
+# =============================================================================
+# chest.py : bit-exact channel estimator model
+# =============================================================================
+
+import numpy as np
+
+# -----------------------------------------------------------------------------
+# Constants of the arithmetic
+# -----------------------------------------------------------------------------
+KIND_GUARD, KIND_DATA, KIND_PILOT, KIND_PRE = 0, 1, 2, 3
+
+TRACK_KP = 2          # posterior gain 2^-2
+TRACK_KI = 4          # rate gain 2^-4
+NOISE_KS = 2          # noise smoothing 2^-2
+G_TARGET = 11         # mean combined gain near 2^11
+ZT_SHIFT = 16         # pilot correlation truncation
+CORDIC_NORM = 21      # CORDIC input below 2^21
+LOG2_K = 737          # log2(1.6467603) in Q.10
+DB_PER_L2 = 771       # 10 log10(2) in Q8.8 per Q.10 unit, scaled by 1024
+SNR_NONE = -32768
+FLAG_ABORT = 2
+
+M32 = (1 << 32) - 1
+
+
+def _wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def _sat(value, bits):
+    hi = (1 << (bits - 1)) - 1
+    return np.clip(value, -hi - 1, hi)
+
+
+# -----------------------------------------------------------------------------
+# Tables
+# -----------------------------------------------------------------------------
+
+
+def sine_table():
+    """Quarter-wave sine, 257 entries, 2^16 = 1.0."""
+    i = np.arange(257)
+    return np.round(65536.0 * np.sin(2 * np.pi * i / 1024)).astype(np.int64)
+
+
+def log_table():
+    """log2(1 + (i + 0.5)/64) in Q.10, 64 entries."""
+    i = np.arange(64)
+    return np.round(1024.0 * np.log2(1.0 + (i + 0.5) / 64)).astype(np.int64)
+
+
+def exp_table():
+    """2^(j/64) with 2^15 = 1.0, 64 entries."""
+    j = np.arange(64)
+    return np.round(32768.0 * 2.0 ** (j / 64.0)).astype(np.int64)
+
+
+SIN_T = sine_table()
+LOG_T = log_table()
+EXP_T = exp_table()
+
+ATAN_Q31 = [536870912, 316933406, 167458907, 85004756, 42667331, 21354465,
+            10679838, 5340245, 2670163, 1335087, 667544, 333772, 166886, 83443,
+            41722, 20861, 10430, 5215, 2608, 1304, 652, 326, 163, 81]
+
+
+def sincos(phase10):
+    """(cos, sin) of a 10-bit phase, arrays allowed."""
+    phase10 = np.asarray(phase10, dtype=np.int64)
+
+    def sin_of(p):
+        q = (p >> 8) & 3
+        i = p & 255
+        mag = np.where((q & 1) == 0, SIN_T[i], SIN_T[256 - i])
+        return np.where(q >= 2, -mag, mag)
+
+    return sin_of((phase10 + 256) & 1023), sin_of(phase10 & 1023)
+
+
+def log2_q10(x):
+    """Q.10 log2 of a non-negative integer, L2(0) = 0."""
+    x = int(x)
+    if x <= 0:
+        return 0
+    m = x.bit_length() - 1
+    idx = ((x << 6) >> m) & 63
+    return m * 1024 + int(LOG_T[idx])
+
+
+def cordic_vector(x, y, in_w=24, angle_w=24, stages=22):
+    """Vectoring result (magnitude, angle) of the shared CORDIC."""
+    guard = 3
+    xw = in_w + 2 + guard
+    zw = angle_w + guard
+    xs = x << guard
+    ys = y << guard
+    flip = x < 0
+    if flip:
+        xs, ys = -xs, -ys
+    z = (1 << (zw - 1)) if flip else 0
+    for i in range(stages):
+        a = (ATAN_Q31[i] + (1 << (31 - zw))) >> (32 - zw) if i < 24 else 0
+        if ys < 0:
+            xs, ys, z = xs - (ys >> i), ys + (xs >> i), z - a
+        else:
+            xs, ys, z = xs + (ys >> i), ys - (xs >> i), z + a
+        xs = _wrap(xs, xw)
+        ys = _wrap(ys, xw)
+        z &= (1 << zw) - 1
+    mag = (xs + (1 << (guard - 1))) >> guard
+    mag = int(_sat(mag, in_w))
+    ang = ((z + (1 << (guard - 1))) & ((1 << zw) - 1)) >> guard
+    return mag, _wrap(ang, angle_w)
+
+
+def normalize(re, im):
+    """Shift so both parts lie below 2^CORDIC_NORM; returns (x, y, shift)."""
+    ca = re ^ (-1 if re < 0 else 0)
+    cb = im ^ (-1 if im < 0 else 0)
+    shift = max(0, (ca | cb).bit_length() - CORDIC_NORM)
+    return re >> shift, im >> shift, shift
+
+
+def angle_of(re, im):
+    x, y, shift = normalize(re, im)
+    if x == 0 and y == 0:
+        return 0, 0, shift
+    mag, ang = cordic_vector(x, y)
+    return mag, ang, shift
+
+
+def mod3(j):
+    return j % 3
+
+
+# -----------------------------------------------------------------------------
+# Estimator
+# -----------------------------------------------------------------------------
+
+
+class Chest:
+    """Channel estimator state, advanced one symbol at a time."""
+
+    def __init__(self, num_ant=4, log2_nmax=12):
+        self.num_ant = num_ant
+        self.depth = 1 << (log2_nmax - 1)
+        self.reset()
+
+    def reset(self):
+        na = self.num_ant
+        self.ram = np.zeros((self.depth, na), dtype=np.int64)
+        self.ram_q = np.zeros((self.depth, na), dtype=np.int64)
+        self.have_pre = False
+        self.n_pre = 0
+        self.d_pre = 0
+        self.r_post = 0
+        self.p_post = 0
+        self.r_rate = 0
+        self.p_rate = 0
+        self.lab_r = [0, 0, 0]
+        self.lab_p = [0, 0, 0]
+        self.lab_b = [0, 0, 0]
+        self.lab_v = [65536, 65536, 65536]
+        self.bexp_ref = 0
+        self.lam = [0] * na
+        self.w_ok = False
+        self.g_exp = 0
+
+    # -------------------------------------------------------------------------
+    def symbol(self, desc, r, ant_en, tf_shift, floor):
+        """Process one symbol.
+
+        desc: dict with sym, n_code, d_code, move, bexp, flags, seq.
+        r: int array (N, num_ant, 2) of mantissas in natural subcarrier order.
+        Returns a dict with kind (N), h (N, num_ant, 2), w_man, w_exp, g_exp,
+        snr (None when the symbol reports none) and the alignment values.
+        """
+        na = self.num_ant
+        n = 256 << desc["n_code"]
+        log2n = 8 + desc["n_code"]
+        gsp = 2 << desc["d_code"]
+        log2g = 1 + desc["d_code"]
+        dsp = 3 * gsp
+        ku = 13 * n // 32
+        j = desc["sym"]
+        pre = j == 0
+        abort = bool((desc["flags"] >> FLAG_ABORT) & 1)
+        bexp = desc["bexp"]
+        en = [bool((ant_en >> a) & 1) for a in range(na)]
+        lam_floor = log2_q10(floor)
+
+        # symbol setup
+        self.lam = [_wrap(v + 2048 * (self.bexp_ref - bexp), 20) for v in self.lam]
+        self.bexp_ref = bexp
+        if pre:
+            est_ok = not abort
+        else:
+            est_ok = (self.have_pre and desc["n_code"] == self.n_pre
+                      and desc["d_code"] == self.d_pre)
+        upd_ok = est_ok and not abort
+
+        w_man = [0] * na
+        w_exp = [63] * na
+        g_exp = 0
+        if est_ok and self.w_ok and not pre:
+            g_exp = self.g_exp
+            for a in range(na):
+                if not en[a]:
+                    continue
+                lam = max(self.lam[a], lam_floor)
+                x = g_exp * 1024 - lam
+                ipart = x >> 10
+                m = int(EXP_T[(x & 1023) >> 4])
+                e = 15 - ipart
+                if e < 0:
+                    e, m = 0, 65535
+                if e > 63:
+                    e = 63
+                w_man[a], w_exp[a] = m, e
+
+        k = np.arange(-n // 2, n // 2)
+        used = (np.abs(k) >= 1) & (np.abs(k) <= ku)
+        ref = self.reference(n)
+        s = 0 if pre else mod3(j - 1)
+        if pre:
+            kind = np.where(used & (k % 2 == 0), KIND_PRE, KIND_GUARD)
+        else:
+            pil = used & (np.mod(k - s * gsp, dsp) == 0)
+            kind = np.where(pil, KIND_PILOT, np.where(used, KIND_DATA, KIND_GUARD))
+
+        ri = r[:, :, 0].astype(np.int64)
+        rq = r[:, :, 1].astype(np.int64)
+        p = ref[:, None]
+        ls_i = _sat(p * ri, 16)
+        ls_q = _sat(p * rq, 16)
+
+        grid = np.arange(-ku, ku + 1, gsp)
+        gidx = (grid + n // 2)
+        gphase = np.mod(grid >> log2g, 3)
+        addr = (grid >> log2g) & (self.depth - 1)
+
+        out = dict(kind=kind.astype(np.int64), w_man=w_man, w_exp=w_exp,
+                   g_exp=g_exp, snr=None, seq=desc["seq"])
+        h = np.zeros((n, na, 2), dtype=np.int64)
+
+        if not est_ok:
+            out["h"] = h
+            out["snr"] = SNR_NONE
+            if pre:
+                self.have_pre = False
+                self.w_ok = False
+            return out
+
+        if pre:
+            vi = ls_i[gidx]
+            vq = ls_q[gidx]
+            if not self.have_pre or desc["n_code"] != self.n_pre:
+                self.r_rate = self.p_rate = 0
+            self.n_pre = desc["n_code"]
+            self.d_pre = desc["d_code"]
+            self.have_pre = True
+            write = grid != 0
+        else:
+            # alignment of the stored estimates
+            r_pred = (self.r_post + self.r_rate
+                      + ((desc["move"] << (32 - log2n)) & M32)) & M32
+            p_pred = (self.p_post + self.p_rate) & M32
+            dr = [(r_pred - self.lab_r[q]) & M32 for q in range(3)]
+            dp = [(p_pred - self.lab_p[q]) & M32 for q in range(3)]
+            db = [max(-15, min(15, self.lab_b[q] - bexp)) for q in range(3)]
+            theta = np.array([(dp[q] + g * dr[q]) & M32
+                              for g, q in zip(grid, gphase)], dtype=np.int64)
+            ph10 = ((theta + (1 << 21)) >> 22) & 1023
+            c, sn = sincos(ph10)
+            wi = self.ram[addr]
+            wq = self.ram_q[addr]
+            re = wi * c[:, None] - wq * sn[:, None]
+            im = wi * sn[:, None] + wq * c[:, None]
+            sh = 16 - np.array([db[q] for q in gphase])[:, None]
+            ai = _sat((re + (1 << (sh - 1))) >> sh, 16)
+            aq = _sat((im + (1 << (sh - 1))) >> sh, 16)
+            out["r_pred"], out["p_pred"] = r_pred, p_pred
+
+            pil_g = (gphase == s) & (grid != 0)
+            li = ls_i[gidx]
+            lq = ls_q[gidx]
+            if tf_shift == 0:
+                ni, nq = li, lq
+            else:
+                rnd = 1 << (tf_shift - 1)
+                ni = _sat(ai + ((li - ai + rnd) >> tf_shift), 16)
+                nq = _sat(aq + ((lq - aq + rnd) >> tf_shift), 16)
+            vi = np.where(pil_g[:, None], ni, ai)
+            vq = np.where(pil_g[:, None], nq, aq)
+            write = pil_g if upd_ok else np.zeros_like(pil_g)
+
+            # pilot statistics
+            sel = np.nonzero(pil_g)[0]
+            ei = li[sel] - ai[sel]
+            eq = lq[sel] - aq[sel]
+            e_sum = [int(v) for v in (ei * ei + eq * eq).sum(axis=0)]
+            a_sum = [int(v) for v in (li[sel] ** 2 + lq[sel] ** 2).sum(axis=0)]
+            zi = (li[sel] * ai[sel] + lq[sel] * aq[sel]).sum(axis=1)
+            zq = (lq[sel] * ai[sel] - li[sel] * aq[sel]).sum(axis=1)
+            sp_re, sp_im = int(zi.sum()), int(zq.sum())
+            ti = _sat(zi >> ZT_SHIFT, 18)
+            tq = _sat(zq >> ZT_SHIFT, 18)
+            sd_re = sd_im = 0
+            pk = grid[sel]
+            lag = dsp << max(0, log2n - log2g - 5)
+            pos = {int(kv): m for m, kv in enumerate(pk)}
+            for m, kv in enumerate(pk):
+                prev = pos.get(int(kv) - lag)
+                if prev is None:
+                    continue
+                sd_re += int(ti[m] * ti[prev] + tq[m] * tq[prev])
+                sd_im += int(tq[m] * ti[prev] - ti[m] * tq[prev])
+            n_stat = len(sel)
+
+        # grid values, subcarrier 0 from its neighbours
+        vi = np.array(vi)
+        vq = np.array(vq)
+        z0 = np.nonzero(grid == 0)[0][0]
+        vi[z0] = (vi[z0 - 1] + vi[z0 + 1]) >> 1
+        vq[z0] = (vq[z0 - 1] + vq[z0 + 1]) >> 1
+        if pre or upd_ok:
+            wsel = np.nonzero(write)[0]
+            self.ram[addr[wsel]] = vi[wsel]
+            self.ram_q[addr[wsel]] = vq[wsel]
+
+        # frequency interpolation
+        ui = np.nonzero(kind != KIND_GUARD)[0]
+        ku_idx = k[ui]
+        f = ku_idx & (gsp - 1)
+        g0 = (ku_idx - f + ku) >> log2g
+        g1 = np.minimum(g0 + 1, len(grid) - 1)
+        for comp, v in ((0, vi), (1, vq)):
+            val = (v[g0] * (gsp - f)[:, None] + v[g1] * f[:, None]
+                   + (gsp >> 1)) >> log2g
+            h[ui, :, comp] = val
+        out["h"] = h
+        out["grid_i"], out["grid_q"] = vi, vq
+
+        # per-symbol results
+        if pre:
+            odd = used & (k % 2 != 0)
+            even = used & (k % 2 == 0)
+            e_sum = [int((ls_i[odd, a] ** 2 + ls_q[odd, a] ** 2).sum()) for a in range(na)]
+            a_sum = [int((ls_i[even, a] ** 2 + ls_q[even, a] ** 2).sum()) for a in range(na)]
+            n_stat = int(np.count_nonzero(even))
+            ln = log2_q10(n_stat)
+            self.lam = [_wrap(log2_q10(e_sum[a]) - ln, 20) for a in range(na)]
+            self.r_post = self.p_post = 0
+            self.lab_r = [0, 0, 0]
+            self.lab_p = [0, 0, 0]
+            self.lab_b = [bexp] * 3
+            self.lab_v = [65536] * 3
+            es = sum(e_sum[a] for a in range(na) if en[a])
+            asum = sum(a_sum[a] for a in range(na) if en[a])
+            snr_l2 = log2_q10(asum) - log2_q10(es) if es else None
+        elif not upd_ok:
+            self.r_post = r_pred
+            self.p_post = p_pred
+            out["snr"] = SNR_NONE
+            return out
+        else:
+            mag_p, ang_p, sh_p = angle_of(sp_re, sp_im)
+            _, ang_d, _ = angle_of(sd_re, sd_im)
+            e_p = (ang_p << 8) & M32
+            e_r = ((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32
+            e_p_s = _wrap(e_p, 32)
+            e_r_s = _wrap(e_r, 32)
+            self.r_post = (r_pred + (e_r_s >> TRACK_KP)) & M32
+            self.p_post = (p_pred + (e_p_s >> TRACK_KP)) & M32
+            self.r_rate = (self.r_rate + (e_r_s >> TRACK_KI)) & M32
+            self.p_rate = (self.p_rate + (e_p_s >> TRACK_KI)) & M32
+            v_old = self.lab_v[s]
+            self.lab_r[s] = self.r_post
+            self.lab_p[s] = self.p_post
+            self.lab_b[s] = bexp
+            if tf_shift == 0:
+                v_new = 65536
+            else:
+                v_new = (v_old - (v_old >> (tf_shift - 1)) + (v_old >> (2 * tf_shift))
+                         + (65536 >> (2 * tf_shift)))
+            self.lab_v[s] = v_new
+            ln = log2_q10(n_stat) + log2_q10(65536 + v_old) - 16384
+            for a in range(na):
+                meas = log2_q10(e_sum[a]) - ln
+                self.lam[a] = _wrap(self.lam[a] + ((meas - self.lam[a]) >> NOISE_KS), 20)
+            es = sum(e_sum[a] for a in range(na) if en[a])
+            if es == 0:
+                snr_l2 = None
+            else:
+                snr_l2 = (log2_q10(mag_p) + 1024 * sh_p - LOG2_K
+                          + log2_q10(65536 + v_old) - 16384 - log2_q10(es))
+                if mag_p == 0:
+                    snr_l2 = -(1 << 30)
+            out.update(e_phase=e_p_s, e_rate=e_r_s, ang_p=ang_p, ang_d=ang_d,
+                       sp=(sp_re, sp_im), sd=(sd_re, sd_im))
+
+        # combined gain exponent for the next symbol
+        ln = log2_q10(n_stat)
+        t = [log2_q10(a_sum[a]) - ln - max(self.lam[a], lam_floor)
+             for a in range(na) if en[a]]
+        n_en = len(t)
+        if n_en:
+            clog = (n_en - 1).bit_length()
+            self.g_exp = max(-24, min(24, G_TARGET - (max(t) >> 10) - clog))
+        else:
+            self.g_exp = 0
+        self.w_ok = True
+        if snr_l2 is None:
+            out["snr"] = 32767
+        else:
+            out["snr"] = int(_sat((snr_l2 * DB_PER_L2 + 512) >> 10, 16))
+        out["e_sum"], out["a_sum"], out["n_stat"] = e_sum, a_sum, n_stat
+        return out
+
+    # -------------------------------------------------------------------------
+    @staticmethod
+    def reference(n):
+        state = 0x7FF
+        out = np.zeros(n, dtype=np.int64)
+        for m in range(n):
+            f = ((state >> 10) ^ (state >> 8)) & 1
+            out[m] = 1 - 2 * f
+            state = ((state << 1) | f) & 0x7FF
+        return out

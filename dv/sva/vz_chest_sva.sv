@@ -1,0 +1,101 @@
+// =============================================================================
+// vz_chest_sva.sv : bound checks for the channel estimator
+// =============================================================================
+
+module vz_chest_sva #(
+  parameter NUM_ANT = 4
+) (
+  input wire        clk,
+  input wire        rst_n,
+  input wire        fft_valid,
+  input wire        fft_sos,
+  input wire        fft_eos,
+  input wire [12:0] fft_sc,
+  input wire [1:0]  fft_ant,
+  input wire        in_symbol,
+  input wire [12:0] cnt_k,
+  input wire [1:0]  cnt_a,
+  input wire        setup_busy,
+  input wire        grid_adv,
+  input wire        fin_busy,
+  input wire        est_sos_p0,
+  input wire        word_wr,
+  input wire        wr_pend,
+  input wire [7:0]  itp_occ,
+  input wire [3:0]  itp_gq_occ,
+  input wire        ce_valid,
+  input wire        ce_sos,
+  input wire        ce_eos,
+  input wire [1:0]  ce_ant,
+  input wire        ce_snr_valid
+);
+
+  localparam [7:0] FIFO_DEPTH = 32 * NUM_ANT;
+
+  // markers only on valid items
+  a_in_marks: assert property (@(posedge clk) disable iff (!rst_n)
+    (fft_sos || fft_eos) |-> fft_valid);
+  a_out_marks: assert property (@(posedge clk) disable iff (!rst_n)
+    (ce_sos || ce_eos) |-> ce_valid);
+  a_out_first: assert property (@(posedge clk) disable iff (!rst_n)
+    (ce_valid && ce_sos) |-> (ce_ant == 2'd0));
+
+  // the bus index and antenna agree with the internal count
+  a_in_order: assert property (@(posedge clk) disable iff (!rst_n)
+    (fft_valid && !fft_sos && in_symbol) |-> ((fft_sc == cnt_k) && (fft_ant == cnt_a)));
+
+  // a symbol start keeps its distance from the previous end
+  a_in_gap: assert property (@(posedge clk) disable iff (!rst_n)
+    (fft_valid && fft_eos) |=> !(fft_valid && fft_sos) [*16]);
+
+  // alignment set complete before the first grid point, trackers before the next symbol
+  a_setup_first: assert property (@(posedge clk) disable iff (!rst_n)
+    setup_busy |-> !grid_adv);
+  a_fin_done: assert property (@(posedge clk) disable iff (!rst_n)
+    est_sos_p0 |-> !fin_busy);
+
+  // one estimate write waits at most one read
+  a_wr_single: assert property (@(posedge clk) disable iff (!rst_n)
+    word_wr |-> !wr_pend);
+
+  // grid-span delay and grid queue inside their depths, queue drained per symbol
+  a_occ: assert property (@(posedge clk) disable iff (!rst_n)
+    itp_occ <= FIFO_DEPTH);
+  a_gq_occ: assert property (@(posedge clk) disable iff (!rst_n)
+    itp_gq_occ <= 4'd7);
+  a_gq_drained: assert property (@(posedge clk) disable iff (!rst_n)
+    (ce_valid && ce_eos) |-> (itp_gq_occ == 4'd0));
+
+  // no SNR report while the next one is being formed
+  a_snr_single: assert property (@(posedge clk) disable iff (!rst_n)
+    ce_snr_valid |=> !ce_snr_valid);
+
+endmodule
+
+bind vz_chest vz_chest_sva #(
+  .NUM_ANT      (NUM_ANT)
+) u_vz_chest_sva (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .fft_valid    (fft_valid),
+  .fft_sos      (fft_sos),
+  .fft_eos      (fft_eos),
+  .fft_sc       (fft_sc),
+  .fft_ant      (fft_ant),
+  .in_symbol    (u_est.sym_in),
+  .cnt_k        (u_est.cnt_k),
+  .cnt_a        (u_est.cnt_a),
+  .setup_busy   (u_track.su_step != 4'd0),
+  .grid_adv     (u_est.grid_adv),
+  .fin_busy     (u_track.fin_busy),
+  .est_sos_p0   (est_sos_p0),
+  .word_wr      (u_est.word_wr),
+  .wr_pend      (u_est.wr_pend),
+  .itp_occ      (itp_occ),
+  .itp_gq_occ   (itp_gq_occ),
+  .ce_valid     (ce_valid),
+  .ce_sos       (ce_sos),
+  .ce_eos       (ce_eos),
+  .ce_ant       (ce_ant),
+  .ce_snr_valid (ce_snr_valid)
+);

@@ -1,0 +1,50 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_tables.py : writes the estimator's constant tables
+# =============================================================================
+
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+
+from vzmodel import chest  # noqa: E402
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+
+TEMPLATE = """// =============================================================================
+// {name}.v : {title}
+// =============================================================================
+
+module {name} (
+  input  wire [{aw}:0] addr,
+  output reg  [{dw}:0] data
+);
+
+  always @(*) begin
+    case (addr)
+{rows}
+      default: data = {dwp1}'d{default};
+    endcase
+  end
+
+endmodule
+"""
+
+
+def write(name, title, values, addr_w, data_w, default):
+    rows = "\n".join(f"      {addr_w}'d{i:<4d}: data = {data_w}'d{int(v)};"
+                     for i, v in enumerate(values))
+    text = TEMPLATE.format(name=name, title=title, aw=addr_w - 1, dw=data_w - 1,
+                           dwp1=data_w, rows=rows, default=default)
+    (ROOT / "rtl" / "chest" / f"{name}.v").write_text(text)
+
+
+def main():
+    write("vz_chest_sinrom", "quarter-wave sine table", chest.SIN_T, 9, 17, 0)
+    write("vz_chest_logrom", "log2 fraction table", chest.LOG_T, 6, 10, 0)
+    write("vz_chest_exprom", "exp2 fraction table", chest.EXP_T, 6, 16, 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,304 @@
+# =============================================================================
+# test_chest.py : channel estimator and combiner tests
+# =============================================================================
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from chest_bench import (combine_model, compare, evm_report, parse_output, run_model,
+                         write_stim)
+from chest_stim import Stream
+
+CLOCK = []
+
+
+def params(dut):
+    return int(dut.NUM_ANT.value), int(dut.LOG2_NMAX.value)
+
+
+async def start(dut, ant_en=None, tf_shift=1, floor=16):
+    num_ant, _ = params(dut)
+    # one clock per test: tasks end with the test that started them
+    if not CLOCK or CLOCK[-1].done():
+        CLOCK.append(cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start()))
+    dut.play.value = 0
+    dut.load.value = 0
+    dut.close.value = 0
+    dut.in_ant_en.value = (1 << num_ant) - 1 if ant_en is None else ant_en
+    dut.reg_ce_tf_shift.value = tf_shift
+    dut.reg_ce_noise_floor.value = floor
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 5)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 2)
+
+
+async def play(dut, symbols, reset_at=None):
+    """Play the symbols, optionally pulsing reset at a cycle; returns outputs."""
+    num_ant, _ = params(dut)
+    starts, length = write_stim(symbols, num_ant)
+    dut.load.value = 1
+    await ClockCycles(dut.clk, 1)
+    await FallingEdge(dut.clk)
+    dut.play.value = 1
+    if reset_at is not None:
+        await ClockCycles(dut.clk, reset_at)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 3)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await ClockCycles(dut.clk, length - reset_at - 4)
+    else:
+        await ClockCycles(dut.clk, length)
+    dut.close.value = 1
+    await ClockCycles(dut.clk, 2)
+    dut.play.value = 0
+    dut.load.value = 0
+    dut.close.value = 0
+    await ClockCycles(dut.clk, 2)
+    return starts, parse_output()
+
+
+async def run_exact(dut, symbols, ant_en=None, tf_shift=1, floor=16, label=""):
+    """Play, check bit-exact against the model, return model outputs and RTL log."""
+    num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1 if ant_en is None else ant_en
+    await start(dut, ant_en, tf_shift, floor)
+    _, (seen, snr, comb) = await play(dut, symbols)
+    outs, _ = run_model(symbols, num_ant, log2_nmax, ant_en, tf_shift, floor)
+    errors = compare(symbols, outs, seen, snr, num_ant, dut._log.info)
+    assert not errors, f"{label}: {len(errors)} mismatches, first: {errors[0]}"
+    check_combiner(symbols, outs, comb, ant_en, dut._log.info)
+    return outs, comb
+
+
+def check_combiner(symbols, outs, comb, ant_en, log):
+    """Combiner output of the chain against the combiner model."""
+    expected = combine_model(symbols, outs, ant_en)
+    rows = []
+    for sym, o, idx, yi, yq, g in expected:
+        k = sym["kk"][idx]
+        for m in range(len(idx)):
+            rows.append((int(m == 0), int(m == len(idx) - 1), int(k[m]), int(yi[m]),
+                         int(yq[m]), int(g[m])))
+    got = []
+    for flags, sc, yi, yq, g, _desc in comb:
+        k = sc - 0x2000 if sc & 0x1000 else sc
+        yi = yi - 0x40000 if yi & 0x20000 else yi
+        yq = yq - 0x40000 if yq & 0x20000 else yq
+        got.append(((flags >> 1) & 1, flags & 1, k, yi, yq, g))
+    assert len(got) == len(rows), f"combiner items {len(got)} != {len(rows)}"
+    for m, (a, b) in enumerate(zip(got, rows)):
+        assert a == b, f"combiner item {m}: got {a} expected {b}"
+    log(f"combiner: {len(rows)} items bit-exact")
+
+
+@cocotb.test()
+async def preamble_every_d(dut):
+    """Preamble initialization and pilot updates at D = 6, 12, 24, bit-exact."""
+    num_ant, _ = params(dut)
+    for d in (6, 12, 24):
+        st = Stream(num_ant=num_ant, n=256, d=d, bits=4, k=4, snr_db=30, seed=d,
+                    spread=6)
+        st.frame_symbols()
+        await run_exact(dut, st.symbols, label=f"D={d}")
+
+
+def tx_data_mask(sym):
+    return np.asarray(sym["data_mask"])
+
+
+@cocotb.test()
+async def window_moves(dut):
+    """Moves of +-1 between pilot updates, a multi-sample move and one at lock."""
+    num_ant, _ = params(dut)
+    st = Stream(num_ant=num_ant, n=1024, d=12, bits=8, k=10, snr_db=40, seed=21)
+    st.frame_symbols(moves={0: 17})
+    st.frame_symbols(moves={2: 1, 3: -1, 4: 1, 6: 3, 7: -2, 9: -1})
+    st.symbols[0]["desc"]["move"] = 17
+    outs, _ = await run_exact(dut, st.symbols, label="moves")
+    rows = evm_report(combine_model(st.symbols, outs, (1 << num_ant) - 1), 1024,
+                      dut._log.info, "moves")
+    second = [r for r in rows[10:]]
+    worst = max(e for _, _, e in second)
+    best = min(e for _, _, e in second)
+    assert worst < -28.0, f"band-edge EVM {worst:.1f} dB after a window move"
+    assert worst - best < 4.0, f"EVM spread {worst - best:.1f} dB across moves"
+
+
+@cocotb.test()
+async def common_phase_drift(dut):
+    """Residual carrier offset seen as a common phase drift of 0.03 rad per symbol."""
+    num_ant, _ = params(dut)
+    st = Stream(num_ant=num_ant, n=512, d=12, bits=6, k=16, snr_db=40, seed=31,
+                spread=12)
+    st.frame_symbols(cpe=0.03)
+    st.frame_symbols(cpe=0.03)
+    outs, _ = await run_exact(dut, st.symbols, label="cpe")
+    rows = evm_report(combine_model(st.symbols, outs, (1 << num_ant) - 1), 512,
+                      dut._log.info, "cpe")
+    tail = rows[16:]
+    assert max(a for _, a, _ in tail) < -28.0, "EVM under common phase drift"
+
+
+@cocotb.test()
+async def clock_drift_second_order(dut):
+    """5 ppm sampling drift at the largest N: second-order trackers close the error."""
+    num_ant, log2_nmax = params(dut)
+    n = 1 << log2_nmax
+    drift = 5e-6 * (n + n // 4)
+    st = Stream(num_ant=num_ant, n=n, d=12, bits=10, k=16, snr_db=45, seed=41)
+    st.frame_symbols(drift=drift)
+    st.frame_symbols(drift=drift)
+    outs, _ = await run_exact(dut, st.symbols, label="drift")
+    rows = evm_report(combine_model(st.symbols, outs, (1 << num_ant) - 1), n,
+                      dut._log.info, f"drift {drift:.4f} sample/symbol")
+    frame2 = rows[16:]
+    worst = max(e for _, _, e in frame2)
+    dut._log.info(f"second frame worst band-edge EVM {worst:.1f} dB")
+    assert worst < -35.0, f"band-edge EVM {worst:.1f} dB under clock drift"
+
+    # the same run through a first-order model shows what the rate term removes
+    from vzmodel import chest as chest_model
+    saved = chest_model.TRACK_KI
+    chest_model.TRACK_KI = 40
+    try:
+        outs1, _ = run_model(st.symbols, num_ant, log2_nmax, (1 << num_ant) - 1, 1, 16)
+    finally:
+        chest_model.TRACK_KI = saved
+    rows1 = evm_report(combine_model(st.symbols, outs1, (1 << num_ant) - 1), n,
+                       dut._log.info, "first-order model")
+    worst1 = max(e for _, _, e in rows1[16:])
+    assert worst1 > worst + 6.0, "first-order tracking should be clearly worse"
+
+
+@cocotb.test()
+async def block_exponent_changes(dut):
+    """Block-exponent steps between symbols leave the combined gain scale unchanged."""
+    num_ant, _ = params(dut)
+    st = Stream(num_ant=num_ant, n=1024, d=24, bits=4, k=10, snr_db=25, seed=51)
+    st.frame_symbols(bexp_bump={3: 1, 4: 2, 6: -1, 7: 1, 8: 3}, abort={9: 1})
+    outs, _ = await run_exact(dut, st.symbols, label="bexp")
+    comb = combine_model(st.symbols, outs, (1 << num_ant) - 1)
+    scale = []
+    for sym, o, idx, yi, yq, g in comb:
+        sinr = np.mean(g) * 2.0 ** (-o["g_exp"])
+        scale.append((sym["desc"]["sym"], sym["desc"]["bexp"], 10 * np.log10(sinr)))
+    dut._log.info("bexp, mean SINR dB: " + " ".join(f"{j}:{b}:{s:.2f}" for j, b, s in scale))
+    ref = np.median([s for _, _, s in scale[2:]])
+    for j, b, s in scale[2:]:
+        assert abs(s - ref) < 1.0, f"symbol {j}: combined gain {s:.2f} dB vs {ref:.2f} dB"
+
+
+@cocotb.test()
+async def snr_accuracy(dut):
+    """Reported SNR against the true per-antenna SNR at 10, 20 and 30 dB."""
+    num_ant, log2_nmax = params(dut)
+    for snr_db, tf in ((10, 1), (20, 0), (30, 3)):
+        st = Stream(num_ant=num_ant, n=1024, d=12, bits=4, k=8, snr_db=snr_db,
+                    seed=60 + snr_db)
+        st.frame_symbols()
+        outs, _ = await run_exact(dut, st.symbols, tf_shift=tf, label=f"snr {snr_db}")
+        sym1 = st.symbols[1]
+        h = sym1["h_true"][:, sym1["used"]]
+        true = 10 * np.log10(np.mean(np.abs(h) ** 2) / sym1["sigma"] ** 2)
+        rep = [o["snr"] / 256.0 for o in outs]
+        dut._log.info(f"SNR {snr_db} dB (true {true:.2f}): preamble {rep[0]:.2f}, "
+                      f"data " + " ".join(f"{v:.2f}" for v in rep[1:]))
+        assert abs(rep[0] - true) < 1.0, "preamble SNR outside 1 dB"
+        assert abs(np.mean(rep[1:]) - true) < 1.0, "mean data SNR outside 1 dB"
+        assert max(abs(v - true) for v in rep[1:]) < 2.0, "a data SNR outside 2 dB"
+
+
+@cocotb.test()
+async def disabled_antennas(dut):
+    """Disabled antennas get weight zero and leave the combined result clean."""
+    num_ant, _ = params(dut)
+    ant_en = 0b0101 if num_ant == 4 else 0b01
+    st = Stream(num_ant=num_ant, n=512, d=6, bits=6, k=6, snr_db=35, seed=71,
+                ant_en=ant_en, spread=12)
+    st.frame_symbols()
+    outs, comb = await run_exact(dut, st.symbols, ant_en=ant_en, label="ant_en")
+    for o in outs[1:]:
+        for a in range(num_ant):
+            if not (ant_en >> a) & 1:
+                assert o["w_man"][a] == 0, "disabled antenna with a weight"
+    rows = evm_report(combine_model(st.symbols, outs, ant_en), 512, dut._log.info,
+                      "enabled subset")
+    live = [a for a in range(num_ant) if (ant_en >> a) & 1]
+    for (j, evm, _), sym in zip(rows, st.symbols[1:]):
+        mask = tx_data_mask(sym)
+        r = sym["r"][mask][:, live, 0] + 1j * sym["r"][mask][:, live, 1]
+        h = sym["h_true"][live][:, mask].T
+        z = np.sum(np.conj(h) * r, axis=1) / np.sum(np.abs(h) ** 2, axis=1)
+        ideal = 10 * np.log10(np.mean(np.abs(z - sym["x"][mask]) ** 2))
+        dut._log.info(f"symbol {j}: EVM {evm:.1f} dB, known-channel EVM {ideal:.1f} dB")
+        assert evm < ideal + 3.0, f"symbol {j}: EVM {evm:.1f} dB vs {ideal:.1f} dB"
+
+
+@cocotb.test()
+async def reset_mid_symbol(dut):
+    """Reset inside a symbol, released one frame before the next symbol starts."""
+    num_ant, log2_nmax = params(dut)
+    st = Stream(num_ant=num_ant, n=256, d=12, bits=4, k=6, snr_db=30, seed=81, spread=6)
+    st.frame_symbols()
+    st.frame_symbols()
+    symbols = st.symbols
+    await start(dut)
+    starts, length = write_stim(symbols, num_ant)
+    cut = 3
+    reset_at = (starts[cut - 1] + starts[cut]) // 2
+    release = starts[cut] - reset_at - 4
+    dut.load.value = 1
+    await ClockCycles(dut.clk, 1)
+    await FallingEdge(dut.clk)
+    dut.play.value = 1
+    await ClockCycles(dut.clk, reset_at)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, release)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, length - reset_at - release - 4)
+    dut.close.value = 1
+    await ClockCycles(dut.clk, 2)
+    dut.play.value = 0
+    seen, snr, _ = parse_output()
+    tail = symbols[cut:]
+    first_seq = tail[0]["desc"]["seq"]
+    seen = [s for s in seen if (s["desc"] & 0xFFFF) >= first_seq]
+    snr = [r for r in snr if r[0] >= first_seq]
+    outs, _ = run_model(tail, num_ant, log2_nmax, (1 << num_ant) - 1, 1, 16)
+    errors = compare(tail, outs, seen, snr, num_ant, dut._log.info)
+    assert not errors, f"after reset: {errors[0]}"
+    assert outs[0]["snr"] == -32768 and not np.any(outs[0]["h"]), \
+        "symbol before any preamble must carry no estimate"
+
+
+@cocotb.test()
+async def config_change(dut):
+    """N and D change at preambles; a data symbol of another size gets no estimate."""
+    num_ant, _ = params(dut)
+    st = Stream(num_ant=num_ant, n=512, d=12, bits=4, k=5, snr_db=35, seed=91, spread=8)
+    st.frame_symbols(drift=0.01)
+    st.cfg = st.cfg.with_changes(n=256, l=64, d=24)
+    st.frame_symbols(drift=0.01)
+    st.cfg = st.cfg.with_changes(n=512, l=128, d=6)
+    st.frame_symbols(drift=0.01)
+    symbols = list(st.symbols)
+    seq = symbols[-1]["desc"]["seq"]
+    for src in (symbols[8], symbols[-1]):
+        extra = dict(src)
+        extra["desc"] = dict(src["desc"], seq=seq + 1, move=0)
+        seq += 1
+        symbols.append(extra)
+    outs, _ = await run_exact(dut, symbols, label="config")
+    assert outs[-2]["snr"] == -32768 and not np.any(outs[-2]["h"]), \
+        "a data symbol of another N must carry no estimate"
+    assert np.any(outs[-1]["h"]), "the estimate must survive a foreign symbol"

@@ -1,0 +1,388 @@
+// =============================================================================
+// vz_chest_stats.v : pilot statistics of one symbol
+// =============================================================================
+
+`include "vz_ports.vh"
+
+module vz_chest_stats #(
+  parameter NUM_ANT   = 4,
+  parameter LOG2_NMAX = 12
+) (
+  input  wire                     clk,
+  input  wire                     rst_n,
+
+  // symbol start
+  input  wire                     est_sos_p0,
+  // only the N and D codes are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [`VZ_DESC_W-1:0]    est_desc_p0,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // tap from the update stage
+  input  wire                     est_valid_p7,
+  input  wire                     est_sos_p7,
+  input  wire                     est_end_p7,
+  input  wire                     est_pre_p7,
+  input  wire                     est_stat_p7,
+  input  wire                     est_odd_p7,
+  input  wire                     est_dcmark_p7,
+  input  wire [1:0]               est_ant_p7,
+  input  wire [15:0]              est_li_p7,
+  input  wire [15:0]              est_lq_p7,
+  input  wire [15:0]              est_hi_p7,
+  input  wire [15:0]              est_hq_p7,
+
+  // sums at the end of the symbol
+  output reg                      sts_done,
+  output reg  [NUM_ANT*48-1:0]    sts_e,
+  output reg  [NUM_ANT*48-1:0]    sts_a,
+  output reg  [47:0]              sts_sp_re,
+  output reg  [47:0]              sts_sp_im,
+  output reg  [47:0]              sts_sd_re,
+  output reg  [47:0]              sts_sd_im,
+  output reg  [11:0]              sts_n
+);
+
+// The shared include files hold constants for every unit
+/* verilator lint_off UNUSEDPARAM */
+`include "vz_defs.vh"
+`include "vz_desc.vh"
+/* verilator lint_on UNUSEDPARAM */
+
+  localparam LAG_AW   = LOG2_NMAX - 5;
+  localparam ANT_LAST = NUM_ANT - 1;
+
+  // ===========================================================================
+  // Lag of the slope correlation
+  // ===========================================================================
+  wire [NCODE_W-1:0] in_ncode = est_desc_p0[DESC_N_LSB+:NCODE_W];
+  wire [DCODE_W-1:0] in_dcode = est_desc_p0[DESC_D_LSB+:DCODE_W];
+  wire signed [4:0]  lag_exp  = $signed({2'b00, in_ncode}) + 5'sd8 - $signed({3'b000, in_dcode})
+                                - 5'sd1 - 5'sd5;
+  reg  [LAG_AW-1:0]  lag_pilots;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lag_pilots <= {{(LAG_AW-1){1'b0}}, 1'b1};
+    else if (est_sos_p0)
+      lag_pilots <= (lag_exp[4] ? {{(LAG_AW-1){1'b0}}, 1'b1}
+                                : ({{(LAG_AW-1){1'b0}}, 1'b1} << lag_exp[3:0]));
+  end
+
+  // ===========================================================================
+  // T0 to T2 : products
+  // ===========================================================================
+  reg               v_t0;
+  reg               sos_t0;
+  reg               end_t0;
+  reg               pre_t0;
+  reg               stat_t0;
+  reg               odd_t0;
+  reg               dcm_t0;
+  reg  [1:0]        a_t0;
+  reg  signed [15:0] li_t0;
+  reg  signed [15:0] lq_t0;
+  reg  signed [15:0] hi_t0;
+  reg  signed [15:0] hq_t0;
+  reg  signed [16:0] ei_t0;
+  reg  signed [16:0] eq_t0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_t0 <= 1'b0;
+    else v_t0 <= est_valid_p7;
+  end
+
+  always @(posedge clk) begin
+    sos_t0  <= est_sos_p7;
+    end_t0  <= est_end_p7;
+    pre_t0  <= est_pre_p7;
+    stat_t0 <= est_stat_p7;
+    odd_t0  <= est_odd_p7;
+    dcm_t0  <= est_dcmark_p7;
+    a_t0    <= est_ant_p7;
+    li_t0   <= est_li_p7;
+    lq_t0   <= est_lq_p7;
+    hi_t0   <= est_hi_p7;
+    hq_t0   <= est_hq_p7;
+    ei_t0   <= $signed({est_li_p7[15], est_li_p7}) - $signed({est_hi_p7[15], est_hi_p7});
+    eq_t0   <= $signed({est_lq_p7[15], est_lq_p7}) - $signed({est_hq_p7[15], est_hq_p7});
+  end
+
+  reg                v_t1;
+  reg                sos_t1;
+  reg                end_t1;
+  reg                pre_t1;
+  reg                stat_t1;
+  reg                odd_t1;
+  reg                dcm_t1;
+  reg  [1:0]         a_t1;
+  reg  signed [31:0] m_ih_t1;
+  reg  signed [31:0] m_qh_t1;
+  reg  signed [31:0] m_qi_t1;
+  reg  signed [31:0] m_iq_t1;
+  reg  signed [33:0] m_ei_t1;
+  reg  signed [33:0] m_eq_t1;
+  reg  signed [31:0] m_li_t1;
+  reg  signed [31:0] m_lq_t1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_t1 <= 1'b0;
+    else v_t1 <= v_t0;
+  end
+
+  always @(posedge clk) begin
+    sos_t1  <= sos_t0;
+    end_t1  <= end_t0;
+    pre_t1  <= pre_t0;
+    stat_t1 <= stat_t0;
+    odd_t1  <= odd_t0;
+    dcm_t1  <= dcm_t0;
+    a_t1    <= a_t0;
+    m_ih_t1 <= li_t0 * hi_t0;
+    m_qh_t1 <= lq_t0 * hq_t0;
+    m_qi_t1 <= lq_t0 * hi_t0;
+    m_iq_t1 <= li_t0 * hq_t0;
+    m_ei_t1 <= ei_t0 * ei_t0;
+    m_eq_t1 <= eq_t0 * eq_t0;
+    m_li_t1 <= li_t0 * li_t0;
+    m_lq_t1 <= lq_t0 * lq_t0;
+  end
+
+  reg                v_t2;
+  reg                sos_t2;
+  reg                end_t2;
+  reg                pre_t2;
+  reg                stat_t2;
+  reg                odd_t2;
+  reg                dcm_t2;
+  reg  [1:0]         a_t2;
+  reg  signed [32:0] zi_t2;
+  reg  signed [32:0] zq_t2;
+  reg  [34:0]        e2_t2;
+  reg  [32:0]        l2_t2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_t2 <= 1'b0;
+    else v_t2 <= v_t1;
+  end
+
+  always @(posedge clk) begin
+    sos_t2  <= sos_t1;
+    end_t2  <= end_t1;
+    pre_t2  <= pre_t1;
+    stat_t2 <= stat_t1;
+    odd_t2  <= odd_t1;
+    dcm_t2  <= dcm_t1;
+    a_t2    <= a_t1;
+    zi_t2   <= {m_ih_t1[31], m_ih_t1} + {m_qh_t1[31], m_qh_t1};
+    zq_t2   <= {m_qi_t1[31], m_qi_t1} - {m_iq_t1[31], m_iq_t1};
+    e2_t2   <= {1'b0, m_ei_t1[33:0]} + {1'b0, m_eq_t1[33:0]};
+    l2_t2   <= {1'b0, m_li_t1[31:0]} + {1'b0, m_lq_t1[31:0]};
+  end
+
+  // ===========================================================================
+  // T3 : per-antenna sums and the pilot correlation over antennas
+  // ===========================================================================
+  reg  [47:0]        e_acc [0:NUM_ANT-1];
+  reg  [47:0]        a_acc [0:NUM_ANT-1];
+  reg  signed [34:0] zc_re;
+  reg  signed [34:0] zc_im;
+  reg                z_done_t3;
+  reg                dcm_t3;
+  reg                eos_t3;
+  reg  [11:0]        n_acc;
+
+  wire [47:0] e_add = pre_t2 ? {15'd0, l2_t2} : {13'd0, e2_t2};
+  wire        e_on  = pre_t2 ? odd_t2 : stat_t2;
+  integer     ai;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      z_done_t3 <= 1'b0;
+      dcm_t3    <= 1'b0;
+      eos_t3    <= 1'b0;
+      n_acc     <= 12'd0;
+    end else begin
+      z_done_t3 <= v_t2 & stat_t2 & ~pre_t2 & (a_t2 == ANT_LAST[1:0]);
+      dcm_t3    <= v_t2 & dcm_t2;
+      eos_t3    <= v_t2 & end_t2;
+      if (v_t2 & sos_t2) n_acc <= 12'd0;
+      if (v_t2 & stat_t2 & (a_t2 == 2'd0)) n_acc <= (sos_t2 ? 12'd0 : n_acc) + 12'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (ai = 0; ai < NUM_ANT; ai = ai + 1) begin
+      if (v_t2 & sos_t2) begin
+        e_acc[ai] <= 48'd0;
+        a_acc[ai] <= 48'd0;
+      end
+      if (v_t2 & (a_t2 == ai[1:0])) begin
+        if (e_on) e_acc[ai] <= (sos_t2 ? 48'd0 : e_acc[ai]) + e_add;
+        if (stat_t2) a_acc[ai] <= (sos_t2 ? 48'd0 : a_acc[ai]) + {15'd0, l2_t2};
+      end
+    end
+    if (v_t2 & stat_t2) begin
+      if (a_t2 == 2'd0) begin
+        zc_re <= {{2{zi_t2[32]}}, zi_t2};
+        zc_im <= {{2{zq_t2[32]}}, zq_t2};
+      end else begin
+        zc_re <= zc_re + {{2{zi_t2[32]}}, zi_t2};
+        zc_im <= zc_im + {{2{zq_t2[32]}}, zq_t2};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // T4 : common-phase sum, truncated correlation into the lag buffer
+  // ===========================================================================
+  function [17:0] sat18;
+    input signed [34:0] x;
+    reg   signed [34:0] t;
+    begin
+      t = x >>> 16;
+      if (t > 35'sd131071) sat18 = 18'h1FFFF;
+      else if (t < -35'sd131072) sat18 = 18'h20000;
+      else sat18 = t[17:0];
+    end
+  endfunction
+
+  reg  [47:0]        sp_re;
+  reg  [47:0]        sp_im;
+  reg  [LAG_AW-1:0]  pc;
+  reg  [LAG_AW:0]    pc_count;
+  reg                push_t4;
+  reg                pair_t4;
+  reg  [36:0]        entry_t4;
+  reg                sos_t3;
+
+  wire               push_t3 = z_done_t3 | dcm_t3;
+  wire [LAG_AW-1:0]  rd_idx  = pc - lag_pilots;
+  wire [36:0]        lag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_t4  <= 1'b0;
+      pair_t4  <= 1'b0;
+      pc       <= {LAG_AW{1'b0}};
+      pc_count <= {(LAG_AW+1){1'b0}};
+      sos_t3   <= 1'b0;
+    end else begin
+      sos_t3  <= v_t2 & sos_t2;
+      push_t4 <= push_t3;
+      pair_t4 <= z_done_t3 & (pc_count >= {1'b0, lag_pilots});
+      if (sos_t3) begin
+        pc       <= {LAG_AW{1'b0}};
+        pc_count <= {(LAG_AW+1){1'b0}};
+      end else if (push_t3) begin
+        pc <= pc + 1'b1;
+        if (~pc_count[LAG_AW]) pc_count <= pc_count + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sos_t3) begin
+      sp_re <= 48'd0;
+      sp_im <= 48'd0;
+    end else if (z_done_t3) begin
+      sp_re <= sp_re + {{13{zc_re[34]}}, zc_re};
+      sp_im <= sp_im + {{13{zc_im[34]}}, zc_im};
+    end
+    if (push_t3) entry_t4 <= {z_done_t3, sat18(zc_re), sat18(zc_im)};
+  end
+
+  vz_ram_dp #(
+    .DEPTH   (1 << LAG_AW),
+    .WIDTH   (37)
+  ) u_lag (
+    .clk     (clk),
+    .wr_en   (push_t4),
+    .wr_addr (pc - 1'b1),
+    .wr_data (entry_t4),
+    .rd_en   (push_t3),
+    .rd_addr (rd_idx),
+    .rd_data (lag_q)
+  );
+
+  // ===========================================================================
+  // T5 to T7 : slope correlation
+  // ===========================================================================
+  reg                pair_t5;
+  reg  signed [17:0] ti_t5;
+  reg  signed [17:0] tq_t5;
+  reg  signed [17:0] pi_t5;
+  reg  signed [17:0] pq_t5;
+  reg                pair_t6;
+  reg  signed [35:0] m_a_t6;
+  reg  signed [35:0] m_b_t6;
+  reg  signed [35:0] m_c_t6;
+  reg  signed [35:0] m_d_t6;
+  reg                pair_t7;
+  reg  signed [36:0] sd_re_t7;
+  reg  signed [36:0] sd_im_t7;
+  reg  [47:0]        sd_re;
+  reg  [47:0]        sd_im;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_t5 <= 1'b0;
+      pair_t6 <= 1'b0;
+      pair_t7 <= 1'b0;
+    end else begin
+      pair_t5 <= pair_t4 & lag_q[36] & entry_t4[36];
+      pair_t6 <= pair_t5;
+      pair_t7 <= pair_t6;
+    end
+  end
+
+  always @(posedge clk) begin
+    ti_t5    <= entry_t4[35:18];
+    tq_t5    <= entry_t4[17:0];
+    pi_t5    <= lag_q[35:18];
+    pq_t5    <= lag_q[17:0];
+    m_a_t6   <= ti_t5 * pi_t5;
+    m_b_t6   <= tq_t5 * pq_t5;
+    m_c_t6   <= tq_t5 * pi_t5;
+    m_d_t6   <= ti_t5 * pq_t5;
+    sd_re_t7 <= {m_a_t6[35], m_a_t6} + {m_b_t6[35], m_b_t6};
+    sd_im_t7 <= {m_c_t6[35], m_c_t6} - {m_d_t6[35], m_d_t6};
+    if (sos_t3) begin
+      sd_re <= 48'd0;
+      sd_im <= 48'd0;
+    end else if (pair_t7) begin
+      sd_re <= sd_re + {{11{sd_re_t7[36]}}, sd_re_t7};
+      sd_im <= sd_im + {{11{sd_im_t7[36]}}, sd_im_t7};
+    end
+  end
+
+  // ===========================================================================
+  // End of symbol
+  // ===========================================================================
+  reg [4:0] eos_dly;
+  integer   oi;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eos_dly  <= 5'd0;
+      sts_done <= 1'b0;
+    end else begin
+      eos_dly  <= {eos_dly[3:0], eos_t3};
+      sts_done <= eos_dly[4];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eos_dly[4]) begin
+      for (oi = 0; oi < NUM_ANT; oi = oi + 1) begin
+        sts_e[oi*48+:48] <= e_acc[oi];
+        sts_a[oi*48+:48] <= a_acc[oi];
+      end
+      sts_sp_re <= sp_re;
+      sts_sp_im <= sp_im;
+      sts_sd_re <= sd_re;
+      sts_sd_im <= sd_im;
+      sts_n     <= n_acc;
+    end
+  end
+
+endmodule
