@@ -79,7 +79,8 @@ Frequency Interpolation).
 Per grid phase p the unit keeps the label of the symbol that last wrote it:
 timing phase R(p), common phase P(p), block exponent b(p) and the noise ratio
 v(p) of the stored value. A preamble sets R = P = 0, b = its block exponent
-and v = 1.0 for all three phases.
+and v = 1.0 for all three phases. The block exponent is the descriptor's
+signed 6-bit field as the FFT writes it, and only differences of it are used.
 
 Alignment
 ---------

@@ -367,7 +367,7 @@ module vz_chest_track #(
         s_seq    <= d_seq;
         bexp_ref <= d_bexp;
         for (a = 0; a < NUM_ANT; a = a + 1)
-          lam[a] <= lam[a] + ({{14{1'b0}}, bexp_ref} - {{14{1'b0}}, d_bexp}) * 20'sd2048;
+          lam[a] <= lam[a] + ({{14{bexp_ref[5]}}, bexp_ref} - {{14{d_bexp[5]}}, d_bexp}) * 20'sd2048;
         if (d_sym == {SYMIDX_W{1'b0}}) begin
           trk_est <= ~d_abort;
           trk_upd <= ~d_abort;
@@ -398,7 +398,7 @@ module vz_chest_track #(
             for (i = 0; i < 3; i = i + 1) begin
               trk_dr[i*32+:32]  <= r_pred - lab_r[i];
               trk_dp[i*32+:32]  <= p_pred - lab_p[i];
-              trk_db[i*5+:5]    <= clamp15($signed({1'b0, lab_b[i]}) - $signed({1'b0, s_bexp}));
+              trk_db[i*5+:5]    <= clamp15($signed({lab_b[i][5], lab_b[i]}) - $signed({s_bexp[5], s_bexp}));
             end
             if (trk_est & ~trk_upd & ~s_pre) begin
               r_post <= r_pred;

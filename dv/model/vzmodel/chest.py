@@ -186,7 +186,8 @@ class Chest:
         j = desc["sym"]
         pre = j == 0
         abort = bool((desc["flags"] >> FLAG_ABORT) & 1)
-        bexp = desc["bexp"]
+        # The block exponent is a signed 6-bit field
+        bexp = ((int(desc["bexp"]) + 32) % 64) - 32
         en = [bool((ant_en >> a) & 1) for a in range(na)]
         lam_floor = log2_q10(floor)
 

@@ -99,7 +99,7 @@ class Stream:
             desc = dict(seq=self.seq & 0xFFFF, frame=self.frame, sym=j, tag=0,
                         n_code=cfg.n_code, l_code=cfg.l_code, b_code=cfg.b_code,
                         d_code=cfg.d_code, m_code=cfg.m_code, k_code=cfg.k,
-                        move=move, bexp=bexp, flags=flags)
+                        move=move, bexp=bexp - BEXP_FIELD_OFFSET, flags=flags)
             self.symbols.append(dict(desc=desc, r=r, x=x, used=used, data_mask=dat,
                                      h_true=h_base * rot[None, :] * self.level
                                      * 2.0 ** (8 - bexp),
@@ -107,6 +107,11 @@ class Stream:
             self.seq += 1
         self.frame += 1
         return self.symbols
+
+
+# The unit uses only exponent differences, so the descriptor field is offset to
+# span negative and positive values as the FFT's signed exponent does
+BEXP_FIELD_OFFSET = 10
 
 
 def pack_desc(desc, layout):
