@@ -15,8 +15,10 @@ symbol. A symbol of N, D and symbol index j has exactly the number of beats
 given in the output buffer section, unless it is closed early by a soft
 reset. In soft-bit mode TDATA bits [6i+5:6i] hold the soft bit of label bit
 b_i as six-bit two's complement from -31 to +31, positive for a bit that is
-more likely 0. Bits above 12·m (m bits per axis) are zero, and bit 63 is 0.
-The symbol mode layout is given in the demapper section; its bit 63 is 1.
+more likely 0, in steps of 16/s units of LLR for the scale register value
+s. Bits above 12·m (m bits per axis) are zero, and bit 63 is 0. In symbol
+mode TDATA holds y, G and the combiner's exponent g (bits 59:54) with bit 63
+set. The layout is given in the demapper section.
 
 The table gives the TUSER fields.
 
@@ -25,7 +27,7 @@ Bits         Name    Meaning
 ===========  ======  ==========================================================
 15:0         seq     symbol sequence number
 28:16        sc      subcarrier index k, two's complement
-36:29        csi     channel state information (zero on a close-out beat)
+36:29        csi     SINR code, demapper section (zero on a close-out beat)
 40:37        tag     configuration tag of the symbol
 41           drop    one or more symbols were dropped just before this one
 42           abort   close-out beat of a symbol cut by a soft reset

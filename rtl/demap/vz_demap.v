@@ -33,11 +33,13 @@ module vz_demap (
 `include "vz_desc.vh"
 `include "vz_stream.vh"
 
-  localparam UNIT_W   = 22;
-  localparam RES_W    = 26;
-  localparam GAIN_W   = 18;
-  localparam LANES    = 5;
-  localparam LAST     = 15;
+  localparam UNIT_W    = 22;
+  localparam RES_W     = 26;
+  localparam GAIN_W    = 18;
+  localparam LANES     = 5;
+  localparam LAST      = 16;
+  localparam CSI_SUM_W = 10;
+  localparam SHIFTED_W = 53;
 
   // PAM step c = sqrt(3 / (2 (M^2 - 1))) in units of 2^-16, by bits per axis
   localparam [15:0] STEP_1 = 16'd46341;
@@ -46,20 +48,47 @@ module vz_demap (
   localparam [15:0] STEP_4 = 16'd5026;
   localparam [15:0] STEP_5 = 16'd2510;
 
+  // combined-gain exponent g, clamped to the combiner's range
+  localparam signed [DESC_BEXP_W-1:0] EXP_MIN    = -6'sd24;
+  localparam signed [DESC_BEXP_W-1:0] EXP_MAX    = 6'sd24;
+  localparam [DESC_BEXP_W-1:0]        SHIFT_BIAS = 6'd24;
+
+  // CSI code 64 is 0 dB; the extra 1 centres each eighth of an octave
+  localparam signed [CSI_SUM_W-1:0]   CSI_OFFSET = 10'sd65;
+  localparam signed [CSI_SUM_W-1:0]   CSI_TOP    = 10'sd255;
+
   integer s;
   integer i;
+  integer n;
+  integer m;
+
+  // exponent clamp
+  function [DESC_BEXP_W-1:0] exp_clamp;
+    input [DESC_BEXP_W-1:0] field;
+    begin
+      if ($signed(field) > EXP_MAX)
+        exp_clamp = EXP_MAX;
+      else if ($signed(field) < EXP_MIN)
+        exp_clamp = EXP_MIN;
+      else
+        exp_clamp = field;
+    end
+  endfunction
 
   // ===========================================================================
   // Symbol context, taken at the input SOS
   // ===========================================================================
-  wire       take_sos;
-  wire [2:0] desc_bits;
-  reg  [2:0] sym_bits;
-  reg        sym_mode;
-  reg  [7:0] sym_scale;
-  reg  [DESC_W-1:0] sym_desc;
+  wire                   take_sos;
+  wire [2:0]             desc_bits;
+  wire [DESC_BEXP_W-1:0] desc_exp;
+  reg  [2:0]             sym_bits;
+  reg                    sym_mode;
+  reg  [7:0]             sym_scale;
+  reg  [DESC_BEXP_W-1:0] sym_exp;
+  reg  [DESC_W-1:0]      sym_desc;
 
   assign take_sos  = mrc_valid & mrc_sos;
+  assign desc_exp  = mrc_desc[DESC_BEXP_LSB +: DESC_BEXP_W];
   // Codes above 1024-QAM are illegal and never committed; they demap as 1024-QAM
   assign desc_bits = (mrc_desc[DESC_M_LSB+2]) ? 3'd5 : mrc_desc[DESC_M_LSB +: 2] + 3'd1;
 
@@ -68,11 +97,13 @@ module vz_demap (
       sym_bits  <= 3'd1;
       sym_mode  <= 1'b0;
       sym_scale <= 8'd0;
+      sym_exp   <= {DESC_BEXP_W{1'b0}};
       sym_desc  <= {DESC_W{1'b0}};
     end else if (take_sos) begin
       sym_bits  <= desc_bits;
       sym_mode  <= reg_out_mode;
       sym_scale <= reg_llr_scale;
+      sym_exp   <= desc_exp;
       sym_desc  <= mrc_desc;
     end
   end
@@ -90,6 +121,7 @@ module vz_demap (
   reg [2:0]                bits_s1;
   reg                      mode_s1;
   reg [7:0]                scale_s1;
+  reg [DESC_BEXP_W-1:0]    exp_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,6 +143,7 @@ module vz_demap (
     bits_s1  <= take_sos ? desc_bits : sym_bits;
     mode_s1  <= take_sos ? reg_out_mode : sym_mode;
     scale_s1 <= take_sos ? reg_llr_scale : sym_scale;
+    exp_s1   <= take_sos ? desc_exp : sym_exp;
   end
 
   // ===========================================================================
@@ -133,7 +166,6 @@ module vz_demap (
   wire [33:0] unit_full;
   wire [23:0] gain_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [CSI_W-1:0]  csi_s2;
   reg  [UNIT_W-1:0] unit_d [2:8];
   reg  [GAIN_W-1:0] gain_d [2:12];
 
@@ -143,11 +175,10 @@ module vz_demap (
   always @(posedge clk) begin
     unit_d[2] <= unit_full[33:12];
     gain_d[2] <= gain_full[23:6];
-    csi_s2  <= g_s1[MRC_G_W-1] ? {CSI_W{1'b1}} : g_s1[MRC_G_W-2 -: CSI_W];
   end
 
   // ===========================================================================
-  // Side band, stages 2 to 15
+  // Side band, stages 2 to 16
   // ===========================================================================
   reg                      valid_d [2:LAST];
   reg                      sos_d   [2:LAST];
@@ -158,7 +189,13 @@ module vz_demap (
   reg [MRC_G_W-1:0]        g_d     [2:LAST];
   reg [2:0]                bits_d  [2:LAST];
   reg                      mode_d  [2:LAST];
-  reg [CSI_W-1:0]          csi_d   [3:LAST];
+  reg [DESC_BEXP_W-1:0]    exp_d   [2:LAST];
+  reg [CSI_W-1:0]          csi_s4;
+  reg [CSI_W-1:0]          csi_d   [5:LAST];
+  reg [DESC_BEXP_W-1:0]    shift_s14;
+  reg [SHIFTED_W-1:0]      above_s14;
+  reg [DESC_BEXP_W-1:0]    shift_next;
+  reg [DESC_BEXP_W:0]      above_lsb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,6 +223,7 @@ module vz_demap (
     g_d[2]    <= g_s1;
     bits_d[2] <= bits_s1;
     mode_d[2] <= mode_s1;
+    exp_d[2]  <= exp_s1;
     for (s = 3; s <= LAST; s = s + 1) begin
       sc_d[s]   <= sc_d[s-1];
       yi_d[s]   <= yi_d[s-1];
@@ -193,14 +231,78 @@ module vz_demap (
       g_d[s]    <= g_d[s-1];
       bits_d[s] <= bits_d[s-1];
       mode_d[s] <= mode_d[s-1];
+      exp_d[s]  <= exp_d[s-1];
     end
-    csi_d[3]  <= csi_s2;
-    for (s = 4; s <= LAST; s = s + 1)
+    csi_d[5]  <= csi_s4;
+    for (s = 6; s <= LAST; s = s + 1)
       csi_d[s] <= csi_d[s-1];
     for (s = 3; s <= 8; s = s + 1)
       unit_d[s] <= unit_d[s-1];
     for (s = 3; s <= 12; s = s + 1)
       gain_d[s] <= gain_d[s-1];
+  end
+
+  // ===========================================================================
+  // Stage 14: exponent shift of the lane products and the bits that saturate
+  // ===========================================================================
+  always @(*) begin
+    shift_next = exp_clamp(exp_d[13]) + SHIFT_BIAS;
+    above_lsb  = {1'b0, shift_next} + 7'd6;
+  end
+
+  always @(posedge clk) begin
+    shift_s14 <= shift_next;
+    for (m = 0; m < SHIFTED_W; m = m + 1)
+      above_s14[m] <= (m[DESC_BEXP_W:0] >= above_lsb);
+  end
+
+  // ===========================================================================
+  // CSI, stages 2 to 4: eighths of an octave of G 2^-g
+  // ===========================================================================
+  reg  [4:0]                  lead;
+  reg  [4:0]                  csi_lead_s2;
+  reg                         csi_zero_s2;
+  reg  [DESC_BEXP_W-1:0]      csi_exp_s2;
+  // Only the three bits below the leading one are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MRC_G_W+2:0]          csi_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [CSI_SUM_W-1:0] csi_sum;
+  reg  signed [CSI_SUM_W-1:0] csi_sum_s3;
+  reg                         csi_zero_s3;
+
+  // leading one of G
+  always @(*) begin
+    lead = 5'd0;
+    for (n = 0; n < MRC_G_W; n = n + 1)
+      if (g_s1[n])
+        lead = n[4:0];
+  end
+
+  always @(posedge clk) begin
+    csi_lead_s2 <= lead;
+    csi_zero_s2 <= ~|g_s1;
+    csi_exp_s2  <= exp_clamp(exp_s1);
+  end
+
+  // three bits below the leading one, then 8 (lead - g) + bits + 65
+  assign csi_norm = {g_d[2], 3'd0} >> csi_lead_s2;
+  assign csi_sum  = $signed({2'd0, csi_lead_s2, csi_norm[2:0]})
+                  - $signed({csi_exp_s2[DESC_BEXP_W-1], csi_exp_s2, 3'd0})
+                  + CSI_OFFSET;
+
+  always @(posedge clk) begin
+    csi_sum_s3  <= csi_sum;
+    csi_zero_s3 <= csi_zero_s2;
+  end
+
+  always @(posedge clk) begin
+    if (csi_zero_s3 || csi_sum_s3[CSI_SUM_W-1])
+      csi_s4 <= {CSI_W{1'b0}};
+    else if (csi_sum_s3 > CSI_TOP)
+      csi_s4 <= {CSI_W{1'b1}};
+    else
+      csi_s4 <= csi_sum_s3[CSI_W-1:0];
   end
 
   // ===========================================================================
@@ -266,7 +368,7 @@ module vz_demap (
   endgenerate
 
   // ===========================================================================
-  // Stages 8 to 15: one lane per axis bit
+  // Stages 8 to 16: one lane per axis bit
   // ===========================================================================
   wire signed [UNIT_W-1:0] yi_q4_s9;
   wire signed [UNIT_W-1:0] yq_q4_s9;
@@ -280,35 +382,39 @@ module vz_demap (
   generate
     for (p = 0; p < LANES; p = p + 1) begin : g_lane
       vz_demap_lane #(
-        .BIT      (p)
+        .BIT (p)
       ) u_lane_i (
-        .clk      (clk),
-        .level_s7 (lev_i[7]),
-        .bits_s7  (bits_d[7]),
-        .unit_s8  (unit_d[8]),
-        .y_s9     (yi_q4_s9),
-        .gain_s12 (gain_d[12]),
-        .mag_s15  (mag[p]),
-        .gray_s15 (gray[p])
+        .clk       (clk),
+        .level_s7  (lev_i[7]),
+        .bits_s7   (bits_d[7]),
+        .unit_s8   (unit_d[8]),
+        .y_s9      (yi_q4_s9),
+        .gain_s12  (gain_d[12]),
+        .shift_s14 (shift_s14),
+        .above_s14 (above_s14),
+        .mag_s16   (mag[p]),
+        .gray_s16  (gray[p])
       );
 
       vz_demap_lane #(
-        .BIT      (p)
+        .BIT (p)
       ) u_lane_q (
-        .clk      (clk),
-        .level_s7 (lev_q[7]),
-        .bits_s7  (bits_d[7]),
-        .unit_s8  (unit_d[8]),
-        .y_s9     (yq_q4_s9),
-        .gain_s12 (gain_d[12]),
-        .mag_s15  (mag[LANES+p]),
-        .gray_s15 (gray[LANES+p])
+        .clk       (clk),
+        .level_s7  (lev_q[7]),
+        .bits_s7   (bits_d[7]),
+        .unit_s8   (unit_d[8]),
+        .y_s9      (yq_q4_s9),
+        .gain_s12  (gain_d[12]),
+        .shift_s14 (shift_s14),
+        .above_s14 (above_s14),
+        .mag_s16   (mag[LANES+p]),
+        .gray_s16  (gray[LANES+p])
       );
     end
   endgenerate
 
   // ===========================================================================
-  // Stage 16: sign, bit order and output register
+  // Stage 17: sign, bit order and output register
   // ===========================================================================
   // Soft bit i of the subcarrier is b_i: in-phase bits from the most
   // significant down, then quadrature bits the same way.
@@ -343,6 +449,7 @@ module vz_demap (
     sym_word[SBD_YI_LSB +: MRC_Y_W] = yi_d[LAST];
     sym_word[SBD_YQ_LSB +: MRC_Y_W] = yq_d[LAST];
     sym_word[SBD_G_LSB  +: MRC_G_W] = g_d[LAST];
+    sym_word[SBD_GEXP_LSB +: DESC_BEXP_W] = exp_d[LAST];
     sym_word[SBD_MODE_BIT]          = 1'b1;
   end
 

@@ -17,17 +17,21 @@ module vz_demap_lane #(
   input  wire [21:0]          unit_s8,
   input  wire signed [21:0]   y_s9,
   input  wire [17:0]          gain_s12,
+  input  wire [5:0]           shift_s14,
+  input  wire [52:0]          above_s14,
 
-  output reg  [4:0]           mag_s15,
-  output reg                  gray_s15
+  output reg  [4:0]           mag_s16,
+  output reg                  gray_s16
 );
 
 `include "vz_defs.vh"
 
   localparam PROD_W  = 26;
-  localparam AMAX_W  = 25;
-  localparam P_W     = 43;
-  localparam P_SHIFT = 25;
+  localparam AMAX_W  = 26;
+  localparam DIFF_W  = AMAX_W + 1;
+  localparam P_W     = 44;
+  localparam LIFT    = 9;
+  localparam S_W     = P_W + LIFT;
   localparam [4:0] MAG_MAX = 5'd31;
 
   // ---------------------------------------------------------------------------
@@ -89,9 +93,11 @@ module vz_demap_lane #(
   end
 
   // ---------------------------------------------------------------------------
-  // Metric difference and clamp
+  // Metric difference
   // ---------------------------------------------------------------------------
-  reg signed [PROD_W+5:0] diff_s11;
+  // The difference never exceeds 2^25 (1024-QAM, y = -2^17, u = 0), so the
+  // product is formed at DIFF_W bits and needs no upper clamp.
+  reg signed [DIFF_W-1:0] diff_s11;
   reg [AMAX_W-1:0]        clamp_s12;
 
   always @(posedge clk) begin
@@ -101,10 +107,8 @@ module vz_demap_lane #(
   // A negative difference cannot occur with a consistent decision; it is
   // taken as zero so that a fault shows as a weak bit, never a strong one.
   always @(posedge clk) begin
-    if (diff_s11[PROD_W+5])
+    if (diff_s11[DIFF_W-1])
       clamp_s12 <= {AMAX_W{1'b0}};
-    else if (|diff_s11[PROD_W+4:AMAX_W])
-      clamp_s12 <= {AMAX_W{1'b1}};
     else
       clamp_s12 <= diff_s11[AMAX_W-1:0];
   end
@@ -113,27 +117,51 @@ module vz_demap_lane #(
   // Scale, split into two partial products
   // ---------------------------------------------------------------------------
   reg [35:0]    low_s13;
-  reg [24:0]    high_s13;
+  reg [25:0]    high_s13;
   reg [P_W-1:0] prod_s14;
 
   always @(posedge clk) begin
     low_s13  <= clamp_s12[17:0] * gain_s12;
     high_s13 <= clamp_s12[AMAX_W-1:18] * gain_s12;
-    prod_s14 <= {high_s13, 18'd0} + {7'd0, low_s13};
+    prod_s14 <= {high_s13, 18'd0} + {8'd0, low_s13};
   end
 
   // ---------------------------------------------------------------------------
-  // Round and saturate
+  // Exponent shift
   // ---------------------------------------------------------------------------
-  wire [P_W-P_SHIFT:0] rounded;
-  reg                  gray_s9;
-  reg                  gray_s10;
-  reg                  gray_s11;
-  reg                  gray_s12;
-  reg                  gray_s13;
-  reg                  gray_s14;
+  // The product is lifted by LIFT bits so that one right shift of 0 to 48
+  // covers P / 2^(15 + g) for every g from -24 to 24. Bit 0 of the shifted
+  // value is the rounding bit. Only its six low bits are kept; whether any
+  // higher bit is set comes from the lifted product and the shared mask of
+  // the bits at or above the shift plus 6.
+  wire [S_W-1:0] lifted;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [S_W-1:0] shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [5:0]     low_s15;
+  reg            over_s15;
 
-  assign rounded = {1'b0, prod_s14[P_W-1:P_SHIFT]} + {{(P_W-P_SHIFT){1'b0}}, prod_s14[P_SHIFT-1]};
+  assign lifted  = {prod_s14, {LIFT{1'b0}}};
+  assign shifted = lifted >> shift_s14;
+
+  always @(posedge clk) begin
+    low_s15  <= shifted[5:0];
+    over_s15 <= |(lifted & above_s14);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round half up and saturate
+  // ---------------------------------------------------------------------------
+  wire saturate;
+  reg  gray_s9;
+  reg  gray_s10;
+  reg  gray_s11;
+  reg  gray_s12;
+  reg  gray_s13;
+  reg  gray_s14;
+  reg  gray_s15;
+
+  assign saturate = over_s15 | (&low_s15);
 
   always @(posedge clk) begin
     gray_s9  <= gray_s8;
@@ -143,7 +171,8 @@ module vz_demap_lane #(
     gray_s13 <= gray_s12;
     gray_s14 <= gray_s13;
     gray_s15 <= gray_s14;
-    mag_s15  <= (rounded > {{(P_W-P_SHIFT-4){1'b0}}, MAG_MAX}) ? MAG_MAX : rounded[4:0];
+    gray_s16 <= gray_s15;
+    mag_s16  <= saturate ? MAG_MAX : low_s15[5:1] + {4'd0, low_s15[0]};
   end
 
 endmodule

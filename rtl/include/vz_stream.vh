@@ -5,10 +5,12 @@
 // -----------------------------------------------------------------------------
 // Soft-bit TDATA
 // -----------------------------------------------------------------------------
-// Soft bits: LLR i in bits [6i+5:6i]. Symbol mode: y, g and the mode bit.
+// Soft bits: LLR i in bits [6i+5:6i]. Symbol mode: y, G, the combiner's
+// exponent g (descriptor width) and the mode bit.
 localparam SBD_YI_LSB      = 0;
 localparam SBD_YQ_LSB      = 18;
 localparam SBD_G_LSB       = 36;
+localparam SBD_GEXP_LSB    = 54;
 localparam SBD_MODE_BIT    = 63;
 
 // -----------------------------------------------------------------------------
