@@ -87,3 +87,118 @@ The input stage counts sample groups (one sample of every antenna) in a
 32-bit time base that wraps. Every position in the receiver is a time-base
 value, and every comparison of two positions uses their difference modulo 2^32
 as a signed number.
+
+Receiver Structure
+==================
+
+The receiver is one streaming pipeline on ``clk``. Every antenna delivers at
+most one sample every four cycles, so the time-domain path is a four-slot
+time-division stream in which slot a of each four-cycle frame carries antenna
+a. Nothing between the sample inputs and the output buffer can be stalled, and
+every unit accepts one item in every cycle. Only the output buffer (soft bits)
+and the report FIFO (reports) absorb backpressure.
+
+Internal Buses
+--------------
+
+The units exchange the buses listed below. The descriptor layout is fixed in
+``rtl/include/vz_desc.vh``.
+
+================  ==========================================================
+Bus               Content and timing
+================  ==========================================================
+TD                ``in_td_slot`` counts 0 to 3 in every cycle. A released
+                  sample group fills one four-cycle frame with
+                  ``in_td_valid`` high in slots 0 to NUM_ANT-1 and carries
+                  the group's time base. Disabled antennas carry zeros.
+taps              the TD bus after a fixed latency with the same slot's
+                  samples N/2 and N groups earlier
+region            one descriptor per tracked symbol ahead of its correlator
+                  region: region start and end, scheduled prefix start,
+                  first-after-lock flag and the symbol descriptor
+estimates         one per region, offsets in samples from the scheduled
+                  prefix start
+FFT input         one push per used slot, a bubble outside windows, no push
+                  for a missing group inside a window
+FD                items from subcarrier -N/2 to N/2-1, the antennas of one
+                  subcarrier as consecutive items, descriptor at the first
+combined          one item per data subcarrier of a data symbol with y and G
+                  in one scale
+================  ==========================================================
+
+Symbol Descriptor
+-----------------
+
+Window control creates one descriptor per windowed symbol and every unit
+presents it with the first item of the symbol. The table lists its fields.
+
+=============  =====  ========================================================
+Field          Bits   Meaning
+=============  =====  ========================================================
+seq            16     symbol sequence number
+frame          16     frame number
+sym            8      symbol index in the frame (0 is the preamble)
+tag            4      configuration tag
+N, L, B, D, M  18     configuration codes of the signal format section
+K              8      data symbols per frame
+move           8      signed window move since the previous symbol, samples
+flags          8      no ISI-free region, FFT saturation, abort, late
+                      configuration, first of a configuration, first after
+                      lock
+bexp           6      signed block exponent (FFT), combiner exponent after
+                      the combiner
+=============  =====  ========================================================
+
+.. include:: spec/input.rst
+.. include:: spec/acq.rst
+.. include:: spec/sbc.rst
+.. include:: spec/win.rst
+.. include:: spec/seq.rst
+.. include:: spec/fft.rst
+.. include:: spec/chest.rst
+.. include:: spec/mrc.rst
+.. include:: spec/demap.rst
+.. include:: spec/obuf.rst
+.. include:: spec/report.rst
+.. include:: spec/regs.rst
+.. include:: spec/cordic.rst
+
+Errors
+======
+
+The table lists each error and its effect. Each error has a counter and an
+interrupt status bit (see the interface specification).
+
+===============================  ============================================
+Error                            Effect
+===============================  ============================================
+input FIFO overflow              sample lost, counted per antenna, lock lost,
+                                 search restarts
+clipped input sample             counted per antenna
+FFT saturation                   flagged in the descriptor and report,
+                                 counted per symbol
+no ISI-free region               flagged in the descriptor and report, window
+                                 at prefix end minus backoff, counted
+missed preamble while locked     counted, lock lost after the programmed
+                                 number in a row
+illegal configuration commit     rejected, error status, interrupt
+late configuration commit        applied at the next frame with the late flag
+output buffer full at SOS        whole symbol dropped, counted, drop flag on
+                                 the next delivered symbol
+report FIFO full                 report dropped, counted
+unmapped APB address             PSLVERR
+===============================  ============================================
+
+Throughput and Latency
+======================
+
+Every unit accepts one item in every cycle, so full-rate input on every
+antenna never overflows the input stage while the receive path runs. The FFT
+latency is 2·2^LOG2_NMAX pushes plus its pipeline for every size. At most
+ceil((2·2^LOG2_NMAX + pipeline) / 263) + 1 symbols are in flight between the
+FFT input and the channel estimator's output (33 in the large build, 17 in the
+small one), where 263 groups is the shortest symbol spacing (N 256, L 8, one
+backward schedule move). The FFT descriptor FIFO and the report assembler's
+early-half FIFO are sized from this bound. The output buffer holds the largest
+symbol of the build plus 512 beats, which covers a decoder stall of 2,048
+cycles at the peak input of one beat per four cycles.

@@ -53,7 +53,7 @@ the restart it subtracts the leaving terms, formed from the same slot's taps
 N/2 groups earlier, so the sums never drift. The metric of a group is valid
 once N/2 groups have been added since the restart.
 
-R is the larger half energy so that |P| <= R always holds and the metric
+R is the larger half energy so that \|P\| <= R always holds and the metric
 falls off symmetrically on both sides of the plateau, including after
 silence, where one half of the window carries no signal.
 
@@ -81,7 +81,7 @@ and a few cycles after the register change in search.
 Threshold test
 --------------
 
-The test |P| >= Ta·R, with Ta = ``reg_acq_thresh``/2^16, is made without a
+The test \|P\| >= Ta·R, with Ta = ``reg_acq_thresh``/2^16, is made without a
 divider on normalized mantissas, as follows.
 
 1. s = max(0, bitlen(R) - 17), Rm = R >> s, Pm = P >> s (arithmetic, per

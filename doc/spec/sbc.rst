@@ -188,7 +188,7 @@ Positions are evaluated as they stream. S is normalized to 16-bit mantissas
 * den = P1·P2, an unsigned value below 2^30
 
 Position j is above the threshold when den > 0 and num·2^16 >= T2·den, where
-T2 is the sampled ``reg_sbc_thresh``. This is the test |C|² >= T²·P1·P2 with
+T2 is the sampled ``reg_sbc_thresh``. This is the test \|C\|² >= T²·P1·P2 with
 the shared exponent cancelled.
 
 For the maximum, num and den are each reduced to a 16-bit mantissa with a
