@@ -1,0 +1,284 @@
+Window Control
+==============
+
+``vz_win`` owns the symbol schedule. From the preamble position at lock it
+computes the scheduled prefix start of every tracked symbol in time-base units,
+issues a region descriptor for each symbol to the correlator and acquisition,
+places the FFT window from the schedule, and forwards the window's N groups to
+the FFT. Correlator estimates move the schedule by at most one sample per
+symbol and set the window offset inside the prefix. Every move of the window is
+carried in the next descriptor. The unit is split into the schedule
+(``vz_win_sched``), the estimate evaluation and reports (``vz_win_est``) and the
+FFT forwarding (``vz_win_fwd``).
+
+Ports
+-----
+
+The table lists the ports other than ``clk`` and ``rst_n``.
+
+===================  =========  ====  ================================================
+Port                 Width      Dir   Meaning
+===================  =========  ====  ================================================
+in_td_*              TD bus     in    time-domain bus
+reg_act_cfg          CFG_W      in    active configuration, taken at frame starts
+reg_act_tag          TAG_W      in    tag of the active configuration
+reg_win_backoff      10         in    window backoff from the prefix end, samples
+reg_win_hyst         8          in    schedule-move hysteresis, samples
+reg_sbc_avg          5          in    correlator averaging length M
+seq_lock             1          in    tracking
+seq_lock_acq         1          in    pulse, lock declared
+seq_apply            1          in    configuration applied
+seq_apply_late       1          in    the application was late
+seq_frame            16         in    frame number, taken at lock
+seq_frame_go         1          in    application point of the next frame done
+acq_found            1          in    preamble found
+acq_pre_time         32         in    estimated first prefix sample of the preamble
+sbc_est_*            see sbc    in    one estimate per region
+win_frame_valid      1          out   pulse, next preamble position known
+win_frame_pre        32         out   scheduled prefix start of the next preamble
+win_frame_start      1          out   pulse, the schedule entered a frame
+win_frame_demod      1          out   with win_frame_start, frame is demodulated
+win_rgn_*            see bus    out   region descriptor
+win_sym_bound        1          out   pulse, symbol boundary for the NCO
+win_push, win_valid  1          out   FFT push and real-sample flag
+win_sos              1          out   first push of a window
+win_slot             2          out   slot of the push
+win_i, win_q         16         out   sample
+win_desc             DESC_W     out   descriptor of the window
+win_rpt_*            see bus    out   report half
+===================  =========  ====  ================================================
+
+``sbc_est_tag`` and ``sbc_est_max`` are not used. ``acq_pre_time`` is taken
+with every ``acq_found``.
+
+Constants
+---------
+
+The table gives the fixed values of the schedule, all in groups.
+
+================  =====  ===================================================
+Name              Value  Meaning
+================  =====  ===================================================
+ISSUE_LEAD        72     descriptor issued this far before the prefix start
+APP_LEAD          80     application point before the preamble prefix start
+FIRST_MARGIN      8      a first region must start at least this far ahead
+widening          N/16   first region widening on each side (N >> ACQ_ERR_SHIFT)
+================  =====  ===================================================
+
+Schedule
+--------
+
+A frame is a preamble (symbol index 0) and K data symbols of N + L groups
+each. The schedule keeps a cursor, the scheduled prefix start S and index of
+the next symbol, and the configuration, tag and number of the current frame.
+
+At ``seq_lock_acq`` the cursor is set to ``acq_pre_time`` with index 0, the
+frame takes the active configuration and tag and the number ``seq_frame``, and
+window control pulses ``win_frame_start`` with ``win_frame_demod`` low. The
+preamble itself has passed. Until the first region is issued the schedule
+skips every symbol that is a preamble or whose widened region would start less
+than FIRST_MARGIN groups ahead of the time base, that is, when
+S - 2B - N/16 - 8 is before the latest group's time base. Skipped symbols are
+not tracked.
+
+Each symbol is issued when the time base reaches S - ISSUE_LEAD, or
+S - ISSUE_LEAD - N/16 for a first region. At the issue the cursor moves by
+N + L of the current frame. After symbol K it reaches the next preamble, and
+window control then
+
+1. pulses ``win_frame_valid`` with ``win_frame_pre`` = the new S, which is
+   therefore computed from the old N, L and K,
+2. waits for ``seq_frame_go`` (the application point of the new frame),
+3. takes ``reg_act_cfg`` and ``reg_act_tag`` as the new frame's configuration
+   and tag, increments the frame number, and pulses ``win_frame_start``.
+
+A preamble descriptor carries ``FLAG_CFG_NEW`` when a configuration was applied
+at its frame's application point and ``FLAG_LATE`` when that application was
+late. Every descriptor of a frame carries the frame's tag.
+
+Region Descriptor
+-----------------
+
+The table gives the region of a symbol with scheduled prefix start S (after the
+symbol's own schedule move).
+
+===============  ==========================  ==================================
+Field            Normal region               First region
+===============  ==========================  ==================================
+win_rgn_start    S - 2B                      S - 2B - N/16
+win_rgn_end      S + L + 2B                  S + L + 2B + N/16
+win_rgn_sched    S                           S
+win_rgn_first    0                           1
+===============  ==========================  ==================================
+
+The first region after lock is the first issued symbol. It is always a data
+symbol, so that it never precedes an application point. Its descriptor carries
+``FLAG_LOCK_FIRST`` and a move of 0.
+
+The descriptor holds the symbol's sequence number (one per issued region,
+counting from 0 after reset and kept across losses of lock), frame number,
+symbol index, tag, the frame's configuration codes, the move, and the flags.
+The block exponent is 0.
+
+Estimates and Decisions
+-----------------------
+
+Every offset of an estimate is relative to ``win_rgn_sched`` of its symbol s.
+For an estimate of symbol s with prefix L:
+
+* prefix-end error e = ``sbc_est_end`` - L,
+* delay spread d = ``sbc_est_isi`` - ``sbc_est_end`` + L.
+
+Estimates are taken in sequence order while tracking, and each one must arrive
+at least 12 cycles before symbol s + 2 is issued (its issue time is
+S(s+2) - ISSUE_LEAD). A bound assertion checks this. Decisions from the estimate of s take effect
+from symbol s + 2, whatever the arrival time, so the outcome does not depend on
+the correlator's latency.
+
+**First estimate.** The estimate of a first region moves the schedule in one
+step. When it has an ISI-free region, the step e is applied to the first data
+symbol with sequence number s + 2 or later, before its issue time is computed,
+and the delay spread d becomes the stored spread. When it has no ISI-free
+region nothing moves, and the first data symbol with sequence number s + 2 or
+later gets a widened first region again.
+
+**Epochs.** An epoch starts at the symbol that takes the step, at the preamble
+of a frame whose N, L or B differs from the previous frame, and at a symbol
+whose sampled M (``reg_sbc_avg``, 0 counts as 1, above 16 as 16) differs from
+the epoch's M. At the first symbol of an epoch no schedule move is applied and
+a decision made for the next symbol is dropped.
+
+**Schedule moves.** The estimate of s is used when the step has been taken and
+u = s - (first symbol of the epoch) is at least M - 1, so that the correlator's
+average holds only symbols of the epoch. This freezes moves after a
+configuration change until the average holds only new-configuration symbols.
+The correction for moves made inside the averaging span is kept in two
+registers, W and D, with mv(k) the move applied to symbol k:
+
+* W = 0 and D = 0 when u = M - 1,
+* otherwise W' = W + mv(s) - mv(s - M) and D' = D + M·mv(s+1) - W'.
+
+D equals the sum over the averaged symbols i of the moves made between i and
+s + 1, so x = M·e - D is M times the error relative to the schedule of s + 1.
+The move of symbol s + 2 is +1 when x > M·``reg_win_hyst``, -1 when
+x < -M·``reg_win_hyst``, and 0 otherwise or when the estimate has no ISI-free
+region. ``reg_win_hyst`` is sampled with the estimate.
+
+**Delay spread.** A used estimate with an ISI-free region sets the stored
+spread d from symbol s + 2 on. A used estimate without one sets the no-ISI
+state from s + 2 on, and the next used estimate with one clears it. The stored
+spread is a channel property and is kept through every configuration change.
+
+Requirements on the Correlator
+------------------------------
+
+Window control relies on the following behaviour of ``vz_sbc``, and bound
+assertions check each point:
+
+* exactly one estimate per region descriptor while tracking, in sequence
+  order, with the descriptor's tag,
+* each estimate at least 12 cycles before the issue of the symbol two later,
+* the average over the last M regions, with M sampled as window control samples
+  it, at the issue of the region.
+
+A region that the correlator drops without an estimate leaves its record open
+until the loss of lock, and the symbol two later takes no decision.
+
+Window Placement
+----------------
+
+Only the prefix end moves the schedule. The window of a symbol starts at
+S + w, where w is the window offset in samples from the scheduled prefix start.
+Its target is
+
+* L - backoff in the no-ISI state,
+* otherwise the later of L - backoff and the stored spread,
+
+limited to 0 to L. The backoff is ``reg_win_backoff`` sampled at the issue.
+The window therefore starts at the later of (prefix end - backoff) and the ISI
+end, never past the prefix end. At the first issued symbol, at the symbol that
+takes the step and at the preamble of a frame with a new N, L or B, w takes the
+target at once. Otherwise w moves by at most one sample per symbol towards it.
+
+Example: N 1,024, delay spread 128, backoff 32. With L 256 the window offset
+is 224. When L changes to 144 the offset becomes max(112, 128) = 128 at the new
+preamble, so the window starts at the ISI end and not 16 samples inside the
+ISI, and the schedule stays where the prefix end puts it.
+
+A descriptor carrying ``FLAG_NOISI`` was placed in the no-ISI state.
+
+Move Field
+----------
+
+The move field of symbol q is the change of window start from the previous
+issued symbol beyond the nominal spacing: the step or schedule move applied to
+q plus w(q) - w(q-1), saturated to -128 to +127. It is 0 for the first symbol
+after lock. Within a frame it is at most one sample for the schedule plus one
+for the offset. At a frame with a new N, L or B it carries the whole offset
+change (saturated), and the channel estimator reinitializes from that preamble.
+
+Demodulation
+------------
+
+A frame is demodulated when the step has been taken when the schedule enters
+it. Every symbol of a demodulated frame is windowed. The lock frame is never
+demodulated, so demodulation starts at a preamble, and every frame entered
+without demodulation is counted by the sequencer as skipped.
+
+FFT Forwarding
+--------------
+
+Window control decides at slot 0 of each four-cycle frame what it pushes in
+that frame's slots. The FFT input follows the TD bus by two cycles.
+
+===========================================  =========================================
+State at slot 0                              Pushes in the frame
+===========================================  =========================================
+no window open, no start                     bubble on every slot below NUM_ANT
+window start (group time at or after start)  the group, ``win_sos`` on slot 0
+window open, group released                  the group (``win_valid``)
+window open, no group released               nothing (the FFT holds)
+window aborted                               a zero group on every slot below NUM_ANT
+===========================================  =========================================
+
+A window is N groups, N·NUM_ANT valid pushes. ``win_desc`` carries the
+descriptor from ``win_sos`` to the next window start.
+
+When ``seq_lock`` falls while a window is open, the window is completed with
+zero groups, one per four-cycle frame regardless of the input, then bubbles
+resume. From the first zero group on, ``win_desc`` has ``FLAG_ABORT`` set, so a
+consumer that registers the descriptor at ``win_sos`` must OR the flag over the
+window's pushes. A window that was issued but had not started is cancelled.
+
+``win_sym_bound`` pulses, while tracking, two cycles after the TD bus carries
+slot 0 of the first released group at or after the end of each issued symbol's
+window position (S + w + N), windowed or not. The NCO increment therefore changes in
+the gap between two windows, which is at least L - 2 groups.
+
+Report Half
+-----------
+
+Every issued symbol gets exactly one report half, in sequence order. The table
+gives its fields.
+
+================  ================================================================
+Field             Value
+================  ================================================================
+win_rpt_desc      the issued descriptor, with FLAG_NOISI when the symbol's own
+                  estimate has no ISI-free region, or FLAG_ABORT (see below)
+win_rpt_timing    w, the window start relative to the scheduled prefix start
+win_rpt_spread    d, or L when the estimate has no ISI-free region
+win_rpt_demod     the symbol was windowed
+================  ================================================================
+
+A report follows its estimate by nine cycles. When ``seq_lock`` falls, every
+issued symbol whose estimate has not arrived is reported with ``FLAG_ABORT``,
+timing w, spread 0, and ``win_rpt_demod`` low for a cancelled window.
+Estimates that arrive after the fall are ignored.
+
+Reset
+-----
+
+``rst_n`` clears the schedule, the open records, the sequence count and the
+FFT stream state. The outputs are low in reset and bubbles start in the first
+frame after it.

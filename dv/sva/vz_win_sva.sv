@@ -1,0 +1,155 @@
+// =============================================================================
+// vz_win_sva.sv : bound checks for window control
+// =============================================================================
+
+module vz_win_sva #(
+  parameter NUM_ANT = 4,
+  parameter TIME_W  = 32,
+  parameter SEQ_W   = 16,
+  parameter DESC_W  = 92,
+  parameter TAG_W   = 4,
+  parameter TAG_LSB = 40
+) (
+  input wire              clk,
+  input wire              rst_n,
+  input wire              in_td_valid,
+  input wire [1:0]        in_td_slot,
+  input wire [TIME_W-1:0] in_td_time,
+  input wire              seq_lock,
+  input wire              sbc_est_valid,
+  input wire [SEQ_W-1:0]  sbc_est_seq,
+  input wire [TAG_W-1:0]  sbc_est_tag,
+  input wire              win_rgn_valid,
+  input wire [TIME_W-1:0] win_rgn_start,
+  input wire [TIME_W-1:0] win_rgn_end,
+  input wire [TIME_W-1:0] win_rgn_sched,
+  input wire [DESC_W-1:0] win_rgn_desc,
+  input wire              win_push,
+  input wire              win_valid,
+  input wire              win_sos,
+  input wire [1:0]        win_slot,
+  input wire              win_rpt_valid,
+  input wire [DESC_W-1:0] win_rpt_desc,
+  input wire              bnd_full,
+  input wire              bnd_push,
+  input wire              dec_wr,
+  input wire [SEQ_W-1:0]  dec_seq,
+  input wire [SEQ_W-1:0]  next_seq,
+  input wire [3:0]        rec_valid,
+  input wire              iss_valid,
+  input wire [SEQ_W-1:0]  iss_seq
+);
+
+  // checker state: latest time base, last region and last report
+  reg [TIME_W-1:0] now_q;
+  reg [TIME_W-1:0] last_end_q;
+  reg [SEQ_W-1:0]  last_seq_q;
+  reg [SEQ_W-1:0]  last_rpt_q;
+  reg              have_rgn_q;
+  reg              have_rpt_q;
+  reg [TAG_W-1:0]  tag_q [0:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q      <= 0;
+      last_end_q <= 0;
+      last_seq_q <= 0;
+      last_rpt_q <= 0;
+      have_rgn_q <= 0;
+      have_rpt_q <= 0;
+    end else begin
+      if (in_td_valid && in_td_slot == 2'd0)
+        now_q <= in_td_time;
+      if (win_rgn_valid) begin
+        tag_q[win_rgn_desc[1:0]] <= win_rgn_desc[TAG_LSB +: TAG_W];
+        last_end_q <= win_rgn_end;
+        last_seq_q <= win_rgn_desc[SEQ_W-1:0];
+        have_rgn_q <= 1'b1;
+      end
+      if (!seq_lock)
+        have_rgn_q <= 1'b0;
+      if (win_rpt_valid) begin
+        last_rpt_q <= win_rpt_desc[SEQ_W-1:0];
+        have_rpt_q <= 1'b1;
+      end
+    end
+  end
+
+  wire [TIME_W-1:0] lead      = win_rgn_start - now_q;
+  wire [TIME_W-1:0] gap       = win_rgn_start - last_end_q;
+  wire [TIME_W-1:0] pre_start = win_rgn_sched - win_rgn_start;
+  wire [TIME_W-1:0] post_end  = win_rgn_end - win_rgn_sched;
+  wire [SEQ_W-1:0]  est_age   = next_seq - sbc_est_seq;
+
+  // regions: ordered, issued ahead of their start, never overlapping
+  a_rgn_order: assert property (@(posedge clk) disable iff (!rst_n)
+    win_rgn_valid |-> !pre_start[TIME_W-1] && pre_start != 0 && !post_end[TIME_W-1]);
+  a_rgn_ahead: assert property (@(posedge clk) disable iff (!rst_n)
+    win_rgn_valid |-> !lead[TIME_W-1] && lead != 0);
+  a_rgn_apart: assert property (@(posedge clk) disable iff (!rst_n)
+    win_rgn_valid && have_rgn_q |-> !gap[TIME_W-1]);
+  a_rgn_seq: assert property (@(posedge clk) disable iff (!rst_n)
+    win_rgn_valid && have_rgn_q |-> win_rgn_desc[SEQ_W-1:0] == last_seq_q + 1'b1);
+
+  // an estimate arrives before the symbol two later is issued
+  a_est_in_time: assert property (@(posedge clk) disable iff (!rst_n)
+    sbc_est_valid && seq_lock |-> est_age <= 2 && est_age != 0);
+  a_est_tag: assert property (@(posedge clk) disable iff (!rst_n)
+    sbc_est_valid && seq_lock |-> sbc_est_tag == tag_q[sbc_est_seq[1:0]]);
+  a_dec_ahead: assert property (@(posedge clk) disable iff (!rst_n)
+    dec_wr |-> (dec_seq - next_seq) < 2);
+
+  // no open record overwritten
+  a_rec_free: assert property (@(posedge clk) disable iff (!rst_n)
+    iss_valid |-> !rec_valid[iss_seq[1:0]]);
+
+  // reports in sequence order
+  a_rpt_order: assert property (@(posedge clk) disable iff (!rst_n)
+    win_rpt_valid && have_rpt_q |-> win_rpt_desc[SEQ_W-1:0] == last_rpt_q + 1'b1);
+
+  // FFT push rules
+  a_sos_first: assert property (@(posedge clk) disable iff (!rst_n)
+    win_sos |-> win_push && win_valid && win_slot == 2'd0);
+  a_valid_push: assert property (@(posedge clk) disable iff (!rst_n)
+    win_valid |-> win_push);
+  a_push_slot: assert property (@(posedge clk) disable iff (!rst_n)
+    win_push |-> {30'd0, win_slot} < NUM_ANT);
+
+  // bound queue
+  a_bound_room: assert property (@(posedge clk) disable iff (!rst_n)
+    bnd_push |-> !bnd_full);
+
+endmodule
+
+bind vz_win vz_win_sva #(
+  .NUM_ANT       (NUM_ANT)
+) u_vz_win_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .in_td_valid   (in_td_valid),
+  .in_td_slot    (in_td_slot),
+  .in_td_time    (in_td_time),
+  .seq_lock      (seq_lock),
+  .sbc_est_valid (sbc_est_valid),
+  .sbc_est_seq   (sbc_est_seq),
+  .sbc_est_tag   (sbc_est_tag),
+  .win_rgn_valid (win_rgn_valid),
+  .win_rgn_start (win_rgn_start),
+  .win_rgn_end   (win_rgn_end),
+  .win_rgn_sched (win_rgn_sched),
+  .win_rgn_desc  (win_rgn_desc),
+  .win_push      (win_push),
+  .win_valid     (win_valid),
+  .win_sos       (win_sos),
+  .win_slot      (win_slot),
+  .win_rpt_valid (win_rpt_valid),
+  .win_rpt_desc  (win_rpt_desc),
+  .bnd_full      (u_fwd.bnd_full),
+  .bnd_push      (bnd_push),
+  .dec_wr        (dec_wr),
+  .dec_seq       (dec_seq),
+  .next_seq      (u_sched.seq_q),
+  .rec_valid     (u_est.rec_valid_q),
+  .iss_valid     (iss_valid),
+  .iss_seq       (iss_seq)
+);

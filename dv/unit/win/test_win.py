@@ -1,0 +1,477 @@
+# =============================================================================
+# test_win.py : window control tests
+# =============================================================================
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+import win_model as wm
+from win_model import Cfg, sdiff
+from winseq_env import Env, Channel
+
+BASE = Cfg(n=0, l=4, b=1, d=1, m=1, k=4)       # N 256, L 32, B 16, K 4
+
+
+def regs_const(backoff, hyst, avg):
+    return lambda seq: (backoff, hyst, avg)
+
+
+def frames_const(cfg, tag):
+    return lambda frame: (cfg, tag, False, False)
+
+
+async def lock_on(env, channel, err, frame_delay=None):
+    """Reports the preamble of channel frame 0 as found with a timing error."""
+    env.channel = channel
+    c = channel.cfg_of(channel.frame0)
+    at = channel.t0 + (frame_delay if frame_delay is not None else 3 * c.N // 2 + c.L + 12)
+    await env.found(at, channel.t0 + err)
+    while not env.log_events("lock"):
+        await ClockCycles(env.dut.clk, 16)
+    return env.log_events("lock")[-1]
+
+
+async def run_frames(env, frames, cfg):
+    await env.wait_groups(frames * (cfg.K + 1) * (cfg.N + cfg.L))
+    await ClockCycles(env.dut.clk, 40)
+
+
+def frame_checks(env, model):
+    """Frame starts, skipped frames and symbol bounds against the model."""
+    starts = env.log_events("fstart")
+    exp = [int(d) for _, d, _ in model.frame_starts]
+    got = [e["args"][0] for e in starts]
+    assert got[:len(exp)] == exp[:len(got)], f"frame demodulation {got} != {exp}"
+    skips = env.log_events("skip")
+    assert len(skips) == sum(1 for d in got if d == 0), "skipped frames not counted"
+
+
+# =============================================================================
+# Tracking at a fixed configuration
+# =============================================================================
+@cocotb.test()
+async def track_basic(dut):
+    """Lock with a timing error, first-estimate step, steady tracking, window
+    content with gaps in the sample stream, reports and frame starts."""
+    env = Env(dut, "track_basic")
+    await env.start(BASE, backoff=8, hyst=2, avg=4, gap_mask=0x07)
+    t0 = env.now() + 400
+    ch = Channel(t0, lambda f: BASE, spread=12)
+    lock = await lock_on(env, ch, err=+21)
+    await run_frames(env, 6, BASE)
+    model = wm.WinModel(frames_const(BASE, env.act_tag()), regs_const(8, 2, 4))
+    syms = env.check_against_model(model, lock, t0 + 21, BASE, env.act_tag(),
+                                   lock["args"][0], 0)
+    env.check_stream()
+    frame_checks(env, model)
+    first = [s for s in syms if s.first]
+    assert len(first) == 1 and syms[0].first, "first region after lock"
+    assert any(s.move == -21 + 0 or s.move < 0 for s in syms), "first estimate step missing"
+    demod = [s for s in syms if s.demod]
+    assert demod and demod[0].idx == 0, "demodulation must start at a preamble"
+    # every window starts inside the ISI-free part of its prefix
+    for s in demod:
+        true, c, f, j = ch.nearest(s.sched)
+        assert sdiff(s.wstart, true) >= 12 and sdiff(s.wstart, true) <= c.L, \
+            f"window {s.seq} outside the ISI-free prefix"
+    assert len(env.windows) >= len(demod) - 1
+
+
+def tx_frames(plan, base):
+    """Transmitted configuration per transmitter frame from {frame: cfg}."""
+    def cfg_of(f):
+        cur = base
+        for start in sorted(plan):
+            if f >= start:
+                cur = plan[start]
+        return cur
+    return cfg_of
+
+
+def rx_frames(plan, base, tag0, offset):
+    """Receiver frame info for a plan of on-time commits, given the receiver
+    frame number of transmitter frame 0."""
+    cfg_of = tx_frames(plan, base)
+
+    def info(frame):
+        f = frame - offset
+        c = cfg_of(f)
+        changes = sum(1 for s in plan if s <= f)
+        return c, (tag0 + changes) % 16, f in plan, False
+    return info
+
+
+async def commit_plan(env, plan, offset):
+    """Commits each planned configuration one frame ahead of its frame."""
+    for f in sorted(plan):
+        target = f + offset
+        while env.dut.seq_frame.value.to_unsigned() < target - 1:
+            await ClockCycles(env.dut.clk, 64)
+        await env.commit(plan[f], target)
+
+
+async def tracked_run(env, base, plan, frames, err=+13, spread=12, ppm=0.0, backoff=8,
+                      hyst=2, avg=4, regs=None, quant=False):
+    t0 = env.now() + 400
+    ch = Channel(t0, tx_frames(plan, base), spread=spread, ppm=ppm, quant=quant)
+    tag0 = env.act_tag()
+    lock = await lock_on(env, ch, err=err)
+    offset = lock["args"][0]
+    cocotb.start_soon(commit_plan(env, plan, offset))
+    total = sum((tx_frames(plan, base)(f).K + 1) *
+                (tx_frames(plan, base)(f).N + tx_frames(plan, base)(f).L) for f in range(frames))
+    await env.wait_time(t0 + total)
+    await ClockCycles(env.dut.clk, 40)
+    model = wm.WinModel(rx_frames(plan, base, tag0, offset),
+                        regs or regs_const(backoff, hyst, avg))
+    syms = env.check_against_model(model, lock, t0 + err, base, tag0, offset, 0)
+    env.check_stream()
+    frame_checks(env, model)
+    assert not env.log_events("lost"), "lock lost"
+    return syms, ch, model
+
+
+def assert_isi_free(ch, syms, spread):
+    for s in syms:
+        if not s.demod:
+            continue
+        true, c, f, j = ch.nearest(s.sched)
+        off = sdiff(s.wstart, true)
+        assert spread <= off <= c.L, f"window {s.seq} at {off} outside [{spread}, {c.L}]"
+
+
+# =============================================================================
+# Sampling drift: single-sample slips
+# =============================================================================
+@cocotb.test()
+async def drift_slips(dut):
+    """A sample clock 1,500 ppm fast is followed by moves of one sample, each
+    carried in the move field, with the window kept in the ISI-free part."""
+    env = Env(dut, "drift_slips")
+    env.est_latency = BASE.N + 40        # as late as the correlator delivers
+    await env.start(BASE, backoff=8, hyst=1, avg=4, gap_mask=0x03)
+    syms, ch, _ = await tracked_run(env, BASE, {}, 9, err=-17, ppm=1500.0, hyst=1)
+    steps = [s for s in syms if s.move not in (0, 1, -1)]
+    assert len(steps) == 1, f"only the lock step may exceed one sample: {steps}"
+    later = syms[syms.index(steps[0]) + 1:]
+    assert sum(1 for s in later if s.move == 1) >= 5, "drift not followed"
+    assert all(s.move in (0, 1) for s in later)
+    assert_isi_free(ch, syms, 12)
+
+
+# =============================================================================
+# First estimate without an ISI-free region
+# =============================================================================
+@cocotb.test()
+async def first_noisi_retry(dut):
+    """A first estimate with no ISI-free region moves nothing; the next data
+    symbol at or after s+2 gets a widened first region and its estimate steps."""
+    env = Env(dut, "first_noisi_retry")
+    await env.start(BASE, backoff=8, hyst=2, avg=2)
+    state = {"n": 0}
+
+    def est(rgn):
+        isi, end, noisi, truth = env.channel.estimate(rgn["sched"])
+        state["n"] += 1
+        if state["n"] == 1:
+            return 0, 0, True
+        return isi, end, noisi
+    env.est_fn = est
+    syms, ch, _ = await tracked_run(env, BASE, {}, 5, err=+19)
+    firsts = [s for s in syms if s.first]
+    assert len(firsts) == 2 and firsts[1].seq >= firsts[0].seq + 2
+    assert_isi_free(ch, syms, 12)
+
+
+# =============================================================================
+# No ISI-free region while tracking
+# =============================================================================
+@cocotb.test()
+async def noisi_tracking(dut):
+    """Symbols whose estimate finds no ISI-free region place later windows at
+    the prefix end minus the backoff and carry FLAG_NOISI."""
+    env = Env(dut, "noisi_tracking")
+    await env.start(BASE, backoff=6, hyst=2, avg=1)
+
+    def spread(f, j):
+        return 40 if f == 2 else 20
+    syms, ch, _ = await tracked_run(env, BASE, {}, 6, spread=spread, backoff=6, avg=1)
+    flagged = [s for s in syms if s.flags & (1 << wm.FLAG_NOISI)]
+    assert flagged, "no descriptor flagged without an ISI-free region"
+    assert any(s.w == BASE.L - 6 for s in flagged)
+    reps = [r for r in env.log_reports()
+            if env.estimates[wm.desc_unpack(r["desc"])["seq"]][2]]
+    assert reps and all(r["spread"] == BASE.L for r in reps)
+    assert all(wm.desc_unpack(r["desc"])["flags"] & 1 for r in reps)
+
+
+# =============================================================================
+# Prefix-only change keeps lock, with drift frozen after it
+# =============================================================================
+@cocotb.test()
+async def prefix_change_keeps_lock(dut):
+    """L 32 to 48 and back at frame boundaries with drift: lock kept, frame
+    starts from the old N, L and K, new tag and CFG_NEW on the preamble, and no
+    schedule move until the average holds only new-configuration symbols."""
+    env = Env(dut, "prefix_change_keeps_lock")
+    env.est_latency = BASE.N + 30
+    await env.start(BASE, backoff=8, hyst=1, avg=3)
+    longer = Cfg(n=0, l=6, b=1, d=1, m=1, k=4)
+    plan = {3: longer, 5: BASE}
+    syms, ch, model = await tracked_run(env, BASE, plan, 8, ppm=1200.0, hyst=1, avg=3)
+    pres = [s for s in syms if s.idx == 0 and s.cfg == longer and s.flags & (1 << wm.FLAG_CFG_NEW)]
+    assert pres, "preamble of the new configuration missing"
+    c = pres[0]
+    frozen = [s for s in syms if c.seq <= s.seq <= c.seq + 3]
+    assert all(s.move == (s.w - model.syms[s.seq - 1].w if s.seq > c.seq else s.move)
+               for s in frozen), "schedule moved inside the freeze"
+    tags = {s.frame: s.tag for s in syms}
+    assert all(s.tag == tags[s.frame] for s in syms), "tag changed inside a frame"
+    assert_isi_free(ch, syms, 12)
+
+
+# =============================================================================
+# Review case (a): prefix shortened into the delay spread
+# =============================================================================
+@cocotb.test()
+async def review_a_short_prefix(dut):
+    """N 1,024, delay spread 128, backoff 32, L 256 to 144: the window moves to
+    the ISI end, never into the ISI, and the offset change is a window move."""
+    big = Cfg(n=2, l=32, b=1, d=1, m=1, k=2)
+    short = Cfg(n=2, l=18, b=1, d=1, m=1, k=2)
+    env = Env(dut, "review_a")
+    await env.start(big, backoff=32, hyst=2, avg=2)
+    syms, ch, model = await tracked_run(env, big, {3: short}, 6, err=+30, spread=128,
+                                        backoff=32, avg=2)
+    assert_isi_free(ch, syms, 128)
+    c = [s for s in syms if s.idx == 0 and s.cfg == short][0]
+    prev = model.syms[c.seq - 1]
+    assert prev.w == 256 - 32 and c.w == 128, (prev.w, c.w)
+    assert c.move == 128 - 224, "offset change not carried in the move field"
+    assert all(s.w == 128 for s in syms if s.seq > c.seq)
+
+
+# =============================================================================
+# N and L change at one frame
+# =============================================================================
+@cocotb.test()
+async def n_and_l_change(dut):
+    """N 256 to 512 with L 32 to 64 at one frame, and back: windows of the new
+    size from the new preamble, lock kept."""
+    env = Env(dut, "n_and_l_change")
+    await env.start(BASE, backoff=8, hyst=2, avg=2, gap_mask=0x0F)
+    bigger = Cfg(n=1, l=8, b=1, d=2, m=2, k=3)
+    syms, ch, _ = await tracked_run(env, BASE, {3: bigger, 5: BASE}, 7, avg=2)
+    sizes = [s.cfg.N for s in syms if s.demod]
+    assert 512 in sizes and sizes[-1] == 256
+    assert_isi_free(ch, syms, 12)
+
+
+# =============================================================================
+# Backoff and averaging rewritten while tracking
+# =============================================================================
+@cocotb.test()
+async def backoff_slew(dut):
+    """A backoff rewrite moves the window one sample per symbol, each step in
+    the move field; an averaging-length rewrite starts a new freeze."""
+    env = Env(dut, "backoff_slew")
+    await env.start(BASE, backoff=4, hyst=2, avg=2)
+    writes = []
+
+    async def rewrite():
+        await env.wait_groups(4 * 1440)
+        await env.write(0x0A4, 14)
+        writes.append(("bo", env.cycle()))
+        await env.wait_groups(1440)
+        await env.write(0x0A0, 3)
+        writes.append(("avg", env.cycle()))
+    cocotb.start_soon(rewrite())
+
+    def regs(seq):
+        cyc = next((r["cycle"] for r in env.log_regions()
+                    if wm.desc_unpack(r["desc"])["seq"] == seq), None)
+        bo = 14 if writes and cyc is not None and cyc > writes[0][1] else 4
+        avg = 3 if len(writes) > 1 and cyc is not None and cyc > writes[1][1] else 2
+        return bo, 2, avg
+    syms, ch, _ = await tracked_run(env, BASE, {}, 8, ppm=900.0, avg=2, regs=regs)
+    ws = [s.w for s in syms]
+    assert BASE.L - 4 in ws and BASE.L - 14 in ws
+    for a, b in zip(syms, syms[1:]):
+        if a.frame == b.frame and a.w != b.w:
+            assert abs(a.w - b.w) == 1
+    assert_isi_free(ch, syms, 12)
+
+
+# =============================================================================
+# Review case (b): loss of lock inside a window
+# =============================================================================
+@cocotb.test()
+async def review_b_abort(dut):
+    """Loss of lock in the middle of a window completes it with zero groups,
+    flags it FLAG_ABORT, then bubbles; open records report with FLAG_ABORT and
+    tracking restarts at the next lock."""
+    env = Env(dut, "review_b")
+    await env.start(BASE, backoff=8, hyst=2, avg=2)
+    t0 = env.now() + 400
+    ch = Channel(t0, lambda f: BASE, spread=12)
+    lock = await lock_on(env, ch, err=+5)
+    # lose lock while a window is open and the next one is already queued
+    while len(env.windows) < 7:
+        await ClockCycles(dut.clk, 64)
+    while not (int(dut.u_win.u_fwd.active_q.value) and int(dut.u_win.u_fwd.pend_valid.value)):
+        await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    n_win = len(env.windows)
+    pend_seq = int(dut.u_win.u_fwd.pend_seq.value)
+    dut.drv_ovf.value = 1
+    await FallingEdge(dut.clk)
+    dut.drv_ovf.value = 0
+    lost_cycle = env.cycle()
+    await ClockCycles(dut.clk, 4 * 600)
+    assert env.log_events("lost"), "overflow did not end the lock"
+    assert int(dut.u_win.u_fwd.active_q.value) == 0
+    assert len(env.windows) == n_win, "window opened after loss of lock"
+    assert not [r for r in env.log_regions() if r["cycle"] > lost_cycle + 2]
+    env.check_stream()
+    aborted = [r for r in env.log_reports() if r["cycle"] > lost_cycle]
+    assert aborted, "open records not closed"
+    for r in aborted:
+        assert wm.desc_unpack(r["desc"])["flags"] & (1 << wm.FLAG_ABORT)
+    by = {wm.desc_unpack(r["desc"])["seq"]: r for r in aborted}
+    assert by[pend_seq]["demod"] == 0, "cancelled window reports an SNR"
+    seqs = [wm.desc_unpack(r["desc"])["seq"] for r in env.log_reports()]
+    assert len(seqs) == len(set(seqs)), "symbol reported twice"
+    assert set(seqs) == {wm.desc_unpack(r["desc"])["seq"] for r in env.log_regions()}, \
+        "a tracked symbol has no report"
+    assert int(dut.zero_groups.value) > 0, "window not completed with zero groups"
+    # reacquire at a later preamble
+    t1 = t0 + ((sdiff(env.now(), t0) // 1440) + 1) * 1440
+    ch2 = Channel(t1, lambda f: BASE, spread=12)
+    env.channel = ch2
+    await env.found(t1 + 426, t1 - 7)
+    await env.wait_time(t1 + 4 * 1440)
+    locks = env.log_events("lock")
+    assert len(locks) == 2
+    new = [r for r in env.log_regions() if r["cycle"] > locks[1]["cycle"]]
+    assert new and new[0]["first"] == 1
+    env.check_stream()
+
+
+# =============================================================================
+# Late lock on short frames: the scan crosses a frame boundary
+# =============================================================================
+@cocotb.test()
+async def lock_scan_crossing(dut):
+    """K = 1 and a preamble found after the next frame's application point: the
+    schedule skips into the next frame, the sequencer takes that frame's
+    application point at once, and the first region is a data symbol."""
+    short = Cfg(n=0, l=4, b=1, d=1, m=1, k=1)
+    env = Env(dut, "lock_scan_crossing")
+    await env.start(short, backoff=8, hyst=2, avg=2)
+    t0 = env.now() + 400
+    ch = Channel(t0, lambda f: short, spread=12)
+    tag0 = env.act_tag()
+    lock = await lock_on(env, ch, err=-9, frame_delay=540)
+    await env.wait_time(t0 + 8 * 576)
+    await ClockCycles(dut.clk, 40)
+    model = wm.WinModel(frames_const(short, tag0), regs_const(8, 2, 2))
+    syms = env.check_against_model(model, lock, t0 - 9, short, tag0, lock["args"][0], 0)
+    env.check_stream()
+    frame_checks(env, model)
+    assert syms[0].first and syms[0].idx == 1 and syms[0].frame == lock["args"][0] + 1
+    go = env.log_events("go")
+    assert go and go[0]["cycle"] - lock["cycle"] < 64, "passed application point not taken at once"
+    assert [s for s in syms if s.demod][0].idx == 0
+    assert_isi_free(ch, syms, 12)
+
+
+# =============================================================================
+# Prefix 256 to 64 to 256 with a long average
+# =============================================================================
+@cocotb.test()
+async def prefix_down_up_long_average(dut):
+    """N 1,024, B 16, M 16, L 256 to 64 and back with sampling drift: windows
+    stay in the ISI-free region on every symbol and no schedule move uses an
+    average that spans a configuration change."""
+    big = Cfg(n=2, l=32, b=1, d=1, m=1, k=4)
+    small = Cfg(n=2, l=8, b=1, d=1, m=1, k=4)
+    env = Env(dut, "prefix_down_up")
+    env.est_latency = big.N + 60
+    await env.start(big, backoff=16, hyst=1, avg=16)
+    syms, ch, model = await tracked_run(env, big, {2: small, 4: big}, 9, err=-40, spread=40,
+                                        ppm=150.0, backoff=16, hyst=1, avg=16)
+    assert_isi_free(ch, syms, 40)
+    changes = [s for s in syms if s.idx == 0 and s.flags & (1 << wm.FLAG_CFG_NEW)]
+    assert len(changes) == 2
+    for c in changes:
+        for s in syms:
+            if c.seq < s.seq <= c.seq + 16:
+                prev = model.syms[s.seq - 1]
+                assert s.move == wm.sat(s.w - prev.w, 8), f"schedule moved at {s.seq} in the freeze"
+    assert any(s.move == 1 for s in syms if s.seq > changes[-1].seq + 16) or \
+        syms[-1].seq <= changes[-1].seq + 17
+
+
+# =============================================================================
+# Drift with estimates on the half-subblock grid
+# =============================================================================
+@cocotb.test()
+async def drift_quantized(dut):
+    """A slow sample clock (-1,000 ppm) with prefix-end and ISI-end estimates
+    on the B/2 grid: the schedule slips back one sample at a time and never
+    hunts by more than the grid step, and windows stay ISI-free."""
+    env = Env(dut, "drift_quantized")
+    env.est_latency = BASE.N + 40
+    await env.start(BASE, backoff=6, hyst=0, avg=2)
+    syms, ch, _ = await tracked_run(env, BASE, {}, 10, err=+6, spread=10, ppm=-1000.0,
+                                    backoff=6, hyst=0, avg=2, quant=True)
+    later = [s for s in syms if s.demod]
+    assert sum(1 for s in later if s.move == -1) >= 5, "drift not followed"
+    for s in later:
+        true, c, f, j = ch.nearest(s.sched)
+        assert 0 <= sdiff(s.sched, true) + 8 and sdiff(s.sched, true) <= 8
+    assert_isi_free(ch, syms, 10)
+
+
+# =============================================================================
+# Receive-path reset inside a window
+# =============================================================================
+@cocotb.test()
+async def rx_reset_mid_window(dut):
+    """A receive-path reset while a window is open stops every push in reset,
+    bubbles resume in the first frames after it, the sequence count restarts
+    at 0 and the next lock tracks from a widened first region."""
+    env = Env(dut, "rx_reset_mid_window")
+    await env.start(BASE, backoff=8, hyst=2, avg=2)
+    t0 = env.now() + 400
+    ch = Channel(t0, lambda f: BASE, spread=12)
+    await lock_on(env, ch, err=+4)
+    while len(env.windows) < 3:
+        await ClockCycles(dut.clk, 64)
+    while not int(dut.u_win.u_fwd.active_q.value):
+        await FallingEdge(dut.clk)
+    for _ in range(37):
+        await FallingEdge(dut.clk)
+    env.check_stream()
+    dut.rx_rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        assert int(dut.win_push.value) == 0 and int(dut.win_rgn_valid.value) == 0
+        assert int(dut.win_rpt_valid.value) == 0 and int(dut.win_sym_bound.value) == 0
+    dut.rx_rst_n.value = 1
+    cut = env.cycle()
+    env.windows.clear()
+    await ClockCycles(dut.clk, 4 * 300)
+    assert int(dut.seq_search.value) == 1 and not [r for r in env.log_regions() if r["cycle"] > cut]
+    t1 = t0 + ((sdiff(env.now(), t0) // 1440) + 1) * 1440
+    env.channel = Channel(t1, lambda f: BASE, spread=12)
+    await env.found(t1 + 426, t1 + 11)
+    while len(env.log_events("lock")) < 2:
+        await ClockCycles(dut.clk, 16)
+    lock = env.log_events("lock")[-1]
+    await env.wait_time(t1 + 5 * 1440)
+    await ClockCycles(dut.clk, 40)
+    model = wm.WinModel(frames_const(BASE, env.act_tag()), regs_const(8, 2, 2))
+    syms = env.check_against_model(model, lock, t1 + 11, BASE, env.act_tag(), lock["args"][0], 0)
+    assert syms[0].seq == 0 and syms[0].first
+    env.check_stream()

@@ -1,0 +1,323 @@
+# =============================================================================
+# win_model.py : symbol schedule model of window control
+# =============================================================================
+"""Transaction model of the window-control schedule and sequencer rules.
+
+Written from the window-control and sequencer sections of the specification.
+Times are time-base values (sample groups), offsets are signed samples.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# Widths and descriptor layout (rtl/include/vz_desc.vh)
+SEQ_W, FRAME_W, SYMIDX_W, TAG_W = 16, 16, 8, 4
+NCODE_W, LCODE_W, BCODE_W, DCODE_W, MCODE_W, KDATA_W = 3, 8, 2, 2, 3, 8
+CFG_W = NCODE_W + LCODE_W + BCODE_W + DCODE_W + MCODE_W + KDATA_W
+MOVE_W, FLAG_W, BEXP_W = 8, 8, 6
+DESC_FIELDS = [("seq", SEQ_W), ("frame", FRAME_W), ("sym", SYMIDX_W), ("tag", TAG_W),
+               ("n", NCODE_W), ("l", LCODE_W), ("b", BCODE_W), ("d", DCODE_W),
+               ("m", MCODE_W), ("k", KDATA_W), ("move", MOVE_W), ("flags", FLAG_W),
+               ("bexp", BEXP_W)]
+FLAG_NOISI, FLAG_FFT_SAT, FLAG_ABORT, FLAG_LATE, FLAG_CFG_NEW, FLAG_LOCK_FIRST = range(6)
+FLAG_LSB = sum(w for name, w in DESC_FIELDS[:11])
+
+ISSUE_LEAD = 72
+APP_LEAD = 80
+FIRST_MARGIN = 8
+ACQ_ERR_SHIFT = 4
+TIME_MOD = 1 << 32
+
+
+def sdiff(a, b, width=32):
+    """a - b as a signed number modulo 2**width."""
+    d = (a - b) % (1 << width)
+    return d - (1 << width) if d >> (width - 1) else d
+
+
+@dataclass(frozen=True)
+class Cfg:
+    n: int = 0       # code, N = 256 << n
+    l: int = 8       # code, L = 8 l
+    b: int = 1       # code, B = 8 << b
+    d: int = 1
+    m: int = 1
+    k: int = 4
+
+    @property
+    def N(self):
+        return 256 << self.n
+
+    @property
+    def L(self):
+        return 8 * self.l
+
+    @property
+    def B(self):
+        return 8 << self.b
+
+    @property
+    def K(self):
+        return self.k
+
+    def pack(self):
+        v, pos = 0, 0
+        for val, w in ((self.n, NCODE_W), (self.l, LCODE_W), (self.b, BCODE_W),
+                       (self.d, DCODE_W), (self.m, MCODE_W), (self.k, KDATA_W)):
+            v |= (val & ((1 << w) - 1)) << pos
+            pos += w
+        return v
+
+    @staticmethod
+    def unpack(v):
+        vals = []
+        for w in (NCODE_W, LCODE_W, BCODE_W, DCODE_W, MCODE_W, KDATA_W):
+            vals.append(v & ((1 << w) - 1))
+            v >>= w
+        return Cfg(*vals)
+
+    def legal(self, log2_nmax):
+        return (self.n <= log2_nmax - 8 and self.b <= 2 and self.d <= 2 and self.m <= 4
+                and self.B <= self.L <= self.N // 4 and 1 <= self.k <= 255)
+
+
+def desc_pack(f):
+    v, pos = 0, 0
+    for name, w in DESC_FIELDS:
+        v |= (f.get(name, 0) & ((1 << w) - 1)) << pos
+        pos += w
+    return v
+
+
+def desc_unpack(v):
+    f, pos = {}, 0
+    for name, w in DESC_FIELDS:
+        f[name] = (v >> pos) & ((1 << w) - 1)
+        pos += w
+    m = f["move"]
+    f["move_s"] = m - 256 if m & 0x80 else m
+    return f
+
+
+def sat(v, width):
+    lo, hi = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    return max(lo, min(hi, v))
+
+
+@dataclass
+class Sym:
+    seq: int
+    frame: int
+    idx: int
+    tag: int
+    cfg: Cfg
+    sched: int
+    rgn_start: int
+    rgn_end: int
+    first: bool
+    w: int
+    wstart: int
+    move: int
+    flags: int
+    demod: bool
+
+    def desc(self):
+        c = self.cfg
+        return desc_pack(dict(seq=self.seq, frame=self.frame, sym=self.idx, tag=self.tag,
+                              n=c.n, l=c.l, b=c.b, d=c.d, m=c.m, k=c.k,
+                              move=self.move & 0xFF, flags=self.flags))
+
+
+@dataclass
+class Report:
+    seq: int
+    desc: int
+    timing: int
+    spread: int
+    demod: bool
+
+
+@dataclass
+class Decision:
+    mv: int
+    spread: int
+    noisi: bool
+    epoch: int
+
+
+class WinModel:
+    """Issues symbols one by one and takes estimates in sequence order.
+
+    frame_info(frame) -> (cfg, tag, new, late) gives the configuration of a
+    frame entered through a frame start. regs(seq) -> (backoff, hyst, avg)
+    gives the register values sampled for a symbol.
+    """
+
+    def __init__(self, frame_info, regs):
+        self.frame_info = frame_info
+        self.regs = regs
+        self.seq = 0
+        self.syms = {}
+        self.frame_starts = []       # (frame, demod, pre time) per frame start
+        self.reports = []
+
+    # -------------------------------------------------------------------------
+    # lock
+    # -------------------------------------------------------------------------
+    def lock(self, pre_time, now, cfg, tag, frame, seq):
+        self.now = now
+        self.sched = pre_time
+        self.idx = 0
+        self.cfg, self.tag, self.fnum = cfg, tag, frame
+        self.fnew = self.flate = False
+        self.fdemod = False
+        self.fchg = False
+        self.scan = True
+        self.need_first, self.first_min = True, seq
+        self.lock_first = True
+        self.step = None            # (value, min seq, spread)
+        self.step_done = False
+        self.slots = {}
+        self.spread, self.noisi = 0, False
+        self.w_prev = 0
+        self.epoch_seq, self.epoch_m = 0, 1
+        self.wsum = self.dsum = 0
+        self.mv_last = 0
+        self.mv_hist = {}
+        self.seq = seq
+        self.frame_starts.append((frame, False, pre_time))
+
+    def _advance(self):
+        c = self.cfg
+        self.sched = (self.sched + c.N + c.L) % TIME_MOD
+        if self.idx == c.K:
+            self.idx = 0
+            self.fnum = (self.fnum + 1) % (1 << FRAME_W)
+            ncfg, self.tag, self.fnew, self.flate = self.frame_info(self.fnum)
+            self.fchg = (ncfg.n, ncfg.l, ncfg.b) != (c.n, c.l, c.b)
+            self.cfg = ncfg
+            self.fdemod = self.step_done
+            self.frame_starts.append((self.fnum, self.fdemod, self.sched))
+        else:
+            self.idx += 1
+
+    # -------------------------------------------------------------------------
+    # issue of the next tracked symbol
+    # -------------------------------------------------------------------------
+    def issue(self):
+        while True:
+            c = self.cfg
+            widen = c.N >> ACQ_ERR_SHIFT
+            if self.scan and (self.idx == 0 or
+                              sdiff(self.now, self.sched - (2 * c.B + widen + FIRST_MARGIN)) > 0):
+                self._advance()
+                continue
+            break
+        c = self.cfg
+        q = self.seq
+        widen = c.N >> ACQ_ERR_SHIFT
+        smove_acc = 0
+        step_hit = False
+        if self.step and self.idx != 0 and sdiff(q, self.step[1], 16) >= 0:
+            smove_acc = self.step[0]
+            self.sched = (self.sched + smove_acc) % TIME_MOD
+            spread_step = self.step[2]
+            self.step = None
+            step_hit = True
+        backoff, _, avg = self.regs(q)
+        m_eff = min(max(avg, 1), 16)
+        cfg_epoch = self.idx == 0 and self.fchg
+        m_change = m_eff != self.epoch_m and not self.lock_first
+        epoch = step_hit or cfg_epoch or m_change or self.lock_first
+        slot = self.slots.pop(q, None)
+        smv = slot.mv if (slot and not epoch) else 0
+        if slot:
+            self.noisi = slot.noisi
+            if not slot.noisi:
+                self.spread = slot.spread
+        if step_hit:
+            self.spread, self.noisi, self.step_done = spread_step, False, True
+        first = self.need_first and self.idx != 0 and sdiff(q, self.first_min, 16) >= 0
+        if first:
+            self.need_first = False
+        if epoch:
+            self.epoch_seq, self.epoch_m = q, m_eff
+            self.slots.pop(q + 1, None)
+        self.sched = (self.sched + smv) % TIME_MOD
+        lb = c.L - backoff
+        t1 = lb if (self.noisi or lb >= self.spread) else self.spread
+        wt = 0 if t1 < 0 else min(t1, c.L)
+        jump = step_hit or cfg_epoch or self.lock_first
+        if jump or wt == self.w_prev:
+            w = wt
+        else:
+            w = self.w_prev + (1 if wt > self.w_prev else -1)
+        ext = widen if first else 0
+        move = 0 if self.lock_first else sat(smove_acc + smv + w - self.w_prev, MOVE_W)
+        flags = 0
+        if self.noisi:
+            flags |= 1 << FLAG_NOISI
+        if self.idx == 0 and self.flate:
+            flags |= 1 << FLAG_LATE
+        if self.idx == 0 and self.fnew:
+            flags |= 1 << FLAG_CFG_NEW
+        if first:
+            flags |= 1 << FLAG_LOCK_FIRST
+        sym = Sym(seq=q, frame=self.fnum, idx=self.idx, tag=self.tag, cfg=c,
+                  sched=self.sched, rgn_start=(self.sched - 2 * c.B - ext) % TIME_MOD,
+                  rgn_end=(self.sched + c.L + 2 * c.B + ext) % TIME_MOD, first=first,
+                  w=w, wstart=(self.sched + w) % TIME_MOD, move=move, flags=flags,
+                  demod=self.fdemod)
+        self.syms[q] = sym
+        self.mv_hist[q] = smv
+        self.w_prev = w
+        self.seq = (q + 1) % (1 << SEQ_W)
+        self.scan = False
+        self.lock_first = False
+        self._advance()
+        return sym
+
+    # -------------------------------------------------------------------------
+    # estimate of an issued symbol
+    # -------------------------------------------------------------------------
+    def estimate(self, s, isi, end, noisi):
+        r = self.syms[s]
+        c = r.cfg
+        e = end - c.L
+        spread_s = isi - end + c.L
+        _, hyst, _ = self.regs(s)
+        m = self.epoch_m
+        u = sdiff(s, self.epoch_seq, 16)
+        usable = self.step_done and u >= m - 1
+        fill = u == m - 1
+        desc = r.desc() | ((1 << (FLAG_LSB + FLAG_NOISI)) if noisi else 0)
+        rep = Report(seq=s, desc=desc, timing=r.w, spread=c.L if noisi else spread_s,
+                     demod=r.demod)
+        self.reports.append(rep)
+        if r.first and not self.step_done:
+            if noisi:
+                self.need_first, self.first_min = True, s + 2
+            else:
+                self.step = (e, s + 2, spread_s)
+        if usable:
+            wn = 0 if fill else self.wsum + self.mv_hist[s] - self.mv_hist.get(s - m, 0)
+            dn = 0 if fill else self.dsum + m * self.mv_last - wn
+            x = m * e - dn
+            dec = 1 if x > m * hyst else (-1 if x < -m * hyst else 0)
+            if noisi:
+                dec = 0
+            self.slots[s + 2] = Decision(dec, spread_s, noisi, self.epoch_seq)
+            self.wsum, self.dsum, self.mv_last = wn, dn, dec
+        else:
+            self.mv_last = 0
+        return rep
+
+
+def window_content(start, n, num_ant):
+    """Expected (i, q) words of a window of n groups from time base start."""
+    t = (start + np.arange(n, dtype=np.int64)) % TIME_MOD
+    i = np.repeat(t & 0xFFFF, num_ant)
+    slots = np.tile(np.arange(num_ant, dtype=np.int64), n)
+    q = ((np.repeat(t, num_ant) & 0x3FFF) << 2) | slots
+    return i, q
