@@ -73,6 +73,7 @@ module vz_fft_reorder #(
   reg  [LOG2_NMAX-1:0] last_pos;
   reg  [ITEM_W-1:0] wr_item [0:NUM_ANT-1];
   wire [WORD_W-1:0] wr_word;
+  wire              wr_next;
   reg               wr_pend;
   reg               rq_push;
 
@@ -401,7 +402,6 @@ module vz_fft_reorder #(
   reg                sos_r3;
   reg                eos_r3;
   reg  [ADDR_W-1:0]  addr_r3;
-  wire               wr_next;
   reg  [SC_W-1:0]    sc_r3;
   reg  [SHIFT_W-1:0] shift_r3;
 

@@ -2,6 +2,8 @@
 // vz_defs.vh : shared widths, codes and limits of the receiver
 // =============================================================================
 
+// Every unit includes the whole set and uses a part of it
+/* verilator lint_off UNUSEDPARAM */
 `include "vz_ports.vh"
 
 // -----------------------------------------------------------------------------
@@ -97,3 +99,5 @@ localparam [BCODE_W-1:0] CFG_DEF_B = BCODE_16;
 localparam [DCODE_W-1:0] CFG_DEF_D = DCODE_12;
 localparam [MCODE_W-1:0] CFG_DEF_M = MCODE_16Q;
 localparam [KDATA_W-1:0] CFG_DEF_K = 8'd16;
+
+/* verilator lint_on UNUSEDPARAM */

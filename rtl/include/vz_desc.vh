@@ -2,6 +2,8 @@
 // vz_desc.vh : symbol descriptor layout (include after vz_defs.vh)
 // =============================================================================
 
+// Every unit includes the whole set and uses a part of it
+/* verilator lint_off UNUSEDPARAM */
 // -----------------------------------------------------------------------------
 // Field widths
 // -----------------------------------------------------------------------------
@@ -36,3 +38,5 @@ localparam FLAG_ABORT      = 2;
 localparam FLAG_LATE       = 3;
 localparam FLAG_CFG_NEW    = 4;
 localparam FLAG_LOCK_FIRST = 5;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -2,6 +2,8 @@
 // vz_events.vh : event vector feeding statistics and interrupts
 // =============================================================================
 
+// Every unit includes the whole set and uses a part of it
+/* verilator lint_off UNUSEDPARAM */
 // -----------------------------------------------------------------------------
 // Event bit positions
 // -----------------------------------------------------------------------------
@@ -22,3 +24,5 @@ localparam EV_LOP        = 13;
 localparam EV_OVF        = 14;
 localparam EV_CLIP       = 15;
 localparam EV_W          = 16;
+
+/* verilator lint_on UNUSEDPARAM */

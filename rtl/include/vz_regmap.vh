@@ -2,6 +2,8 @@
 // vz_regmap.vh : register offsets, fields and reset values
 // =============================================================================
 
+// Every unit includes the whole set and uses a part of it
+/* verilator lint_off UNUSEDPARAM */
 // Include after vz_defs.vh and vz_events.vh. Names follow one pattern so that
 // the software header can be checked against this file: RA_ offset, RS_ array
 // stride, RN_ array length, RF_<reg>_<field>_LSB and _W field, RV_ reset
@@ -221,3 +223,5 @@ localparam [11:0] RA_STAT_OVF              = 12'h160;
 localparam        RS_STAT_OVF              = 4;
 localparam        RN_STAT_OVF              = 4;
 localparam [31:0] RV_STAT                  = 32'h0000_0000;
+
+/* verilator lint_on UNUSEDPARAM */

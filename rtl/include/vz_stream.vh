@@ -2,6 +2,8 @@
 // vz_stream.vh : soft-bit and report stream layouts
 // =============================================================================
 
+// Every unit includes the whole set and uses a part of it
+/* verilator lint_off UNUSEDPARAM */
 // -----------------------------------------------------------------------------
 // Soft-bit TDATA
 // -----------------------------------------------------------------------------
@@ -59,3 +61,5 @@ localparam RPD_L_LSB       = 35;
 localparam RPD_B_LSB       = 43;
 localparam RPD_D_LSB       = 45;
 localparam RPD_M_LSB       = 47;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,11 +1,12 @@
 // =============================================================================
-// verilator.vlt : lint waivers, each with its reason
+// lint/verilator.vlt : lint waivers, each with its reason
 // =============================================================================
 
 `verilator_config
 
 // Macro simulation models stand in for hard macros and are not design logic
-lint_off -rule DECLFILENAME -file "*/rtl/macros/*"
+lint_off -rule DECLFILENAME -file "*rtl/macros/*"
 
-// Shared include files declare every field and code; each unit uses a part
-lint_off -rule UNUSEDPARAM -file "*/rtl/include/*"
+// The synchronizer's last stage is the asynchronous reset of the logic it
+// serves, which is its purpose
+lint_off -rule SYNCASYNCNET -file "*rtl/common/vz_reset_sync.v"

@@ -170,10 +170,13 @@ module vz_ofdmrx #(
   wire                        seq_lock_lost;
   wire                        seq_pre_miss;
   wire                        seq_frame_skip;
+  wire                        seq_frame_go;
 
   // window control
   wire                        win_frame_valid;
   wire [TIME_W-1:0]           win_frame_pre;
+  wire                        win_frame_start;
+  wire                        win_frame_demod;
   wire                        win_rgn_valid;
   wire [TIME_W-1:0]           win_rgn_start;
   wire [TIME_W-1:0]           win_rgn_end;
@@ -219,6 +222,7 @@ module vz_ofdmrx #(
   wire [DESC_W-1:0]           ce_desc;
   wire [NUM_ANT*WMAN_W-1:0]   ce_w_man;
   wire [NUM_ANT*WEXP_W-1:0]   ce_w_exp;
+  wire [WEXP_W-1:0]           ce_g_exp;
   wire                        ce_snr_valid;
   wire [SEQ_W-1:0]            ce_snr_seq;
   wire [SNR_W-1:0]            ce_snr;
@@ -383,15 +387,19 @@ module vz_ofdmrx #(
     .reg_rx_enable    (reg_rx_enable),
     .reg_lol_count    (reg_lol_count),
     .reg_act_cfg      (reg_act_cfg),
+    .reg_act_tag      (reg_act_tag),
     .reg_pend_valid   (reg_pend_valid),
     .reg_pend_cfg     (reg_pend_cfg),
     .reg_pend_frame   (reg_pend_frame),
     .reg_pend_now     (reg_pend_now),
     .acq_found        (acq_found),
+    .acq_pre_time     (acq_pre_time),
     .acq_chk_valid    (acq_chk_valid),
     .acq_chk_ok       (acq_chk_ok),
     .win_frame_valid  (win_frame_valid),
     .win_frame_pre    (win_frame_pre),
+    .win_frame_start  (win_frame_start),
+    .win_frame_demod  (win_frame_demod),
     .seq_search       (seq_search),
     .seq_search_start (seq_search_start),
     .seq_lock         (seq_lock),
@@ -400,6 +408,7 @@ module vz_ofdmrx #(
     .seq_apply_late   (seq_apply_late),
     .seq_tag          (seq_tag),
     .seq_frame        (seq_frame),
+    .seq_frame_go     (seq_frame_go),
     .seq_lock_acq     (seq_lock_acq),
     .seq_lock_lost    (seq_lock_lost),
     .seq_pre_miss     (seq_pre_miss),
@@ -426,10 +435,11 @@ module vz_ofdmrx #(
     .reg_win_hyst     (reg_win_hyst),
     .reg_sbc_avg      (reg_sbc_avg),
     .seq_lock         (seq_lock),
-    .seq_demod        (seq_demod),
+    .seq_lock_acq     (seq_lock_acq),
     .seq_apply        (seq_apply),
     .seq_apply_late   (seq_apply_late),
     .seq_frame        (seq_frame),
+    .seq_frame_go     (seq_frame_go),
     .acq_found        (acq_found),
     .acq_pre_time     (acq_pre_time),
     .sbc_est_valid    (sbc_est_valid),
@@ -441,6 +451,8 @@ module vz_ofdmrx #(
     .sbc_est_noisi    (sbc_est_noisi),
     .win_frame_valid  (win_frame_valid),
     .win_frame_pre    (win_frame_pre),
+    .win_frame_start  (win_frame_start),
+    .win_frame_demod  (win_frame_demod),
     .win_rgn_valid    (win_rgn_valid),
     .win_rgn_start    (win_rgn_start),
     .win_rgn_end      (win_rgn_end),
@@ -522,6 +534,7 @@ module vz_ofdmrx #(
     .ce_desc            (ce_desc),
     .ce_w_man           (ce_w_man),
     .ce_w_exp           (ce_w_exp),
+    .ce_g_exp           (ce_g_exp),
     .ce_snr_valid       (ce_snr_valid),
     .ce_snr_seq         (ce_snr_seq),
     .ce_snr             (ce_snr)
@@ -549,6 +562,7 @@ module vz_ofdmrx #(
     .ce_desc          (ce_desc),
     .ce_w_man         (ce_w_man),
     .ce_w_exp         (ce_w_exp),
+    .ce_g_exp         (ce_g_exp),
     .mrc_valid        (mrc_valid),
     .mrc_sos          (mrc_sos),
     .mrc_eos          (mrc_eos),
