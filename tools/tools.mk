@@ -13,6 +13,9 @@ EQCHECK    ?= eqcheck
 COCOTB_VPI  = $(shell cocotb-config --lib-name-path vpi icarus)
 COCOTB_GPI  = $(shell $(PYTHON) -m cocotb_tools.config --libpython);$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
 
+# Log text of a failed concurrent assertion, read by the results check
+SIM_FAIL_PATTERN := ProcAssertFail
+
 # $(call tool_sim_cocotb,build dir,top,files,params,python module,dut,seed)
 define tool_sim_cocotb
 mkdir -p $(1) && cd $(1) && rm -f results.xml && \
