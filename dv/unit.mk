@@ -18,6 +18,7 @@ TB_DUT   ?=
 .PHONY: all $(TB_RUNS)
 all: $(TB_RUNS)
 	$(PYTHON) $(ROOT)/dv/bin/check_results.py --unit $(UNIT) \
+	  $(if $(SIM_FAIL_PATTERN),--fail-pattern '$(SIM_FAIL_PATTERN)') \
 	  $(foreach r,$(TB_RUNS),$(BUILD)/$(SIM)_$(r)/results.xml)
 
 ifeq ($(SIM),verilator)

@@ -30,6 +30,8 @@ def load_known():
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
+    parser.add_argument("--fail-pattern", default="",
+                        help="log text that marks a failed assertion")
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
 
@@ -50,6 +52,9 @@ def main():
         if rc.exists() and rc.read_text().strip() != "0":
             problems.append(f"{run}: simulator exit {rc.read_text().strip()} "
                             f"(assertion or error, see {path.parent / 'sim.log'})")
+        log = path.parent / "sim.log"
+        if args.fail_pattern and log.exists() and args.fail_pattern in log.read_text(errors="replace"):
+            problems.append(f"{run}: a concurrent assertion failed (see {log})")
         cases = ET.parse(path).getroot().iter("testcase")
         count = 0
         for case in cases:
