@@ -9,9 +9,9 @@ SEED    ?= 1
 
 include tools/tools.mk
 
-UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk))
+UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -23,8 +23,14 @@ all: lint test elab
 # Every unit runs even when one fails; the summary gives the closing count.
 test:
 	rm -rf build/test/*/$(SIM)_*
-	$(MAKE) -k --no-print-directory $(addprefix test-,$(UNITS)); \
-	  status=$$?; $(PYTHON) dv/bin/summary.py --sim $(SIM) $(UNITS); exit $$status
+	$(MAKE) -k --no-print-directory test-model $(addprefix test-,$(UNITS)); \
+	  status=$$?; $(PYTHON) dv/bin/summary.py --sim $(SIM) model $(UNITS); exit $$status
+
+# Reference model self-tests
+test-model:
+	mkdir -p build/test/model/$(SIM)_pytest
+	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests \
+	  --junitxml=$(ROOT)/build/test/model/$(SIM)_pytest/results.xml
 
 $(addprefix test-,$(UNITS)): test-%:
 	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$* SIM=$(SIM) SEED=$(SEED)

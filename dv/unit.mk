@@ -6,7 +6,7 @@ ROOT     ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 PYTHON   ?= python3
 SIM      ?= event
 SEED     ?= 1
-UNIT_DIR  = dv/unit/$(UNIT)
+UNIT_DIR ?= $(if $(filter top,$(UNIT)),dv/top,dv/unit/$(UNIT))
 BUILD     = $(ROOT)/build/test/$(UNIT)
 
 include $(ROOT)/tools/tools.mk
