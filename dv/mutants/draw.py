@@ -92,7 +92,7 @@ def shuffled(items, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", required=True,
-                        help="unit=glob=test=count, e.g. fft=rtl/fft/vz_*.v=test-fft=3")
+                        help="unit|glob|test|count, e.g. fft|rtl/fft/vz_*.v|test-fft|3")
     parser.add_argument("--seed", type=int, default=2026)
     args = parser.parse_args()
 
@@ -105,7 +105,7 @@ def main():
     rows = []
 
     for spec in args.unit:
-        unit, files, test, count = spec.split("=")
+        unit, files, test, count = spec.split("|")
         count = int(count)
         pool = {"control": [], "datapath": []}
         for path in unit_files(unit, files):

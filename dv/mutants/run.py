@@ -78,16 +78,18 @@ def run_one(row, timeout):
     work = ROOT / "build" / "mutants" / row["id"]
     if not prepare(row, work):
         return row, "line gone"
-    target, _, selection = row["test"].partition(":")
+    words = row["test"].split()
+    target, _, selection = words[0].partition(":")
     env = dict(os.environ)
     if selection:
         env["COCOTB_TEST_FILTER"] = selection
     try:
         subprocess.run(["make", "--no-print-directory", "-C", str(work), target,
-                        f"ROOT={work}"], env=env, capture_output=True,
+                        f"ROOT={work}"] + words[1:], env=env, capture_output=True,
                        timeout=timeout)
     except subprocess.TimeoutExpired:
-        return row, "time-out"
+        # A wall-clock time-out is no kill; the testbench's watchdog would be one
+        return row, "survived (time-out)"
     return row, judge(work, target.removeprefix("test-"))
 
 
@@ -114,8 +116,8 @@ def main():
             print(f"{row['id']:>3} {row['unit']:<8} {row['class']:<8} {result:<10} "
                   f"{row['file']}:{row['line']} {row['operator']}")
 
-    survived = [i for i, r in outcome.items() if r == "survived" and i not in waived]
-    broken = [i for i, r in outcome.items() if r in ("no build", "line gone", "time-out")]
+    survived = [i for i, r in outcome.items() if r.startswith("survived") and i not in waived]
+    broken = [i for i, r in outcome.items() if r in ("no build", "line gone")]
     killed = sum(r == "killed" for r in outcome.values())
     print(f"{killed} killed, {len(survived)} survived, "
           f"{sum(i in waived for i in outcome)} waived, {len(broken)} not judged")
