@@ -13,6 +13,11 @@ include $(ROOT)/tools/tools.mk
 include $(ROOT)/$(UNIT_DIR)/test.mk
 
 TB_RUNS  ?= default
+
+# The RAM wrappers and macro models serve every harness that uses a FIFO or RAM
+WRAP_FILES := rtl/common/vz_ram_sp.v rtl/common/vz_ram_dp.v \
+              $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/macros/*.v)))
+override TB_FILES := $(filter-out $(WRAP_FILES),$(TB_FILES)) $(WRAP_FILES)
 TB_DUT   ?=
 
 .PHONY: all $(TB_RUNS)

@@ -32,6 +32,7 @@ module vz_ram_dp #(
   localparam ROW_W     = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam EXT_W     = TILE_A + ROW_W;
   localparam WIDE_W    = COLS * TILE_W;
+  localparam SEL_ROWS  = 1 << ROW_W;
 
   generate
     if (USE_MACRO == 0) begin : g_flops
@@ -56,7 +57,7 @@ module vz_ram_dp #(
       wire [EXT_W-1:0]        wr_ext;
       wire [EXT_W-1:0]        rd_ext;
       wire [WIDE_W-1:0]       wr_wide;
-      wire [ROWS*WIDE_W-1:0]  tile_rd;
+      wire [SEL_ROWS*WIDE_W-1:0] tile_rd;
       // Padding bits of the last tile column are written as zero and never read
       /* verilator lint_off UNUSEDSIGNAL */
       wire [WIDE_W-1:0]       row_rd;
@@ -100,6 +101,11 @@ module vz_ram_dp #(
             .rdata_out (tile_rd[r*WIDE_W + c*TILE_W +: TILE_W])
           );
         end
+      end
+
+      // Rows past the last tile read as zero, so the row select stays in range
+      if (SEL_ROWS > ROWS) begin : g_row_pad
+        assign tile_rd[SEL_ROWS*WIDE_W-1:ROWS*WIDE_W] = {((SEL_ROWS - ROWS)*WIDE_W){1'b0}};
       end
 
       // read select and hold

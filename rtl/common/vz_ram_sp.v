@@ -31,6 +31,7 @@ module vz_ram_sp #(
   localparam ROW_W    = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam EXT_W    = TILE_A + ROW_W;
   localparam WIDE_W   = COLS * TILE_W;
+  localparam SEL_ROWS  = 1 << ROW_W;
 
   generate
     if (USE_MACRO == 0) begin : g_flops
@@ -54,7 +55,7 @@ module vz_ram_sp #(
       wire [EXT_W-1:0]        addr_ext;
       wire [WIDE_W-1:0]       wr_wide;
       wire [ROW_W-1:0]        row;
-      wire [ROWS*WIDE_W-1:0]  tile_rd;
+      wire [SEL_ROWS*WIDE_W-1:0] tile_rd;
       // Padding bits of the last tile column are written as zero and never read
       /* verilator lint_off UNUSEDSIGNAL */
       wire [WIDE_W-1:0]       row_rd;
@@ -114,6 +115,11 @@ module vz_ram_sp #(
             );
           end
         end
+      end
+
+      // Rows past the last tile read as zero, so the row select stays in range
+      if (SEL_ROWS > ROWS) begin : g_row_pad
+        assign tile_rd[SEL_ROWS*WIDE_W-1:ROWS*WIDE_W] = {((SEL_ROWS - ROWS)*WIDE_W){1'b0}};
       end
 
       // read select and hold
