@@ -24,7 +24,7 @@ win_valid       1             in    the item is a sample (else a bubble)
 win_sos         1             in    first item of a window
 win_slot        2             in    antenna of the item
 win_i, win_q    16            in    sample, two's complement
-win_desc        DESC_W        in    symbol descriptor, valid with win_sos
+win_desc        DESC_W        in    symbol descriptor, taken with win_sos
 fft_valid       1             out   item present
 fft_sos         1             out   first item of a symbol
 fft_eos         1             out   last item of a symbol
@@ -46,6 +46,13 @@ phase. A window is exactly N valid groups with win_sos on slot 0 of the first.
 Groups without win_valid are bubbles. They are never combined with samples and
 are dropped at the output. A held frame (no push) inside a window stops the
 whole pipeline, so the items keep their places.
+
+The descriptor is taken from win_desc with win_sos, except ``FLAG_ABORT``.
+Window control sets that flag in win_desc partway through a window when it
+completes the window with zero groups after a loss of lock, so the unit ORs it
+over every valid push of the window, from win_sos to the last item of group
+N-1. The output descriptor of the symbol carries the result. A flag present
+only on bubbles outside a window is not taken.
 
 The first groups of two consecutive windows must be at least 263 pushes
 apart (the shortest symbol, N = 256 with L = 8 and one backward slip). The
@@ -170,12 +177,15 @@ large      8,191                    86
 small      4,095                    83
 =========  =======================  ===================================
 
-Descriptors wait in an in-order FIFO from win_sos to the start of the read.
-Its depth is ceil((2·2^LOG2_NMAX + pipeline groups)/263) + 1, which is 33 in
-the large build and 17 in the small one, and an assertion checks that it never
-overflows. A second queue of 17 (large) or 9 (small) entries carries the first
-address, N code, peak and saturation flag of each written symbol to the read
-side.
+Descriptors wait in an in-order FIFO from the cycle after the last push of
+their window to the start of the read. Until then the unit holds the win_sos
+descriptor and the abort OR in registers. The FIFO depth is
+ceil((2·2^LOG2_NMAX + pipeline groups)/263) + 1, which is 33 in the large
+build and 17 in the small one. This bound counts the wait from win_sos, so it
+covers the shorter wait from the last push, and an assertion checks that the
+FIFO never overflows. A second queue of 17 (large) or 9 (small) entries
+carries the first address, N code, peak and saturation flag of each written
+symbol to the read side.
 
 Reset
 -----
@@ -239,7 +249,7 @@ sizes_random_and_tones         every size with Gaussian data (2^12 RMS), data
 size_sequence_short_prefix     sizes 4,096 → 256 → 4,096 (2,048 → 256 → 2,048
                                in the small build) and random sizes, all at
                                L = 8, then 256-point symbols 263 pushes apart
-                               until the descriptor FIFO holds 32 of 33 (16 of
+                               until the descriptor FIFO holds 31 of 33 (15 of
                                17), constant latency, order, descriptors
 bubbles_and_holds              held frames inside windows, gaps of 7 to 40
                                bubbles, holds between windows
@@ -249,10 +259,18 @@ reset_mid_symbol               reset inside a window, the rest of that window
                                pushed without its start, reset with a symbol
                                in flight, window on the first cycle after a
                                reset
+abort_mid_window               FLAG_ABORT rising in win_desc partway through
+                               windows of 256 to 2^LOG2_NMAX points (after
+                               the first group, at a third, on the last
+                               group) with zero groups from there on and the
+                               flag kept on the following bubbles. Those
+                               symbols leave with the flag, their neighbours
+                               without it, and a flag present at win_sos is
+                               kept. Mantissas are checked bit-exact
 =============================  ==============================================
 
 The largest error seen in these runs was 0.27 of the `Error bound`_.
-``make test-fft`` runs the CI share (about one minute on one core for both
-builds). ``make test-fft TB_RUNS="small_long large_long"`` runs the same tests
-with more symbols (four times as many in the size sweep), which is kept out of
-CI.
+``make test-fft`` runs the CI share (about one and a half minutes on one
+core for both builds). ``make test-fft TB_RUNS="small_long large_long"`` runs
+the same tests with more symbols (four times as many in the size sweep), which
+is kept out of CI.

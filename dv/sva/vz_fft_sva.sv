@@ -16,7 +16,9 @@ module vz_fft_sva #(
   input wire       win_sos,
   input wire [1:0] win_slot,
   input wire [2:0] win_ncode,
+  input wire       win_abort,
   input wire       desc_push,
+  input wire       desc_abort,
   input wire       desc_pop,
   input wire       desc_full,
   input wire       desc_empty,
@@ -34,6 +36,7 @@ module vz_fft_sva #(
   reg [12:0] size;
   reg [15:0] since_sos;
   reg        seen_sos;
+  reg        abort_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,6 +63,16 @@ module vz_fft_sva #(
     end
   end
 
+  // FLAG_ABORT seen on any valid push of the window
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      abort_seen <= 1'b0;
+    else if (win_push && win_valid && win_sos)
+      abort_seen <= win_abort;
+    else if (win_push && win_valid && in_window)
+      abort_seen <= abort_seen | win_abort;
+  end
+
   a_window_length: assert property (@(posedge clk) disable iff (!rst_n)
     (group_start && in_window && (win_sos || !win_valid)) |-> groups == size);
   a_window_no_excess: assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,6 +97,17 @@ module vz_fft_sva #(
   // start of symbol on a real sample of slot 0
   a_sos_slot: assert property (@(posedge clk) disable iff (!rst_n)
     (win_push && win_sos) |-> win_valid && win_slot == 2'd0);
+
+  // one descriptor per complete window, queued after its last push with the
+  // abort flag of the whole window
+  a_desc_at_window_end: assert property (@(posedge clk) disable iff (!rst_n)
+    (win_push && win_valid && win_slot == NUM_ANT - 1 && in_window && groups == size)
+      |=> desc_push);
+  a_desc_only_at_end: assert property (@(posedge clk) disable iff (!rst_n)
+    desc_push |-> $past(win_push && win_valid && win_slot == NUM_ANT - 1 && in_window &&
+                        groups == size));
+  a_desc_abort: assert property (@(posedge clk) disable iff (!rst_n)
+    desc_push |-> desc_abort == abort_seen);
 
   // descriptor FIFO sized by the in-flight bound never overflows
   a_desc_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
@@ -112,7 +136,9 @@ bind vz_fft vz_fft_sva #(
   .win_sos    (win_sos),
   .win_slot   (win_slot),
   .win_ncode  (win_ncode),
+  .win_abort  (win_desc[DESC_FLAG_LSB + FLAG_ABORT]),
   .desc_push  (desc_push),
+  .desc_abort (desc_entry[DESC_FLAG_LSB + FLAG_ABORT]),
   .desc_pop   (desc_pop),
   .desc_full  (desc_full),
   .desc_empty (desc_empty),

@@ -90,7 +90,22 @@ module vz_fft #(
   // ===========================================================================
   // Descriptor FIFO
   // ===========================================================================
-  wire                      desc_push;
+  // The descriptor is queued after the last push of its window, because window
+  // control may set FLAG_ABORT in win_desc after win_sos. The flag is ORed over
+  // every valid push of the window.
+  wire                      push_sample;
+  wire                      push_group;
+  wire                      push_last_slot;
+  reg                       win_open;
+  reg  [LOG2_NMAX-1:0]      win_pos;
+  reg                       win_last;
+  wire [LOG2_NMAX-1:0]      pos_next;
+  reg  [LOG2_NMAX-1:0]      pos_final;
+  wire [2:0]                ncode_next;
+  reg  [DESC_W-1:0]         win_hold;
+  reg                       win_abort;
+  reg  [DESC_W-1:0]         desc_entry;
+  reg                       desc_push;
   wire                      desc_pop;
   wire [DESC_W-1:0]         desc_head;
   // Level and flags are read by the bound checker only
@@ -100,7 +115,60 @@ module vz_fft #(
   wire [$clog2(DESC_DEPTH):0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign desc_push = win_push & win_valid & win_sos;
+  assign push_sample    = win_push & win_valid;
+  assign push_group     = push_sample & (win_slot == 2'd0);
+  assign push_last_slot = push_sample & (win_slot == NUM_ANT[1:0] - 2'd1);
+  assign pos_next       = win_sos ? {LOG2_NMAX{1'b0}} : win_pos + 1'b1;
+  assign ncode_next     = win_sos ? win_ncode : sym_ncode;
+
+  // last group position by N code
+  always @(*) begin
+    case (ncode_next)
+      NCODE_256: pos_final = 255;
+      NCODE_512: pos_final = 511;
+      NCODE_1K:  pos_final = 1023;
+      NCODE_2K:  pos_final = 2047;
+      default:   pos_final = NMAX[LOG2_NMAX-1:0] - 1'b1;
+    endcase
+  end
+
+  // window position and abort flag
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_open  <= 1'b0;
+      win_pos   <= {LOG2_NMAX{1'b0}};
+      win_last  <= 1'b0;
+      win_abort <= 1'b0;
+      desc_push <= 1'b0;
+    end else begin
+      if (push_group & (win_sos | win_open)) begin
+        win_pos  <= pos_next;
+        win_last <= (pos_next == pos_final);
+      end
+
+      if (push_sample & win_sos)
+        win_abort <= 1'b0;
+      else if (push_sample & win_open)
+        win_abort <= win_abort | win_desc[DESC_FLAG_LSB + FLAG_ABORT];
+
+      if (push_sample & win_sos)
+        win_open <= 1'b1;
+      else if (push_last_slot & win_last)
+        win_open <= 1'b0;
+
+      desc_push <= push_last_slot & win_open & win_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_sample & win_sos)
+      win_hold <= win_desc;
+  end
+
+  always @(*) begin
+    desc_entry = win_hold;
+    desc_entry[DESC_FLAG_LSB + FLAG_ABORT] = win_hold[DESC_FLAG_LSB + FLAG_ABORT] | win_abort;
+  end
 
   vz_fifo #(
     .DEPTH   (DESC_DEPTH),
@@ -109,7 +177,7 @@ module vz_fft #(
     .clk     (clk),
     .rst_n   (rst_n),
     .wr_en   (desc_push),
-    .wr_data (win_desc),
+    .wr_data (desc_entry),
     .full    (desc_full),
     .rd_en   (desc_pop),
     .rd_data (desc_head),

@@ -9,6 +9,7 @@ Values are kept as integer NumPy arrays of real and imaginary parts. The
 input of fft_symbol() is a complex array of shape (antennas, N) holding 16-bit
 integer samples; the result holds 16-bit mantissas in natural subcarrier
 order from -N/2 to N/2-1, the block exponent and the saturation flag.
+output_descriptor() gives the descriptor that leaves with the symbol.
 """
 
 import math
@@ -29,6 +30,13 @@ MANT_W = 16
 MANT_MAX = 2 ** (MANT_W - 1) - 1
 LOG2_NMIN = 8
 TWIDDLE_DELAYS_LOG2 = (10, 8, 6, 4, 2)
+
+# Descriptor fields that the FFT writes (vz_desc.vh)
+DESC_FLAG_LSB = 78
+DESC_BEXP_LSB = 86
+DESC_BEXP_W = 6
+FLAG_FFT_SAT = 1
+FLAG_ABORT = 2
 
 
 def twiddle_octant():
@@ -169,6 +177,26 @@ def fft_symbol(x, n=None):
         "sat": sat,
         "value": mant * 2.0 ** bexp,
     }
+
+
+def output_descriptor(descs, bexp, sat):
+    """Descriptor presented with fft_sos.
+
+    descs: win_desc on every valid push of the window, the win_sos one first.
+    The result is the win_sos descriptor with the block exponent filled in,
+    FLAG_FFT_SAT ORed with the symbol's saturation and FLAG_ABORT ORed over
+    every push, because window control may set the abort flag after win_sos."""
+    descs = [int(d) for d in descs]
+    abort = 0
+    for d in descs:
+        abort |= (d >> (DESC_FLAG_LSB + FLAG_ABORT)) & 1
+    bexp_mask = (2 ** DESC_BEXP_W - 1) << DESC_BEXP_LSB
+    desc = descs[0] & ~bexp_mask
+    desc |= (int(bexp) & (2 ** DESC_BEXP_W - 1)) << DESC_BEXP_LSB
+    desc |= abort << (DESC_FLAG_LSB + FLAG_ABORT)
+    if sat:
+        desc |= 1 << (DESC_FLAG_LSB + FLAG_FFT_SAT)
+    return desc
 
 
 def active_twiddles(n):

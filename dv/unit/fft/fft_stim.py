@@ -12,14 +12,18 @@ from vzmodel import fft as model
 # Descriptor layout (vz_desc.vh)
 DESC_W = 92
 DESC_N_LSB = 44
-DESC_FLAG_LSB = 78
-DESC_BEXP_LSB = 86
-FLAG_FFT_SAT = 1
+DESC_FLAG_LSB = model.DESC_FLAG_LSB
+DESC_BEXP_LSB = model.DESC_BEXP_LSB
+FLAG_FFT_SAT = model.FLAG_FFT_SAT
+FLAG_ABORT = model.FLAG_ABORT
 
+# Player word: control bits, then {I, Q} of each antenna from SAMPLE_LSB up
 PUSH = 1
 VALID = 2
 SOS = 4
 RESET = 8
+ABORT = 16
+SAMPLE_LSB = 5
 
 # Cycles from an input push to the same push reaching the FFT output side
 # (latency in the specification), per LOG2_NMAX.
@@ -39,8 +43,9 @@ class Stimulus:
         self.symbols = []
 
     # -- building ------------------------------------------------------------
-    def bubbles(self, count):
-        self.frames += [PUSH] * count
+    def bubbles(self, count, abort=False):
+        """Bubble frames; abort keeps FLAG_ABORT on win_desc as after an abort."""
+        self.frames += [PUSH | (ABORT if abort else 0)] * count
 
     def holds(self, count):
         self.frames += [0] * count
@@ -48,10 +53,20 @@ class Stimulus:
     def reset(self, count=2):
         self.frames += [RESET] * count
 
-    def symbol(self, x, n, hold_prob=0.0, hold_max=3, sat_flag_in=False):
-        """Append one window of 2^n groups; x has shape (ants, 2^n)."""
+    def symbol(self, x, n, hold_prob=0.0, hold_max=3, sat_flag_in=False,
+               abort_in=None, abort_at=None):
+        """Append one window of 2^n groups; x has shape (ants, 2^n).
+
+        abort_in forces FLAG_ABORT of the descriptor at win_sos (None leaves
+        the random value). abort_at is the first group of a loss-of-lock
+        completion: from there on the groups are zero, pushed one per frame,
+        and win_desc carries FLAG_ABORT."""
         size = 2 ** n
         assert x.shape == (self.ants, size)
+        if abort_at is not None:
+            assert 0 < abort_at < size
+            x = x.copy()
+            x[:, abort_at:] = 0
         desc = int(self.rng.integers(0, 2 ** 62)) | (int(self.rng.integers(0, 2 ** 30)) << 62)
         desc &= ~(0x7 << DESC_N_LSB)
         desc |= (n - model.LOG2_NMIN) << DESC_N_LSB
@@ -60,21 +75,26 @@ class Stimulus:
             desc |= 1 << (DESC_FLAG_LSB + FLAG_FFT_SAT)
         else:
             desc &= ~(1 << (DESC_FLAG_LSB + FLAG_FFT_SAT))
+        if abort_in is not None:
+            desc &= ~(1 << (DESC_FLAG_LSB + FLAG_ABORT))
+            desc |= int(abort_in) << (DESC_FLAG_LSB + FLAG_ABORT)
         self.descs.append(desc)
         re = np.real(x).astype(np.int64) & 0xFFFF
         im = np.imag(x).astype(np.int64) & 0xFFFF
         first = None
+        aborted = abort_at is not None
         for g in range(size):
-            if g > 0 and hold_prob > 0 and self.rng.random() < hold_prob:
+            in_abort = aborted and g >= abort_at
+            if g > 0 and not in_abort and hold_prob > 0 and self.rng.random() < hold_prob:
                 self.holds(int(self.rng.integers(1, hold_max + 1)))
-            word = PUSH | VALID | (SOS if g == 0 else 0)
+            word = PUSH | VALID | (SOS if g == 0 else 0) | (ABORT if in_abort else 0)
             for a in range(self.ants):
-                word |= ((int(re[a, g]) << 16) | int(im[a, g])) << (4 + 32 * a)
+                word |= ((int(re[a, g]) << 16) | int(im[a, g])) << (SAMPLE_LSB + 32 * a)
             if first is None:
                 first = len(self.frames)
             self.frames.append(word)
         self.symbols.append({"n": n, "x": x, "desc": desc, "frame": first,
-                             "sat_in": sat_flag_in})
+                             "sat_in": sat_flag_in, "abort_at": abort_at})
 
     def fragment(self, x):
         """Valid groups without a start of symbol, as left by a cut window."""
@@ -83,7 +103,7 @@ class Stimulus:
         for g in range(x.shape[1]):
             word = PUSH | VALID
             for a in range(self.ants):
-                word |= ((int(re[a, g]) << 16) | int(im[a, g])) << (4 + 32 * a)
+                word |= ((int(re[a, g]) << 16) | int(im[a, g])) << (SAMPLE_LSB + 32 * a)
             self.frames.append(word)
 
     def drain(self):
@@ -92,7 +112,7 @@ class Stimulus:
     # -- files ---------------------------------------------------------------
     def write(self, folder):
         folder = pathlib.Path(folder)
-        digits = (4 + 32 * self.ants + 3) // 4
+        digits = (SAMPLE_LSB + 32 * self.ants + 3) // 4
         with open(folder / "stim.hex", "w") as f:
             for word in self.frames:
                 f.write(f"{word:0{digits}x}\n")
@@ -130,9 +150,14 @@ class Stimulus:
             if later and cycles[-1] >= 4 * later[0]:
                 continue
             res = model.fft_symbol(sym["x"], sym["n"])
-            desc = sym["desc"] | ((res["bexp"] & 0x3F) << DESC_BEXP_LSB)
-            if res["sat"]:
-                desc |= 1 << (DESC_FLAG_LSB + FLAG_FFT_SAT)
+            # win_desc on each pushed group of the window
+            window = [sym["desc"]]
+            for g in range(1, size):
+                word = self.frames[pushes[p0 + g]]
+                assert word & VALID, "bubble inside a window"
+                flag = 1 << (DESC_FLAG_LSB + FLAG_ABORT) if word & ABORT else 0
+                window.append(sym["desc"] | flag)
+            desc = model.output_descriptor(window, res["bexp"], res["sat"])
             out.append({"sym": sym, "res": res, "desc": desc, "cycles": cycles})
         return out
 

@@ -12,8 +12,9 @@ module tb_fft #(
   parameter LONG       = 0
 ) ();
 
-  localparam FRAME_W = 4 + 32 * NUM_ANT;
-  localparam DESC_W  = `VZ_DESC_W;
+  localparam FRAME_W   = 5 + 32 * NUM_ANT;
+  localparam DESC_W    = `VZ_DESC_W;
+  localparam ABORT_BIT = 80;  // DESC_FLAG_LSB + FLAG_ABORT
 
   // ---------------------------------------------------------------------------
   // Clock and test control
@@ -36,14 +37,17 @@ module tb_fft #(
   // Stimulus player, one word per four-cycle frame
   // ---------------------------------------------------------------------------
   // word[0] push, word[1] valid, word[2] start of symbol, word[3] reset held
-  // for the frame, then {I, Q} of each antenna from word[4] up. The unit is
-  // held in reset while no stimulus plays.
+  // for the frame, word[4] FLAG_ABORT forced on win_desc, then {I, Q} of each
+  // antenna from word[5] up. win_desc holds the descriptor of the last window
+  // start until the next one, as window control drives it. The unit is held in
+  // reset while no stimulus plays.
   reg [FRAME_W-1:0] stim  [0:MAX_FRAMES-1];
   reg [DESC_W-1:0]  descs [0:MAX_SYMS-1];
   reg               running;
   reg  [31:0]       frame;
   reg  [1:0]        phase;
   reg  [31:0]       sym_index;
+  reg  [31:0]       sym_held;
   reg  [FRAME_W-1:0] word;
   integer           fd;
 
@@ -69,6 +73,7 @@ module tb_fft #(
       frame     <= 32'd0;
       phase     <= 2'd0;
       sym_index <= 32'd0;
+      sym_held  <= 32'd0;
       cycle     <= 32'd0;
     end else if (running) begin
       cycle <= cycle + 1;
@@ -81,8 +86,10 @@ module tb_fft #(
         end
         frame <= frame + 1;
       end
-      if (win_push & win_valid & win_sos)
+      if (win_push & win_valid & win_sos) begin
         sym_index <= sym_index + 1;
+        sym_held  <= sym_index;
+      end
     end
     if (!start)
       done <= 1'b0;
@@ -95,6 +102,7 @@ module tb_fft #(
     phase   = 2'd0;
     cycle   = 32'd0;
     sym_index = 32'd0;
+    sym_held  = 32'd0;
   end
 
   always @(*) word = stim[frame];
@@ -104,10 +112,11 @@ module tb_fft #(
   assign win_valid = word[1];
   assign win_sos   = word[2] & (phase == 2'd0);
   assign win_slot  = phase;
-  assign sample    = word[4 + 32 * phase[$clog2(NUM_ANT)-1:0] +: 32];
+  assign sample    = word[5 + 32 * phase[$clog2(NUM_ANT)-1:0] +: 32];
   assign win_i     = sample[31:16];
   assign win_q     = sample[15:0];
-  assign win_desc  = descs[sym_index];
+  assign win_desc  = (win_sos ? descs[sym_index] : descs[sym_held]) |
+                     ({{(DESC_W-1){1'b0}}, word[4]} << ABORT_BIT);
 
   // ---------------------------------------------------------------------------
   // Unit

@@ -161,3 +161,38 @@ async def reset_mid_symbol(dut):
     items, strays = await play(dut, stim)
     count, _, _ = fs.check(stim, items, strays, dut._log)
     assert count == 4, f"{count} symbols out of the four not cut by a reset"
+
+
+@cocotb.test()
+async def abort_mid_window(dut):
+    """Windows completed with zero groups after FLAG_ABORT rises in win_desc
+    leave with FLAG_ABORT, their neighbours without it."""
+    stim, rng, _ = new_stim(dut, 606)
+    lmax = stim.lmax
+    flag = 1 << (fs.DESC_FLAG_LSB + fs.FLAG_ABORT)
+    # (log2 size, first zero group or None, abort already at win_sos)
+    plan = [(9, None, False),
+            (9, 200, False),
+            (8, None, False),
+            (lmax, 2 ** lmax // 3, False),
+            (10, None, False),
+            (8, 1, False),
+            (8, None, False),
+            (9, 511, False),
+            (9, None, False),
+            (8, 100, True),
+            (8, None, False)]
+    for n, abort_at, abort_in in plan:
+        size = 2 ** n
+        x = fs.gauss(rng, stim.ants, size, 2.0 ** 12)
+        hold = 0.04 if abort_at is not None else 0.0
+        stim.symbol(x, n, hold_prob=hold, abort_in=abort_in, abort_at=abort_at)
+        # win_desc keeps the flag until the next window start
+        stim.bubbles(int(rng.integers(8, 40)), abort=(abort_at is not None or abort_in))
+    stim.drain()
+    items, strays = await play(dut, stim)
+    count, _, _ = fs.check(stim, items, strays, dut._log)
+    assert count == len(plan)
+    flags = [bool(item[8] & flag) for item in items if item[1]]
+    want = [abort_at is not None or abort_in for _, abort_at, abort_in in plan]
+    assert flags == want, f"FLAG_ABORT per symbol {flags}, expected {want}"
