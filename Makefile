@@ -8,6 +8,7 @@ SIM     ?= event
 SEED    ?= 1
 
 include tools/tools.mk
+include tools/flow.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
