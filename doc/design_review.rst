@@ -1,0 +1,171 @@
+====================
+Design Review Record
+====================
+
+.. sectnum::
+
+Findings on the Architecture
+============================
+
+The architecture was reviewed against the requirements before design work.
+Each finding was worked as a concrete case through the plan, and the plan was
+changed before any RTL was written. The table gives the failing case, its
+severity, the fix, and the unit tests (unit and test name) that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - L changes 256 to 64 to 256 at N 1,024, B 16, M 4. Positions outside
+       the short region keep stale sums and history, the moving average
+       subtracts unrelated entries, energies go negative, and windows use
+       prefix ends measured under the old L.
+     - critical
+     - History and sums are cleared at every change of N, L, B or M.
+       Estimates are offsets from the schedule, windows are placed from the
+       schedule, and schedule moves are frozen until the average holds only
+       symbols of the new configuration.
+     - sbc ``l_change_m16``, win ``prefix_down_up_long_average``
+   * - DR2
+     - Large build, N 4,096 to 256 at L 8. Reorder reads started late and ran
+       at the write rate, so short symbols queued, the descriptor FIFO
+       overflowed and the reorder RAM was overrun.
+     - critical
+     - Reorder reads start a fixed 2^LOG2_NMAX pushes after each symbol's
+       first write, the RAM is addressed by push count, and the latency is
+       constant. Descriptor FIFO depth from the in-flight formula with an
+       overflow assertion.
+     - fft ``size_sequence_short_prefix``
+   * - DR3
+     - A commit for frame F lands after the correlator took the previous
+       pending configuration, so descriptors and correlator disagree.
+     - high
+     - One application point per frame in time-base units ahead of the
+       preamble's correlator region. Configuration and tag are issued there
+       to every unit, and later commits apply at the next frame as late.
+     - seq ``commit_race``
+   * - DR4
+     - N 1,024 to 512. Acquisition's running sums subtract terms never added,
+       R settles at twice its value and every preamble check misses.
+     - high
+     - Sums are cleared on entering search and at an N change, then add
+       without subtracting for N/2 groups.
+     - acq ``n_change_confirmed``
+   * - DR5
+     - Soft reset while the decoder stalls mid-symbol. TVALID falls before its
+       handshake, the next symbol joins the cut one, and the pending
+       configuration is lost.
+     - high
+     - Each stream completes its beat and closes the packet with TLAST and an
+       abort flag before reset. A status bit shows completion. Configuration
+       is held in the register block.
+     - obuf and report ``soft_reset_close_out``, regs ``test_soft_reset``, seq ``soft_reset_pending``
+   * - DR6
+     - N 1,024, B 16 at 15 dB. The last above-threshold position flips by 8,
+       the window jumps with no record, and stored channel estimates carry a
+       wrong phase ramp.
+     - high
+     - Windows are placed from the schedule. Estimates move the schedule by
+       at most one sample per symbol (one step at lock), every move is carried
+       in the descriptor and applied by the channel estimator.
+     - win ``drift_slips``, chest ``window_moves``
+   * - DR7
+     - Large build with two antennas wired. Groups wait for all four
+       antennas, FIFOs overflow and lock never holds.
+     - high
+     - Antenna-enable register taken at search, groups released on enabled
+       antennas, disabled slots carry zeros and are excluded.
+     - input ``disabled_antennas``, chest and mrc ``disabled_antennas``
+   * - DR8
+     - N 1,024, D 12. Noise variance of a symbol is complete only at its last
+       pilot, a block-exponent change shifts every LLR by 6 dB, and residuals
+       against a noisy stored estimate read high.
+     - medium-high
+     - The combiner uses the previous symbol's smoothed variance, rescaled by
+       the block-exponent change, and the residual is corrected for the
+       stored estimate's noise.
+     - chest ``block_exponent_changes`` and ``snr_accuracy``, demap ``exponent_change_keeps_llr_scale``
+   * - DR9
+     - N 4,096, L 64 at 15 dB. The plateau's end crossing is about 146
+       samples late, outside the correlator's capture range.
+     - high
+     - Preamble timed from the midpoint of the above-threshold interval. The
+       first region after lock is widened by the stated bound and moves the
+       schedule in one step. Demodulation starts at the next preamble.
+     - acq ``search_sweep``, win ``track_basic`` (one-step move at lock)
+   * - DR10
+     - 15-path exponential channel with delays under 128. Paths beyond about
+       48 samples carry under 1% of the power, so threshold detection cannot
+       meet a target stated against the largest delay.
+     - medium
+     - The reference delay spread of a test channel is defined as the delay
+       beyond which the residual power falls below a stated level, fixed
+       before measurement. The estimate is also printed against the largest
+       path delay.
+     - sbc ``target_figures`` (delay-spread figure below target, listed as a known issue), sbcwin ``window_and_spread_figures``
+
+Second Review Cases
+===================
+
+A second reading of the plan against the requirements found the cases below.
+Each held for the plan and was settled in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - A commit changes N for frame 100 and lock is lost in frame 98. Search
+       has no schedule, so no application point comes and acquisition keeps
+       the old lag forever.
+     - high
+     - The frame count runs from the time base in search. A pending
+       configuration is applied when due, and at once before the first lock,
+       when its target has passed, or when it is committed as immediate. The
+       search then restarts.
+     - seq ``stranded_pending`` and ``search_commit_rules``
+   * - SR2
+     - True CFO of +0.8 subcarrier. After a reacquisition the preamble is
+       measured behind the NCO, the increment is rebuilt from that residual
+       alone and the loop settles exactly one subcarrier off.
+     - high
+     - At each acquisition the new coarse value is the measured CFO plus the
+       increment in use during the measurement, and the loop integrator is
+       cleared.
+     - input ``reacquisition_cfo``
+   * - SR3
+     - N 4,096, L 1,024 with 5 ppm clock drift. A slope measured on symbol s
+       and applied from s+1 always trails by one symbol of drift, 0.08 rad at
+       the band edge, which breaks 1024-QAM.
+     - medium-high
+     - Phase and slope trackers are second order. The change per symbol is
+       estimated and the predicted change is added to the next symbol's
+       alignment.
+     - chest ``clock_drift_second_order``
+   * - SR4
+     - N 1,024, delay spread 128, backoff 32, L shortened from 256 to 144.
+       The window lands 16 samples inside the ISI, and the ISI rule and the
+       prefix-end rule move the schedule in opposite directions.
+     - high
+     - Only the prefix end moves the schedule. The window starts at the later
+       of prefix end minus backoff and ISI end, capped at the prefix end. The
+       ISI end is kept through prefix-only changes.
+     - win ``review_a_short_prefix``
+   * - SR5
+     - A strobe stops inside a window. Lock is lost, but the FFT stays held
+       with complete symbols trapped behind the unfinished window.
+     - high
+     - On loss of lock, window control completes the open window with zero
+       groups, one per frame, and flags the symbol as aborted.
+     - win ``review_b_abort``, fft ``abort_mid_window``
