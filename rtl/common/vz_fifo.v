@@ -44,12 +44,25 @@ module vz_fifo #(
   generate
     if (USE_RAM == 0) begin : g_flops
 
-      reg [WIDTH-1:0]  mem [0:DEPTH-1];
-      reg [ADDR_W-1:0] wr_ptr;
-      reg [ADDR_W-1:0] rd_ptr;
+      reg  [WIDTH-1:0]  mem [0:DEPTH-1];
+      wire [WIDTH-1:0]  rd_sel [0:(1<<ADDR_W)-1];
+      reg  [ADDR_W-1:0] wr_ptr;
+      reg  [ADDR_W-1:0] rd_ptr;
+      genvar            e;
 
       assign empty   = (count == {(ADDR_W+1){1'b0}});
-      assign rd_data = mem[rd_ptr];
+
+      // The read select covers every pointer value so that it never reads
+      // past the array; entries beyond DEPTH are never addressed
+      for (e = 0; e < (1 << ADDR_W); e = e + 1) begin : g_sel
+        if (e < DEPTH) begin : g_entry
+          assign rd_sel[e] = mem[e];
+        end else begin : g_pad
+          assign rd_sel[e] = {WIDTH{1'b0}};
+        end
+      end
+
+      assign rd_data = rd_sel[rd_ptr];
 
       // storage
       always @(posedge clk) begin
