@@ -71,7 +71,7 @@ synth:
 synth-gate:
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gate-unit UNIT=vz_ofdmrx_large \
 	  BUILD=large GATE_NETLIST=$(FLOW_SYNTH_DIR)/large/vz_ofdmrx_large.v
-	@grep "GATE" $(FLOW_DIR)/large/vz_ofdmrx_large/gate/gate.log; \
+	@grep "GATE \(unknown\|summary\)" $(FLOW_DIR)/large/vz_ofdmrx_large/gate/gate.log; \
 	  grep -q "GATE summary .* unknown_control 0 " $(FLOW_DIR)/large/vz_ofdmrx_large/gate/gate.log
 
 # -----------------------------------------------------------------------------

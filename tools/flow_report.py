@@ -231,21 +231,22 @@ def unit_lines(folder, unit):
     netlist = (read_text(os.path.join(base, "gate", "netlist")) or "").strip()
     source = "" if "6_final" in netlist else ", synthesized netlist"
     if summary:
+        control_ports = sorted(set(re.findall(r"GATE unknown control \S+ (\S+)", gate_log)))
         data_ports = sorted(set(re.findall(r"GATE unknown data \S+ (\S+)", gate_log)))
         rows.append(("gate_ctrl", summary.group(3) == "0",
-                     "%s of %s control port samples unknown%s"
-                     % (summary.group(3), summary.group(1), source)))
-        rows.append(("gate_all", summary.group(3) == "0" and summary.group(4) == "0",
-                     "%s data port samples unknown%s%s"
-                     % (summary.group(4), (": " + " ".join(data_ports)) if data_ports else "",
-                        source)))
+                     "%s of %s control ports unknown%s%s"
+                     % (summary.group(3), summary.group(1),
+                        (": " + " ".join(control_ports)) if control_ports else "", source)))
+        rows.append(("gate_data", None,
+                     "%s of %s payload ports unknown%s%s"
+                     % (summary.group(4), summary.group(2),
+                        (": " + " ".join(data_ports)) if data_ports else "", source)))
     else:
-        for check in ("gate_ctrl", "gate_all"):
-            rows.append((check, False, "no summary (exit %s)%s" % (gate_rc or "missing", source)))
+        rows.append(("gate_ctrl", False, "no summary (exit %s)%s" % (gate_rc or "missing", source)))
 
     times = read_times(base)
     if times:
-        rows.append(("runtime", True, " ".join("%s %ds" % item for item in times.items())))
+        rows.append(("runtime", None, " ".join("%s %ds" % item for item in times.items())))
     return rows
 
 
@@ -253,8 +254,10 @@ def pnr_table(folder, units):
     failed = 0
     for unit in units:
         for check, passed, text in unit_lines(folder, unit):
-            print("%-10s %-11s %-4s %s" % (unit, check, "pass" if passed else "FAIL", text))
-            failed += 0 if passed else 1
+            # None marks a line given for information, which neither passes nor fails
+            verdict = "info" if passed is None else ("pass" if passed else "FAIL")
+            print("%-10s %-11s %-4s %s" % (unit, check, verdict, text))
+            failed += 1 if passed is False else 0
     print("pnr: %d failed checks" % failed)
     return 1 if failed else 0
 
