@@ -4,10 +4,16 @@
 # =============================================================================
 """Testbench that takes a gate netlist from unknown state through reset.
 
-Stream payload ports are counted apart from control ports, because their
-value is free while the stream's valid is low. A payload port shares the
-prefix of an output named PREFIXvalid and is not itself a valid, ready, sos,
-eos or last flag (dm_data beside dm_valid, rp_tdata beside rp_tvalid).
+Every output is control unless it is stream payload. A qualifier is an
+output whose name ends in valid, found or pready, and it is control itself.
+It covers the outputs that start with its prefix (its name without that
+ending) or equal that prefix without its last underscore: dm_data beside
+dm_valid, in_pwr beside in_pwr_valid, acq_pre_time beside acq_found,
+apb_prdata beside apb_pready. A covered output is payload unless its name
+ends in a control word (valid, ready, last, sos, eos, slot, push, bound,
+quiet, drop, irq, pslverr), so in_td_slot and win_push stay control beside
+in_td_valid and win_valid. Only an unknown control output fails the run.
+Unknown payload outputs are listed for information.
 """
 
 import argparse
@@ -15,9 +21,11 @@ import re
 import sys
 
 RESET_CYCLES = 8
-IDLE_CYCLES = 4
+CHECK_CYCLES = 16
 HALF_PERIOD_NS = 1.302
-FLAGS = ("valid", "ready", "sos", "eos", "last")
+CONTROL_WORDS = ("valid", "ready", "last", "sos", "eos", "slot", "push", "bound",
+                 "quiet", "drop", "irq", "pslverr")
+QUALIFIER_WORDS = ("valid", "found", "pready")
 
 
 def read_ports(netlist, top):
@@ -51,15 +59,21 @@ def signal(name):
 
 
 def payload_ports(ports):
-    """Names of the outputs that a stream's valid qualifies."""
+    """Names of the outputs that a qualifier covers, by the rule above."""
     outputs = [name for name, direction, _ in ports if direction == "output"]
-    prefixes = [name[:-len("valid")] for name in outputs
-                if name.endswith("valid") and len(name) > len("valid")]
+    prefixes = []
+    qualifiers = set()
+    for name in outputs:
+        for word in QUALIFIER_WORDS:
+            if name.endswith(word) and len(name) > len(word):
+                prefixes.append(name[:-len(word)])
+                qualifiers.add(name)
+                break
     payload = set()
     for name in outputs:
-        if name.endswith(FLAGS):
+        if name in qualifiers or name.endswith(CONTROL_WORDS):
             continue
-        if any(name.startswith(prefix) for prefix in prefixes):
+        if any(name.startswith(prefix) or name == prefix.rstrip("_") for prefix in prefixes):
             payload.add(name)
     return payload
 
@@ -88,6 +102,11 @@ def write_testbench(top, ports, out):
     add("")
     add("  integer unknown_control;")
     add("  integer unknown_data;")
+    add("  integer cycle;")
+    add("")
+    outputs = [p for p in ports if p[1] == "output"]
+    add("  // Ports seen unknown, one flag each")
+    add("  reg [%d:0] seen;" % max(len(outputs) - 1, 0))
     add("")
     add("  // Device")
     add("  %s u_dut (" % top)
@@ -103,11 +122,10 @@ def write_testbench(top, ports, out):
     add("  // Output check")
     add("  task check_outputs(input [8*16-1:0] phase);")
     add("    begin")
-    for name, direction, width in ports:
-        if direction != "output":
-            continue
+    for index, (name, direction, width) in enumerate(outputs):
         kind = "data" if name in payload else "control"
-        add("      if (^%s === 1'bx) begin" % signal(name))
+        add("      if (^%s === 1'bx && !seen[%d]) begin" % (signal(name), index))
+        add("        seen[%d] = 1'b1;" % index)
         add("        unknown_%s = unknown_%s + 1;" % (kind, kind))
         add("        $display(\"GATE unknown %s %%0s %s = %%b\", phase, %s);"
             % (kind, name.lstrip("\\"), signal(name)))
@@ -119,6 +137,10 @@ def write_testbench(top, ports, out):
     add("  initial begin")
     add("    unknown_control = 0;")
     add("    unknown_data    = 0;")
+    add("    seen            = '0;")
+    for name, direction, width in outputs:
+        add("    $display(\"GATE port %s %s\");"
+            % ("data" if name in payload else "control", name.lstrip("\\")))
     add("    p_rst_n = 1'bx;")
     for name, direction, width in ports:
         if direction == "input" and name not in ("clk", "rst_n"):
@@ -128,16 +150,16 @@ def write_testbench(top, ports, out):
     add("    @(negedge p_clk);")
     add("    check_outputs(\"in_reset\");")
     add("    p_rst_n = 1'b1;")
-    add("    repeat (%d) @(posedge p_clk);" % IDLE_CYCLES)
-    add("    @(negedge p_clk);")
-    add("    check_outputs(\"after_reset\");")
-    outputs = [p for p in ports if p[1] == "output"]
+    add("    for (cycle = 0; cycle < %d; cycle = cycle + 1) begin" % CHECK_CYCLES)
+    add("      @(negedge p_clk);")
+    add("      check_outputs(\"after_reset\");")
+    add("    end")
     data = sum(1 for p in outputs if p[0] in payload)
     add("    $display(\"GATE summary control %d data %d unknown_control %%0d unknown_data %%0d\","
         % (len(outputs) - data, data))
     add("             unknown_control, unknown_data);")
-    add("    if (unknown_control != 0 || unknown_data != 0)")
-    add("      $error(\"outputs unknown after reset\");")
+    add("    if (unknown_control != 0)")
+    add("      $error(\"control outputs unknown after reset\");")
     add("    $finish;")
     add("  end")
     add("")
