@@ -9,6 +9,9 @@ SEED    ?= 1
 
 include tools/tools.mk
 include tools/flow.mk
+include dv/coverage.mk
+
+.DEFAULT_GOAL := all
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 

@@ -26,11 +26,18 @@ all: $(TB_RUNS)
 	  $(if $(SIM_FAIL_PATTERN),--fail-pattern '$(SIM_FAIL_PATTERN)') \
 	  $(foreach r,$(TB_RUNS),$(BUILD)/$(SIM)_$(r)/results.xml)
 
+# Line and branch coverage is counted by Verilator alone. The switch stays out
+# of the environment, where cocotb would take it for Python code coverage.
+ifeq ($(COVERAGE)-$(filter verilator,$(SIM)),1-)
+$(error COVERAGE=1 needs SIM=verilator)
+endif
+unexport COVERAGE
+
 ifeq ($(SIM),verilator)
 $(TB_RUNS):
 	$(PYTHON) $(ROOT)/dv/bin/run_verilator.py --root $(ROOT) \
 	  --build $(BUILD)/$(SIM)_$@ --top $(or $(TB_TOP_$@),$(TB_TOP)) --module $(or $(TB_MODULE_$@),$(TB_MODULE)) \
-	  --unit-dir $(ROOT)/$(UNIT_DIR) --seed $(SEED) $(VERILATOR_EXTRA) \
+	  --unit-dir $(ROOT)/$(UNIT_DIR) --seed $(SEED) $(if $(filter 1,$(COVERAGE)),--coverage) $(VERILATOR_EXTRA) \
 	  $(addprefix --param ,$(TB_PARAMS_$@)) $(addprefix --flist ,$(TB_FLISTS)) \
 	  $(addprefix --file ,$(TB_FILES))
 else

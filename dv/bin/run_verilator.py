@@ -7,6 +7,7 @@ import argparse
 import pathlib
 import sys
 
+import cocotb_tools.runner as runner_module
 from cocotb_tools.runner import get_runner
 
 
@@ -23,6 +24,8 @@ def main():
     parser.add_argument("--flist", action="append", default=[])
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="C++ compile jobs (0 keeps the runner's own count)")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root)
@@ -31,6 +34,9 @@ def main():
     results = build / "results.xml"
     if results.exists():
         results.unlink()
+    # A crashed run must not leave the previous run's data behind
+    if args.coverage and (build / "coverage.dat").exists():
+        (build / "coverage.dat").unlink()
 
     parameters = dict(p.split("=", 1) for p in args.param)
     build_args = [
@@ -51,6 +57,9 @@ def main():
     # The runner passes its own sys.path to the simulation as PYTHONPATH
     for path in (str(root / "dv" / "model"), str(root / "dv" / "common"), args.unit_dir):
         sys.path.insert(0, path)
+
+    if args.build_jobs > 0:
+        runner_module.MAX_PARALLEL_BUILD_JOBS = args.build_jobs
 
     runner = get_runner("verilator")
     runner.build(
