@@ -1,0 +1,293 @@
+# =============================================================================
+# rx_float.py : floating-point receiver chain
+# =============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from .tx import (constellation, data_mask, pam_levels, pilot_mask,
+                 preamble_mask, reference_values, subcarriers, time_scale)
+
+# -----------------------------------------------------------------------------
+# Max-log soft bits
+# -----------------------------------------------------------------------------
+
+
+def _axis_llr(value, gain, bits):
+    """Max-log LLRs of one axis, first bit most significant."""
+    half = bits // 2
+    table = pam_levels(bits)
+    codes = np.arange(table.size)
+    dist = (value[:, None] - gain[:, None] * table[None, :]) ** 2
+    out = np.empty((value.size, half))
+    for b in range(half):
+        one = ((codes >> (half - 1 - b)) & 1).astype(bool)
+        out[:, b] = (dist[:, one].min(axis=1) - dist[:, ~one].min(axis=1)) / gain
+    return out
+
+
+def maxlog_llr(y, g, bits):
+    """LLRs (count, bits) of y = g x + noise of variance g per complex sample.
+
+    A positive value means the bit is more likely 0.
+    """
+    y = np.asarray(y, dtype=complex)
+    g = np.broadcast_to(np.asarray(g, dtype=float), y.shape)
+    return np.concatenate([_axis_llr(y.real, g, bits), _axis_llr(y.imag, g, bits)],
+                          axis=1)
+
+
+def hard_bits(llr):
+    return (np.asarray(llr) < 0).astype(np.int8).reshape(-1)
+
+
+def slice_points(z, bits):
+    """Nearest constellation point of every combined value."""
+    points, _ = constellation(bits)
+    return points[np.argmin(np.abs(z[:, None] - points[None, :]), axis=1)]
+
+
+def evm_db(measured, reference):
+    measured = np.asarray(measured)
+    reference = np.asarray(reference)
+    error = np.sum(np.abs(measured - reference) ** 2)
+    return 10 * np.log10(error / np.sum(np.abs(reference) ** 2))
+
+
+# -----------------------------------------------------------------------------
+# Channel estimate grid
+# -----------------------------------------------------------------------------
+
+
+class EstimateGrid:
+    """LS estimates on the grid of spacing D/3 with linear interpolation."""
+
+    def __init__(self, time_shift=0):
+        self.time_shift = time_shift
+        self.cfg = None
+        self.grid = None
+
+    def preamble(self, cfg, spectra):
+        self.cfg = cfg
+        mask = preamble_mask(cfg.n)
+        ls = spectra[:, mask] / reference_values(cfg.n)[mask]
+        k = subcarriers(cfg.n)[mask]
+        keep = k % (cfg.d // 3) == 0
+        self.grid_k = k[keep]
+        self.grid = ls[:, keep]
+
+    def update(self, symbol, spectra):
+        cfg = self.cfg
+        mask = pilot_mask(cfg, symbol)
+        k = subcarriers(cfg.n)[mask]
+        ls = spectra[:, mask] / reference_values(cfg.n)[mask]
+        pos = np.searchsorted(self.grid_k, k)
+        weight = 2.0 ** -self.time_shift
+        self.grid[:, pos] += weight * (ls - self.grid[:, pos])
+
+    def interpolate(self):
+        k = subcarriers(self.cfg.n)
+        out = np.zeros((self.grid.shape[0], k.size), dtype=complex)
+        for a in range(self.grid.shape[0]):
+            out[a] = (np.interp(k, self.grid_k, self.grid[a].real)
+                      + 1j * np.interp(k, self.grid_k, self.grid[a].imag))
+        return out
+
+
+# -----------------------------------------------------------------------------
+# Receiver
+# -----------------------------------------------------------------------------
+
+
+@dataclass
+class FloatSymbol:
+    tx: object
+    spectra: np.ndarray
+    estimate: np.ndarray
+    y: np.ndarray
+    g: np.ndarray
+    llr: np.ndarray
+
+    @property
+    def combined(self):
+        return self.y / self.g
+
+    @property
+    def bits(self):
+        return hard_bits(self.llr)
+
+
+class FloatReceiver:
+    """Ideal-timing receiver on known symbol positions.
+
+    rows holds one received row per enabled antenna, sample 0 at transmit time
+    -offset. Every window starts backoff samples before the body. weights are
+    the per-antenna combining weights 1/sigma^2 (equal when omitted).
+    """
+
+    def __init__(self, rows, offset=0, backoff=0, weights=None, time_shift=0):
+        self.rows = np.atleast_2d(rows)
+        self.offset = offset
+        self.backoff = backoff
+        self.weights = (np.ones(self.rows.shape[0]) if weights is None
+                        else np.asarray(weights, dtype=float))
+        self.grid = EstimateGrid(time_shift)
+
+    def spectra(self, sym, shift=0):
+        start = sym.body_start + self.offset - self.backoff + shift
+        n = sym.cfg.n
+        window = self.rows[:, start: start + n]
+        if window.shape[1] != n:
+            raise ValueError(f"window of symbol {sym.frame}.{sym.index} runs past the input")
+        return np.fft.fftshift(np.fft.fft(window, axis=1), axes=1) / time_scale(n)
+
+    def run(self, symbols, shifts=None):
+        """Float results of every data symbol after the first preamble."""
+        out = []
+        for number, sym in enumerate(symbols):
+            shift = 0 if shifts is None else shifts[number]
+            try:
+                spectra = self.spectra(sym, shift)
+            except ValueError:
+                break
+            if sym.is_preamble:
+                self.grid.preamble(sym.cfg, spectra)
+                continue
+            if self.grid.grid is None:
+                continue
+            self.grid.update(sym.index, spectra)
+            estimate = self.grid.interpolate()
+            mask = data_mask(sym.cfg, sym.index)
+            h = estimate[:, mask]
+            r = spectra[:, mask]
+            w = self.weights[:, None]
+            y = np.sum(w * np.conj(h) * r, axis=0)
+            g = np.sum(w * np.abs(h) ** 2, axis=0)
+            llr = maxlog_llr(y, g, sym.cfg.bits)
+            out.append(FloatSymbol(sym, spectra, estimate, y, g, llr))
+        return out
+
+
+class TrackingGrid:
+    """Estimate grid with the channel estimator's alignment, in floating point.
+
+    Stored values keep the timing and common phase labels of the symbol that
+    wrote them. Each data symbol predicts its phase and slope from second-order
+    trackers and the window move, rotates the stored values to it, measures
+    the phase and slope errors on its pilots and updates the trackers.
+    """
+
+    KP = 2.0 ** -2
+    KI = 2.0 ** -4
+
+    def __init__(self, time_shift=0):
+        self.time_shift = time_shift
+        self.cfg = None
+        self.grid = None
+        self.rate_r = self.rate_p = 0.0
+
+    def preamble(self, cfg, spectra):
+        if self.cfg is None or self.cfg.n != cfg.n:
+            self.rate_r = self.rate_p = 0.0
+        self.cfg = cfg
+        mask = preamble_mask(cfg.n)
+        ls = spectra[:, mask] / reference_values(cfg.n)[mask]
+        k = subcarriers(cfg.n)[mask]
+        keep = k % (cfg.d // 3) == 0
+        self.grid_k = k[keep]
+        self.grid = ls[:, keep]
+        self.phase = np.mod(self.grid_k // (cfg.d // 3), 3)
+        self.label_r = np.zeros(3)
+        self.label_p = np.zeros(3)
+        self.post_r = self.post_p = 0.0
+
+    def symbol(self, symbol, spectra, move):
+        cfg = self.cfg
+        n = cfg.n
+        spacing = cfg.d // 3
+        pred_r = self.post_r + self.rate_r + 2 * np.pi * move / n
+        pred_p = self.post_p + self.rate_p
+        theta = ((pred_p - self.label_p[self.phase])
+                 + self.grid_k * (pred_r - self.label_r[self.phase]))
+        aligned = self.grid * np.exp(1j * theta)[None, :]
+
+        stagger = (symbol - 1) % 3
+        mask = pilot_mask(cfg, symbol)
+        k = subcarriers(n)[mask]
+        ls = spectra[:, mask] / reference_values(n)[mask]
+        pos = np.searchsorted(self.grid_k, k)
+        z = np.sum(ls * np.conj(aligned[:, pos]), axis=0)
+        lag = cfg.d << max(0, int(np.log2(n)) - int(np.log2(spacing)) - 5)
+        index = {int(v): m for m, v in enumerate(k)}
+        pairs = [(m, index[int(v) - lag]) for m, v in enumerate(k) if int(v) - lag in index]
+        error_p = np.angle(np.sum(z))
+        error_r = (np.angle(sum(z[m] * np.conj(z[prev]) for m, prev in pairs)) / lag
+                   if pairs else 0.0)
+        self.post_r = pred_r + self.KP * error_r
+        self.post_p = pred_p + self.KP * error_p
+        self.rate_r += self.KI * error_r
+        self.rate_p += self.KI * error_p
+
+        weight = 2.0 ** -self.time_shift
+        updated = aligned.copy()
+        updated[:, pos] = aligned[:, pos] + weight * (ls - aligned[:, pos])
+        self.grid[:, pos] = updated[:, pos]
+        self.label_r[stagger] = self.post_r
+        self.label_p[stagger] = self.post_p
+        # the stored values of the other phases keep their own labels
+        out = np.zeros((updated.shape[0], n), dtype=complex)
+        allk = subcarriers(n)
+        for a in range(updated.shape[0]):
+            out[a] = (np.interp(allk, self.grid_k, updated[a].real)
+                      + 1j * np.interp(allk, self.grid_k, updated[a].imag))
+        return out
+
+
+class WindowReceiver:
+    """Float chain on FFT input windows (descriptor dict, samples[ant, N]).
+
+    The descriptor supplies the symbol index, the window move and the N, D
+    and modulation codes. Antennas outside ant_en are left out of the
+    combining. With track set, stored estimates are aligned as the channel
+    estimator aligns them; otherwise they are used as stored.
+    """
+
+    def __init__(self, ant_en=0xF, time_shift=1, track=True):
+        self.ant_en = ant_en
+        self.track = track
+        self.grid = TrackingGrid(time_shift) if track else EstimateGrid(time_shift)
+
+    def run(self, windows, weights=None):
+        """Combined values y/g of every data window, keyed by seq.
+
+        weights maps a seq to the per-antenna combining weights 1/sigma^2 of
+        that symbol (every antenna of the window); equal weights otherwise.
+        """
+        from .tx import Config
+        out = {}
+        for desc, samples in windows:
+            cfg = Config.from_codes(desc["n_code"], 1, 0, desc["d_code"], desc["m_code"], 1)
+            rows = np.asarray(samples, dtype=complex)
+            keep = [a for a in range(rows.shape[0]) if (self.ant_en >> a) & 1]
+            spectra = np.fft.fftshift(np.fft.fft(rows[keep], axis=1), axes=1)
+            if desc["sym"] == 0:
+                self.grid.preamble(cfg, spectra)
+                continue
+            if self.grid.grid is None or self.grid.cfg.n != cfg.n or self.grid.cfg.d != cfg.d:
+                continue
+            if self.track:
+                estimate = self.grid.symbol(desc["sym"], spectra, desc.get("move", 0))
+            else:
+                self.grid.update(desc["sym"], spectra)
+                estimate = self.grid.interpolate()
+            mask = data_mask(cfg, desc["sym"])
+            h = estimate[:, mask]
+            r = spectra[:, mask]
+            w = np.ones(len(keep))
+            if weights is not None and desc["seq"] in weights:
+                w = np.asarray(weights[desc["seq"]], dtype=float)[keep]
+            y = np.sum(w[:, None] * np.conj(h) * r, axis=0)
+            g = np.sum(w[:, None] * np.abs(h) ** 2, axis=0)
+            out[desc["seq"]] = y / g
+        return out

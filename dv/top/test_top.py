@@ -1,0 +1,1069 @@
+# =============================================================================
+# test_top.py : top-level tests of the receiver
+# =============================================================================
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+from vzmodel import channel, rx, rx_float, tx
+from vzmodel.tx import Config
+
+import scenario
+from scenario import LONG, Report
+from vztop import HDL, Harness, split_symbols
+
+CLOCK_PS = 2604
+
+
+# -----------------------------------------------------------------------------
+# Common steps
+# -----------------------------------------------------------------------------
+
+
+_clock = {}
+
+
+async def start(dut):
+    """Clock (once per test, as a test ends its tasks), idle inputs, reset."""
+    task = _clock.get("task")
+    if task is None or task.done():
+        _clock["task"] = cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+    harness = Harness(dut)
+    harness.idle_inputs()
+    await harness.reset()
+    return harness
+
+
+def settings_for(harness, ant_en, scale, mode):
+    return rx.Settings(num_ant=harness.num_ant, log2_nmax=harness.log2_nmax, ant_en=ant_en,
+                       tf_shift=HDL["RV_CE_TF_SHIFT"], noise_floor=HDL["RV_CE_NOISE_FLOOR"],
+                       llr_scale=scale, symbol_mode=mode)
+
+
+# DC removal shift for tests that judge every decision: at the reset value
+# (10) the high-pass corner lies close enough to subcarrier 1 at N >= 256 to
+# turn decisions of 64-QAM and above next to DC.
+DC_SHIFT_STRICT = 14
+
+
+async def setup(harness, cfg, ant_en, mode=0, scale=255, dc_shift=None):
+    """Parameters, an IMMEDIATE commit and the enable; waits for the set to apply."""
+    if dc_shift is not None:
+        await harness.write("DC_SHIFT", dc_shift)
+    await harness.write("ANT_EN", ant_en)
+    await harness.write("OUT_MODE", mode)
+    await harness.write("LLR_SCALE", scale)
+    await harness.configure(cfg, immediate=True)
+    await harness.enable()
+    for _ in range(64):
+        status = await harness.read("CFG_STATUS")
+        if not Harness.field(status, "CFG_STATUS", "PEND_VALID"):
+            break
+        await ClockCycles(harness.dut.clk, 64)
+    assert not Harness.field(status, "CFG_STATUS", "PEND_VALID"), \
+        "an IMMEDIATE commit in search was not applied within 4,096 cycles"
+    return settings_for(harness, ant_en, scale, mode)
+
+
+def fft_cycles(harness):
+    # FFT latency: 2 * 2^LOG2_NMAX pushes, NUM_ANT pushes per four cycles
+    return 4 * (2 << harness.log2_nmax) // harness.num_ant
+
+
+async def drain(harness):
+    """Waits out the FFT latency, then until neither stream moves."""
+    dut = harness.dut
+    await ClockCycles(dut.clk, fft_cycles(harness))
+    last = None
+    for _ in range(32):
+        await ClockCycles(dut.clk, 2048)
+        count = (int(dut.sb_count.value), int(dut.rp_count.value))
+        if count == last and not int(dut.sb_tvalid.value) and not int(dut.rp_tvalid.value):
+            return
+        last = count
+
+
+def frames_end(stimulus):
+    return 4 * (stimulus.lead + sum(c.frame_len for c in stimulus.configs))
+
+
+async def play(harness, stimulus, stats_at_end=True):
+    """Plays a stimulus; returns the statistics read at the end of the frames."""
+    cycles = scenario.player_files(stimulus)
+    harness.new_epoch()
+    harness.dut.capture_windows.value = 1
+    await harness.play(cycles)
+    end = frames_end(stimulus)
+    while int(harness.dut.player_position.value) < end and int(harness.dut.player_busy.value):
+        await ClockCycles(harness.dut.clk, 2048)
+    stats = {}
+    if stats_at_end:
+        for event in ("OVF", "OB_DROP", "LOCK_ACQ", "LOCK_LOST", "FRAME_SKIP", "PRE_MISS",
+                      "CFG_LATE", "CFG_ILLEGAL", "RP_DROP"):
+            stats[event] = await harness.statistic(event)
+        stats["STATUS"] = await harness.read("STATUS")
+        stats["NCO_INC"] = scenario.signed(await harness.read("NCO_INC"), 32)
+    await harness.wait_player(4 * len(stimulus.strobes.valid) + 8192)
+    after = await harness.read("STATUS")
+    harness.dut._log.info(f"after the tail: lock {Harness.field(after, 'STATUS', 'LOCK')}, "
+                          f"LOP events {await harness.statistic('LOP')}, "
+                          f"lock lost {await harness.statistic('LOCK_LOST')}")
+    await drain(harness)
+    await harness.flush()
+    return stats
+
+
+def collect(harness, report=None):
+    """Windows, delivered symbols and an unterminated packet of the epoch.
+
+    A window still open when the run ends means the FFT input stopped inside
+    it, so the symbols before it could not drain.
+    """
+    windows, cut = harness.windows()
+    if report is not None:
+        report.check(not cut, f"{len(cut)} windows cut short or still open at the end "
+                     f"(seqs {[d['seq'] for d, _ in cut]})")
+    delivered, tail = split_symbols(harness.soft_bits())
+    return windows, delivered, tail
+
+
+async def check_counts(report, harness, windows, delivered):
+    """SYM_IN, SYM_OUT and OB_DROP against the captured windows and symbols."""
+    sym_in = await harness.statistic("SYM_IN")
+    sym_out = await harness.statistic("SYM_OUT")
+    drops = await harness.statistic("OB_DROP")
+    data_in = sum(1 for d, _ in windows if d["sym"])
+    report.check(sym_in == len(windows), f"SYM_IN {sym_in} for {len(windows)} windows")
+    report.check(sym_out == len(delivered), f"SYM_OUT {sym_out} for {len(delivered)} symbols out")
+    report.check(sym_out == data_in - drops,
+                 f"{sym_out} symbols out for {data_in} in and {drops} drops")
+
+
+def check_stats(report, stats, lock_lost=0, frame_skip=1, lock_acq=1):
+    report.note(f"statistics at the end of the frames: {stats}")
+    report.check(stats["OVF"] == 0, f"{stats['OVF']} input overflows")
+    report.check(stats["OB_DROP"] == 0, f"{stats['OB_DROP']} output-buffer drops")
+    report.check(stats["LOCK_ACQ"] == lock_acq, f"lock acquired {stats['LOCK_ACQ']} times")
+    report.check(stats["FRAME_SKIP"] == frame_skip, f"{stats['FRAME_SKIP']} frames skipped")
+    if lock_lost is not None:
+        report.check(stats["LOCK_LOST"] == lock_lost, f"lock lost {stats['LOCK_LOST']} times")
+    lock = Harness.field(stats["STATUS"], "STATUS", "LOCK")
+    report.check(lock == 1, "the receiver is not locked at the end of the frames")
+
+
+def check_windows_in_isi_free(report, stimulus, windows, base, max_delay):
+    """Window start between the end of the ISI region and the body start."""
+    located = scenario.window_offsets(stimulus, windows, base)
+    if not report.check(bool(located), "no window located"):
+        return
+    offsets = [o for _, o in located]
+    bad = [(d["seq"], o) for d, o in located if not -(8 * d["l_code"] - max_delay) <= o <= 0]
+    report.note(f"window start offsets from the body: min {min(offsets)} max {max(offsets)}")
+    report.check(not bad, f"{len(bad)} windows outside the ISI-free region, first {bad[:1]}")
+
+
+def real_windows(stimulus, windows, base):
+    """Windows of transmitted frames, leaving out those placed in the tail."""
+    return [(d, x) for d, x in windows if ((d["frame"] - base) & 0xFFFF) < len(stimulus.configs)]
+
+
+def float_errors(windows, delivered, stimulus, base, ant_en, weights=None):
+    """Hard-decision errors of the float chain on the same windows."""
+    windows = real_windows(stimulus, windows, base)
+    zs = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(windows, weights)
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    errors = 0
+    for desc, _ in windows:
+        if desc["sym"] == 0 or desc["seq"] not in zs:
+            continue
+        sym = tx_by_key.get(((desc["frame"] - base) & 0xFFFF, desc["sym"]))
+        if sym is None:
+            continue
+        llr = rx_float.maxlog_llr(zs[desc["seq"]], 1.0, sym.cfg.bits)
+        errors += np.count_nonzero(rx_float.hard_bits(llr) != sym.bits)
+    return errors
+
+
+async def chain_run(dut, cfg, connected, ant_en, paths, snr=None, frames=2, mode=0,
+                    scale=255, seed=1, label="", dc_shift=None):
+    harness = await start(dut)
+    report = Report(dut._log)
+    configs = [cfg] * frames
+    stimulus = scenario.build(configs, harness.num_ant, connected, paths=paths, snr=snr,
+                              seed=seed)
+    settings = await setup(harness, cfg, ant_en, mode=mode, scale=scale, dc_shift=dc_shift)
+    stats = await play(harness, stimulus)
+    windows, delivered, tail = collect(harness, report)
+    report.check(not tail.beats, f"{len(tail.beats)} beats after the last TLAST")
+    check_stats(report, stats)
+    expected = scenario.compare_chain(report, windows, delivered, settings, label)
+    scenario.check_reports(report, harness.reports(), windows, label)
+    await check_counts(report, harness, windows, delivered)
+    return harness, report, stimulus, windows, delivered, expected
+
+
+# -----------------------------------------------------------------------------
+# Chain at the default configuration
+# -----------------------------------------------------------------------------
+
+
+async def default_chain(dut, all_antennas, snr):
+    rng = np.random.default_rng(11)
+    num_ant = int(dut.NUM_ANT.value)
+    connected = list(range(num_ant)) if all_antennas else [0]
+    ant_en = (1 << num_ant) - 1 if all_antennas else 1
+    paths = scenario.test_paths(rng, len(connected))
+    harness, report, stimulus, windows, delivered, _ = await chain_run(
+        dut, tx.DEFAULT, connected, ant_en, paths, snr=snr)
+    if windows:
+        base = windows[0][0]["frame"] - 1
+        reference = float_errors(windows, delivered, stimulus, base, ant_en,
+                                 {m.seq: m.weights for m in report.model_symbols})
+        total = sum(s.bits.size for s in stimulus.symbols if s.frame == 1)
+        report.note(f"float chain on the same windows: {reference} of {total} decisions wrong")
+        # A faded subcarrier of the test channel is misjudged by the float chain
+        # too, so decisions are held to the float chain's count plus 0.5 %.
+        scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
+                                  allow_errors=reference / total + 0.005, check_zeros=False)
+        check_windows_in_isi_free(report, stimulus, windows, base,
+                                  max(p.max_delay for p in paths))
+    else:
+        report.check(False, "no window reached the FFT")
+    report.done()
+
+
+@cocotb.test()
+async def chain_one_antenna_noiseless(dut):
+    """Default configuration, antenna 0 only, static multipath, no noise."""
+    await default_chain(dut, False, None)
+
+
+@cocotb.test()
+async def chain_all_antennas_noiseless(dut):
+    """Default configuration, every antenna, static multipath, no noise."""
+    await default_chain(dut, True, None)
+
+
+@cocotb.test()
+async def chain_one_antenna_awgn(dut):
+    """Default configuration, antenna 0 only, static multipath at 20 dB."""
+    await default_chain(dut, False, 20.0)
+
+
+@cocotb.test()
+async def chain_all_antennas_awgn(dut):
+    """Default configuration, every antenna, static multipath at 20 dB."""
+    await default_chain(dut, True, 20.0)
+
+
+# -----------------------------------------------------------------------------
+# Modulations
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def hard_decisions_all_modulations(dut):
+    """QPSK to 1024-QAM at 45 dB, N 1,024: every soft bit decides its bit."""
+    failures = []
+    for bits in tx.BITS_VALUES:
+        rng = np.random.default_rng(bits)
+        cfg = Config(n=1024, l=64, b=16, d=12, bits=bits, k=4)
+        num_ant = int(dut.NUM_ANT.value)
+        paths = scenario.flat_gains(rng, num_ant)
+        _, report, stimulus, windows, delivered, _ = await chain_run(
+            dut, cfg, list(range(num_ant)), (1 << num_ant) - 1, paths, snr=45.0,
+            seed=bits, label=f"{bits} bits: ", dc_shift=DC_SHIFT_STRICT)
+        scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
+                                  label=f"{bits} bits: ")
+        failures += report.failures
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Acquisition
+# -----------------------------------------------------------------------------
+
+
+async def acquisition_case(dut, cfg, snr, seed, cfo_spacings=0.3):
+    harness = await start(dut)
+    label = f"N{cfg.n} L{cfg.l} {snr} dB: "
+    report = Report(dut._log)
+    rng = np.random.default_rng(seed)
+    num_ant = harness.num_ant
+    max_delay = min(scenario.SBC_MAX_DELAY, cfg.l)
+    paths = (scenario.test_paths(rng, num_ant, max_delay=max_delay) if max_delay > 15
+             else [channel.flat() for _ in range(num_ant)])
+    stimulus = scenario.build([cfg] * 4, num_ant, list(range(num_ant)), paths=paths,
+                              snr=snr, cfo=cfo_spacings / cfg.n,
+                              lead=3 * cfg.n + int(rng.integers(0, cfg.n)), seed=seed)
+    settings = await setup(harness, cfg, (1 << num_ant) - 1)
+    status = await harness.read("STATUS")
+    report.check(Harness.field(status, "STATUS", "SEARCH") == 1, f"{label}not in search")
+    stats = await play(harness, stimulus)
+    windows, delivered, _ = collect(harness, report)
+    check_stats(report, stats)
+    scenario.compare_chain(report, windows, delivered, settings, label)
+    scenario.check_reports(report, harness.reports(), windows, label)
+    await check_counts(report, harness, windows, delivered)
+    if not report.check(bool(windows), f"{label}no window"):
+        return report.failures
+    base = windows[0][0]["frame"] - 1
+    report.check(windows[0][0]["sym"] == 0, f"{label}first window is not a preamble")
+    frames = sorted({(d["frame"] - base) & 0xFFFF for d, _ in windows} & {0, 1, 2, 3})
+    report.check(frames == [1, 2, 3], f"{label}windowed frames {frames}, expected 1 to 3")
+    # the correlation of each window with the received signal confirms the frame
+    check_windows_in_isi_free(report, stimulus, windows, base,
+                              max(p.max_delay for p in paths))
+    if snr >= 20:
+        scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
+                                  label=label, allow_errors=0.02)
+    return report.failures
+
+
+@cocotb.test()
+async def acquisition_from_search(dut):
+    """Lock on the first preamble, skip that frame, demodulate from the next."""
+    nmax = 1 << int(dut.LOG2_NMAX.value)
+    cases = [(tx.DEFAULT.with_changes(k=4), 20.0), (Config(n=256, l=8, b=8, k=6), 5.0)]
+    if LONG:
+        cases = []
+        for n in tx.N_VALUES:
+            if n > nmax:
+                continue
+            for l in (8, n // 4):
+                for snr in (5.0, 30.0):
+                    cases.append((Config(n=n, l=l, b=8, k=3 if n >= 2048 else 6), snr))
+    failures = []
+    for number, (cfg, snr) in enumerate(cases):
+        failures += await acquisition_case(dut, cfg, snr, 21 + number)
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Combined-constellation EVM
+# -----------------------------------------------------------------------------
+
+
+async def evm_run(dut, cfg, max_delay, trms):
+    harness = await start(dut)
+    report = Report(dut._log)
+    rng = np.random.default_rng(cfg.n)
+    num_ant = harness.num_ant
+    paths = [channel.exponential_pdp(rng, max_delay, trms) for _ in range(num_ant)]
+    ant_en = (1 << num_ant) - 1
+    stimulus = scenario.build([cfg] * 3, num_ant, list(range(num_ant)), paths=paths, seed=5)
+    settings = await setup(harness, cfg, ant_en, mode=1)
+    stats = await play(harness, stimulus)
+    windows, delivered, _ = collect(harness, report)
+    check_stats(report, stats)
+    scenario.compare_chain(report, windows, delivered, settings)
+    scenario.check_reports(report, harness.reports(), windows)
+    base = windows[0][0]["frame"] - 1 if windows else 0
+    # The float chain combines with the estimator's own weights, so the figure
+    # measures the arithmetic, not the noise estimates.
+    weights = {m.seq: m.weights for m in report.model_symbols}
+    reference = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(
+        real_windows(stimulus, windows, base), weights)
+    measured, ideal = [], []
+    for out in delivered:
+        if out.seq in reference and all(u["symbol_mode"] for u in out.users):
+            z = np.array([scenario.symbol_mode_value(b.data) for b in out.beats])
+            if z.size == reference[out.seq].size:
+                measured.append(z)
+                ideal.append(reference[out.seq])
+    if report.check(bool(measured), "no symbol-mode output to measure"):
+        evm = rx_float.evm_db(np.concatenate(measured), np.concatenate(ideal))
+        dut._log.info(f"N={cfg.n}: combined-constellation EVM against the float model "
+                      f"{evm:.1f} dB over {len(measured)} symbols")
+        report.check(evm <= -42.0, f"N={cfg.n}: EVM {evm:.1f} dB above -42 dB")
+    report.done()
+
+
+@cocotb.test()
+async def evm_n256(dut):
+    """Symbol output mode, N = 256, noiseless static channel, EVM <= -42 dB."""
+    await evm_run(dut, Config(n=256, l=64, b=16, d=12, bits=4, k=4), 32, 4.0)
+
+
+@cocotb.test()
+async def evm_n4096(dut):
+    """N = 4,096: EVM <= -42 dB on the large build, commit refused on the small."""
+    cfg = Config(n=4096, l=512, b=16, d=12, bits=4, k=2)
+    if int(dut.LOG2_NMAX.value) >= 12:
+        await evm_run(dut, cfg, 128, 12.0)
+        return
+    harness = await start(dut)
+    before = await harness.read("ACT_CFG0")
+    await harness.configure(cfg, immediate=True)
+    await ClockCycles(dut.clk, 16)
+    status = await harness.read("CFG_STATUS")
+    assert Harness.field(status, "CFG_STATUS", "ILLEGAL") == 1, "N = 4,096 accepted"
+    assert Harness.field(status, "CFG_STATUS", "ERR_N") == 1, "ERR_N not set"
+    assert await harness.read("ACT_CFG0") == before, "active configuration changed"
+
+
+# -----------------------------------------------------------------------------
+# Enabled antennas
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def enabled_antennas(dut):
+    """Subsets of antennas enabled, the others without strobes."""
+    num_ant = int(dut.NUM_ANT.value)
+    subsets = [[0], [0, 1]] if num_ant == 4 else [[1]]
+    failures = []
+    for connected in subsets:
+        rng = np.random.default_rng(len(connected))
+        cfg = Config(n=256, l=64, b=16, d=6, bits=6, k=4)
+        ant_en = sum(1 << a for a in connected)
+        paths = scenario.flat_gains(rng, len(connected))
+        _, report, stimulus, windows, delivered, _ = await chain_run(
+            dut, cfg, connected, ant_en, paths, snr=40.0, label=f"antennas {connected}: ",
+            dc_shift=DC_SHIFT_STRICT)
+        scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
+                                  label=f"antennas {connected}: ", allow_errors=0.001,
+                                  check_zeros=True)
+        failures += report.failures
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Resets
+# -----------------------------------------------------------------------------
+
+
+async def wait_mid_packet(harness, limit):
+    """Returns at a falling edge after two beats of one packet have passed."""
+    dut = harness.dut
+    for _ in range(0, limit, 256):
+        if int(dut.sb_tvalid.value) or int(dut.sb_count.value):
+            break
+        await ClockCycles(dut.clk, 256)
+    else:
+        status = await harness.read("STATUS")
+        dut._log.info(f"no soft bits after {limit} cycles: STATUS {status:#x}, "
+                      f"lock {await harness.statistic('LOCK_ACQ')}, "
+                      f"skipped {await harness.statistic('FRAME_SKIP')}, "
+                      f"windows {await harness.statistic('SYM_IN')}")
+        return False
+    beats = 0
+    for _ in range(limit):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.sb_tvalid.value) and int(dut.sb_tready.value):
+            beats = 0 if int(dut.sb_tlast.value) else beats + 1
+            if beats >= 2:
+                await RisingEdge(dut.clk)
+                await FallingEdge(dut.clk)
+                return True
+    return False
+
+
+async def finish_and_collect(harness, stimulus, report=None):
+    await harness.wait_player(4 * len(stimulus.strobes.valid) + 8192)
+    await drain(harness)
+    await harness.flush()
+    return collect(harness, report)
+
+
+def stimulus_skews(harness):
+    return [0, 1, 2, 3][: harness.num_ant]
+
+
+def reset_stimulus(harness, seed):
+    cfg = Config(n=256, l=32, b=16, d=12, bits=4, k=8)
+    skew = stimulus_skews(harness)
+    stimulus = scenario.build([cfg] * 7, harness.num_ant, list(range(harness.num_ant)),
+                              skew=skew, seed=seed)
+    return cfg, stimulus
+
+
+async def check_after_reset(report, harness, stimulus, settings, label):
+    windows, delivered, tail = await finish_and_collect(harness, stimulus, report)
+    report.check(not tail.beats, f"{label}{len(tail.beats)} beats after the last TLAST")
+    scenario.compare_chain(report, windows, delivered, settings, label)
+    scenario.check_reports(report, harness.reports(), windows, label)
+    # decisions only confirm the frames here (N 256 with the default DC removal)
+    scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
+                              label=label, first_frame=None, allow_errors=0.01,
+                              check_zeros=False)
+    report.check(len(delivered) >= 8, f"{label}only {len(delivered)} symbols after the reset")
+
+
+@cocotb.test()
+async def soft_reset_mid_packet(dut):
+    """Soft reset while TREADY is low inside a packet, then reacquisition."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    ant_en = (1 << harness.num_ant) - 1
+    cfg, stimulus = reset_stimulus(harness, 31)
+    settings = await setup(harness, cfg, ant_en)
+    cycles = scenario.player_files(stimulus)
+    first_epoch = harness.new_epoch()
+    dut.capture_windows.value = 1
+    await harness.play(cycles)
+    first_cycle = int(dut.cycle.value)
+    assert await wait_mid_packet(harness, 200000), "no packet reached the soft-bit port"
+
+    # soft reset requested with the decoder stalled inside a packet
+    dut.sb_ready_low.value = 1
+    ctrl_enable = 1 << HDL["RF_CTRL_RX_ENABLE_LSB"]
+    ctrl_reset = 1 << HDL["RF_CTRL_SOFT_RESET_LSB"]
+    await harness.write("CTRL", ctrl_enable | ctrl_reset)
+    await ClockCycles(dut.clk, 400)
+    status = await harness.read("STATUS")
+    report.check(Harness.field(status, "STATUS", "SRST_DONE") == 0,
+                 "soft reset took effect with a beat still presented")
+    report.check(int(dut.sb_tvalid.value) == 1, "TVALID fell while the beat waited")
+
+    await FallingEdge(dut.clk)
+    dut.sb_ready_low.value = 0
+    done = False
+    for _ in range(64):
+        await ClockCycles(dut.clk, 64)
+        status = await harness.read("STATUS")
+        if Harness.field(status, "STATUS", "SRST_DONE"):
+            done = True
+            break
+    report.check(done, "soft reset did not take effect after TREADY returned")
+    offered = 0
+    for _ in range(32):
+        await FallingEdge(dut.clk)
+        offered += int(dut.sb_tvalid.value) | int(dut.rp_tvalid.value)
+    report.check(offered == 0, f"a stream offered a transfer in {offered} cycles of soft reset")
+    kept = {"ANT_EN": ant_en, "LLR_SCALE": 255, "OUT_MODE": 0}
+    for name, value in kept.items():
+        got = await harness.read(name)
+        report.check(got == value, f"{name} reads {got:#x} after soft reset, written {value:#x}")
+    act = await harness.read("ACT_CFG0")
+    report.check(Harness.field(act, "CFG0", "N") == cfg.n_code, "active N lost in soft reset")
+
+    await harness.flush()
+    # a window open at the soft reset is flushed with the pipeline
+    windows, delivered, tail = collect(harness)
+    report.check(not tail.beats, "the cut packet was not closed with TLAST")
+    if delivered:
+        last = delivered[-1]
+        report.check(last.users[-1]["abort"] == 1, "the closing beat carries no abort flag")
+    scenario.compare_chain(report, windows, delivered, settings, "before reset: ",
+                           complete=False)
+    reports = harness.reports()
+    report.check(bool(reports) and reports[-1].last == 1,
+                 "the report stream was left inside a packet")
+    scenario.check_reports(report, reports, windows, "before reset: ", complete=False)
+
+    # Release. The receive path leaves reset at the second edge after the
+    # write's ACCESS cycle, so the second read's SETUP cycle is the first
+    # cycle after the soft reset, chosen to carry a sample.
+    harness.new_epoch()
+    skews = stimulus_skews(harness)
+    results = await harness.apb_sequence(
+        [(HDL["RA_CTRL"], ctrl_enable), (HDL["RA_STATUS"], None), (HDL["RA_ID"], None)],
+        start_when=lambda c: (c + 4 - first_cycle) % 4 in skews)
+    (_, _, write_setup, _), _, (value, error, first, done) = results
+    report.check(first == write_setup + 4,
+                 f"read SETUP in cycle {first - write_setup} after the write")
+    report.check(done == first + 1, "the read in the first cycle after soft reset waited")
+    report.check(not error and (value >> HDL["RF_ID_MAGIC_LSB"]) == HDL["RC_ID_MAGIC"],
+                 "ID read in the first cycle after soft reset failed")
+    status = await harness.read("STATUS")
+    report.check(Harness.field(status, "STATUS", "SRST_DONE") == 0, "SRST_DONE still set")
+    await check_after_reset(report, harness, stimulus, settings, "after soft reset: ")
+    report.note(f"epochs {first_epoch} and {harness.epoch}")
+    report.done()
+
+
+@cocotb.test()
+async def hard_reset_mid_traffic(dut):
+    """rst_n asserted in mid-traffic, access in the first cycle after it."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    ant_en = (1 << harness.num_ant) - 1
+    cfg, stimulus = reset_stimulus(harness, 41)
+    await setup(harness, cfg, ant_en)
+    cycles = scenario.player_files(stimulus)
+    harness.new_epoch()
+    dut.capture_windows.value = 1
+    await harness.play(cycles)
+    first_cycle = int(dut.cycle.value)
+    assert await wait_mid_packet(harness, 200000), "no packet reached the soft-bit port"
+    skews = stimulus_skews(harness)
+
+    # First reset: a read whose SETUP cycle is the cycle of the release, so
+    # inside the reset. It waits and completes in the second cycle after the
+    # register block leaves reset, with the reset values.
+    dut.rst_n.value = 0
+    offered = 0
+    for _ in range(12):
+        await FallingEdge(dut.clk)
+        offered += int(dut.sb_tvalid.value) | int(dut.rp_tvalid.value)
+    report.check(offered == 0, f"a stream offered a transfer in {offered} cycles of reset")
+    harness.new_epoch()
+    release = int(dut.cycle.value)
+    dut.rst_n.value = 1
+    dut.apb_psel.value = 1
+    dut.apb_pwrite.value = 0
+    dut.apb_pstrb.value = 0
+    dut.apb_paddr.value = HDL["RA_ID"]
+    await FallingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    done = None
+    for _ in range(64):
+        await ReadOnly()
+        if int(dut.apb_pready.value):
+            done = int(dut.cycle.value)
+            value = int(dut.apb_prdata.value)
+            break
+        await FallingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    report.check(done == release + 3,
+                 f"the held access completed {None if done is None else done - release} "
+                 "cycles after the release, expected 3")
+    if done is not None:
+        report.check((value >> HDL["RF_ID_MAGIC_LSB"]) == HDL["RC_ID_MAGIC"],
+                     f"ID reads {value:#x} after reset")
+        report.check(Harness.field(value, "ID", "ANT") == harness.num_ant, "ID.ANT wrong")
+        report.check(Harness.field(value, "ID", "LOG2_NMAX") == harness.log2_nmax,
+                     "ID.LOG2_NMAX wrong")
+    # ANT_EN holds one bit per antenna of the build
+    reset_values = {"CTRL": HDL["RV_CTRL"], "LLR_SCALE": HDL["RV_LLR_SCALE"],
+                    "OUT_MODE": HDL["RV_OUT_MODE"],
+                    "ANT_EN": HDL["RV_ANT_EN"] & ((1 << harness.num_ant) - 1)}
+    for name, value in reset_values.items():
+        got = await harness.read(name)
+        report.check(got == value, f"{name} reads {got:#x} after reset, expected {value:#x}")
+    report.check(await harness.read("ACT_CFG0") == HDL["RV_CFG0"], "ACT_CFG0 not at reset value")
+
+    # Second reset: a write whose SETUP cycle is the first cycle after the
+    # register block leaves reset completes without a wait state and takes
+    # effect. The receive path leaves reset two cycles later, in a cycle that
+    # carries a sample.
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 6)
+    await FallingEdge(dut.clk)
+    while (int(dut.cycle.value) + 4 - first_cycle) % 4 not in skews:
+        await FallingEdge(dut.clk)
+    release = int(dut.cycle.value)
+    dut.rst_n.value = 1
+    harness.new_epoch()
+    results = await harness.apb_sequence(
+        [(HDL["RA_ANT_EN"], 1), (HDL["RA_ANT_EN"], None)],
+        start_when=lambda c: c == release + 2)
+    (_, error, write_setup, done), (value, _, _, _) = results
+    report.check(write_setup == release + 2 and done == write_setup + 1,
+                 f"write SETUP {write_setup - release}, ACCESS {done - release} cycles "
+                 "after release")
+    report.check(not error and value == 1, f"ANT_EN reads {value} after the first-cycle write")
+    await harness.write("ANT_EN", ant_en)
+
+    settings = await setup(harness, cfg, ant_en)
+    await check_after_reset(report, harness, stimulus, settings, "after reset: ")
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Reconfiguration
+# -----------------------------------------------------------------------------
+
+
+def random_configs(count, seed, nmax):
+    """A start at N = 256 and a random change of L, N, B, D or modulation per frame."""
+    rng = np.random.default_rng(seed)
+    cfg = Config(n=256, l=32, b=16, d=12, bits=4, k=4)
+    configs = [cfg]
+    sizes = [n for n in (256, 512) if n <= nmax]
+    for index in range(1, count):
+        while True:
+            changes = {}
+            if index % 4 == 1:
+                choice = ["l"]
+            elif index % 4 == 2:
+                choice = ["n", "l"]
+            else:
+                choice = list(rng.choice(["l", "n", "b", "d", "bits"],
+                                         size=rng.integers(1, 4), replace=False))
+            if "n" in choice:
+                changes["n"] = int(rng.choice(sizes))
+            if "b" in choice:
+                changes["b"] = int(rng.choice(tx.B_VALUES))
+            if "d" in choice:
+                changes["d"] = int(rng.choice(tx.D_VALUES))
+            if "bits" in choice:
+                changes["bits"] = int(rng.choice(tx.BITS_VALUES[:3]))
+            new = cfg.with_changes(**changes)
+            if "l" in choice or not new.is_legal(nmax):
+                low = new.b // 8
+                high = new.n // 32
+                new = new.with_changes(l=8 * int(rng.integers(low, high + 1)))
+            if new.is_legal(nmax) and new != cfg:
+                break
+        configs.append(new)
+        cfg = new
+    return configs
+
+
+@cocotb.test()
+async def reconfiguration_run(dut):
+    """Random changes at every frame boundary: nothing lost, duplicated or mislabelled."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    frames = 40 if LONG else 8
+    configs = random_configs(frames, 51, 1 << harness.log2_nmax)
+    report.note("frames: " + ", ".join(f"N{c.n} L{c.l} B{c.b} D{c.d} m{c.bits}" for c in configs))
+    ant_en = (1 << harness.num_ant) - 1
+    stimulus = scenario.build(configs, harness.num_ant, list(range(harness.num_ant)),
+                              seed=51)
+    await harness.write("SBC_AVG", 16)
+    settings = await setup(harness, configs[0], ant_en)
+    cycles = scenario.player_files(stimulus)
+    harness.new_epoch()
+    dut.capture_windows.value = 1
+    await harness.play(cycles)
+
+    locked = False
+    for _ in range(400):
+        await ClockCycles(dut.clk, 256)
+        status = await harness.read("STATUS")
+        if Harness.field(status, "STATUS", "LOCK"):
+            locked = True
+            break
+    assert locked, "no lock on the first preamble"
+    frame0 = Harness.field(status, "STATUS", "FRAME")
+    report.note(f"locked in frame {frame0}")
+    for index in range(1, frames):
+        if index == frames // 2:
+            # threshold rewritten while tracking
+            await harness.write("SBC_THRESH", 0xB000)
+        await harness.configure(configs[index], frame=frame0 + index, immediate=False)
+        for _ in range(1000):
+            await ClockCycles(dut.clk, 256)
+            pending = await harness.read("CFG_STATUS")
+            if not Harness.field(pending, "CFG_STATUS", "PEND_VALID"):
+                break
+        report.check(not Harness.field(pending, "CFG_STATUS", "LATE"),
+                     f"commit for frame {frame0 + index} applied late")
+
+    end = frames_end(stimulus)
+    while int(dut.player_position.value) < end and int(dut.player_busy.value):
+        await ClockCycles(dut.clk, 1024)
+    stats = {e: await harness.statistic(e) for e in ("OVF", "OB_DROP", "LOCK_ACQ", "LOCK_LOST",
+                                                     "FRAME_SKIP", "CFG_LATE", "CFG_ILLEGAL",
+                                                     "PRE_MISS")}
+    stats["STATUS"] = await harness.read("STATUS")
+    check_stats(report, stats)
+    report.check(stats["CFG_LATE"] == 0 and stats["CFG_ILLEGAL"] == 0,
+                 "a commit was late or refused")
+    report.check(stats["PRE_MISS"] == 0, f"{stats['PRE_MISS']} preambles missed while locked")
+    windows, delivered, tail = await finish_and_collect(harness, stimulus, report)
+    scenario.compare_chain(report, windows, delivered, settings)
+    scenario.check_reports(report, harness.reports(), windows)
+    await check_counts(report, harness, windows, delivered)
+    # Interpolation across D/3 of the backoff phase ramp limits decisions at
+    # N 256 and D 24, so decisions are only held to a gross bound here. The
+    # window correlation places every window in its transmitted symbol.
+    base = scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
+                                     allow_errors=0.2)
+    if base is not None:
+        check_windows_in_isi_free(report, stimulus, windows, base, 0)
+
+    # one tag per frame, a new one at every change
+    tags = {}
+    for desc, _ in windows:
+        frame = (desc["frame"] - base) & 0xFFFF
+        if frame < frames:
+            tags.setdefault(frame, set()).add(desc["tag"])
+    report.check(all(len(t) == 1 for t in tags.values()), f"several tags in one frame: {tags}")
+    ordered = [next(iter(tags[f])) for f in sorted(tags)]
+    report.check(all(a != b for a, b in zip(ordered, ordered[1:])),
+                 "a configuration change kept the previous tag")
+    data_windows = sum(1 for d, _ in windows if d["sym"])
+    report.check(len(delivered) == data_windows,
+                 f"{len(delivered)} symbols out for {data_windows} data windows")
+    want = sum(c.k for c in configs[1:])
+    report.check(data_windows >= want - configs[-1].k,
+                 f"{data_windows} data windows for {want} transmitted data symbols")
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Throughput
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def throughput_decoder_stalls(dut):
+    """Full-rate input on every antenna, decoder stalls of 2,048 cycles."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    nmax = 1 << harness.log2_nmax
+    n = nmax if LONG else 256
+    cfg = Config(n=n, l=8, b=8, d=6, bits=2, k=16 if n == 256 else 3)
+    ant_en = (1 << harness.num_ant) - 1
+    stimulus = scenario.build([cfg] * 3, harness.num_ant, list(range(harness.num_ant)),
+                              skew=[0, 1, 2, 3][: harness.num_ant], snr=40.0, seed=61)
+    harness.ready("sb", mode=2, stall_len=2048, stall_period=2048 + 1024)
+    harness.ready("rp", mode=1, chance=0x8000, seed=7)
+    await FallingEdge(dut.clk)
+    dut.ready_load.value = 1
+    await FallingEdge(dut.clk)
+    dut.ready_load.value = 0
+    settings = await setup(harness, cfg, ant_en)
+    stats = await play(harness, stimulus)
+    windows, delivered, tail = collect(harness, report)
+    check_stats(report, stats)
+    expected = scenario.compare_chain(report, windows, delivered, settings)
+    scenario.check_reports(report, harness.reports(), windows)
+    await check_counts(report, harness, windows, delivered)
+    report.check([e.seq for e in expected] == [d.seq for d in delivered],
+                 "the delivered symbols differ from the symbols in")
+    report.check(not any(u["drop"] for d in delivered for u in d.users), "a drop flag was set")
+    scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values)
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Commit against the application point
+# -----------------------------------------------------------------------------
+
+
+async def commit_at(harness, word0, word1, frame, cycle):
+    """Commit with the COMMIT write completing as close to cycle as possible."""
+    dut = harness.dut
+    await harness.write("SHD_CFG0", word0)
+    await harness.write("SHD_CFG1", word1)
+    while int(dut.cycle.value) < cycle - 64:
+        await ClockCycles(dut.clk, 32)
+    while int(dut.cycle.value) < cycle - 2:
+        await RisingEdge(dut.clk)
+    await harness.apb(HDL["RA_COMMIT"], (frame & 0xFFFF) << HDL["RF_COMMIT_FRAME_LSB"])
+    return int(dut.cycle.value) - 1
+
+
+@cocotb.test()
+async def commit_race(dut):
+    """Commits around the application point apply in that frame or, late, in the next."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    cfg = Config(n=256, l=32, b=16, d=12, bits=4, k=2)
+    frames = 40
+    num_ant = harness.num_ant
+    stimulus = scenario.build([cfg] * frames, num_ant, list(range(num_ant)),
+                              skew=[0] * num_ant, seed=71)
+    settings = await setup(harness, cfg, (1 << num_ant) - 1)
+    cycles = scenario.player_files(stimulus)
+    harness.new_epoch()
+    dut.capture_windows.value = 1
+    await harness.play(cycles)
+    first_cycle = int(dut.cycle.value)
+    preamble = {s.frame: first_cycle + 4 * (stimulus.lead + s.start)
+                for s in stimulus.symbols if s.index == 0}
+
+    locked = False
+    for _ in range(400):
+        await ClockCycles(dut.clk, 128)
+        status = await harness.read("STATUS")
+        if Harness.field(status, "STATUS", "LOCK"):
+            locked = True
+            break
+    assert locked, "no lock on the first preamble"
+    frame0 = Harness.field(status, "STATUS", "FRAME")
+    h = HDL
+    word1 = (cfg.l_code << h["RF_CFG1_L_LSB"]) | (cfg.k << h["RF_CFG1_K_LSB"])
+    state = dict(frame=2, mod=cfg.m_code)
+    mods = {}
+    attempts = []
+
+    async def attempt(offset):
+        frame = state["frame"]
+        new = 1 - state["mod"]
+        word0 = ((cfg.n_code << h["RF_CFG0_N_LSB"]) | (cfg.b_code << h["RF_CFG0_B_LSB"])
+                 | (cfg.d_code << h["RF_CFG0_D_LSB"]) | (new << h["RF_CFG0_MOD_LSB"]))
+        done = await commit_at(harness, word0, word1, frame0 + frame,
+                               preamble[frame] + 4 * offset)
+        actual = (done - preamble[frame]) // 4
+        while int(dut.cycle.value) < preamble[frame] + 4 * 300:
+            await ClockCycles(dut.clk, 64)
+        late = Harness.field(await harness.read("ACT_CFG0"), "CFG0", "MOD") != new
+        report.note(f"commit {actual} groups from frame {frame}'s preamble: "
+                    f"{'late' if late else 'on time'}")
+        attempts.append((actual, late))
+        mods[frame + int(late)] = new
+        state["mod"] = new
+        state["frame"] = frame + (2 if late else 1)
+        if late:
+            while int(dut.cycle.value) < preamble[frame + 1] + 4 * 300:
+                await ClockCycles(dut.clk, 64)
+        return actual, late
+
+    low, high = -600, 0
+    for offset in (low, high):
+        await attempt(offset)
+    while high - low > 1 and state["frame"] < frames - 8:
+        actual, late = await attempt((low + high) // 2)
+        if late:
+            high = min(high, actual)
+        else:
+            low = max(low, actual)
+    for offset in (high - 2, high - 1, high, high + 1):
+        if state["frame"] < frames - 3:
+            await attempt(offset)
+    tried = attempts
+    on_time = [a[0] for a in tried if not a[1]]
+    late = [a[0] for a in tried if a[1]]
+    report.check(bool(on_time) and bool(late), "the sweep did not find the application point")
+    if on_time and late:
+        report.check(max(on_time) < min(late), f"on-time and late commits interleave: {tried}")
+        report.note(f"application point between {max(on_time)} and {min(late)} groups")
+    report.check(await harness.statistic("CFG_LATE") == len(late),
+                 "the late-commit count differs from the late commits seen")
+
+    windows, delivered, _ = await finish_and_collect(harness, stimulus, report)
+    scenario.compare_chain(report, windows, delivered, settings)
+    # transmitted frame f is the receiver's frame frame0 + f
+    base = frame0
+    expected_mod = cfg.m_code
+    per_frame = {}
+    for desc, _ in windows:
+        per_frame.setdefault((desc["frame"] - base) & 0xFFFF, set()).add(
+            (desc["m_code"], desc["tag"]))
+    for f in sorted(per_frame):
+        expected_mod = mods.get(f, expected_mod)
+        report.check(len(per_frame[f]) == 1, f"frame {f} carries several configurations")
+        report.check({m for m, _ in per_frame[f]} == {expected_mod},
+                     f"frame {f} modulation {per_frame[f]}, expected {expected_mod}")
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Sampling drift and schedule moves
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def drift_schedule_moves(dut):
+    """Sampling drift moves the schedule; symbols after a move keep their EVM."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    rng = np.random.default_rng(81)
+    cfg = Config(n=256, l=32, b=16, d=6, bits=4, k=16)
+    num_ant = harness.num_ant
+    paths = [channel.exponential_pdp(rng, 16, 3.0) for _ in range(num_ant)]
+    drift = 400e-6
+    stimulus = scenario.build([cfg] * 4, num_ant, list(range(num_ant)), paths=paths,
+                              drift=drift, seed=81)
+    settings = await setup(harness, cfg, (1 << num_ant) - 1, mode=1)
+    stats = await play(harness, stimulus)
+    windows, delivered, _ = collect(harness, report)
+    check_stats(report, stats)
+    scenario.compare_chain(report, windows, delivered, settings)
+    if not report.check(bool(windows), "no window"):
+        report.done()
+    base = windows[0][0]["frame"] - 1
+    check_windows_in_isi_free(report, stimulus, windows, base, max(p.max_delay for p in paths))
+    moves = {d["seq"]: d["move"] for d, _ in windows}
+    report.check(any(moves.values()), "no schedule move under sampling drift")
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    desc_by_seq = {d["seq"]: d for d, _ in windows}
+    evms = {}
+    for out in delivered:
+        desc = desc_by_seq.get(out.seq)
+        if desc is None:
+            continue
+        sym = tx_by_key.get(((desc["frame"] - base) & 0xFFFF, desc["sym"]))
+        if sym is None:
+            continue
+        z = np.array([scenario.symbol_mode_value(b.data) for b in out.beats])
+        if z.size == sym.points.size:
+            evms[out.seq] = rx_float.evm_db(z, sym.points)
+    moved = [evms[s] for s in evms if moves.get(s)]
+    still = [evms[s] for s in evms if not moves.get(s)]
+    if report.check(bool(moved) and bool(still), "no symbols on both sides of a move"):
+        report.note(f"EVM against the transmitted points: median {np.median(still):.1f} dB, "
+                    f"worst after a move {max(moved):.1f} dB")
+        report.check(max(moved) <= np.median(still) + 3.0,
+                     f"EVM after a move {max(moved):.1f} dB, median {np.median(still):.1f} dB")
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Signal loss
+# -----------------------------------------------------------------------------
+
+
+def split_runs(windows):
+    """Windows grouped into lock periods.
+
+    Seqs count issued regions and run on across a loss of lock, and the
+    symbols of a lock frame are issued but not windowed, so a lock period ends
+    where consecutive windows are not consecutive seqs.
+    """
+    runs = []
+    for desc, samples in windows:
+        if not runs or ((desc["seq"] - runs[-1][-1][0]["seq"]) & 0xFFFF) != 1:
+            runs.append([])
+        runs[-1].append((desc, samples))
+    return runs
+
+
+@cocotb.test()
+async def signal_loss_reacquisition(dut):
+    """Input lost in mid-frame: lock lost, symbols in flight delivered, new lock."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    cfg = Config(n=256, l=32, b=16, d=12, bits=4, k=6)
+    frames = 9
+    num_ant = harness.num_ant
+    rng = np.random.default_rng(91)
+    stimulus = scenario.build([cfg] * frames, num_ant, list(range(num_ant)),
+                              paths=scenario.flat_gains(rng, num_ant), snr=35.0, seed=91)
+    # silence from the middle of frame 3 to the middle of frame 5
+    silence = 4 * (stimulus.lead + 3 * cfg.frame_len + cfg.frame_len // 2)
+    resume = 4 * (stimulus.lead + 5 * cfg.frame_len + cfg.frame_len // 2)
+    stimulus.strobes.i[silence:resume] = 0
+    stimulus.strobes.q[silence:resume] = 0
+    settings = await setup(harness, cfg, (1 << num_ant) - 1)
+    stats = await play(harness, stimulus)
+    windows, delivered, tail = collect(harness, report)
+    report.note(f"statistics: {stats}")
+    report.check(stats["LOCK_LOST"] >= 1, "lock was not lost when the input stopped")
+    report.check(stats["LOCK_ACQ"] == 2, f"lock acquired {stats['LOCK_ACQ']} times, expected 2")
+    report.check(stats["OVF"] == 0 and stats["OB_DROP"] == 0, "overflow or drop")
+    report.check(Harness.field(stats["STATUS"], "STATUS", "LOCK") == 1, "not locked at the end")
+    report.check(not tail.beats, "a packet was left open")
+    scenario.compare_chain(report, windows, delivered, settings)
+    scenario.check_reports(report, harness.reports(), windows)
+    await check_counts(report, harness, windows, delivered)
+    runs = split_runs(windows)
+    report.check(len(runs) == 2, f"{len(runs)} lock periods in the windows, expected 2")
+    if len(runs) == 2:
+        # Symbols windowed after the input stopped carry no signal, so the
+        # first period is judged up to the silence only.
+        first_run, second_run = runs
+        base = first_run[0][0]["frame"] - 1
+        ends = {(s.frame, s.index): stimulus.lead + s.end for s in stimulus.symbols}
+        before = [(d, x) for d, x in first_run
+                  if ends.get(((d["frame"] - base) & 0xFFFF, d["sym"]), 0) <= silence // 4]
+        frames_seen = []
+        for run, first_frame in ((before, 1), (second_run, None)):
+            seqs = {d["seq"] for d, _ in run}
+            out = [d for d in delivered if d.seq in seqs]
+            run_base = scenario.check_against_tx(report, stimulus, run, out,
+                                                 scenario.llr_values, first_frame=first_frame,
+                                                 allow_errors=0.01, check_zeros=False)
+            if run_base is not None:
+                frames_seen.append(sorted({(d["frame"] - run_base) & 0xFFFF for d, _ in run}
+                                          & set(range(frames))))
+        report.note(f"demodulated frames per lock period: {frames_seen}")
+        if len(frames_seen) == 2:
+            report.check(frames_seen[0][0] == 1, "the first lock did not demodulate frame 1")
+            report.check(frames_seen[1][0] == 7 and frames_seen[1][-1] == frames - 1,
+                         f"after the loss frames {frames_seen[1]} demodulated, expected 7 on")
+    report.done()
