@@ -24,20 +24,26 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # Unit and top-level tests
 # -----------------------------------------------------------------------------
+# The top-level selection runs under Verilator: the event simulator takes
+# about five times as long on it, past the time budget of a landing.
+TOP_SIM ?= verilator
+sim_of   = $(if $(filter top,$(1)),$(TOP_SIM),$(SIM))
+
 # Every unit runs even when one fails; the summary gives the closing count.
 test:
-	rm -rf build/test/*/$(SIM)_*
+	rm -rf build/test/*/$(SIM)_* build/test/top/$(TOP_SIM)_*
 	$(MAKE) -k --no-print-directory test-model $(addprefix test-,$(UNITS)); \
-	  status=$$?; $(PYTHON) dv/bin/summary.py --sim $(SIM) model $(UNITS); exit $$status
+	  status=$$?; $(PYTHON) dv/bin/summary.py --sim $(SIM) model $(filter-out top,$(UNITS)) \
+	  top@$(TOP_SIM); exit $$status
 
 # Reference model self-tests
 test-model:
 	mkdir -p build/test/model/$(SIM)_pytest
-	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests \
+	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests ../top/test_scoreboard.py \
 	  --junitxml=$(ROOT)/build/test/model/$(SIM)_pytest/results.xml
 
 $(addprefix test-,$(UNITS)): test-%:
-	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$* SIM=$(SIM) SEED=$(SEED)
+	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$* SIM=$(call sim_of,$*) SEED=$(SEED)
 
 # -----------------------------------------------------------------------------
 # Lint of both builds (waivers with reasons in rtl/lint/verilator.vlt)

@@ -21,8 +21,9 @@ def main():
 
     known = load_known()
     passed = failed = known_failed = 0
-    for unit in args.units:
-        runs = sorted((ROOT / "build" / "test" / unit).glob(f"{args.sim}_*"))
+    for entry in args.units:
+        unit, _, sim = entry.partition("@")
+        runs = sorted((ROOT / "build" / "test" / unit).glob(f"{sim or args.sim}_*"))
         if not runs:
             print(f"{unit}: no run found")
             failed += 1
