@@ -10,6 +10,7 @@ SEED    ?= 1
 include tools/tools.mk
 include tools/flow.mk
 include dv/coverage.mk
+include formal/formal.mk
 
 .DEFAULT_GOAL := all
 

@@ -24,7 +24,8 @@ module vz_fifo #(
   // Up to 4,096 bits the entries are flip-flops read combinationally. Larger
   // FIFOs keep their entries in the register-file wrapper behind a two-entry
   // output queue, so rd_data still shows the head and a pop in every cycle is
-  // sustained.
+  // sustained. In that form empty can stay high for one cycle while count is
+  // not zero, because a RAM read is in flight, so readers pop on empty.
   localparam USE_RAM = (DEPTH * WIDTH > 4096) ? 1 : 0;
 
   wire push;

@@ -15,6 +15,7 @@ TB_FILES        := rtl/macros/fakeram7_2048x39.v \
                    rtl/obuf/vz_obuf.v \
                    dv/sva/vz_common_sva.sv \
                    dv/sva/vz_obuf_sva.sv \
+                   dv/sva/vz_obuf_formal_sva.sv \
                    dv/unit/obuf/tb_obuf.sv
 TB_PARAMS_small := LOG2_NMAX=11
 TB_PARAMS_large := LOG2_NMAX=12

@@ -1,0 +1,51 @@
+# =============================================================================
+# obuf.sby : output buffer proofs
+# =============================================================================
+
+[tasks]
+port
+hdr
+order
+symbols
+
+[options]
+port: mode prove
+hdr: mode prove
+order: mode bmc
+order: depth 32
+symbols: mode bmc
+symbols: depth 26
+
+[engines]
+port: abc pdr
+hdr: abc pdr
+order: abc bmc3
+symbols: abc bmc3
+
+[script]
+port: read_slang -I rtl/include -D VZ_FORMAL_PORT -D VZ_FORMAL_ALL_BITS -D VZ_FORMAL_FREE_RAM --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
+hdr: read_slang -I rtl/include -D VZ_FORMAL_HDR -D VZ_FORMAL_FREE_RAM --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
+order: read_slang -I rtl/include -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
+symbols: read_slang -I rtl/include -D VZ_FORMAL_PORT -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
+prep -top vz_obuf_formal
+flatten
+memory_map
+splitcells
+simplemap
+setundef -undriven -anyseq
+setundef -anyseq
+opt -full
+setattr -unset keep
+setattr -mod -unset keep
+opt_clean -purge
+
+[files]
+rtl/include/vz_ports.vh rtl/include/vz_ports.vh
+rtl/include/vz_defs.vh rtl/include/vz_defs.vh
+rtl/include/vz_desc.vh rtl/include/vz_desc.vh
+rtl/include/vz_stream.vh rtl/include/vz_stream.vh
+rtl/common/vz_fifo.v
+formal/vz_ram_sp_model.v
+rtl/obuf/vz_obuf_beats.v
+rtl/obuf/vz_obuf.v
+formal/vz_obuf_formal.sv
