@@ -78,8 +78,9 @@ Frequency Interpolation).
 
 Per grid phase p the unit keeps the label of the symbol that last wrote it:
 timing phase R(p), common phase P(p), block exponent b(p) and the noise ratio
-v(p) of the stored value. A preamble sets R = P = 0, b = its block exponent
-and v = 1.0 for all three phases. The block exponent is the descriptor's
+v(p) of the stored value. A preamble sets R = R0 (its measured slope, see
+Preamble Slope), P = 0, b = its block exponent and v = 1.0 for all three
+phases. The block exponent is the descriptor's
 signed 6-bit field as the FFT writes it, and only differences of it are used.
 
 Alignment
@@ -116,12 +117,26 @@ Frequency Interpolation
 
 An item at k between grid points g0 = k - f and g1 = g0 + G (f = k mod G)
 gets h = (v0·(G - f) + v1·f + G/2) >> log2 G per component, where v are the
-aligned (and for pilots updated) grid values of the current symbol. The value
-at subcarrier 0 is (v(-G) + v(G)) >> 1 per component, formed when it is used.
-Items are held until the item (2G+1)·NUM_ANT places later has entered, which
-makes v(g1) and, next to subcarrier 0, v(g1 + G) available. After the last
-item of a symbol the held items drain at one per cycle. The output follows
-the item that releases it by 15 cycles.
+aligned (and for pilots updated) grid values of the current symbol. Items are
+held until the item (2G+1)·NUM_ANT places later has entered, which makes
+v(g1) and, next to subcarrier 0, v(g1 + G) available. After the last item of
+a symbol the held items drain at one per cycle. The output follows the item
+that releases it by 18 cycles.
+
+The value at subcarrier 0 is interpolated over two grid spacings, where the
+linear phase of the channel would cost several percent of gain. It is
+therefore formed in a frame with the symbol's timing slope removed. With
+θ0 = G·Rpred (modulo 2^32), the 10-bit phase φ0 = round(θ0/2^22) mod 1024 and
+c, s the table values of cos and sin of φ0 (as for Alignment), the sum
+S = v(G) + v(-G) and the difference Δ = v(G) - v(-G) give
+
+- v(0) real part = sat16((c·S_re + s·Δ_im + 2^16) >> 17),
+- v(0) imaginary part = sat16((c·S_im - s·Δ_re + 2^16) >> 17),
+
+which is the mean of v(G)·exp(-jθ0) and v(-G)·exp(+jθ0). A pure delay
+(including the window backoff) gives the exact value. A preamble and a symbol
+without a valid estimate use c = 65536 and s = 0. The value is formed when it
+is used and is never stored.
 
 Phase and Slope Trackers
 ------------------------
@@ -148,8 +163,25 @@ loop (ρ = 0) leaves a constant error equal to the drift per symbol. At 5 ppm,
 N = 4,096 and L = 1,024 this is 0.0256 sample per symbol and limits the
 band-edge EVM near -17 dB, while the second-order loop removes it within
 about 15 symbols. The rates survive a preamble unless N changes or no
-preamble was valid before. Rpost and Ppost are cleared by every preamble.
-The labels of phase s take Rpost, Ppost and bexp after the update.
+preamble was valid before. Every preamble sets Rpost to its slope R0 and
+clears Ppost. The labels of phase s take Rpost, Ppost and bexp after the
+update.
+
+Preamble Slope
+--------------
+
+The FFT window starts up to the backoff before the prefix end, and the
+channel delay adds to that, so the estimates carry a linear phase in k. R
+holds it in absolute terms from the preamble on, so that Rpred is the slope
+of the current symbol. A preamble sums
+C = Σa Σk LS(k)·conj(LS(k - 2)) over the even used subcarriers k whose
+neighbour k - 2 is used on the same side of subcarrier 0, and all antennas.
+C is normalized and passed through the CORDIC as Sφ is (the same register
+and steps). With its angle α in 24-bit units, R0 = α·2^7 (modulo 2^32), half
+the angle per two subcarriers. The slope enters the alignment only through
+differences R - R(p), so it changes only the value at subcarrier 0. Two
+subcarriers apart the angle is unambiguous up to a delay of N/4, beyond the
+N/(2G) that the grid can resolve at all.
 
 Noise, Weights and SNR
 ----------------------
@@ -238,6 +270,8 @@ Test                        Checks
 ==========================  ==================================================================
 preamble_every_d            preamble initialization and pilot updates at D = 6, 12, 24
 window_moves                moves of ±1 between pilot updates, +3 and -2, a move of 17 at lock
+dc_slope_pure_delay         1024-QAM, pure delay plus backoff at D = 6, 12, 24 with moves, worst
+                            estimate error next to subcarrier 0 within 1 dB of the band's worst
 common_phase_drift          0.03 rad per symbol of common phase, EVM after convergence
 clock_drift_second_order    5 ppm at the largest N, EVM printed, first-order model compared
 block_exponent_changes      exponent steps of -1 to +3 and an aborted symbol, SINR scale kept

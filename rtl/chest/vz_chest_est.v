@@ -593,7 +593,7 @@ module vz_chest_est #(
     est_pre_p7    = sym_pre;
     est_stat_p7   = (pil_p7 | (kind_p7 == KIND_PRE)) & trk_upd;
     est_odd_p7    = odd_p7 & trk_upd;
-    est_dcmark_p7 = kz_p7 & (a_p7 == 2'd0) & ~sym_pre & (sym_s == 2'd0);
+    est_dcmark_p7 = kz_p7 & (a_p7 == 2'd0) & (sym_pre | (sym_s == 2'd0));
     est_ant_p7    = a_p7;
     est_li_p7     = li_p7;
     est_lq_p7     = lq_p7;

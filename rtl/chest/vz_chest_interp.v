@@ -34,6 +34,8 @@ module vz_chest_interp #(
   input  wire [NUM_ANT*16-1:0]         trk_w_man,
   input  wire [NUM_ANT*6-1:0]          trk_w_exp,
   input  wire [5:0]                    trk_g_exp,
+  input  wire signed [17:0]            trk_dc_cos,
+  input  wire signed [17:0]            trk_dc_sin,
 
   // estimator output
   output reg                           ce_valid,
@@ -75,6 +77,8 @@ module vz_chest_interp #(
   reg  [NUM_ANT*16-1:0]    pend_w_man;
   reg  [NUM_ANT*6-1:0]     pend_w_exp;
   reg  [5:0]               pend_g_exp;
+  reg  signed [17:0]       pend_dc_cos;
+  reg  signed [17:0]       pend_dc_sin;
 
   always @(posedge clk) begin
     if (est_sos_p0) pend_desc <= est_desc_p0;
@@ -82,6 +86,8 @@ module vz_chest_interp #(
       pend_w_man <= trk_w_man;
       pend_w_exp <= trk_w_exp;
       pend_g_exp <= trk_g_exp;
+      pend_dc_cos <= trk_dc_cos;
+      pend_dc_sin <= trk_dc_sin;
     end
   end
 
@@ -247,15 +253,101 @@ module vz_chest_interp #(
   end
 
   // ===========================================================================
-  // Q2 : span ends, subcarrier 0 from its neighbours
+  // R1 to R3 : subcarrier 0 from its neighbours with the slope removed
   // ===========================================================================
-  // a mean of two 16-bit values fits 16 bits, so the top bit is dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [16:0] dc0_i = ($signed({xpi_q1[15], xpi_q1}) + $signed({x1i_q1[15], x1i_q1})) >>> 1;
-  wire signed [16:0] dc0_q = ($signed({xpq_q1[15], xpq_q1}) + $signed({x1q_q1[15], x1q_q1})) >>> 1;
-  wire signed [16:0] dc1_i = ($signed({x0i_q1[15], x0i_q1}) + $signed({x2i_q1[15], x2i_q1})) >>> 1;
-  wire signed [16:0] dc1_q = ($signed({x0q_q1[15], x0q_q1}) + $signed({x2q_q1[15], x2q_q1})) >>> 1;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // v(0) = (v(G)·exp(-jθ) + v(-G)·exp(+jθ)) / 2, written as cos·sum and sin·difference
+  reg  signed [17:0]     dc_cos;
+  reg  signed [17:0]     dc_sin;
+
+  always @(posedge clk) begin
+    if (v_q0 & sos_q0) begin
+      dc_cos <= pend_dc_cos;
+      dc_sin <= pend_dc_sin;
+    end
+  end
+
+  wire signed [15:0] lo_i = dc0_q1 ? xpi_q1 : x0i_q1;
+  wire signed [15:0] lo_q = dc0_q1 ? xpq_q1 : x0q_q1;
+  wire signed [15:0] hi_i = dc0_q1 ? x1i_q1 : x2i_q1;
+  wire signed [15:0] hi_q = dc0_q1 ? x1q_q1 : x2q_q1;
+
+  reg  signed [16:0]     si_r1;
+  reg  signed [16:0]     sq_r1;
+  reg  signed [16:0]     di_r1;
+  reg  signed [16:0]     dq_r1;
+  reg  signed [34:0]     m_ci_r2;
+  reg  signed [34:0]     m_sq_r2;
+  reg  signed [34:0]     m_cq_r2;
+  reg  signed [34:0]     m_si_r2;
+  reg  signed [35:0]     re_r3;
+  reg  signed [35:0]     im_r3;
+
+  always @(posedge clk) begin
+    si_r1   <= {hi_i[15], hi_i} + {lo_i[15], lo_i};
+    sq_r1   <= {hi_q[15], hi_q} + {lo_q[15], lo_q};
+    di_r1   <= {hi_i[15], hi_i} - {lo_i[15], lo_i};
+    dq_r1   <= {hi_q[15], hi_q} - {lo_q[15], lo_q};
+
+    m_ci_r2 <= dc_cos * si_r1;
+    m_sq_r2 <= dc_sin * dq_r1;
+    m_cq_r2 <= dc_cos * sq_r1;
+    m_si_r2 <= dc_sin * di_r1;
+
+    re_r3   <= {m_ci_r2[34], m_ci_r2} + {m_sq_r2[34], m_sq_r2};
+    im_r3   <= {m_cq_r2[34], m_cq_r2} - {m_si_r2[34], m_si_r2};
+  end
+
+  // item fields beside the rotation
+  localparam SB_W = 2 + KIND_W + 3 + 2 + 2 + 2 + SC_W + 96;
+  wire [SB_W-1:0] sb_q1 = {sos_q1, eos_q1, kind_q1, f_q1, a_q1, lg_q1, dc0_q1, dc1_q1, k_q1,
+                           ri_q1, rq_q1, x0i_q1, x0q_q1, x1i_q1, x1q_q1};
+  reg  [SB_W-1:0] sb_r1;
+  reg  [SB_W-1:0] sb_r2;
+  reg  [SB_W-1:0] sb_r3;
+  reg  [2:0]      v_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_r <= 3'd0;
+    else v_r <= {v_r[1:0], v_q1};
+  end
+
+  always @(posedge clk) begin
+    sb_r1 <= sb_q1;
+    sb_r2 <= sb_r1;
+    sb_r3 <= sb_r2;
+  end
+
+  wire                   v_r3    = v_r[2];
+  wire                   sos_r3  = sb_r3[SB_W-1];
+  wire                   eos_r3  = sb_r3[SB_W-2];
+  wire [KIND_W-1:0]      kind_r3 = sb_r3[SB_W-3-:KIND_W];
+  wire [2:0]             f_r3    = sb_r3[SB_W-3-KIND_W-:3];
+  wire [1:0]             a_r3    = sb_r3[SB_W-6-KIND_W-:2];
+  wire [1:0]             lg_r3   = sb_r3[SB_W-8-KIND_W-:2];
+  wire                   dc0_r3  = sb_r3[SB_W-10-KIND_W];
+  wire                   dc1_r3  = sb_r3[SB_W-11-KIND_W];
+  wire [SC_W-1:0]        k_r3    = sb_r3[96+:SC_W];
+  wire [15:0]            ri_r3   = sb_r3[80+:16];
+  wire [15:0]            rq_r3   = sb_r3[64+:16];
+  wire [15:0]            x0i_r3  = sb_r3[48+:16];
+  wire [15:0]            x0q_r3  = sb_r3[32+:16];
+  wire [15:0]            x1i_r3  = sb_r3[16+:16];
+  wire [15:0]            x1q_r3  = sb_r3[0+:16];
+
+  // ===========================================================================
+  // Q2 : span ends
+  // ===========================================================================
+  function [15:0] sat16;
+    input signed [35:0] x;
+    begin
+      if (x > 36'sd32767) sat16 = 16'h7FFF;
+      else if (x < -36'sd32768) sat16 = 16'h8000;
+      else sat16 = x[15:0];
+    end
+  endfunction
+
+  wire signed [35:0] dc_i = (re_r3 + 36'sd65536) >>> 17;
+  wire signed [35:0] dc_q = (im_r3 + 36'sd65536) >>> 17;
 
   reg                    v_q2;
   reg                    sos_q2;
@@ -274,23 +366,23 @@ module vz_chest_interp #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) v_q2 <= 1'b0;
-    else v_q2 <= v_q1;
+    else v_q2 <= v_r3;
   end
 
   always @(posedge clk) begin
-    sos_q2  <= sos_q1;
-    eos_q2  <= eos_q1;
-    kind_q2 <= kind_q1;
-    f_q2    <= f_q1;
-    a_q2    <= a_q1;
-    lg_q2   <= lg_q1;
-    k_q2    <= k_q1;
-    ri_q2   <= ri_q1;
-    rq_q2   <= rq_q1;
-    v0i_q2  <= dc0_q1 ? dc0_i[15:0] : x0i_q1;
-    v0q_q2  <= dc0_q1 ? dc0_q[15:0] : x0q_q1;
-    v1i_q2  <= dc1_q1 ? dc1_i[15:0] : x1i_q1;
-    v1q_q2  <= dc1_q1 ? dc1_q[15:0] : x1q_q1;
+    sos_q2  <= sos_r3;
+    eos_q2  <= eos_r3;
+    kind_q2 <= kind_r3;
+    f_q2    <= f_r3;
+    a_q2    <= a_r3;
+    lg_q2   <= lg_r3;
+    k_q2    <= k_r3;
+    ri_q2   <= ri_r3;
+    rq_q2   <= rq_r3;
+    v0i_q2  <= dc0_r3 ? sat16(dc_i) : x0i_r3;
+    v0q_q2  <= dc0_r3 ? sat16(dc_q) : x0q_r3;
+    v1i_q2  <= dc1_r3 ? sat16(dc_i) : x1i_r3;
+    v1q_q2  <= dc1_r3 ? sat16(dc_q) : x1q_r3;
   end
 
   // ===========================================================================

@@ -51,6 +51,7 @@ module vz_chest_stats #(
 
   localparam LAG_AW   = LOG2_NMAX - 5;
   localparam ANT_LAST = NUM_ANT - 1;
+  localparam ANT_AW   = (NUM_ANT > 2) ? 2 : 1;
 
   // ===========================================================================
   // Lag of the slope correlation
@@ -66,6 +67,30 @@ module vz_chest_stats #(
     else if (est_sos_p0)
       lag_pilots <= (lag_exp[4] ? {{(LAG_AW-1){1'b0}}, 1'b1}
                                 : ({{(LAG_AW-1){1'b0}}, 1'b1} << lag_exp[3:0]));
+  end
+
+  // ===========================================================================
+  // Preamble neighbours
+  // ===========================================================================
+  // A preamble pairs each even subcarrier with the one two below on the same
+  // antenna. The value is cleared at the symbol start and at subcarrier 0, so
+  // the first subcarrier of each half pairs with zero.
+  reg  [15:0]       nb_i [0:NUM_ANT-1];
+  reg  [15:0]       nb_q [0:NUM_ANT-1];
+  wire              nb_clr = est_valid_p7 & (est_sos_p7 | (est_pre_p7 & est_dcmark_p7));
+  wire              nb_set = est_valid_p7 & est_pre_p7 & est_stat_p7;
+  integer           ni;
+
+  always @(posedge clk) begin
+    for (ni = 0; ni < NUM_ANT; ni = ni + 1) begin
+      if (nb_clr) begin
+        nb_i[ni] <= 16'd0;
+        nb_q[ni] <= 16'd0;
+      end else if (nb_set & (est_ant_p7 == ni[1:0])) begin
+        nb_i[ni] <= est_li_p7;
+        nb_q[ni] <= est_lq_p7;
+      end
+    end
   end
 
   // ===========================================================================
@@ -101,8 +126,8 @@ module vz_chest_stats #(
     a_t0    <= est_ant_p7;
     li_t0   <= est_li_p7;
     lq_t0   <= est_lq_p7;
-    hi_t0   <= est_hi_p7;
-    hq_t0   <= est_hq_p7;
+    hi_t0   <= est_pre_p7 ? nb_i[est_ant_p7[ANT_AW-1:0]] : est_hi_p7;
+    hq_t0   <= est_pre_p7 ? nb_q[est_ant_p7[ANT_AW-1:0]] : est_hq_p7;
     ei_t0   <= $signed({est_li_p7[15], est_li_p7}) - $signed({est_hi_p7[15], est_hi_p7});
     eq_t0   <= $signed({est_lq_p7[15], est_lq_p7}) - $signed({est_hq_p7[15], est_hq_p7});
   end
@@ -187,6 +212,7 @@ module vz_chest_stats #(
   reg  signed [34:0] zc_re;
   reg  signed [34:0] zc_im;
   reg                z_done_t3;
+  reg                zp_done_t3;
   reg                dcm_t3;
   reg                eos_t3;
   reg  [11:0]        n_acc;
@@ -198,12 +224,14 @@ module vz_chest_stats #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       z_done_t3 <= 1'b0;
+      zp_done_t3 <= 1'b0;
       dcm_t3    <= 1'b0;
       eos_t3    <= 1'b0;
       n_acc     <= 12'd0;
     end else begin
       z_done_t3 <= v_t2 & stat_t2 & ~pre_t2 & (a_t2 == ANT_LAST[1:0]);
-      dcm_t3    <= v_t2 & dcm_t2;
+      zp_done_t3 <= v_t2 & stat_t2 & pre_t2 & (a_t2 == ANT_LAST[1:0]);
+      dcm_t3    <= v_t2 & dcm_t2 & ~pre_t2;
       eos_t3    <= v_t2 & end_t2;
       if (v_t2 & sos_t2) n_acc <= 12'd0;
       if (v_t2 & stat_t2 & (a_t2 == 2'd0)) n_acc <= (sos_t2 ? 12'd0 : n_acc) + 12'd1;
@@ -284,7 +312,7 @@ module vz_chest_stats #(
     if (sos_t3) begin
       sp_re <= 48'd0;
       sp_im <= 48'd0;
-    end else if (z_done_t3) begin
+    end else if (z_done_t3 | zp_done_t3) begin
       sp_re <= sp_re + {{13{zc_re[34]}}, zc_re};
       sp_im <= sp_im + {{13{zc_im[34]}}, zc_im};
     end

@@ -319,12 +319,22 @@ class Chest:
                 sd_im += int(tq[m] * ti[prev] - ti[m] * tq[prev])
             n_stat = len(sel)
 
-        # grid values, subcarrier 0 from its neighbours
+        # grid values, subcarrier 0 from its neighbours with the slope removed
         vi = np.array(vi)
         vq = np.array(vq)
         z0 = np.nonzero(grid == 0)[0][0]
-        vi[z0] = (vi[z0 - 1] + vi[z0 + 1]) >> 1
-        vq[z0] = (vq[z0 - 1] + vq[z0 + 1]) >> 1
+        if pre:
+            dc_c, dc_s = 65536, 0
+        else:
+            dc_ph = ((((r_pred << log2g) & M32) + (1 << 21)) >> 22) & 1023
+            dc_c, dc_s = (int(v) for v in sincos(dc_ph))
+        si = vi[z0 + 1] + vi[z0 - 1]
+        sq = vq[z0 + 1] + vq[z0 - 1]
+        di = vi[z0 + 1] - vi[z0 - 1]
+        dq = vq[z0 + 1] - vq[z0 - 1]
+        vi[z0] = _sat((dc_c * si + dc_s * dq + (1 << 16)) >> 17, 16)
+        vq[z0] = _sat((dc_c * sq - dc_s * di + (1 << 16)) >> 17, 16)
+        out["dc_cs"] = (dc_c, dc_s)
         if pre or upd_ok:
             wsel = np.nonzero(write)[0]
             self.ram[addr[wsel]] = vi[wsel]
@@ -352,8 +362,17 @@ class Chest:
             n_stat = int(np.count_nonzero(even))
             ln = log2_q10(n_stat)
             self.lam = [_wrap(log2_q10(e_sum[a]) - ln, 20) for a in range(na)]
-            self.r_post = self.p_post = 0
-            self.lab_r = [0, 0, 0]
+            # slope between even neighbours, the pair across subcarrier 0 skipped
+            ev = np.nonzero(even)[0]
+            ev = ev[1:][np.diff(k[ev]) == 2]
+            cr = (ls_i[ev] * ls_i[ev - 2] + ls_q[ev] * ls_q[ev - 2]).sum()
+            cq = (ls_q[ev] * ls_i[ev - 2] - ls_i[ev] * ls_q[ev - 2]).sum()
+            _, ang_s, _ = angle_of(int(cr), int(cq))
+            r_zero = (ang_s << 7) & M32
+            self.r_post = r_zero
+            self.p_post = 0
+            self.lab_r = [r_zero] * 3
+            out["r_zero"] = r_zero
             self.lab_p = [0, 0, 0]
             self.lab_b = [bexp] * 3
             self.lab_v = [65536] * 3

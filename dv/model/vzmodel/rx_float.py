@@ -60,6 +60,27 @@ def evm_db(measured, reference):
 # -----------------------------------------------------------------------------
 
 
+def preamble_slope(k, ls):
+    """Phase slope per subcarrier from even preamble neighbours, radians."""
+    pair = np.diff(k) == 2
+    c = np.sum(ls[:, 1:][:, pair] * np.conj(ls[:, :-1][:, pair]))
+    return float(np.angle(c)) / 2
+
+
+def interpolate_grid(k, grid_k, values, spacing, slope):
+    """Linear interpolation, subcarrier 0 formed with the phase slope removed."""
+    i = int(np.searchsorted(grid_k, 0))
+    rot = np.exp(1j * spacing * slope)
+    zero = 0.5 * (values[:, i] * np.conj(rot) + values[:, i - 1] * rot)
+    full_k = np.insert(grid_k, i, 0)
+    full = np.insert(values, i, zero, axis=1)
+    out = np.zeros((values.shape[0], k.size), dtype=complex)
+    for a in range(values.shape[0]):
+        out[a] = (np.interp(k, full_k, full[a].real)
+                  + 1j * np.interp(k, full_k, full[a].imag))
+    return out
+
+
 class EstimateGrid:
     """LS estimates on the grid of spacing D/3 with linear interpolation."""
 
@@ -76,6 +97,7 @@ class EstimateGrid:
         keep = k % (cfg.d // 3) == 0
         self.grid_k = k[keep]
         self.grid = ls[:, keep]
+        self.slope = preamble_slope(k, ls)
 
     def update(self, symbol, spectra):
         cfg = self.cfg
@@ -87,12 +109,8 @@ class EstimateGrid:
         self.grid[:, pos] += weight * (ls - self.grid[:, pos])
 
     def interpolate(self):
-        k = subcarriers(self.cfg.n)
-        out = np.zeros((self.grid.shape[0], k.size), dtype=complex)
-        for a in range(self.grid.shape[0]):
-            out[a] = (np.interp(k, self.grid_k, self.grid[a].real)
-                      + 1j * np.interp(k, self.grid_k, self.grid[a].imag))
-        return out
+        return interpolate_grid(subcarriers(self.cfg.n), self.grid_k, self.grid,
+                                self.cfg.d // 3, self.slope)
 
 
 # -----------------------------------------------------------------------------
@@ -198,9 +216,12 @@ class TrackingGrid:
         self.grid_k = k[keep]
         self.grid = ls[:, keep]
         self.phase = np.mod(self.grid_k // (cfg.d // 3), 3)
-        self.label_r = np.zeros(3)
+        # the timing phase starts from the preamble's own slope
+        slope = preamble_slope(k, ls)
+        self.label_r = np.full(3, slope)
         self.label_p = np.zeros(3)
-        self.post_r = self.post_p = 0.0
+        self.post_r = slope
+        self.post_p = 0.0
 
     def symbol(self, symbol, spectra, move):
         cfg = self.cfg
@@ -236,12 +257,7 @@ class TrackingGrid:
         self.label_r[stagger] = self.post_r
         self.label_p[stagger] = self.post_p
         # the stored values of the other phases keep their own labels
-        out = np.zeros((updated.shape[0], n), dtype=complex)
-        allk = subcarriers(n)
-        for a in range(updated.shape[0]):
-            out[a] = (np.interp(allk, self.grid_k, updated[a].real)
-                      + 1j * np.interp(allk, self.grid_k, updated[a].imag))
-        return out
+        return interpolate_grid(subcarriers(n), self.grid_k, updated, spacing, pred_r)
 
 
 class WindowReceiver:

@@ -29,8 +29,10 @@ class Stream:
     """A sequence of FD symbols with descriptors and transmitted points."""
 
     def __init__(self, num_ant=4, n=1024, d=12, bits=4, k=9, snr_db=30.0,
-                 seed=1, taps=6, spread=24, level=2.0 ** 12, ant_en=None):
+                 seed=1, taps=6, spread=24, level=2.0 ** 12, ant_en=None,
+                 backoff=0):
         self.rng = np.random.default_rng(seed)
+        self.backoff = backoff
         self.num_ant = num_ant
         self.cfg = tx.Config(n=n, l=max(8, n // 4), b=8, d=d, bits=bits, k=k)
         self.snr_db = snr_db
@@ -53,6 +55,9 @@ class Stream:
         used = tx.used_mask(n)
         ref = tx.reference_values(n)
         h_base = response(self.delays, self.gains, n)
+        # a window placed `backoff` samples before the prefix end delays the channel
+        if self.backoff:
+            h_base = h_base * np.exp(-2j * np.pi * kk * self.backoff / n)[None, :]
         snr = self.snr_db if noise_db is None else noise_db
         sigma = self.level * 10 ** (-snr / 20.0)
         for j in range(count + 1):

@@ -197,6 +197,45 @@ async def block_exponent_changes(dut):
 
 
 @cocotb.test()
+async def dc_slope_pure_delay(dut):
+    """Pure delay plus window backoff at 1024-QAM: no extra error next to subcarrier 0."""
+    num_ant, _ = params(dut)
+    n = 1024
+    rows = []
+    for d, delay, backoff in ((12, 3, 8), (24, 0, 8), (6, 5, 16)):
+        st = Stream(num_ant=num_ant, n=n, d=d, bits=10, k=12, snr_db=45, seed=100 + d,
+                    backoff=backoff)
+        rng = np.random.default_rng(200 + d)
+        st.delays = np.array([delay])
+        st.gains = np.exp(2j * np.pi * rng.random((num_ant, 1)))
+        st.frame_symbols(moves={6: 1, 9: -1})
+        st.frame_symbols()
+        outs, _ = await run_exact(dut, st.symbols, label=f"dc D={d}")
+        errs = []
+        for sym, o in zip(st.symbols, outs):
+            if sym["desc"]["sym"] < 4:
+                continue
+            mask = sym["data_mask"]
+            h = o["h"][:, :, 0] + 1j * o["h"][:, :, 1]
+            ht = sym["h_true"].T
+            e = np.full(n, np.nan)
+            e[mask] = np.mean(np.abs(h[mask] - ht[mask]) ** 2 / np.abs(ht[mask]) ** 2, axis=1)
+            errs.append(e)
+        err = np.nanmean(np.array(errs), axis=0)
+        k = np.arange(-n // 2, n // 2)
+        gsp = d // 3
+        live = ~np.isnan(err)
+        near = 10 * np.log10(err[live & (np.abs(k) < gsp)].max())
+        far = 10 * np.log10(err[live & (np.abs(k) >= gsp)].max())
+        dut._log.info(f"D={d} delay {delay} backoff {backoff}: worst relative estimate "
+                      f"error {near:.1f} dB next to subcarrier 0, {far:.1f} dB elsewhere")
+        rows.append((d, near, far))
+    for d, near, far in rows:
+        assert near <= far + 1.0, \
+            f"D={d}: error next to subcarrier 0 {near:.1f} dB above the band's {far:.1f} dB"
+
+
+@cocotb.test()
 async def snr_accuracy(dut):
     """Reported SNR against the true per-antenna SNR at 10, 20 and 30 dB."""
     num_ant, log2_nmax = params(dut)
