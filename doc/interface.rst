@@ -212,7 +212,7 @@ Offset    Name             Access  Reset           Content
 0x030     NCO_INC          RO      0x00000000      NCO increment in force
 0x040+4a  IN_PWR(a)        RO      0x00000000      power of antenna a < NUM_ANT
 0x080     ANT_EN           RW      all ones        enabled antennas
-0x084     DC_SHIFT         RW      0x0000000A      DC-removal shift
+0x084     DC_SHIFT         RW      0x0000000E      DC-removal shift
 0x088     PWR_LEN          RW      0x0000000A      power window, log2 groups
 0x08C     LOP_LEVEL        RW      0x00000010      loss-of-power level
 0x090     CFO_SHIFT        RW      0x00000004      CFO loop gain shift
@@ -353,7 +353,7 @@ search). The table lists the fields.
 Register        Bits    Reset         Meaning
 ==============  ======  ============  ===========================================================
 ANT_EN          a       all ones      bit a enables antenna a (NUM_ANT bits)
-DC_SHIFT        3:0     10            leaky-integrator shift of the DC removal, 0 turns it off
+DC_SHIFT        3:0     14            leaky-integrator shift of the DC removal, 0 turns it off
 PWR_LEN         3:0     10            power window of 2^PWR_LEN groups
 LOP_LEVEL       15:0    16            loss of power below LOP_LEVEL·256, 0 turns it off
 CFO_SHIFT       3:0     4             right shift of the fractional CFO into the NCO loop

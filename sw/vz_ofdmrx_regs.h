@@ -144,7 +144,7 @@
 #define VZ_DC_SHIFT_OFFSET              0x084u
 #define VZ_DC_SHIFT_VALUE_SHIFT         0u
 #define VZ_DC_SHIFT_VALUE_MASK          0x0000000Fu
-#define VZ_DC_SHIFT_RESET               0x0000000Au
+#define VZ_DC_SHIFT_RESET               0x0000000Eu
 
 #define VZ_PWR_LEN_OFFSET               0x088u
 #define VZ_PWR_LEN_VALUE_SHIFT          0u

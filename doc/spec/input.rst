@@ -87,10 +87,13 @@ computes the following.
 2. With k = ``reg_dc_shift`` from 1 to 15, A becomes A + floor(y·2^16 / 2^k).
 3. The bus sample is y saturated to 16 bits.
 
-The time constant is about 2^k groups. While k is 0 every integrator is held
-at zero and samples pass unchanged. k is read when the sample is processed
-(cycle c + 3 + a). A disabled antenna's slot carries y = 0 and its integrators
-keep their value.
+The time constant is about 2^k groups. The high-pass corner lies near
+N·2^-k/(2π) subcarrier spacings, so the reset value k = 14 keeps it below
+0.04 of a spacing at N = 4,096, where k = 10 would put it at 0.64, close
+enough to subcarrier ±1 to bend the channel seen there. While k is 0 every
+integrator is held at zero and samples pass unchanged. k is read when the
+sample is processed (cycle c + 3 + a). A disabled antenna's slot carries
+y = 0 and its integrators keep their value.
 
 Clipping
 --------

@@ -124,7 +124,7 @@ localparam [31:0] RV_ANT_EN                = 32'h0000_000F;
 localparam [11:0] RA_DC_SHIFT              = 12'h084;
 localparam        RF_DC_SHIFT_VALUE_LSB    = 0;
 localparam        RF_DC_SHIFT_VALUE_W      = 4;
-localparam [31:0] RV_DC_SHIFT              = 32'd10;
+localparam [31:0] RV_DC_SHIFT              = 32'd14;
 
 localparam [11:0] RA_PWR_LEN               = 12'h088;
 localparam        RF_PWR_LEN_VALUE_LSB     = 0;

@@ -40,7 +40,7 @@ STAT_OVF = 0x160
 # Parameter words: offset, width, reset (antenna enable is build dependent)
 PARAMS = {
     "ANT_EN":         (0x080, None, None),
-    "DC_SHIFT":       (0x084, 4, 10),
+    "DC_SHIFT":       (0x084, 4, 14),
     "PWR_LEN":        (0x088, 4, 10),
     "LOP_LEVEL":      (0x08C, 16, 16),
     "CFO_SHIFT":      (0x090, 4, 4),
