@@ -110,10 +110,14 @@ pass the taps. The correlation of the oldest queued region starts with the
 group whose time base equals s + N. If that group has already passed when the
 region becomes oldest, the region is dropped without an estimate.
 
-At the start of the correlation the unit samples ``reg_sbc_thresh`` and
-``reg_sbc_avg``, so a rewrite while tracking takes effect at the next region.
-M is the sampled value limited to 1 to 16 (0 counts as 1, values above 16
-count as 16).
+The unit samples ``reg_sbc_thresh`` and ``reg_sbc_avg`` in the cycle of the
+region's strobe (``win_rgn_valid`` high) and keeps both values with the
+queued region, so a rewrite between the strobe and the start of the
+correlation about N groups later does not reach that region. A rewrite takes
+effect from the next strobe. Window control takes M in the same cycle, so
+both units use the same M for every region. M is the sampled value limited to
+1 to 16 (0 counts as 1, values above 16 count as 16). A strobe that is ignored
+(queue full or region not valid) samples nothing.
 
 A fall of ``seq_lock`` empties the queue, abandons a region under
 correlation without an estimate and empties the history. Regions already
@@ -221,7 +225,8 @@ sbc_est_cfo_inc   -a·2^(8 - ncode) when sbc_est_cfo_ok, else 0
 ================  ===========================================================
 
 The delay-spread estimate is sbc_est_isi - sbc_est_end + L, so a region
-without any position above the threshold reports a delay spread of L.
+without any position above the threshold reports a delay spread of L, and
+sbc_est_isi is never above sbc_est_end - B.
 
 The CFO sum X is the sum of the current symbol's normalized C over the
 positions i_first to i_last inclusive, held in 50 bits signed. X is
@@ -263,15 +268,26 @@ chosen before any measurement from the threshold used in the target run
 (T² = 0.90). At 15 dB the coefficient of an ISI-free subblock is 0.969, and the
 threshold lies three standard deviations of a 64-sample average below it, so
 the crossing is reached where a subblock still holds roughly 5 % of residual
-power at its first sample. The testbench also prints the estimate against
-the largest path delay.
+power at its first sample. The testbenches also print the estimate against
+the largest path delay d_max.
 
-The target run (N = 1,024, L = 256, B = 16, one antenna, 15 dB SNR, 256
-symbols, M = 4, T² register 58,982) counts two figures:
+The target run uses N = 1,024, L = 256, B = 16, one antenna, 15 dB SNR,
+256 symbols, M = 4 and the T² register at 58,982. Two figures are counted:
 
-* the window lies in the ISI-free region, D_ref <= w <= L, for at least 99 %
-  of symbols, where w is the window start offset that the window rule gives
-  (section of window control: scheduled prefix end minus the backoff, with the
-  schedule moved by the estimates)
+* the FFT window lies in the ISI-free region for at least 99 % of symbols.
+  The region is defined from the largest path delay: the window start w,
+  taken from the window pushed by window control relative to the true prefix
+  start, must satisfy d_max <= w <= L, so no sample of the window holds energy
+  of the previous symbol and none lies past the symbol. This is measured on
+  the combined testbench of the correlator with window control, sequencer and
+  registers (``dv/unit/sbcwin``),
 * the delay-spread estimate lies in [D_ref, D_ref + B] for at least 95 % of
-  symbols, counted from the fourth symbol on.
+  symbols, counted from the fourth symbol of the history on. The correlator
+  testbench counts it from ``sbc_est_*`` with an exact schedule, and the
+  combined testbench counts it from ``win_rpt_spread``.
+
+The reference paper's worked case (N = 1,024, L = 256, B = 16, paths at 0, 64
+and 128 samples) must give an ISI end of 128, eight subblocks. A variant that
+decided the ISI end on a smoothed coefficient (the sum of the two neighbouring
+positions) was tried. It reached 93.3 % on the target run but moved the
+worked case to 136, so it was not adopted.

@@ -144,9 +144,13 @@ later gets a widened first region again.
 
 **Epochs.** An epoch starts at the symbol that takes the step, at the preamble
 of a frame whose N, L or B differs from the previous frame, and at a symbol
-whose sampled M (``reg_sbc_avg``, 0 counts as 1, above 16 as 16) differs from
-the epoch's M. At the first symbol of an epoch no schedule move is applied and
-a decision made for the next symbol is dropped.
+whose M differs from the epoch's M. M is ``reg_sbc_avg`` (0 counts as 1, above
+16 as 16) sampled in the cycle of the symbol's ``win_rgn_valid``, the cycle in
+which the correlator samples it, so both units use the same M for every
+region. At the first symbol of an epoch a decision made for the next symbol is
+dropped. The first symbol of an epoch started by the step or by a new N, L or B
+takes no schedule move. An epoch started by a new M is only known at the
+strobe, after the symbol's move has been applied, so that move stays.
 
 **Schedule moves.** The estimate of s is used when the step has been taken and
 u = s - (first symbol of the epoch) is at least M - 1, so that the correlator's
@@ -155,7 +159,7 @@ configuration change until the average holds only new-configuration symbols.
 The correction for moves made inside the averaging span is kept in two
 registers, W and D, with mv(k) the move applied to symbol k:
 
-* W = 0 and D = 0 when u = M - 1,
+* W = mv(first symbol of the epoch) and D = 0 when u = M - 1,
 * otherwise W' = W + mv(s) - mv(s - M) and D' = D + M·mv(s+1) - W'.
 
 D equals the sum over the averaged symbols i of the moves made between i and
@@ -178,8 +182,8 @@ assertions check each point:
 * exactly one estimate per region descriptor while tracking, in sequence
   order, with the descriptor's tag,
 * each estimate at least 12 cycles before the issue of the symbol two later,
-* the average over the last M regions, with M sampled as window control samples
-  it, at the issue of the region.
+* the average over the last M regions, with M sampled in the cycle of the
+  region's ``win_rgn_valid``, as window control samples it.
 
 A region that the correlator drops without an estimate leaves its record open
 until the loss of lock, and the symbol two later takes no decision.

@@ -28,6 +28,7 @@ module vz_sbc_sva (
   input wire        sum_p1_sign,
   input wire        sum_p2_sign,
   input wire        ctx_start,
+  input wire [4:0]  ctx_avg,
   input wire        eval_busy,
   input wire [4:0]  hist_count
 );
@@ -61,6 +62,10 @@ module vz_sbc_sva (
   a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
     ctx_start |-> !eval_busy);
 
+  // M taken at the strobe is already limited to 1 to 16
+  a_avg_range: assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_start |-> (ctx_avg >= 5'd1) && (ctx_avg <= 5'd16));
+
   // history depth
   a_hist_count: assert property (@(posedge clk) disable iff (!rst_n)
     hist_count <= 5'd16);
@@ -70,6 +75,10 @@ module vz_sbc_sva (
     sbc_est_valid |=> !sbc_est_valid);
   a_noisi_fields: assert property (@(posedge clk) disable iff (!rst_n)
     (sbc_est_valid && sbc_est_noisi) |-> (sbc_est_isi == sbc_est_end) && !sbc_est_cfo_ok);
+
+  // the ISI end never passes the start of the last subblock above the threshold
+  a_isi_before_end: assert property (@(posedge clk) disable iff (!rst_n)
+    (sbc_est_valid && !sbc_est_noisi) |-> ($signed(sbc_est_isi) <= $signed(sbc_est_end) - 8));
 
 endmodule
 
@@ -99,6 +108,7 @@ bind vz_sbc vz_sbc_sva u_vz_sbc_sva (
   .sum_p1_sign       (sum_p1[43]),
   .sum_p2_sign       (sum_p2[43]),
   .ctx_start         (ctx_start),
+  .ctx_avg           (ctx_avg),
   .eval_busy         (eval_busy),
   .hist_count        (hist_count)
 );

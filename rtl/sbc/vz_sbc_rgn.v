@@ -85,16 +85,23 @@ module vz_sbc_rgn #(
   // ---------------------------------------------------------------------------
   // Descriptor intake
   // ---------------------------------------------------------------------------
-  reg               in_valid;
-  reg [ TIME_W-1:0] in_start;
-  reg [ TIME_W-1:0] in_end;
-  reg [ TIME_W-1:0] in_sched;
-  reg               in_first;
-  reg [  SEQ_W-1:0] in_seq;
-  reg [  TAG_W-1:0] in_tag;
-  reg [NCODE_W-1:0] in_ncode;
-  reg [LCODE_W-1:0] in_lcode;
-  reg [BCODE_W-1:0] in_bcode;
+  reg                in_valid;
+  reg  [ TIME_W-1:0] in_start;
+  reg  [ TIME_W-1:0] in_end;
+  reg  [ TIME_W-1:0] in_sched;
+  reg                in_first;
+  reg  [  SEQ_W-1:0] in_seq;
+  reg  [  TAG_W-1:0] in_tag;
+  reg  [NCODE_W-1:0] in_ncode;
+  reg  [LCODE_W-1:0] in_lcode;
+  reg  [BCODE_W-1:0] in_bcode;
+  reg  [       15:0] in_thresh;
+  reg  [  AVG_W-1:0] in_avg;
+
+  wire [  AVG_W-1:0] avg_clamped;
+
+  assign avg_clamped = (reg_sbc_avg == {AVG_W{1'b0}}) ? 5'd1 :
+                       (reg_sbc_avg > AVG_MAX)        ? AVG_MAX : reg_sbc_avg;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_valid <= 1'b0;
@@ -111,6 +118,15 @@ module vz_sbc_rgn #(
     in_ncode <= win_rgn_desc[DESC_N_LSB+:NCODE_W];
     in_lcode <= win_rgn_desc[DESC_L_LSB+:LCODE_W];
     in_bcode <= win_rgn_desc[DESC_B_LSB+:BCODE_W];
+  end
+
+  // Threshold and M are taken with the strobe, the moment window control
+  // samples M, and travel with the region.
+  always @(posedge clk) begin
+    if (win_rgn_valid) begin
+      in_thresh <= reg_sbc_thresh;
+      in_avg    <= avg_clamped;
+    end
   end
 
   wire [TIME_W-1:0] in_len_full;
@@ -144,6 +160,8 @@ module vz_sbc_rgn #(
   reg  [ NCODE_W-1:0] q_ncode [0:3];
   reg  [ LCODE_W-1:0] q_lcode [0:3];
   reg  [ BCODE_W-1:0] q_bcode [0:3];
+  reg  [        15:0] q_thresh[0:3];
+  reg  [   AVG_W-1:0] q_avg   [0:3];
 
   reg  [  QPTR_W-1:0] wr_ptr;
   reg  [  QPTR_W-1:0] st_ptr;
@@ -175,6 +193,8 @@ module vz_sbc_rgn #(
       q_ncode[wr_idx]  <= in_ncode;
       q_lcode[wr_idx]  <= in_lcode;
       q_bcode[wr_idx]  <= in_bcode;
+      q_thresh[wr_idx] <= in_thresh;
+      q_avg[wr_idx]    <= in_avg;
     end
   end
 
@@ -319,17 +339,14 @@ module vz_sbc_rgn #(
   // ---------------------------------------------------------------------------
   reg              key_valid;
   reg  [KEY_W-1:0] key;
-  wire [AVG_W-1:0] avg_clamped;
   wire [POS_W-1:0] head_npos;
   wire             head_use_hist;
   wire [KEY_W-1:0] head_key;
 
-  assign avg_clamped   = (reg_sbc_avg == {AVG_W{1'b0}}) ? 5'd1 :
-                         (reg_sbc_avg > AVG_MAX)        ? AVG_MAX : reg_sbc_avg;
   assign head_npos = q_halves[rd_idx] - 1'b1;
   assign head_use_hist = !q_first[rd_idx] && (head_npos <= J_MAX);
   assign head_key = {
-    q_ncode[rd_idx], q_lcode[rd_idx], q_bcode[rd_idx], avg_clamped, q_off[rd_idx], q_len[rd_idx]
+    q_ncode[rd_idx], q_lcode[rd_idx], q_bcode[rd_idx], q_avg[rd_idx], q_off[rd_idx], q_len[rd_idx]
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -346,8 +363,8 @@ module vz_sbc_rgn #(
   always @(posedge clk) begin
     if (start_now) begin
       key            <= head_key;
-      ctx_thresh     <= reg_sbc_thresh;
-      ctx_avg        <= avg_clamped;
+      ctx_thresh     <= q_thresh[rd_idx];
+      ctx_avg        <= q_avg[rd_idx];
       ctx_use_hist   <= head_use_hist;
       ctx_hist_clear <= !head_use_hist || !key_valid || (key != head_key);
       ctx_npos       <= head_npos;

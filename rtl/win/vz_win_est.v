@@ -304,7 +304,8 @@ module vz_win_est (
             r_ok_q     <= rec_valid_q[e_seq_q[1:0]] && (rec_seq == e_seq_q);
             mv_s_q     <= mv_rd_data;
             mv_rd_en   <= 1'b1;
-            mv_rd_addr <= e_seq_q[4:0] - epoch_m;
+            mv_rd_addr <= (u_w == {{(SEQ_W-5){1'b0}}, m_minus1}) ? epoch_seq[4:0] :
+                          (e_seq_q[4:0] - epoch_m);
             err_q      <= e_end_q - rec_l;
             isi_end_q  <= e_isi_q - e_end_q;
             u_q        <= u_w;
@@ -327,9 +328,11 @@ module vz_win_est (
             state_q      <= ST_E5;
           end
 
-          // correction for moves made inside the averaging span
+          // Correction for moves made inside the averaging span. At the fill
+          // the only move inside is that of the epoch's first symbol, nonzero
+          // when a new M started the epoch after the move was applied.
           ST_E5: begin
-            w_new_q <= fill_q ? {W_W{1'b0}} : (w_sum_q + mv_s_ext - mv_o_ext);
+            w_new_q <= fill_q ? mv_o_ext : (w_sum_q + mv_s_ext - mv_o_ext);
             state_q <= ST_E6;
           end
 

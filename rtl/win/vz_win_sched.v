@@ -231,9 +231,9 @@ module vz_win_sched #(
                                  (reg_sbc_avg > 5'd16) ? 5'd16 : reg_sbc_avg;
   wire              cur_slot   = seq_q[0];
   wire              slot_ok    = slot_valid_q[cur_slot] && (slot_seq_q[cur_slot] == seq_q);
-  wire              m_change   = (m_eff != epoch_m) && !lock_first_q;
+  wire              m_change   = (m_eff != epoch_m);
   wire              cfg_epoch  = (idx_q == {SYMIDX_W{1'b0}}) && fchg_q;
-  wire              epoch_now  = step_hit_q || cfg_epoch || m_change || lock_first_q;
+  wire              epoch_now  = step_hit_q || cfg_epoch || lock_first_q;
   wire [SEQ_W-1:0]  step_dist  = seq_q - step_min_q;
   wire [SEQ_W-1:0]  first_dist = seq_q - first_min_q;
   wire              first_now  = need_first_q && (idx_q != {SYMIDX_W{1'b0}}) &&
@@ -546,7 +546,6 @@ module vz_win_sched #(
             end
             if (epoch_now) begin
               epoch_seq <= seq_q;
-              epoch_m   <= m_eff;
               slot_valid_q[~cur_slot] <= 1'b0;
             end
             state_q <= ST_I1;
@@ -619,8 +618,16 @@ module vz_win_sched #(
             state_q       <= ST_I8;
           end
 
+          // M is taken with the region strobe, in the cycle the correlator
+          // takes it. A new M starts the epoch at the symbol just issued, whose
+          // schedule move is already applied and stays.
           ST_I8: begin
             bnd_push <= 1'b1;
+            epoch_m  <= m_eff;
+            if (m_change) begin
+              epoch_seq <= iss_seq;
+              slot_valid_q[seq_q[0]] <= 1'b0;
+            end
             state_q  <= ST_ADV;
           end
 

@@ -40,8 +40,9 @@ async def play(dut, plan, cap_taps=False):
     return ests
 
 
-def expected(plan, sbc=None, skip=(), empty_before=(), ant_en=None):
-    """Model estimates of every region in order."""
+def expected(plan, sbc=None, skip=(), empty_before=(), ant_en=None, at_start=False):
+    """Model estimates of every region in order. Threshold and M are taken at
+    the region's strobe, or at its correlation start with at_start."""
     sbc = sbc or model.Sbc(plan.num_ant, plan.log2_nmax)
     out = []
     stream = plan.model_stream()
@@ -50,8 +51,12 @@ def expected(plan, sbc=None, skip=(), empty_before=(), ant_en=None):
             sbc.empty()
         if k in skip:
             continue
-        thresh = plan.reg_at_start(rgn, plan.thresh)
-        avg = plan.reg_at_start(rgn, plan.avg)
+        if at_start:
+            thresh = plan.reg_at_start(rgn, plan.thresh)
+            avg = plan.reg_at_start(rgn, plan.avg)
+        else:
+            thresh = plan.reg_at_strobe(k, plan.thresh)
+            avg = plan.reg_at_strobe(k, plan.avg)
         en = ant_en if ant_en is not None else plan.reg_at_start(rgn, plan.ant_en)
         out.append(sbc.region(stream, rgn, thresh, avg, en))
     return out

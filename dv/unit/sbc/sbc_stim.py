@@ -233,6 +233,10 @@ class Plan:
         return (self.stream.i[:, :self.num_ant], self.stream.q[:, :self.num_ant], self.t0)
 
     def reg_at_start(self, rgn, values):
-        """Register value the unit samples at the correlation start of rgn."""
+        """Value of a per-group input at the correlation start of rgn."""
         g = model.time_diff(rgn.start, self.t0) + rgn.n
         return int(values[min(g + 2, len(values) - 1)])
+
+    def reg_at_strobe(self, k, values):
+        """Register value in the cycle of the strobe of region k."""
+        return int(values[self.issue_frames[k]])

@@ -134,32 +134,42 @@ async def spread_off_grid_and_full(dut):
 
 
 # -----------------------------------------------------------------------------
-# Threshold rewrite and average length while tracking
+# Threshold and average length rewritten while tracking
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def thresh_rewrite(dut):
-    """Threshold and M rewritten mid-region apply from the next region."""
+    """Threshold and M rewritten between a region's strobe and its correlation
+    start, and inside a correlation: each region uses the values of its strobe."""
     num_ant, log2_nmax = build(dut)
     rng = np.random.default_rng(11)
     ch = stim.exponential(rng)
-    st = stim.build_stream(rng, [(512, 128)] * 10, num_ant, ch, 12)
+    st = stim.build_stream(rng, [(512, 128)] * 15, num_ant, ch, 12)
     plan = stim.Plan(st, t0=0x7FFF_FF00, num_ant=num_ant, log2_nmax=log2_nmax)
     plan.act_n[:] = 1
     plan.avg[:] = 3
     track(plan, 16)
-    values = [40000, 64000, 20000, 60000, 52000]
-    for k, sym in enumerate(range(2, 10, 2)):
-        # middle of the region's correlation
-        mid = st.prefix[sym] + 512 + 64
-        plan.thresh[mid:] = values[k + 1]
-        if k == 2:
-            plan.avg[mid:] = 5
+    # (region, groups after its strobe, threshold, M)
+    # the last write takes M from 1 to 16 with the history kept across the
+    # region, so the M of that region alone decides its average
+    writes = [(2, 20, 64000, 3), (4, 100, 20000, 5), (6, 300, 60000, 2),
+              (8, 40, 52000, 4), (9, 700, 45000, 1), (12, 30, 45000, 16)]
+    for k, after, thresh, avg in writes:
+        g = plan.issue_frames[k] + after
+        plan.thresh[g:] = thresh
+        plan.avg[g:] = avg
     got = await play(dut, plan)
     want = expected(plan)
-    used = [plan.reg_at_start(r, plan.thresh) for r in plan.regions]
-    dut._log.info("thresholds sampled per region: %s", used)
-    assert len(set(used)) >= 4
+    used = [(plan.reg_at_strobe(k, plan.thresh), plan.reg_at_strobe(k, plan.avg))
+            for k in range(len(plan.regions))]
+    dut._log.info("threshold and M sampled per region: %s", used)
+    assert len(set(used)) >= 5
     assert compare(dut._log, got, want) == 0
+    # sampling at the correlation start would give other estimates here
+    late = expected(plan, at_start=True)
+    differ = sum(g.key() != w.key() for g, w in zip(want, late))
+    dut._log.info("%d of %d estimates differ with sampling at the correlation start",
+                  differ, len(want))
+    assert differ >= 2
 
 
 # -----------------------------------------------------------------------------

@@ -228,8 +228,7 @@ class WinModel:
         backoff, _, avg = self.regs(q)
         m_eff = min(max(avg, 1), 16)
         cfg_epoch = self.idx == 0 and self.fchg
-        m_change = m_eff != self.epoch_m and not self.lock_first
-        epoch = step_hit or cfg_epoch or m_change or self.lock_first
+        epoch = step_hit or cfg_epoch or self.lock_first
         slot = self.slots.pop(q, None)
         smv = slot.mv if (slot and not epoch) else 0
         if slot:
@@ -241,7 +240,8 @@ class WinModel:
         first = self.need_first and self.idx != 0 and sdiff(q, self.first_min, 16) >= 0
         if first:
             self.need_first = False
-        if epoch:
+        # M is taken with the region strobe, after the move of q is applied
+        if epoch or m_eff != self.epoch_m:
             self.epoch_seq, self.epoch_m = q, m_eff
             self.slots.pop(q + 1, None)
         self.sched = (self.sched + smv) % TIME_MOD
@@ -301,7 +301,9 @@ class WinModel:
             else:
                 self.step = (e, s + 2, spread_s)
         if usable:
-            wn = 0 if fill else self.wsum + self.mv_hist[s] - self.mv_hist.get(s - m, 0)
+            # at the fill the span holds one move, that of the epoch's first symbol
+            wn = (self.mv_hist[self.epoch_seq] if fill else
+                  self.wsum + self.mv_hist[s] - self.mv_hist.get(s - m, 0))
             dn = 0 if fill else self.dsum + m * self.mv_last - wn
             x = m * e - dn
             dec = 1 if x > m * hyst else (-1 if x < -m * hyst else 0)
