@@ -69,8 +69,11 @@ async def setup(harness, cfg, ant_en, mode=0, scale=255, dc_shift=None):
 
 
 def fft_cycles(harness):
-    # FFT latency: 2 * 2^LOG2_NMAX pushes, NUM_ANT pushes per four cycles
-    return 4 * (2 << harness.log2_nmax) // harness.num_ant
+    # The last item of a window leaves the FFT 2^(LOG2_NMAX+1) - 1 + N - 1
+    # groups after its first, one group per four-cycle frame. The window may
+    # have started as late as the end of the input, so the wait covers three
+    # times 2^LOG2_NMAX groups.
+    return 4 * (3 << harness.log2_nmax)
 
 
 async def drain(harness):
