@@ -87,8 +87,13 @@ divider on normalized mantissas, as follows.
 1. s = max(0, bitlen(R) - 17), Rm = R >> s, Pm = P >> s (arithmetic, per
    component, 18 bits signed).
 2. X = floor(Ta_code·Rm / 2^16) (17 bits).
-3. The group is above threshold when the metric is valid and
+3. The group is above threshold when the metric is valid, R is nonzero and
    Pm_re² + Pm_im² >= X².
+
+A group with R = 0 has no energy in either half window and is below the
+threshold. Without this rule a silent input (exactly zero samples, as from a
+noiseless source before the first frame or in a gap) would pass the test as
+0 >= 0 and form a plateau whose midpoint and angle mean nothing.
 
 A run is a sequence of consecutive groups above the threshold. It ends at the
 first group that is not. A run longer than 2N groups is not a preamble and is

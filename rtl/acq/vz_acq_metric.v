@@ -161,8 +161,10 @@ module vz_acq_metric (
     else m5_valid <= m4_valid;
   end
 
+  // Without energy in either half the test would read 0 >= 0, so a silent
+  // input is held below the threshold rather than forming a plateau.
   always @(posedge clk) begin
-    m5_metric <= m4_metric;
+    m5_metric <= m4_metric & (|m4_r);
     m5_time   <= m4_time;
     m5_re     <= m4_re;
     m5_im     <= m4_im;

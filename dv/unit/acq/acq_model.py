@@ -100,7 +100,7 @@ def metric(pr, pi, r, thresh):
     prm = pr >> s
     pim = pi >> s
     x = (thresh * rm) >> 16
-    above = prm * prm + pim * pim >= x * x
+    above = (prm * prm + pim * pim >= x * x) & (r != 0)
     return above, prm, pim
 
 

@@ -379,3 +379,70 @@ async def reset_and_search_restart(dut):
     pres = [s32(f["pre"] - scen.time_of(t0s[1])) for f in got[0]]
     assert any(abs(e) <= n // 32 + 8 for e in pres), pres
     assert not any(abs(s32(f["pre"] - scen.time_of(t0s[0]))) < n // 4 for f in got[0])
+
+
+@cocotb.test()
+async def weak_input(dut):
+    """Preambles a few LSBs in amplitude, where R stays below 2^17 and the
+    normalization shift is zero: bit-exact decisions, each preamble found
+    within the position bound and no other event."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(15)
+    for n in (256, 512):
+        l = n // 4
+        lead = int(rng.integers(n, 2 * n))
+        r_i, r_q, t0s = am.make_stream(n, l, 1, 2, lead, rng, 20, 0.3, ants, rms=6.0, tail=n)
+        scen = Scenario(ants, r_i, r_q, t_off=int(rng.integers(0, 2 ** 32)))
+        scen.lag[:] = n
+        scen.cfg[:] = cfg_word(n, l)
+        scen.thresh[:] = int(0.5 * 65536)
+        scen.plateau[:] = 16
+        label = f"weak N={n}"
+        _, _, r, _ = am.tap_sums(*scen.taps(), [0], [n])
+        assert int(r.max()) < 1 << am.NORM_W, f"{label}: R reaches {int(r.max())}"
+        got = await play(dut, scen)
+        compare(scen, got, label)
+        for t0 in t0s:
+            errs = [s32(f["pre"] - scen.time_of(t0)) for f in got[0]]
+            assert any(abs(e) <= n // 32 + 8 for e in errs), \
+                f"{label}: preamble at {t0} not found ({errs})"
+        assert len(got[0]) == len(t0s), f"{label}: extra found events {got[0]}"
+
+
+@cocotb.test()
+async def noiseless_silence(dut):
+    """Noiseless frames after a silent lead-in and a silent gap, both shorter
+    than 2N groups once the metric is valid: a window without energy is below
+    the threshold, so only the preambles are found, each within the position
+    bound and with the coarse CFO."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(16)
+    for n in (256, 1024):
+        l = n // 4
+        cfo = 0.25
+        first_i, first_q, first_t0 = am.make_stream(n, l, 2, 1, 3 * n // 2, rng, np.inf, cfo,
+                                                    ants)
+        gap = 3 * n // 2
+        second_i, second_q, second_t0 = am.make_stream(n, l, 2, 1, gap, rng, np.inf, cfo,
+                                                       ants, tail=n)
+        r_i = np.concatenate([first_i, second_i])
+        r_q = np.concatenate([first_q, second_q])
+        t0s = first_t0 + [first_i.shape[0] + t for t in second_t0]
+        scen = Scenario(ants, r_i, r_q, t_off=int(rng.integers(0, 2 ** 32)))
+        scen.lag[:] = n
+        scen.cfg[:] = cfg_word(n, l)
+        scen.thresh[:] = int(0.5 * 65536)
+        scen.plateau[:] = 16
+        label = f"noiseless N={n}"
+        got = await play(dut, scen)
+        compare(scen, got, label)
+        for t0 in t0s:
+            errs = [s32(f["pre"] - scen.time_of(t0)) for f in got[0]]
+            assert any(abs(e) <= n // 32 + 8 for e in errs), \
+                f"{label}: preamble at {t0} not found ({errs})"
+        assert len(got[0]) == len(t0s), f"{label}: extra found events {got[0]}"
+        for f in got[0]:
+            cfo_err = s32(f["inc"]) * n / 2 ** 32 - cfo
+            assert abs(cfo_err) <= 0.05, f"{label}: CFO error {cfo_err:.4f}"
