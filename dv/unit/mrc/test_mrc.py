@@ -209,3 +209,52 @@ async def reset_mid_symbol(dut):
     got = [g for g in got if (g[6] & 0xFFFF) >= 1]
     assert per_sym > 0
     check(got, exp, dut._log.info)
+
+
+@cocotb.test()
+async def symbol_at_reset_release(dut):
+    """A data symbol whose first item is taken on the first clock after a
+    reset combines exactly. The reset cuts the previous symbol after a data
+    subcarrier, and no item may follow the reset but the new symbol's."""
+    num_ant = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(9)
+    ant_en = (1 << num_ant) - 1
+    await start(dut, ant_en)
+    n, cut = 64, 24
+    symbols = [make_symbol(rng, num_ant, 1, 0, n=n), make_symbol(rng, num_ant, 2, 1, n=n)]
+    assert symbols[0]["kind"][cut - 1] == KIND_DATA
+    length = write_files(symbols, num_ant, rng, dense=False)
+
+    # first symbol stops after its subcarrier cut - 1, four words per subcarrier
+    first_end = 20 + 4 * cut
+    second_sos = 20 + 4 * n + 40
+    with open("mrc_stim.hex") as f:
+        words = f.read().split()
+    words[first_end:20 + 4 * n] = ["0" * 24] * (20 + 4 * n - first_end)
+    with open("mrc_stim.hex", "w") as f:
+        f.write("\n".join(words) + "\n")
+
+    dut.load.value = 1
+    await ClockCycles(dut.clk, 1)
+    await FallingEdge(dut.clk)
+    dut.play.value = 1
+
+    # The harness presents word j to the unit at the clock after cycle reads
+    # j + 1, so the reset ends just before the clock that takes second_sos.
+    while int(dut.cycle.value) != second_sos - 8:
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    while int(dut.cycle.value) != second_sos + 1:
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, length - second_sos)
+
+    dut.close.value = 1
+    await ClockCycles(dut.clk, 2)
+    dut.play.value = 0
+    dut.load.value = 0
+    dut.close.value = 0
+    await ClockCycles(dut.clk, 2)
+    # the cut symbol (seq 0) leaves its first subcarriers before the reset
+    got = [g for g in parse() if (g[6] & 0xFFFF) >= 1]
+    check(got, expected(symbols[1:], ant_en), dut._log.info)
