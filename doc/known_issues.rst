@@ -1,0 +1,89 @@
+============
+Known Issues
+============
+
+.. sectnum::
+
+Open Items
+==========
+
+The table lists every failing test, missed target, unbuilt feature and known
+weakness of the current design, one line and a reason each. Failing tests
+stay in the suite and are listed in ``dv/known_failures.txt``, so they are
+reported by ``make test`` without failing it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Delay-spread target missed (``sbc/target_figures``)
+     - The estimate lies in [D_ref, D_ref + B] for 86.2 % of symbols against
+       the 95 % target (``make test-sbc``). The first crossing on the averaged
+       coefficient straddles two half-subblock positions on the test channel.
+       A smoothed crossing reached 93.3 % but moved the reference paper's
+       worked case from 128 to 136 and was not adopted.
+   * - First-estimate placement at low prefix margin (``top/acquisition_from_search``)
+     - At N 1,024 and 20 dB the single-symbol first estimate, on the half-subblock
+       grid, can leave windows 4 samples inside the ISI when the backoff is only
+       B/2. At N 256, L 8 and 5 dB the prefix correlation (about 0.58 squared)
+       stays below the default threshold of 0.75, so the first region keeps
+       reporting no ISI-free position and no frame is demodulated.
+   * - Two frames skipped after lock at N 4,096 with K 2 (``top/evm_n4096``)
+     - Acquisition reports the preamble when the plateau ends and the first
+       estimate follows one region later, after window control has already
+       scheduled the next frame. The test expects one skipped frame. The EVM
+       of -49.2 dB meets the -42 dB target in the same run.
+   * - 1024-QAM decisions next to subcarrier 0 (``top/hard_decisions_all_modulations``)
+     - Listed until the slope removal across subcarrier 0 has passed this test
+       in the full top-level run.
+   * - Correlator CFO estimate at signal loss
+     - A region at the onset of silence can deliver a CFO estimate marked valid
+       from the average while its own subblocks are silent. Reacquisition
+       measures the residual against the increment in force, so the receiver
+       recovers, but such an estimate shifts the held increment by up to
+       0.5·2^-k of a subcarrier spacing.
+   * - Output buffer proof bounded at beat level
+     - Symbol admission, drop outcome and header order are proved without a
+       bound, but the claims that each symbol leaves complete with TLAST on its
+       last beat are bounded at 26 to 32 cycles (``make formal``), which
+       covers no whole symbol.
+   * - Acquisition bound measured in AWGN only
+     - The timing error bound N/32 + 8 was measured without multipath, which
+       delays the estimate by about half the delay spread. A noiseless
+       N 4,096 run measured an error of 161, inside the N/16 widening of the
+       first region but outside that bound.
+   * - Equivalence with X freedom in some units
+     - Reads past the end of arrays in ``vz_chest`` part-selects and the
+       ``vz_demap`` LLR table, and X constants in the references of several
+       units, let the routed netlist take any value where the RTL gives X
+       (``make pnr``).
+   * - Thin hold margin in ``vz_sbc``
+     - +0.5 ps at the fast corner into a history RAM macro data pin
+       (``make pnr``), below the 10 ps margin that hold repair aims at.
+   * - Hold uncertainty 20 ps
+     - Hold uses a smaller uncertainty than setup because jitter does not act
+       on a hold check. With 50 ps the hold repair of ``vz_report`` ran out of
+       buffers.
+   * - Layout of the large build not run
+     - ``make pnr`` takes the small build unit by unit. The large build is
+       synthesized and timed whole (``make synth``) but not laid out.
+   * - Move field saturates at ±127 samples
+     - A larger offset change happens only at lock (not demodulated) and at a
+       change of N, L or B, where the channel estimator restarts from the
+       preamble.
+   * - Channel estimate across subcarrier 0 on dispersive channels
+     - The slope removed before interpolating across subcarrier 0 is the
+       mean-delay slope, so a strongly dispersive channel keeps some curvature
+       error there.
+   * - Cold-start convergence under clock drift
+     - From a cold start with drift, the second-order trackers take about 13
+       symbols to settle. Until then band-edge EVM at N 4,096 is near -20 dB.
+   * - Output buffer does not repair a symbol without EOS
+     - A symbol whose end never arrives is flagged by an assertion only. The
+       units in front of the buffer always close a symbol.
+   * - Top-level selection runs under Verilator
+     - The event simulator runs the top-level selection about five times
+       slower than Verilator, past the time budget of a landing. Unit tests
+       run on both.

@@ -1,0 +1,134 @@
+# Vicenza-OFDMRX
+
+Vicenza-OFDMRX is an OFDM inner receiver for a fixed-wireless baseband ASIC.
+It takes time-domain samples from up to four antennas and delivers 6-bit
+max-log soft bits on one AXI4-Stream port and a per-symbol report (timing,
+delay spread, CFO, SNR) on a second. It measures each link's delay spread by
+cyclic-prefix subblock correlation and follows changes of prefix, FFT size,
+pilot spacing and modulation at a frame boundary without losing lock. The RTL
+is Verilog-2005 for one 384 MHz clock on ASAP7.
+
+## Block diagram
+
+```
+ adc_valid/i/q                                               sb_* (AXI4-Stream soft bits)
+     |                                                          ^
+     v                                                          |
+ vz_input --TD bus--+--> vz_sbc (delay line, subblock banks) -+ |
+ (align, DC, power, |      | taps N/2, N                      | |
+  clip, NCO)        |      v                                  | |
+                    |    vz_acq --found/check--> vz_seq       | |
+                    |                              |          | |
+                    +--> vz_win <--estimates-------+----------+ |
+                          | windows + descriptors               |
+                          v                                     |
+                        vz_fft --FD bus--> vz_chest --> vz_mrc --> vz_demap --> vz_obuf
+                                              | SNR                          
+                                              +-------> vz_report ----------> rp_* (reports)
+ apb_* <--> vz_regs, vz_stats, vz_irq --> irq
+```
+
+## Features
+
+- Large build (four antennas, N up to 4,096) and small build (two antennas,
+  N up to 2,048) from one RTL, selected by `NUM_ANT` and `LOG2_NMAX`.
+- Run-time FFT sizes 256 to 4,096, prefix L from B to N/4 in steps of 8,
+  subblock B of 8, 16 or 32, pilot spacing 6, 12 or 24, QPSK to 1024-QAM.
+- Preamble acquisition with plateau midpoint timing and coarse CFO.
+- Subblock correlation with two banks offset by B/2, moving average over 1 to
+  16 symbols, threshold and maximum without division or square root, and
+  fractional CFO from the ISI-free subblocks.
+- Window placement inside the ISI-free region with a programmable backoff and
+  one-sample schedule moves.
+- Radix-2² single-path delay feedback FFT, antenna-interleaved, with block
+  floating point and natural-order output at constant latency.
+- Staggered-pilot channel estimation with time and frequency interpolation,
+  common-phase and timing-slope tracking and noise-variance estimation.
+- Maximum-ratio combining with post-combining SINR and SINR-scaled LLRs.
+- Symbol-granular output buffer that drops whole symbols with a flag.
+- Configuration applied at a named frame with a tag carried through every unit.
+- APB4 registers with shadow configuration, statistics and one interrupt.
+
+## Repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | design sources, include files, file lists `vz_ofdmrx_large.f` and `vz_ofdmrx_small.f` |
+| `rtl/macros/` | simulation models of the ASAP7 RAM macros used by the RAM wrappers |
+| `dv/` | reference model, unit and top-level testbenches, bound checkers, mutant table |
+| `formal/` | SymbiYosys proofs |
+| `doc/` | specification, interface, design review and verification plan |
+| `syn/`, `pnr/` | constraints and layout configuration |
+| `sw/` | register header |
+| `tools/` | commands of the simulator, synthesis, layout and equivalence tools, with versions |
+
+## Memories
+
+The RAMs above 4,096 bits are tiled from ASAP7 RAM macros by the wrappers in
+`rtl/common/`. The table gives each RAM as entries by bits.
+
+| RAM | Large build | Small build |
+|---|---|---|
+| delay line (`vz_sbc`) | 4,096 × 128 | 2,048 × 64 |
+| correlator history (`vz_sbc`) | 4,208 × 69 | 2,160 × 69 |
+| correlator running sums (`vz_sbc`) | 263 × 176 | 135 × 176 |
+| FFT stage delays (`vz_fft`) | 2,048 to 32 × 153, seven lines | 1,024 to 64 × 79, five lines |
+| FFT reorder (`vz_fft`) | 8,192 × 144 | 4,096 × 72 |
+| channel estimates (`vz_chest`) | 2,048 × 128 | 1,024 × 64 |
+| output buffer (`vz_obuf`) | 1,859 × 174 | 1,062 × 174 |
+| report early halves (`vz_report`) | 33 × 157 | flip-flops |
+| total of all RAMs and FIFOs | 3.28 Mbit | 1.02 Mbit |
+
+## Measured results
+
+Each figure was measured by the make target named beside it. Top-level tests
+run under Verilator.
+
+| Requirement | Target | Measured | Target run |
+|---|---|---|---|
+| Window in the ISI-free region (N 1,024, L 256, B 16, 15-path channel, 15 dB, 256 symbols) | ≥ 99 % | 100 % | `make test-sbcwin` (`window_and_spread_figures`) |
+| Delay spread in [reference, reference + B] after four-symbol averaging | ≥ 95 % | 86.2 % (missed) | `make test-sbc` (`target_figures`) |
+| Worked case of the reference paper (delay spread 128) | ISI region of 8 subblocks | 8 subblocks | `make test-sbc` (`worked_case`) |
+| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -52.5 dB small, -55.7 dB large | `make test-top` (`evm_n256`) |
+| Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -49.2 dB (test fails on a frame-skip count) | `make test-top` (`evm_n4096`) |
+| Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled | passes, 40 frames on the small build | `make test-top VZ_TOP_LONG=1` (`reconfiguration_run`) |
+| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | passes at N 256, L 8 (the largest N runs only in the long selection, not yet run) | `make test-top` (`throughput_decoder_stalls`) |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +128 ps, worst hold +0.5 ps | `make pnr` |
+| Full large build, synthesis estimate | no negative slack | +28 ps, 244,289 cells | `make synth` |
+| Line and branch coverage of the units | ≥ 90 % | 99.3 % lines, 98.6 % branches (top level not included) | `make coverage` |
+
+The known issues, including the missed delay-spread target and the failing
+top-level tests, are listed in `doc/known_issues.rst`. Layout figures per
+unit are in `syn/results.rst`, formal results in `formal/README.rst` and
+mutant results in `doc/mutants.rst`.
+
+## Use
+
+The test command is:
+
+```
+make test
+```
+
+It runs the reference-model self-tests, every unit testbench on the event
+simulator and the top-level selection under Verilator, and ends with a line
+of passed and failed counts. Tests listed in `dv/known_failures.txt` are
+reported as known issues and do not fail the target. The other targets are
+listed below.
+
+| Target | Function |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
+| `make test-<unit>` | one unit (`SIM=verilator` for Verilator) |
+| `make formal` | SymbiYosys proofs of the output buffer and FIFO |
+| `make mutants` | the mutant table, each fault applied to a copy and run against its test |
+| `make coverage` | line and branch coverage under Verilator |
+| `make synth` | full large build synthesized and timed at the slow corner |
+| `make pnr` | the small build unit by unit: synthesis, layout, equivalence and gate-level reset run |
+
+`make pnr` runs the small build unit by unit from one layout configuration
+(`pnr/config.mk`) and one SDC (`syn/vz_ofdmrx.sdc`). `.ci/run` installs the
+Python packages into `build/venv` and runs lint, test, elab, formal and
+mutants. The commands of the flow's own tools are in `tools/`, and
+`tools/README.rst` lists their versions and which tool runs each step.
