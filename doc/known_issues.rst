@@ -35,9 +35,6 @@ reported by ``make test`` without failing it.
        estimate follows one region later, after window control has already
        scheduled the next frame. The test expects one skipped frame. The EVM
        of -49.2 dB meets the -42 dB target in the same run.
-   * - 1024-QAM decisions next to subcarrier 0 (``top/hard_decisions_all_modulations``)
-     - Listed until the slope removal across subcarrier 0 has passed this test
-       in the full top-level run.
    * - Correlator CFO estimate at signal loss
      - A region at the onset of silence can deliver a CFO estimate marked valid
        from the average while its own subblocks are silent. Reacquisition
