@@ -11,6 +11,7 @@ include tools/tools.mk
 include tools/flow.mk
 include dv/coverage.mk
 include formal/formal.mk
+include dv/mutants/mutants.mk
 
 .DEFAULT_GOAL := all
 

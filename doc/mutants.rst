@@ -1,0 +1,350 @@
+=============================
+Vicenza-OFDMRX Mutant Results
+=============================
+
+.. sectnum::
+
+Each row below is a deliberate one-line fault in the RTL, applied to a copy of
+the checkout under ``build/mutants/<id>`` and never to the product, to show
+that the unit tests notice when a line changes.
+
+Method
+======
+
+``dv/mutants/draw.py`` lists the lines of each unit where one of its fault
+operators applies, splits them into control and datapath lines, and draws them
+once with ``shuf`` from a fixed seed, half from control logic. Every row of
+``dv/mutants/mutants.tsv`` holds the old text, the new text and the test that
+is expected to catch the fault. The table now holds 27 rows.
+
+``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``tools`` and the Makefile,
+replaces the line in the copy and runs the row's test target there. A mutant
+is killed when a test fails, the simulator stops on an assertion or the
+testbench's cycle watchdog fires. A copy that does not build and a wall-clock
+time-out are no kill. A survivor is settled in one of three ways:
+
+* a new directed test in the unit's test module, with expected values from
+  the unit's model, that passes on the design and fails on the mutant,
+* an equivalence proof in ``dv/mutants/eqy/<id>.eqy`` that passes,
+* a waiver with a written reason in ``dv/mutants/waivers.tsv``, for at most
+  two rows.
+
+No design is weakened so that a fault gets caught.
+
+Equivalence Proofs
+==================
+
+A proof compares the unit, or the submodule that holds the line, in the
+design (gold) with the mutant copy (gate). The RAM wrappers are replaced by
+``dv/mutants/eqy/vz_ram_ports.v``, which passes the enables, and the address
+and write data only while enabled, to a black box whose read data is a free
+input. Registers that start without a reset value are undefined in gold, and
+gate must equal gold wherever gold is defined, so every output after a reset
+is compared.
+
+The mutated register is left unmatched, and the partitions that read it are
+amended with the control registers that decide when it is read. Each partition
+is proved by sby with ``abc pdr``. The ``sat`` strategy of eqy is not used,
+because it passed a control case (``in_valid_a`` and ``in_sos_a`` both reset
+to one in the output buffer) that ``abc pdr`` refutes.
+
+The table lists the proofs.
+
+===  ===============================  ========================  ====================================
+Id   Proof scope                      Parameters                Argument
+===  ===============================  ========================  ====================================
+8    ``vz_win_est``                   none                      ``fill_q`` is read in ST_E5 and
+                                                                ST_E6 only, and ST_E4 writes it on
+                                                                every path into them
+18   ``vz_obuf``                      LOG2_NMAX 8               ``in_valid_a`` is read through
+                                                                ``take``, which needs ``in_sos_a``
+                                                                or ``keep``, both zero until the
+                                                                first clock after reset
+25   ``vz_fft_reorder``               NUM_ANT 2, LOG2_NMAX 11   ``rd_first`` reaches an enabled RAM
+                                                                read only through ``rd_act``, and
+                                                                the start that sets ``rd_act``
+                                                                loads ``rd_first``
+===  ===============================  ========================  ====================================
+
+Results
+=======
+
+The table gives every row with its result. The results come from one ``make mutants`` run over all twelve units on the
+checkout at commit ``b80f1b8``, with the working-tree change of
+``rtl/acq/vz_acq_metric.v`` (``m5_metric`` gated by a nonzero R) then present.
+Rows 6, 11, 13 and 24 were not judged in that run, because later commits
+moved their lines, and the result of the first run of rows 1 to 24, made
+before those commits, is given with them. File paths
+are relative to ``rtl``, and a killed row names the tests that failed or the
+assertion that stopped the simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 7 8 18 22 22 25 14
+
+   * - Id
+     - Unit
+     - Class
+     - File:line
+     - Old text
+     - New text
+     - Test that catches it
+     - Result
+   * - 1
+     - input
+     - control
+     - input/vz_input.v:167
+     - ``if (!rst_n) ovf_q <= {NUM_ANT{1'b0}};``
+     - ``if (!rst_n) ovf_q <= {NUM_ANT{1'b1}};``
+     - ``test-input TB_RUNS=small``: td_framing_skew, disabled_antennas and 4 more
+     - killed
+   * - 2
+     - input
+     - datapath
+     - input/vz_input.v:547
+     - ``assign lop_cond  = (|ant_en_q) & (&(below | ~ant_en_q)) & (reg_lop_level != 16'd0);``
+     - ``assign lop_cond  = (|ant_en_q) & (&(below | ~ant_en_q)) & (reg_lop_level == 16'd0);``
+     - ``test-input TB_RUNS=small``: dc_power_clip_lop
+     - killed
+   * - 3
+     - acq
+     - control
+     - acq/vz_acq.v:143
+     - ``grp_full_q <= 1'b0;``
+     - ``grp_full_q <= 1'b1;``
+     - ``test-acq TB_RUNS=small``: n_change_confirmed, reset_and_search_restart and 1 more
+     - killed
+   * - 4
+     - acq
+     - control
+     - acq/vz_acq.v:462
+     - ``if (run_q == {RUN_W{1'b0}}) begin``
+     - ``if (run_q != {RUN_W{1'b0}}) begin``
+     - ``test-acq TB_RUNS=small``: search_sweep, n_change_confirmed and 4 more
+     - killed
+   * - 5
+     - acq
+     - datapath
+     - acq/vz_acq_metric.v:63
+     - ``norm_shift = {SHIFT_W{1'b0}};``
+     - ``norm_shift = {SHIFT_W{1'b1}};``
+     - ``test-acq TB_RUNS=small``: weak_input
+     - killed
+   * - 6
+     - win
+     - control
+     - win/vz_win_est.v:324
+     - ``first_case_q <= r_first_q && !step_done;``
+     - ``first_case_q <= r_first_q || !step_done;``
+     - ``test-win TB_RUNS=small``
+     - line gone, not judged (first run: killed)
+   * - 7
+     - win
+     - control
+     - win/vz_win_fwd.v:145
+     - ``else if (active_q && abort_q)``
+     - ``else if (active_q || abort_q)``
+     - ``test-win TB_RUNS=small``: track_basic, drift_slips and 11 more
+     - killed
+   * - 8
+     - win
+     - datapath
+     - win/vz_win_est.v:222
+     - ``fill_q         <= 1'b0;``
+     - ``fill_q         <= 1'b1;``
+     - ``test-win TB_RUNS=small``
+     - proved equivalent
+   * - 9
+     - seq
+     - control
+     - seq/vz_seq.v:223
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-seq TB_RUNS=small``: commit_race, commit_replace and 7 more
+     - killed
+   * - 10
+     - seq
+     - datapath
+     - seq/vz_seq.v:172
+     - ``app_time_q <= next_pre_q - APP_LEAD[TIME_W-1:0];``
+     - ``app_time_q <= next_pre_q + APP_LEAD[TIME_W-1:0];``
+     - ``test-seq TB_RUNS=small``: commit_race, stranded_pending
+     - killed
+   * - 11
+     - chest
+     - control
+     - chest/vz_chest_stats.v:267
+     - ``pc_count <= {(LAG_AW+1){1'b0}};``
+     - ``pc_count <= {(LAG_AW+1){1'b1}};``
+     - ``test-chest TB_RUNS=small``
+     - line gone, not judged (first run: survived, waived)
+   * - 12
+     - chest
+     - control
+     - chest/vz_chest_est.v:685
+     - ``else if (wr_go) wr_pend <= 1'b0;``
+     - ``else if (wr_go) wr_pend <= 1'b1;``
+     - ``test-chest TB_RUNS=small``: assertion vz_chest_sva.sv:58
+     - killed
+   * - 13
+     - chest
+     - datapath
+     - chest/vz_chest_interp.v:116
+     - ``wp    <= wp + 1'b1;``
+     - ``wp    <= wp + 1'b0;``
+     - ``test-chest TB_RUNS=small``
+     - line gone, not judged (first run: killed)
+   * - 14
+     - mrc
+     - control
+     - mrc/vz_mrc.v:309
+     - ``v_m5 <= v_m4 & last_m4;``
+     - ``v_m5 <= v_m4 | last_m4;``
+     - ``test-mrc TB_RUNS=small``: random_symbols, disabled_antennas and 3 more
+     - killed
+   * - 15
+     - mrc
+     - datapath
+     - mrc/vz_mrc.v:306
+     - ``v_m5      <= 1'b0;``
+     - ``v_m5      <= 1'b1;``
+     - ``test-mrc TB_RUNS=small``: symbol_at_reset_release
+     - killed
+   * - 16
+     - demap
+     - control
+     - demap/vz_demap.v:460
+     - ``dm_eos   <= 1'b0;``
+     - ``dm_eos   <= 1'b1;``
+     - ``test-demap TB_RUNS=small``: assertion vz_demap_sva.sv:40
+     - killed
+   * - 17
+     - demap
+     - datapath
+     - demap/vz_demap_lane.v:164
+     - ``assign saturate = over_s15 | (&low_s15);``
+     - ``assign saturate = over_s15 & (&low_s15);``
+     - ``test-demap TB_RUNS=small``: llr_every_modulation, llr_against_float_maxlog and 5 more
+     - killed
+   * - 18
+     - obuf
+     - control
+     - obuf/vz_obuf.v:108
+     - ``in_valid_a   <= 1'b0;``
+     - ``in_valid_a   <= 1'b1;``
+     - ``test-obuf TB_RUNS=small``
+     - proved equivalent
+   * - 19
+     - obuf
+     - datapath
+     - obuf/vz_obuf.v:51
+     - ``(LOG2_NMAX == 11) ? 1596 :``
+     - ``(LOG2_NMAX != 11) ? 1596 :``
+     - ``test-obuf TB_RUNS=small``: stalls_of_2048_no_drop, stall_before_largest_symbol and 2 more
+     - killed
+   * - 20
+     - report
+     - control
+     - report/vz_report.v:201
+     - ``end else if ((emit & emit_snr) | (running & snr_stale)) begin``
+     - ``end else if ((emit | emit_snr) | (running & snr_stale)) begin``
+     - ``test-report TB_RUNS=small``: reports_without_snr
+     - killed
+   * - 21
+     - report
+     - datapath
+     - report/vz_report.v:319
+     - ``rp_tuser[RPU_ABORT_BIT] <= 1'b1;``
+     - ``rp_tuser[RPU_ABORT_BIT] <= 1'b0;``
+     - ``test-report TB_RUNS=small``: soft_reset_close_out
+     - killed
+   * - 22
+     - regs
+     - control
+     - regs/vz_regs.v:517
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``test-regs TB_RUNS=small``: test_commit_replace_and_apply, test_commit_meets_apply and 3 more
+     - killed
+   * - 23
+     - regs
+     - datapath
+     - regs/vz_regs.v:477
+     - ``assign err_l     = n_ok & b_ok & ((shd_l_q < l_min) | (shd_l_q > l_max));``
+     - ``assign err_l     = n_ok & b_ok & ((shd_l_q < l_min) | (shd_l_q >= l_max));``
+     - ``test-regs TB_RUNS=small``: test_commit_legal_illegal, test_commit_replace_and_apply and 2 more
+     - killed
+   * - 24
+     - common
+     - control
+     - common/vz_fifo.v:51
+     - ``count <= count + {{ADDR_W{1'b0}}, push} - {{ADDR_W{1'b0}}, pop};``
+     - ``count <= count + {{ADDR_W{1'b1}}, push} - {{ADDR_W{1'b0}}, pop};``
+     - ``test-common TB_RUNS=deep``
+     - line gone, not judged (first run: killed)
+   * - 25
+     - fft
+     - control
+     - fft/vz_fft_reorder.v:262
+     - ``rd_first <= {ADDR_W{1'b0}};``
+     - ``rd_first <= {ADDR_W{1'b1}};``
+     - ``test-fft TB_RUNS=small``
+     - proved equivalent
+   * - 26
+     - fft
+     - control
+     - fft/vz_fft_reorder.v:266
+     - ``rd_count <= rd_count + 1'b1;``
+     - ``rd_count <= rd_count + 1'b0;``
+     - ``test-fft TB_RUNS=small``: sizes_random_and_tones, size_sequence_short_prefix and 4 more
+     - killed
+   * - 27
+     - fft
+     - datapath
+     - fft/vz_fft_stage.v:55
+     - ``assign rot_now = (RADIX4 == 1) & pos_now[POS_W-1];``
+     - ``assign rot_now = (RADIX4 != 1) & pos_now[POS_W-1];``
+     - ``test-fft TB_RUNS=small``: sizes_random_and_tones, size_sequence_short_prefix and 4 more
+     - killed
+
+Survivors
+=========
+
+The first simulation runs left six survivors. Their handling is as follows.
+
+* Row 5 (acquisition). The normalization shift of R is zero when R stays
+  below 2^17, and the mutant turns it into 31, which clears the mantissas and
+  marks every group above the threshold. No test drove a level that low. The
+  new test ``weak_input`` plays preambles of about 6 LSB RMS (N 256 and 512),
+  checks that R stays below 2^17 over the stream, and compares every threshold
+  decision and every ``acq_found`` event with the model. On the mutant no
+  preamble is found.
+* Row 8 (window control). Proved equivalent (see the proofs above).
+* Row 11 (channel estimator). Waived in ``dv/mutants/waivers.tsv``. The
+  line has since moved (from 267 to 295), so the row is no longer judged. The
+  reset value of ``pc_count`` is
+  read only by the pilot pair of an item that reaches the statistics before
+  the first symbol start after reset. The front end takes items only from a
+  symbol start on, the start item is antenna 0, and the start clears
+  ``pc_count``. An eqy proof on ``vz_chest`` (NUM_ANT 2, LOG2_NMAX 8 and 11)
+  has to carry the 13-stage control pipeline from the FFT input, and its one
+  open partition (``u_stats.pair_t4``) ended in a time-out under ``abc pdr``
+  after 9 minutes.
+* Row 15 (combiner). With ``v_m5`` reset to one, ``v_m5b`` is high for one
+  clock after reset and passes the subcarrier combined last before the reset,
+  if it was data and a data symbol starts on the first clock after the reset.
+  The new test ``symbol_at_reset_release`` cuts a data symbol after a data
+  subcarrier, resets, and starts the next symbol on that clock. The design
+  combines it exactly, and the mutant sends one extra subcarrier.
+* Row 18 (output buffer). Proved equivalent.
+* Row 25 (FFT reorder). Proved equivalent.
+
+Running
+=======
+
+``make mutants`` runs the rows of the units in ``MUTANT_UNITS`` (default all
+units of the table) with two simulations at a time, runs the proof of a
+survivor that has one, and fails on any survivor that is neither proved nor
+waived and on any row that does not build. ``make mutants-eqy`` runs the
+proofs alone and fails unless every one passes. The results are written to
+``build/mutants/results.tsv`` and ``build/mutants/proofs.tsv``.
