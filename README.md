@@ -89,7 +89,7 @@ run under Verilator.
 | Window in the ISI-free region (N 1,024, L 256, B 16, 15-path channel, 15 dB, 256 symbols) | ≥ 99 % | 100 % | `make test-sbcwin` (`window_and_spread_figures`) |
 | Delay spread in [reference, reference + B] after four-symbol averaging | ≥ 95 % | 86.2 % (missed) | `make test-sbc` (`target_figures`) |
 | Worked case of the reference paper (delay spread 128) | ISI region of 8 subblocks | 8 subblocks | `make test-sbc` (`worked_case`) |
-| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -52.5 dB small, -55.7 dB large | `make test-top` (`evm_n256`) |
+| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -52.2 dB small, -55.8 dB large | `make test-top` (`evm_n256`) |
 | Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -49.2 dB (test fails on a frame-skip count) | `make test-top` (`evm_n4096`) |
 | Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled | passes, 40 frames on the small build | `make test-top VZ_TOP_LONG=1` (`reconfiguration_run`) |
 | Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | passes at N 256, L 8 (the largest N runs only in the long selection, not yet run) | `make test-top` (`throughput_decoder_stalls`) |
