@@ -15,7 +15,7 @@ Method
 operators applies, splits them into control and datapath lines, and draws them
 once with ``shuf`` from a fixed seed, half from control logic. Every row of
 ``dv/mutants/mutants.tsv`` holds the old text, the new text and the test that
-is expected to catch the fault. The table now holds 27 rows.
+is expected to catch the fault. The table holds 30 rows.
 
 ``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``tools`` and the Makefile,
 replaces the line in the copy and runs the row's test target there. A mutant
@@ -72,9 +72,10 @@ Results
 The table gives every row with its result. The results come from one ``make mutants`` run over all twelve units on the
 checkout at commit ``b80f1b8``, with the working-tree change of
 ``rtl/acq/vz_acq_metric.v`` (``m5_metric`` gated by a nonzero R) then present.
-Rows 6, 11, 13 and 24 were not judged in that run, because later commits
-moved their lines, and the result of the first run of rows 1 to 24, made
-before those commits, is given with them. File paths
+Rows 6, 11, 13 and 24 had moved in that run and rows 28 to 30 were not drawn
+yet. Their results come from a second run (``python3 dv/mutants/run.py
+--units sbc,win,chest,common``), in which ``run.py`` finds a line that edits
+above it have moved by its exact text within 40 lines. File paths
 are relative to ``rtl``, and a killed row names the tests that failed or the
 assertion that stopped the simulator.
 
@@ -137,7 +138,7 @@ assertion that stopped the simulator.
      - ``first_case_q <= r_first_q && !step_done;``
      - ``first_case_q <= r_first_q || !step_done;``
      - ``test-win TB_RUNS=small``
-     - line gone, not judged (first run: killed)
+     - killed
    * - 7
      - win
      - control
@@ -177,7 +178,7 @@ assertion that stopped the simulator.
      - ``pc_count <= {(LAG_AW+1){1'b0}};``
      - ``pc_count <= {(LAG_AW+1){1'b1}};``
      - ``test-chest TB_RUNS=small``
-     - line gone, not judged (first run: survived, waived)
+     - waived (see Survivors)
    * - 12
      - chest
      - control
@@ -193,7 +194,7 @@ assertion that stopped the simulator.
      - ``wp    <= wp + 1'b1;``
      - ``wp    <= wp + 1'b0;``
      - ``test-chest TB_RUNS=small``
-     - line gone, not judged (first run: killed)
+     - killed
    * - 14
      - mrc
      - control
@@ -281,7 +282,7 @@ assertion that stopped the simulator.
      - ``count <= count + {{ADDR_W{1'b0}}, push} - {{ADDR_W{1'b0}}, pop};``
      - ``count <= count + {{ADDR_W{1'b1}}, push} - {{ADDR_W{1'b0}}, pop};``
      - ``test-common TB_RUNS=deep``
-     - line gone, not judged (first run: killed)
+     - killed
    * - 25
      - fft
      - control
@@ -306,11 +307,35 @@ assertion that stopped the simulator.
      - ``assign rot_now = (RADIX4 != 1) & pos_now[POS_W-1];``
      - ``test-fft TB_RUNS=small``: sizes_random_and_tones, size_sequence_short_prefix and 4 more
      - killed
+   * - 28
+     - sbc
+     - control
+     - sbc/vz_sbc_hist.v:247
+     - ``h4_valid <= 1'b0;``
+     - ``h4_valid <= 1'b1;``
+     - ``test-sbc TB_RUNS=small``
+     - waived (see Survivors)
+   * - 29
+     - sbc
+     - control
+     - sbc/vz_sbc_rgn.v:269
+     - ``wr_ptr <= {QPTR_W{1'b0}};``
+     - ``wr_ptr <= {QPTR_W{1'b1}};``
+     - ``test-sbc TB_RUNS=small``
+     - killed
+   * - 30
+     - sbc
+     - datapath
+     - sbc/vz_sbc_norm.v:40
+     - ``assign mag_any = mag_a | mag_b | mag_c | mag_d;``
+     - ``assign mag_any = mag_a & mag_b | mag_c | mag_d;``
+     - ``test-sbc TB_RUNS=small``
+     - killed
 
 Survivors
 =========
 
-The first simulation runs left six survivors. Their handling is as follows.
+The simulation runs left seven survivors. Their handling is as follows.
 
 * Row 5 (acquisition). The normalization shift of R is zero when R stays
   below 2^17, and the mutant turns it into 31, which clears the mantissas and
@@ -326,7 +351,8 @@ The first simulation runs left six survivors. Their handling is as follows.
   read only by the pilot pair of an item that reaches the statistics before
   the first symbol start after reset. The front end takes items only from a
   symbol start on, the start item is antenna 0, and the start clears
-  ``pc_count``. An eqy proof on ``vz_chest`` (NUM_ANT 2, LOG2_NMAX 8 and 11)
+  ``pc_count``. In the second run the moved line was found again and the
+  row survived and stands waived. An eqy proof on ``vz_chest`` (NUM_ANT 2, LOG2_NMAX 8 and 11)
   has to carry the 13-stage control pipeline from the FFT input, and its one
   open partition (``u_stats.pair_t4``) ended in a time-out under ``abc pdr``
   after 9 minutes.
@@ -337,6 +363,11 @@ The first simulation runs left six survivors. Their handling is as follows.
   subcarrier, resets, and starts the next symbol on that clock. The design
   combines it exactly, and the mutant sends one extra subcarrier.
 * Row 18 (output buffer). Proved equivalent.
+* Row 28 (correlator history). Waived in ``dv/mutants/waivers.tsv``. A reset
+  value of one can cause one stray write of the running-sum RAM just after
+  reset, but the history count starts at zero, so the first symbol of every
+  history epoch writes each running sum before any is read. The argument is
+  by reading the RTL; no equivalence proof was run for this row.
 * Row 25 (FFT reorder). Proved equivalent.
 
 Running
