@@ -31,7 +31,7 @@ severity, the fix, and the unit tests (unit and test name) that cover it.
        Estimates are offsets from the schedule, windows are placed from the
        schedule, and schedule moves are frozen until the average holds only
        symbols of the new configuration.
-     - sbc ``l_change_m16``, win ``prefix_down_up_long_average``
+     - sbc ``l_change_m16``, win ``prefix_down_up_long_average``, top ``reconfiguration_run``
    * - DR2
      - Large build, N 4,096 to 256 at L 8. Reorder reads started late and ran
        at the write rate, so short symbols queued, the descriptor FIFO
@@ -49,7 +49,7 @@ severity, the fix, and the unit tests (unit and test name) that cover it.
      - One application point per frame in time-base units ahead of the
        preamble's correlator region. Configuration and tag are issued there
        to every unit, and later commits apply at the next frame as late.
-     - seq ``commit_race``
+     - seq ``commit_race``, top ``commit_race``
    * - DR4
      - N 1,024 to 512. Acquisition's running sums subtract terms never added,
        R settles at twice its value and every preamble check misses.
@@ -65,7 +65,7 @@ severity, the fix, and the unit tests (unit and test name) that cover it.
      - Each stream completes its beat and closes the packet with TLAST and an
        abort flag before reset. A status bit shows completion. Configuration
        is held in the register block.
-     - obuf and report ``soft_reset_close_out``, regs ``test_soft_reset``, seq ``soft_reset_pending``
+     - obuf and report ``soft_reset_close_out``, regs ``test_soft_reset``, seq ``soft_reset_pending``, top ``soft_reset_mid_packet``
    * - DR6
      - N 1,024, B 16 at 15 dB. The last above-threshold position flips by 8,
        the window jumps with no record, and stored channel estimates carry a
@@ -74,14 +74,14 @@ severity, the fix, and the unit tests (unit and test name) that cover it.
      - Windows are placed from the schedule. Estimates move the schedule by
        at most one sample per symbol (one step at lock), every move is carried
        in the descriptor and applied by the channel estimator.
-     - win ``drift_slips``, chest ``window_moves``
+     - win ``drift_slips``, chest ``window_moves``, top ``drift_schedule_moves``
    * - DR7
      - Large build with two antennas wired. Groups wait for all four
        antennas, FIFOs overflow and lock never holds.
      - high
      - Antenna-enable register taken at search, groups released on enabled
        antennas, disabled slots carry zeros and are excluded.
-     - input ``disabled_antennas``, chest and mrc ``disabled_antennas``
+     - input ``disabled_antennas``, chest and mrc ``disabled_antennas``, top ``enabled_antennas``
    * - DR8
      - N 1,024, D 12. Noise variance of a symbol is complete only at its last
        pilot, a block-exponent change shifts every LLR by 6 dB, and residuals
@@ -98,7 +98,7 @@ severity, the fix, and the unit tests (unit and test name) that cover it.
      - Preamble timed from the midpoint of the above-threshold interval. The
        first region after lock is widened by the stated bound and moves the
        schedule in one step. Demodulation starts at the next preamble.
-     - acq ``search_sweep``, win ``track_basic`` (one-step move at lock)
+     - acq ``search_sweep``, win ``track_basic`` (one-step move at lock), top ``acquisition_from_search`` (fails, listed as a known issue)
    * - DR10
      - 15-path exponential channel with delays under 128. Paths beyond about
        48 samples carry under 1% of the power, so threshold detection cannot
@@ -143,7 +143,7 @@ Each held for the plan and was settled in the specification.
      - At each acquisition the new coarse value is the measured CFO plus the
        increment in use during the measurement, and the loop integrator is
        cleared.
-     - input ``reacquisition_cfo``
+     - input ``reacquisition_cfo``, top ``signal_loss_reacquisition``
    * - SR3
      - N 4,096, L 1,024 with 5 ppm clock drift. A slope measured on symbol s
        and applied from s+1 always trails by one symbol of drift, 0.08 rad at
