@@ -95,7 +95,7 @@ run under Verilator.
 | Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | passes at N 256, L 8 (the largest N runs only in the long selection, not yet run) | `make test-top` (`throughput_decoder_stalls`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +128 ps, worst hold +0.5 ps | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +28 ps, 244,289 cells | `make synth` |
-| Line and branch coverage of the units | ≥ 90 % | 99.3 % lines, 98.6 % branches (top level not included) | `make coverage` |
+| Line and branch coverage of the units | ≥ 90 % | 99.3 % lines, 98.6 % branches over the unit testbenches, measured before the last channel-estimator, acquisition and correlator changes; top level not included | `make coverage` |
 
 The known issues, including the missed delay-spread target and the failing
 top-level tests, are listed in `doc/known_issues.rst`. Layout figures per
