@@ -143,7 +143,11 @@ with Verilator 5.052 and seed 1, which runs both builds of every unit and the
 five wrapper and two CORDIC parameter sets. Every unit's tests passed, with
 ``sbc/target_figures`` reported as its listed known issue. The top-level
 tests were not part of this run, so ``rtl/top/`` has no data, no cover point
-is measured, and the target fails on these two counts alone.
+is measured, and the target fails on these two counts alone. The run was
+made before the last changes to the channel estimator (slope removal across
+subcarrier 0), the acquisition (silent input) and the correlator (M taken at
+the region strobe), so those folders' figures are not current. Coverage is
+not part of the continuous-integration run yet.
 
 The table gives the figures per design folder after exclusions. A folder's
 files are counted from every testbench that instantiates them (``rtl/win/``
