@@ -2,87 +2,5 @@
 // vz_ofdmrx_large.f : source list of the large build
 // =============================================================================
 
-+incdir+include
-
-// RAM macro simulation models (black boxes in synthesis)
-macros/fakeram7_2048x39.v
-macros/fakeram7_256x32.v
-macros/fakeram7_64x256.v
-macros/fakeregfile_128x64.v
-
-// common wrappers
-common/vz_cordic.v
-common/vz_fifo.v
-common/vz_ram_dp.v
-common/vz_ram_sp.v
-common/vz_reset_sync.v
-
-// input
-input/vz_input.v
-
-// acq
-acq/vz_acq.v
-acq/vz_acq_metric.v
-
-// sbc
-sbc/vz_sbc.v
-sbc/vz_sbc_bank.v
-sbc/vz_sbc_dline.v
-sbc/vz_sbc_eval.v
-sbc/vz_sbc_hist.v
-sbc/vz_sbc_norm.v
-sbc/vz_sbc_rgn.v
-
-// win
-win/vz_win.v
-win/vz_win_est.v
-win/vz_win_fwd.v
-win/vz_win_sched.v
-
-// seq
-seq/vz_seq.v
-
-// fft
-fft/vz_fft.v
-fft/vz_fft_bfp.v
-fft/vz_fft_delay_rf.v
-fft/vz_fft_delay_sp.v
-fft/vz_fft_halve.v
-fft/vz_fft_reorder.v
-fft/vz_fft_stage.v
-fft/vz_fft_twiddle.v
-fft/vz_fft_twiddle_rom.v
-
-// chest
-chest/vz_chest.v
-chest/vz_chest_est.v
-chest/vz_chest_exprom.v
-chest/vz_chest_interp.v
-chest/vz_chest_log2.v
-chest/vz_chest_logrom.v
-chest/vz_chest_sinrom.v
-chest/vz_chest_stats.v
-chest/vz_chest_track.v
-
-// mrc
-mrc/vz_mrc.v
-
-// demap
-demap/vz_demap.v
-demap/vz_demap_lane.v
-
-// obuf
-obuf/vz_obuf.v
-obuf/vz_obuf_beats.v
-
-// report
-report/vz_report.v
-
-// regs
-regs/vz_irq.v
-regs/vz_regs.v
-regs/vz_stats.v
-
-// top
-top/vz_ofdmrx.v
+-F vz_ofdmrx.f
 top/vz_ofdmrx_large.v
