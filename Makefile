@@ -35,7 +35,8 @@ sim_of   = $(if $(filter top,$(1)),$(TOP_SIM),$(SIM))
 test:
 	rm -rf build/test/*/$(SIM)_* build/test/top/$(TOP_SIM)_*
 	$(MAKE) -k --no-print-directory test-model $(addprefix test-,$(UNITS)); \
-	  status=$$?; $(PYTHON) dv/bin/summary.py --sim $(SIM) model $(filter-out top,$(UNITS)) \
+	  status=$$?; $(PYTHON) dv/bin/summary.py --sim $(SIM) \
+	  $(if $(SIM_FAIL_PATTERN),--fail-pattern '$(SIM_FAIL_PATTERN)') model $(filter-out top,$(UNITS)) \
 	  top@$(TOP_SIM); exit $$status
 
 # Reference model self-tests

@@ -27,6 +27,45 @@ def load_known():
     return known
 
 
+def judge(run_dir, unit, known, fail_pattern=""):
+    """Counts of one run folder: (passed, known failures, problems, notes)."""
+    run = run_dir.name
+    results = run_dir / "results.xml"
+    rc_file = run_dir / "sim.rc"
+    log = run_dir / "sim.log"
+    rc = rc_file.read_text().strip() if rc_file.exists() else None
+    passed = known_failed = 0
+    problems = []
+    notes = []
+
+    if not results.exists():
+        problems.append(f"{run}: no results file (simulator exit {rc or 'unknown'}, "
+                        f"see {log})")
+        return passed, known_failed, problems, notes
+    if rc not in (None, "0"):
+        problems.append(f"{run}: simulator exit {rc} (assertion or error, see {log})")
+    if fail_pattern and log.exists() and fail_pattern in log.read_text(errors="replace"):
+        problems.append(f"{run}: a concurrent assertion failed (see {log})")
+
+    count = 0
+    for case in ET.parse(results).getroot().iter("testcase"):
+        count += 1
+        name = f"{unit}/{case.get('name')}"
+        bad = case.find("failure") is not None or case.find("error") is not None
+        if not bad:
+            passed += 1
+            if name in known:
+                notes.append(f"NOTE {run}: {name} is listed as a known issue but passed")
+        elif name in known:
+            known_failed += 1
+            notes.append(f"KNOWN ISSUE {run}: {name}: {known[name]}")
+        else:
+            problems.append(f"{run}: {name} failed")
+    if count == 0:
+        problems.append(f"{run}: results file holds no test case")
+    return passed, known_failed, problems, notes
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
@@ -38,40 +77,14 @@ def main():
     known = load_known()
     passed = known_failed = 0
     problems = []
-
     for result in args.results:
-        path = pathlib.Path(result)
-        run = path.parent.name
-        if not path.exists():
-            rc = path.parent / "sim.rc"
-            problems.append(f"{run}: no results file (simulator exit "
-                            f"{rc.read_text().strip() if rc.exists() else 'unknown'}, "
-                            f"see {path.parent / 'sim.log'})")
-            continue
-        rc = path.parent / "sim.rc"
-        if rc.exists() and rc.read_text().strip() != "0":
-            problems.append(f"{run}: simulator exit {rc.read_text().strip()} "
-                            f"(assertion or error, see {path.parent / 'sim.log'})")
-        log = path.parent / "sim.log"
-        if args.fail_pattern and log.exists() and args.fail_pattern in log.read_text(errors="replace"):
-            problems.append(f"{run}: a concurrent assertion failed (see {log})")
-        cases = ET.parse(path).getroot().iter("testcase")
-        count = 0
-        for case in cases:
-            count += 1
-            name = f"{args.unit}/{case.get('name')}"
-            bad = case.find("failure") is not None or case.find("error") is not None
-            if not bad:
-                passed += 1
-                if name in known:
-                    print(f"NOTE {run}: {name} is listed as a known issue but passed")
-            elif name in known:
-                known_failed += 1
-                print(f"KNOWN ISSUE {run}: {name}: {known[name]}")
-            else:
-                problems.append(f"{run}: {name} failed")
-        if count == 0:
-            problems.append(f"{run}: results file holds no test case")
+        run_passed, run_known, run_problems, notes = judge(
+            pathlib.Path(result).parent, args.unit, known, args.fail_pattern)
+        passed += run_passed
+        known_failed += run_known
+        problems += run_problems
+        for note in notes:
+            print(note)
 
     for problem in problems:
         print(f"FAIL {problem}")

@@ -6,9 +6,8 @@
 import argparse
 import pathlib
 import sys
-import xml.etree.ElementTree as ET
 
-from check_results import load_known
+from check_results import judge, load_known
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
@@ -16,6 +15,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
+    parser.add_argument("--fail-pattern", default="",
+                        help="log text that marks a failed assertion")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -28,23 +29,12 @@ def main():
             print(f"{unit}: no run found")
             failed += 1
         for run in runs:
-            results = run / "results.xml"
-            rc = run / "sim.rc"
-            if rc.exists() and rc.read_text().strip() != "0":
-                print(f"{unit}/{run.name}: simulator stopped on an assertion or error")
-                failed += 1
-            if not results.exists():
-                print(f"{unit}/{run.name}: no results file")
-                failed += 1
-                continue
-            for case in ET.parse(results).getroot().iter("testcase"):
-                bad = case.find("failure") is not None or case.find("error") is not None
-                if bad and f"{unit}/{case.get('name')}" in known:
-                    known_failed += 1
-                elif bad:
-                    failed += 1
-                else:
-                    passed += 1
+            run_passed, run_known, problems, _ = judge(run, unit, known, args.fail_pattern)
+            passed += run_passed
+            known_failed += run_known
+            failed += len(problems)
+            for problem in problems:
+                print(f"{unit}/{problem}")
     if known_failed:
         print(f"{known_failed} known issues failed as listed in dv/known_failures.txt")
     print(f"{passed} passed, {failed} failed")
