@@ -144,10 +144,15 @@ K              8      data symbols per frame
 move           8      signed window move since the previous symbol, samples
 flags          8      no ISI-free region, FFT saturation, abort, late
                       configuration, first of a configuration, first after
-                      lock
+                      lock, tracking only (bits 0 to 6 in this order)
 bexp           6      signed block exponent (FFT), combiner exponent after
                       the combiner
 =============  =====  ========================================================
+
+A tracking-only symbol is a data symbol of the frame found at lock that is
+windowed so that the channel estimator's trackers can settle before the first
+demodulated preamble. The channel estimator consumes it and emits no items for
+it, and its report is marked as not demodulated.
 
 .. include:: spec/input.rst
 .. include:: spec/acq.rst

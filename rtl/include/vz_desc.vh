@@ -38,5 +38,6 @@ localparam FLAG_ABORT      = 2;
 localparam FLAG_LATE       = 3;
 localparam FLAG_CFG_NEW    = 4;
 localparam FLAG_LOCK_FIRST = 5;
+localparam FLAG_TRAIN      = 6;
 
 /* verilator lint_on UNUSEDPARAM */
