@@ -277,6 +277,9 @@ module vz_report #(
   assign close   = (state == ST_DRAIN) & ~rp_tvalid & pkt_open;
   assign out_pop = load & (beat == RP_BEATS[1:0] - 2'd1);
 
+  // TUSER of the close-out beat
+  localparam [RP_USER_W-1:0] USER_ABORT = 1 << RPU_ABORT_BIT;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state     <= ST_RUN;
@@ -307,16 +310,14 @@ module vz_report #(
         end
       endcase
 
-      if (load) begin
-        beat      <= out_pop ? 2'd0 : beat + 2'd1;
+      if (load)
+        beat <= out_pop ? 2'd0 : beat + 2'd1;
+
+      // load and close never meet, so one select serves every field
+      if (load | close) begin
         rp_tvalid <= 1'b1;
-        rp_tlast  <= out_pop;
-        rp_tuser  <= {RP_USER_W{1'b0}};
-      end else if (close) begin
-        rp_tvalid <= 1'b1;
-        rp_tlast  <= 1'b1;
-        rp_tuser  <= {RP_USER_W{1'b0}};
-        rp_tuser[RPU_ABORT_BIT] <= 1'b1;
+        rp_tlast  <= close | out_pop;
+        rp_tuser  <= close ? USER_ABORT : {RP_USER_W{1'b0}};
       end else if (xfer) begin
         rp_tvalid <= 1'b0;
       end
@@ -324,10 +325,8 @@ module vz_report #(
   end
 
   always @(posedge clk) begin
-    if (load)
-      rp_tdata <= beat_data;
-    else if (close)
-      rp_tdata <= {RP_DATA_W{1'b0}};
+    if (load | close)
+      rp_tdata <= close ? {RP_DATA_W{1'b0}} : beat_data;
   end
 
 endmodule
