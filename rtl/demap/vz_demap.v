@@ -61,6 +61,7 @@ module vz_demap (
   integer i;
   integer n;
   integer m;
+  integer slot;
 
   // exponent clamp
   function [DESC_BEXP_W-1:0] exp_clamp;
@@ -434,12 +435,16 @@ module vz_demap (
     width     = {1'b0, bits_d[LAST]};
     lane_sel  = 4'd0;
     for (i = 0; i < 2 * LANES; i = i + 1) begin
-      if (i < width) begin
+      if (i < width)
         lane_sel = width - 4'd1 - i[3:0];
-        soft_word[LLR_W*i +: LLR_W] = llr[lane_sel];
-      end else if (i < 2 * width) begin
+      else
         lane_sel = 4'd5 + 2 * width - 4'd1 - i[3:0];
-        soft_word[LLR_W*i +: LLR_W] = llr[lane_sel];
+
+      // select by comparison, so that no lane number reads past the table
+      if (i < 2 * width) begin
+        for (slot = 0; slot < 2 * LANES; slot = slot + 1)
+          if (lane_sel == slot[3:0])
+            soft_word[LLR_W*i +: LLR_W] = llr[slot];
       end
     end
   end
