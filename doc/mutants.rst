@@ -262,7 +262,7 @@ assertion that stopped the simulator.
    * - 22
      - regs
      - control
-     - regs/vz_regs.v:517
+     - regs/vz_regs_cfg.v:153
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``test-regs TB_RUNS=small``: test_commit_replace_and_apply, test_commit_meets_apply and 3 more
@@ -270,7 +270,7 @@ assertion that stopped the simulator.
    * - 23
      - regs
      - datapath
-     - regs/vz_regs.v:477
+     - regs/vz_regs_cfg.v:113
      - ``assign err_l     = n_ok & b_ok & ((shd_l_q < l_min) | (shd_l_q > l_max));``
      - ``assign err_l     = n_ok & b_ok & ((shd_l_q < l_min) | (shd_l_q >= l_max));``
      - ``test-regs TB_RUNS=small``: test_commit_legal_illegal, test_commit_replace_and_apply and 2 more

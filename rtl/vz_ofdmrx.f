@@ -81,6 +81,7 @@ report/vz_report.v
 // regs
 regs/vz_irq.v
 regs/vz_regs.v
+regs/vz_regs_cfg.v
 regs/vz_stats.v
 
 // top

@@ -3,8 +3,9 @@ Registers, Statistics and Interrupt
 
 The control block consists of three modules on ``clk``, all reset by
 ``sys_rst_n`` (the synchronized ``rst_n``). ``vz_regs`` is the APB4 completer.
-It holds the control and parameter registers, the shadow, pending and active
-configuration sets and the soft-reset handshake, and it multiplexes every read.
+It holds the control and parameter registers and the soft-reset handshake, and
+it multiplexes every read. Its submodule ``vz_regs_cfg`` holds the shadow,
+pending and active configuration sets and checks each commit.
 ``vz_stats`` holds the saturating counters and answers reads of its own address
 range. ``vz_irq`` holds the sticky event status and drives the interrupt line.
 Offsets, fields and reset values are defined once in ``vz_regmap.vh``, which

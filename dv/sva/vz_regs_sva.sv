@@ -328,7 +328,7 @@ bind vz_regs vz_regs_sva #(
   .ob_quiet       (ob_quiet),
   .rp_quiet       (rp_quiet),
   .seq_apply      (seq_apply),
-  .commit_ok      (commit_ok),
+  .commit_ok      (u_cfg.commit_ok),
   .reg_srst_req   (reg_srst_req),
   .reg_rx_hold    (reg_rx_hold),
   .reg_act_cfg    (reg_act_cfg),

@@ -7,6 +7,7 @@ TB_MODULE       = test_regs
 TB_DUT          = tb_regs
 TB_FILES        = rtl/common/vz_reset_sync.v \
                   rtl/regs/vz_regs.v \
+                  rtl/regs/vz_regs_cfg.v \
                   rtl/regs/vz_stats.v \
                   rtl/regs/vz_irq.v \
                   dv/sva/vz_regs_sva.sv \

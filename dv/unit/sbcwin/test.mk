@@ -13,6 +13,7 @@ TB_FILES         := rtl/common/vz_ram_sp.v \
                     rtl/macros/fakeram7_256x32.v \
                     rtl/macros/fakeram7_64x256.v \
                     rtl/regs/vz_regs.v \
+                    rtl/regs/vz_regs_cfg.v \
                     rtl/seq/vz_seq.v \
                     rtl/win/vz_win_sched.v \
                     rtl/win/vz_win_est.v \

@@ -9,6 +9,7 @@ TB_RUNS          := small large
 TB_FILES         := rtl/common/vz_fifo.v \
                     rtl/common/vz_ram_dp.v \
                     rtl/regs/vz_regs.v \
+                    rtl/regs/vz_regs_cfg.v \
                     rtl/seq/vz_seq.v \
                     rtl/win/vz_win_sched.v \
                     rtl/win/vz_win_est.v \
