@@ -110,17 +110,17 @@ assertion that stopped the simulator.
    * - 3
      - acq
      - control
-     - acq/vz_acq.v:143
-     - ``grp_full_q <= 1'b0;``
-     - ``grp_full_q <= 1'b1;``
+     - acq/vz_acq.v:132
+     - ``group_full_q <= 1'b0;``
+     - ``group_full_q <= 1'b1;``
      - ``test-acq TB_RUNS=small``: n_change_confirmed, reset_and_search_restart and 1 more
      - killed
    * - 4
      - acq
      - control
-     - acq/vz_acq.v:462
-     - ``if (run_q == {RUN_W{1'b0}}) begin``
-     - ``if (run_q != {RUN_W{1'b0}}) begin``
+     - acq/vz_acq_plateau.v:74
+     - ``if (run_length_q == {RUN_W{1'b0}}) begin``
+     - ``if (run_length_q != {RUN_W{1'b0}}) begin``
      - ``test-acq TB_RUNS=small``: search_sweep, n_change_confirmed and 4 more
      - killed
    * - 5

@@ -22,7 +22,11 @@ input/vz_input.v
 
 // acq
 acq/vz_acq.v
+acq/vz_acq_cfo.v
+acq/vz_acq_check.v
 acq/vz_acq_metric.v
+acq/vz_acq_plateau.v
+acq/vz_acq_sums.v
 
 // sbc
 sbc/vz_sbc.v

@@ -35,6 +35,22 @@ acq_chk_ok          1           out   1 confirmed, 0 missed
 ``acq_pre_time`` and ``acq_cfo_inc`` hold their values until the next
 ``acq_found``. ``acq_chk_ok`` is valid with ``acq_chk_valid``.
 
+Structure
+---------
+
+``vz_acq`` holds the restart control and the group flags, and places the
+submodules listed in the table.
+
+==================  ==============================================================
+Module              Function
+==================  ==============================================================
+``vz_acq_sums``     tap products and the four exact running sums (A0 to A4)
+``vz_acq_metric``   normalized threshold test of each group (M1 to M8)
+``vz_acq_plateau``  run length, run bounds and CFO sum of the plateau
+``vz_acq_check``    preamble check while tracking
+``vz_acq_cfo``      preamble time and coarse CFO of a finished run (E1 to E3)
+==================  ==============================================================
+
 Running sums
 ------------
 

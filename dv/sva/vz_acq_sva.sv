@@ -8,13 +8,8 @@ module vz_acq_sva (
   input wire        seq_search,
   input wire        acq_found,
   input wire        acq_chk_valid,
-  input wire        grp_start,
   input wire [11:0] fill_q,
-  input wire [11:0] half_n,
-  input wire        a3_valid,
-  input wire        a3_clear,
-  input wire [4:0]  busy_q,
-  input wire        launch
+  input wire [11:0] half_n
 );
 
   // found only in search, never two results back to back
@@ -25,11 +20,31 @@ module vz_acq_sva (
   a_chk_track: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     acq_chk_valid |-> !$past(seq_search));
 
-  // fill never passes N/2 and a clear only starts a group
+  // fill never passes N/2
   a_fill_bound: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     fill_q <= half_n);
+
+endmodule
+
+module vz_acq_sums_sva (
+  input wire clk,
+  input wire rst_n,
+  input wire a3_valid,
+  input wire a3_clear
+);
+
+  // a clear only starts a group
   a_clear_valid: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     a3_clear |-> a3_valid);
+
+endmodule
+
+module vz_acq_cfo_sva (
+  input wire       clk,
+  input wire       rst_n,
+  input wire [4:0] busy_q,
+  input wire       launch
+);
 
   // one run in flight through the CORDIC
   a_launch_idle: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -43,11 +58,20 @@ bind vz_acq vz_acq_sva u_vz_acq_sva (
   .seq_search    (seq_search),
   .acq_found     (acq_found),
   .acq_chk_valid (acq_chk_valid),
-  .grp_start     (grp_start),
   .fill_q        ({{(12 - LOG2_NMAX) {1'b0}}, fill_q}),
-  .half_n        ({{(12 - LOG2_NMAX) {1'b0}}, half_n}),
+  .half_n        ({{(12 - LOG2_NMAX) {1'b0}}, half_n})
+);
+
+bind vz_acq_sums vz_acq_sums_sva u_vz_acq_sums_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
   .a3_valid      (a3_valid),
-  .a3_clear      (a3_clear),
+  .a3_clear      (a3_clear)
+);
+
+bind vz_acq_cfo vz_acq_cfo_sva u_vz_acq_cfo_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
   .busy_q        (busy_q),
   .launch        (launch)
 );

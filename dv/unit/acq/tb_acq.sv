@@ -92,8 +92,8 @@ module tb_acq #(
         $fwrite(fd, "F %0d %h %h\n", index, acq_pre_time, acq_cfo_inc);
       if (acq_chk_valid)
         $fwrite(fd, "C %0d %0d\n", index, acq_chk_ok);
-      if (u_dut.m8_valid)
-        $fwrite(fd, "A %0d %h %0d\n", index, u_dut.m8_time, u_dut.m8_above);
+      if (u_dut.metric_valid)
+        $fwrite(fd, "A %0d %h %0d\n", index, u_dut.metric_time, u_dut.metric_above);
     end
   end
 

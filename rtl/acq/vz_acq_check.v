@@ -1,0 +1,98 @@
+// =============================================================================
+// vz_acq_check.v : preamble check while tracking
+// =============================================================================
+
+`include "vz_ports.vh"
+
+module vz_acq_check (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                  seq_search,
+    input wire                  seq_search_start,
+    input wire                  pre_rgn,
+    input wire [`VZ_TIME_W-1:0] pre_sched,
+    input wire [           2:0] pre_ncode,
+    input wire [           7:0] pre_lcode,
+
+    input wire                  metric_valid,
+    input wire                  metric_above,
+    input wire [`VZ_TIME_W-1:0] metric_time,
+    input wire                  run_long,
+
+    output wire chk_valid,
+    output wire chk_ok
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vz_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CHK_SHIFT = ACQ_ERR_SHIFT;
+
+  reg               pending_q;
+  reg               seen_q;
+  reg  [TIME_W-1:0] low_q;
+  reg  [TIME_W-1:0] high_q;
+  reg               valid_q;
+  reg               result_q;
+  reg               load_q;
+  reg  [TIME_W-1:0] sched_q;
+  reg  [TIME_W-1:0] early_q;
+  reg  [TIME_W-1:0] late_q;
+  wire [TIME_W-1:0] pre_n;
+  wire [TIME_W-1:0] low_diff;
+  wire [TIME_W-1:0] high_diff;
+  wire              in_window;
+  wire              past_window;
+
+  assign pre_n       = {{(TIME_W - 1) {1'b0}}, 1'b1} << (LOG2_NMIN + pre_ncode);
+  assign low_diff    = metric_time - low_q;
+  assign high_diff   = high_q - metric_time;
+  assign in_window   = ~low_diff[TIME_W-1] & ~high_diff[TIME_W-1];
+  assign past_window = high_diff[TIME_W-1];
+
+  // window bounds over two cycles after the descriptor
+  always @(posedge clk) begin
+    if (pre_rgn) begin
+      sched_q <= pre_sched;
+      early_q <= pre_n - 1'b1 - (pre_n >> CHK_SHIFT);
+      late_q  <= pre_n - 1'b1 + {{(TIME_W - LCODE_W - 3) {1'b0}}, pre_lcode, 3'b000} +
+                 (pre_n >> CHK_SHIFT);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q   <= 1'b0;
+      pending_q <= 1'b0;
+      seen_q   <= 1'b0;
+      low_q    <= {TIME_W{1'b0}};
+      high_q   <= {TIME_W{1'b0}};
+      valid_q  <= 1'b0;
+      result_q <= 1'b0;
+    end else begin
+      load_q  <= pre_rgn & ~seq_search;
+      valid_q <= 1'b0;
+      if (seq_search_start | seq_search) begin
+        pending_q <= 1'b0;
+      end else if (load_q) begin
+        pending_q <= 1'b1;
+        seen_q    <= 1'b0;
+        low_q     <= sched_q + early_q;
+        high_q    <= sched_q + late_q;
+      end else if (pending_q && metric_valid) begin
+        if (in_window && metric_above && run_long) seen_q <= 1'b1;
+        if (past_window) begin
+          pending_q <= 1'b0;
+          valid_q   <= 1'b1;
+          result_q  <= seen_q;
+        end
+      end
+    end
+  end
+
+  assign chk_valid = valid_q;
+  assign chk_ok    = result_q;
+
+endmodule

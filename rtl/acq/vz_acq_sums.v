@@ -1,0 +1,266 @@
+// =============================================================================
+// vz_acq_sums.v : half-lag autocorrelation and energy window sums
+// =============================================================================
+
+`include "vz_ports.vh"
+
+module vz_acq_sums #(
+    parameter NUM_ANT = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                    tap_valid,
+    input wire [             1:0] tap_slot,
+    input wire [  `VZ_TIME_W-1:0] tap_time,
+    input wire [`VZ_SAMPLE_W-1:0] tap_cur_i,
+    input wire [`VZ_SAMPLE_W-1:0] tap_cur_q,
+    input wire [`VZ_SAMPLE_W-1:0] tap_half_i,
+    input wire [`VZ_SAMPLE_W-1:0] tap_half_q,
+    input wire [`VZ_SAMPLE_W-1:0] tap_full_i,
+    input wire [`VZ_SAMPLE_W-1:0] tap_full_q,
+    input wire                    tap_clear,
+    input wire                    tap_sub,
+    input wire                    tap_full,
+
+    output wire                         sum_valid,
+    output wire                         sum_full,
+    output wire        [`VZ_TIME_W-1:0] sum_time,
+    output wire signed [          45:0] sum_re,
+    output wire signed [          45:0] sum_im,
+    output wire signed [          45:0] sum_cur,
+    output wire signed [          45:0] sum_half
+);
+
+  localparam SAMPLE_W = `VZ_SAMPLE_W;
+  localparam TIME_W = `VZ_TIME_W;
+  localparam PROD_W = 2 * SAMPLE_W;  // one 16x16 product
+  localparam PAIR_W = PROD_W + 1;  // sum of two products
+  localparam DELTA_W = PAIR_W + 1;  // entering minus leaving
+  localparam SUM_W = 46;  // exact window sums
+
+  // ===========================================================================
+  // A0: tap register
+  // ===========================================================================
+  reg                       a0_valid;
+  reg                       a0_clear;
+  reg                       a0_sub;
+  reg                       a0_end;
+  reg                       a0_full;
+  reg        [  TIME_W-1:0] a0_time;
+  reg signed [SAMPLE_W-1:0] a0_ci;
+  reg signed [SAMPLE_W-1:0] a0_cq;
+  reg signed [SAMPLE_W-1:0] a0_hi;
+  reg signed [SAMPLE_W-1:0] a0_hq;
+  reg signed [SAMPLE_W-1:0] a0_fi;
+  reg signed [SAMPLE_W-1:0] a0_fq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a0_valid <= 1'b0;
+      a0_end   <= 1'b0;
+    end else begin
+      a0_valid <= tap_valid;
+      a0_end   <= tap_valid & ({1'b0, tap_slot} == NUM_ANT[2:0] - 1'b1);
+    end
+  end
+
+  always @(posedge clk) begin
+    a0_clear <= tap_clear;
+    a0_sub   <= tap_sub;
+    a0_full  <= tap_full;
+    a0_time  <= tap_time;
+    a0_ci    <= tap_cur_i;
+    a0_cq    <= tap_cur_q;
+    a0_hi    <= tap_half_i;
+    a0_hq    <= tap_half_q;
+    a0_fi    <= tap_full_i;
+    a0_fq    <= tap_full_q;
+  end
+
+  // ===========================================================================
+  // A1: products
+  // ===========================================================================
+  reg                     a1_valid;
+  reg                     a1_clear;
+  reg                     a1_sub;
+  reg                     a1_end;
+  reg                     a1_full;
+  reg        [TIME_W-1:0] a1_time;
+  reg signed [PROD_W-1:0] a1_ci_hi;
+  reg signed [PROD_W-1:0] a1_cq_hq;
+  reg signed [PROD_W-1:0] a1_cq_hi;
+  reg signed [PROD_W-1:0] a1_ci_hq;
+  reg signed [PROD_W-1:0] a1_hi_fi;
+  reg signed [PROD_W-1:0] a1_hq_fq;
+  reg signed [PROD_W-1:0] a1_hq_fi;
+  reg signed [PROD_W-1:0] a1_hi_fq;
+  reg signed [PROD_W-1:0] a1_ci_ci;
+  reg signed [PROD_W-1:0] a1_cq_cq;
+  reg signed [PROD_W-1:0] a1_hi_hi;
+  reg signed [PROD_W-1:0] a1_hq_hq;
+  reg signed [PROD_W-1:0] a1_fi_fi;
+  reg signed [PROD_W-1:0] a1_fq_fq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_valid <= 1'b0;
+      a1_end   <= 1'b0;
+    end else begin
+      a1_valid <= a0_valid;
+      a1_end   <= a0_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    a1_clear <= a0_clear;
+    a1_sub   <= a0_sub;
+    a1_full  <= a0_full;
+    a1_time  <= a0_time;
+    a1_ci_hi <= a0_ci * a0_hi;
+    a1_cq_hq <= a0_cq * a0_hq;
+    a1_cq_hi <= a0_cq * a0_hi;
+    a1_ci_hq <= a0_ci * a0_hq;
+    a1_hi_fi <= a0_hi * a0_fi;
+    a1_hq_fq <= a0_hq * a0_fq;
+    a1_hq_fi <= a0_hq * a0_fi;
+    a1_hi_fq <= a0_hi * a0_fq;
+    a1_ci_ci <= a0_ci * a0_ci;
+    a1_cq_cq <= a0_cq * a0_cq;
+    a1_hi_hi <= a0_hi * a0_hi;
+    a1_hq_hq <= a0_hq * a0_hq;
+    a1_fi_fi <= a0_fi * a0_fi;
+    a1_fq_fq <= a0_fq * a0_fq;
+  end
+
+  // ===========================================================================
+  // A2: complex products and energies
+  // ===========================================================================
+  function signed [DELTA_W-1:0] wide;
+    input [PROD_W-1:0] value;
+    begin
+      wide = {{(DELTA_W - PROD_W) {value[PROD_W-1]}}, value};
+    end
+  endfunction
+
+  reg                      a2_valid;
+  reg                      a2_clear;
+  reg                      a2_sub;
+  reg                      a2_end;
+  reg                      a2_full;
+  reg        [ TIME_W-1:0] a2_time;
+  reg signed [DELTA_W-1:0] a2_new_re;
+  reg signed [DELTA_W-1:0] a2_new_im;
+  reg signed [DELTA_W-1:0] a2_old_re;
+  reg signed [DELTA_W-1:0] a2_old_im;
+  reg signed [DELTA_W-1:0] a2_cur_e;
+  reg signed [DELTA_W-1:0] a2_half_e;
+  reg signed [DELTA_W-1:0] a2_full_e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a2_valid <= 1'b0;
+      a2_end   <= 1'b0;
+    end else begin
+      a2_valid <= a1_valid;
+      a2_end   <= a1_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    a2_clear  <= a1_clear;
+    a2_sub    <= a1_sub;
+    a2_full   <= a1_full;
+    a2_time   <= a1_time;
+    a2_new_re <= wide(a1_ci_hi) + wide(a1_cq_hq);
+    a2_new_im <= wide(a1_cq_hi) - wide(a1_ci_hq);
+    a2_old_re <= wide(a1_hi_fi) + wide(a1_hq_fq);
+    a2_old_im <= wide(a1_hq_fi) - wide(a1_hi_fq);
+    a2_cur_e  <= wide(a1_ci_ci) + wide(a1_cq_cq);
+    a2_half_e <= wide(a1_hi_hi) + wide(a1_hq_hq);
+    a2_full_e <= wide(a1_fi_fi) + wide(a1_fq_fq);
+  end
+
+  // ===========================================================================
+  // A3: entering minus leaving
+  // ===========================================================================
+  reg                      a3_valid;
+  reg                      a3_clear;
+  reg                      a3_end;
+  reg                      a3_full;
+  reg        [ TIME_W-1:0] a3_time;
+  reg signed [DELTA_W-1:0] a3_d_re;
+  reg signed [DELTA_W-1:0] a3_d_im;
+  reg signed [DELTA_W-1:0] a3_d_cur;
+  reg signed [DELTA_W-1:0] a3_d_half;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a3_valid <= 1'b0;
+      a3_end   <= 1'b0;
+    end else begin
+      a3_valid <= a2_valid;
+      a3_end   <= a2_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    a3_clear  <= a2_clear;
+    a3_full   <= a2_full;
+    a3_time   <= a2_time;
+    a3_d_re   <= a2_new_re - (a2_sub ? a2_old_re : {DELTA_W{1'b0}});
+    a3_d_im   <= a2_new_im - (a2_sub ? a2_old_im : {DELTA_W{1'b0}});
+    a3_d_cur  <= a2_cur_e - (a2_sub ? a2_half_e : {DELTA_W{1'b0}});
+    a3_d_half <= a2_half_e - (a2_sub ? a2_full_e : {DELTA_W{1'b0}});
+  end
+
+  // ===========================================================================
+  // A4: running sums
+  // ===========================================================================
+  function signed [SUM_W-1:0] to_sum;
+    input [DELTA_W-1:0] value;
+    begin
+      to_sum = {{(SUM_W - DELTA_W) {value[DELTA_W-1]}}, value};
+    end
+  endfunction
+
+  reg signed [ SUM_W-1:0] sum_re_q;
+  reg signed [ SUM_W-1:0] sum_im_q;
+  reg signed [ SUM_W-1:0] sum_cur_q;
+  reg signed [ SUM_W-1:0] sum_half_q;
+  reg                     a4_group;
+  reg                     a4_full;
+  reg        [TIME_W-1:0] a4_time;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_re_q   <= {SUM_W{1'b0}};
+      sum_im_q   <= {SUM_W{1'b0}};
+      sum_cur_q  <= {SUM_W{1'b0}};
+      sum_half_q <= {SUM_W{1'b0}};
+      a4_group   <= 1'b0;
+    end else begin
+      if (a3_valid) begin
+        sum_re_q   <= (a3_clear ? {SUM_W{1'b0}} : sum_re_q) + to_sum(a3_d_re);
+        sum_im_q   <= (a3_clear ? {SUM_W{1'b0}} : sum_im_q) + to_sum(a3_d_im);
+        sum_cur_q  <= (a3_clear ? {SUM_W{1'b0}} : sum_cur_q) + to_sum(a3_d_cur);
+        sum_half_q <= (a3_clear ? {SUM_W{1'b0}} : sum_half_q) + to_sum(a3_d_half);
+      end
+      a4_group <= a3_valid & a3_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    a4_full <= a3_full;
+    a4_time <= a3_time;
+  end
+
+  assign sum_valid = a4_group;
+  assign sum_full  = a4_full;
+  assign sum_time  = a4_time;
+  assign sum_re    = sum_re_q;
+  assign sum_im    = sum_im_q;
+  assign sum_cur   = sum_cur_q;
+  assign sum_half  = sum_half_q;
+
+endmodule
