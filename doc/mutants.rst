@@ -94,7 +94,7 @@ assertion that stopped the simulator.
    * - 1
      - input
      - control
-     - input/vz_input.v:167
+     - input/vz_input_align.v:82
      - ``if (!rst_n) ovf_q <= {NUM_ANT{1'b0}};``
      - ``if (!rst_n) ovf_q <= {NUM_ANT{1'b1}};``
      - ``test-input TB_RUNS=small``: td_framing_skew, disabled_antennas and 4 more
@@ -102,9 +102,9 @@ assertion that stopped the simulator.
    * - 2
      - input
      - datapath
-     - input/vz_input.v:547
-     - ``assign lop_cond  = (|ant_en_q) & (&(below | ~ant_en_q)) & (reg_lop_level != 16'd0);``
-     - ``assign lop_cond  = (|ant_en_q) & (&(below | ~ant_en_q)) & (reg_lop_level == 16'd0);``
+     - input/vz_input_power.v:181
+     - ``assign lop_cond  = (|ant_en) & (&(below | ~ant_en)) & (reg_lop_level != 16'd0);``
+     - ``assign lop_cond  = (|ant_en) & (&(below | ~ant_en)) & (reg_lop_level == 16'd0);``
      - ``test-input TB_RUNS=small``: dc_power_clip_lop
      - killed
    * - 3

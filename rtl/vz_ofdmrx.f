@@ -19,6 +19,10 @@ common/vz_reset_sync.v
 
 // input
 input/vz_input.v
+input/vz_input_align.v
+input/vz_input_dc.v
+input/vz_input_derot.v
+input/vz_input_power.v
 
 // acq
 acq/vz_acq.v

@@ -39,6 +39,22 @@ in_clip               NUM_ANT           out   full-scale sample, one pulse per s
 in_lop                1                 out   loss of power
 ====================  ================  ====  =========================================
 
+Structure
+---------
+
+``vz_input`` holds the slot count, the antenna enable, the increment control
+and the group release registers (S0), and places the submodules listed in the
+table. They form one pipeline in slot order.
+
+====================  ============================================================
+Module                Function
+====================  ============================================================
+``vz_input_align``    per-antenna alignment FIFOs, overflow and the release decision
+``vz_input_dc``       clip detection and DC removal (S1 and S2)
+``vz_input_power``    window power, power report and loss of power (P3 to P7)
+``vz_input_derot``    derotation, CORDIC gain compensation and the TD bus registers
+====================  ============================================================
+
 Alignment and release
 ---------------------
 

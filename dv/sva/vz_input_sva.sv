@@ -9,8 +9,6 @@ module vz_input_sva #(
   input wire               rst_n,
   input wire [1:0]         slot_q,
   input wire               release_grp,
-  input wire [NUM_ANT-1:0] fifo_push,
-  input wire [NUM_ANT-1:0] fifo_full,
   input wire [NUM_ANT-1:0] adc_valid,
   input wire               seq_lock,
   input wire               win_sym_bound,
@@ -39,8 +37,6 @@ module vz_input_sva #(
   // release and FIFO discipline
   a_release_slot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     release_grp |-> slot_q == 2'd3);
-  a_no_push_full: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    (fifo_push & fifo_full) == {NUM_ANT{1'b0}});
   a_ovf_cause: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     (in_ovf & ~$past(adc_valid)) == {NUM_ANT{1'b0}});
 
@@ -68,6 +64,21 @@ module vz_input_sva #(
 
 endmodule
 
+module vz_input_align_sva #(
+  parameter NUM_ANT = 4
+) (
+  input wire               clk,
+  input wire               rst_n,
+  input wire [NUM_ANT-1:0] fifo_push,
+  input wire [NUM_ANT-1:0] fifo_full
+);
+
+  // no push into a full FIFO
+  a_no_push_full: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (fifo_push & fifo_full) == {NUM_ANT{1'b0}});
+
+endmodule
+
 bind vz_input vz_input_sva #(
   .NUM_ANT       (NUM_ANT)
 ) u_vz_input_sva (
@@ -75,8 +86,6 @@ bind vz_input vz_input_sva #(
   .rst_n         (rst_n),
   .slot_q        (slot_q),
   .release_grp   (release_grp),
-  .fifo_push     (fifo_push),
-  .fifo_full     (fifo_full),
   .adc_valid     (adc_valid),
   .seq_lock      (seq_lock),
   .win_sym_bound (win_sym_bound),
@@ -87,4 +96,13 @@ bind vz_input vz_input_sva #(
   .in_pwr_valid  (in_pwr_valid),
   .in_ovf        (in_ovf),
   .in_lop        (in_lop)
+);
+
+bind vz_input_align vz_input_align_sva #(
+  .NUM_ANT       (NUM_ANT)
+) u_vz_input_align_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .fifo_push     (fifo_push),
+  .fifo_full     (fifo_full)
 );

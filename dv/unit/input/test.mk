@@ -7,6 +7,10 @@ TB_MODULE         := test_input
 TB_DUT            := vz_input
 TB_RUNS           := small large
 TB_FILES          := rtl/common/vz_cordic.v \
+                     rtl/input/vz_input_align.v \
+                     rtl/input/vz_input_dc.v \
+                     rtl/input/vz_input_power.v \
+                     rtl/input/vz_input_derot.v \
                      rtl/input/vz_input.v \
                      dv/sva/vz_input_sva.sv \
                      dv/unit/input/tb_input.sv

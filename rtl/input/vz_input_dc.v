@@ -1,0 +1,169 @@
+// =============================================================================
+// vz_input_dc.v : clip detection and DC removal per antenna
+// =============================================================================
+
+`include "vz_ports.vh"
+
+module vz_input_dc #(
+    parameter NUM_ANT = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [3:0] reg_dc_shift,
+
+    input wire                    in_valid,
+    input wire [             1:0] in_slot,
+    input wire [`VZ_SAMPLE_W-1:0] in_i,
+    input wire [`VZ_SAMPLE_W-1:0] in_q,
+    input wire                    in_en,
+    input wire [            15:0] in_angle,
+    input wire                    in_first,
+    input wire                    in_last,
+    input wire [             3:0] in_len,
+
+    output wire                    out_valid,
+    output wire [             1:0] out_slot,
+    output wire [`VZ_SAMPLE_W-1:0] out_i,
+    output wire [`VZ_SAMPLE_W-1:0] out_q,
+    output wire [            15:0] out_angle,
+    output wire                    out_first,
+    output wire                    out_last,
+    output wire [             3:0] out_len,
+    output wire [     NUM_ANT-1:0] clip
+);
+
+  localparam SAMPLE_W = `VZ_SAMPLE_W;
+  localparam SLOT_W = 2;
+  localparam DC_FRAC = 16;
+  localparam DC_W = SAMPLE_W + DC_FRAC + 2;
+  localparam DIFF_W = SAMPLE_W + 2;
+  localparam ANT_W = (NUM_ANT > 1) ? $clog2(NUM_ANT) : 1;
+  localparam ANGLE_W = 16;
+
+  localparam [SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam [SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+
+  integer                   a;
+
+  // ===========================================================================
+  // S1: DC estimate subtraction
+  // ===========================================================================
+  reg signed  [   DC_W-1:0] dc_acc_i [0:NUM_ANT-1];
+  reg signed  [   DC_W-1:0] dc_acc_q [0:NUM_ANT-1];
+  reg                       s1_valid;
+  reg         [ SLOT_W-1:0] s1_slot;
+  reg                       s1_en;
+  reg signed  [ DIFF_W-1:0] s1_i;
+  reg signed  [ DIFF_W-1:0] s1_q;
+  reg         [ANGLE_W-1:0] s1_angle;
+  reg                       s1_first;
+  reg                       s1_last;
+  reg         [        3:0] s1_len;
+  reg         [NUM_ANT-1:0] clip_q;
+  wire signed [ DIFF_W-1:0] dc_est_i;
+  wire signed [ DIFF_W-1:0] dc_est_q;
+  wire                      in_clip;
+
+  // integrator value with DC_FRAC fraction bits, floored
+  assign dc_est_i = dc_acc_i[in_slot[ANT_W-1:0]][DC_W-1-:DIFF_W];
+  assign dc_est_q = dc_acc_q[in_slot[ANT_W-1:0]][DC_W-1-:DIFF_W];
+  assign in_clip  = (in_i == SAMPLE_MAX) | (in_i == SAMPLE_MIN) |
+                    (in_q == SAMPLE_MAX) | (in_q == SAMPLE_MIN);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      clip_q   <= {NUM_ANT{1'b0}};
+    end else begin
+      s1_valid <= in_valid;
+      for (a = 0; a < NUM_ANT; a = a + 1)
+      clip_q[a] <= in_valid & in_clip & (in_slot == a[SLOT_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_slot  <= in_slot;
+    s1_en    <= in_en;
+    s1_i     <= in_en ? $signed({{2{in_i[SAMPLE_W-1]}}, in_i}) - dc_est_i : {DIFF_W{1'b0}};
+    s1_q     <= in_en ? $signed({{2{in_q[SAMPLE_W-1]}}, in_q}) - dc_est_q : {DIFF_W{1'b0}};
+    s1_angle <= in_angle;
+    s1_first <= in_first;
+    s1_last  <= in_last;
+    s1_len   <= in_len;
+  end
+
+  // ===========================================================================
+  // S2: integrator update and saturation
+  // ===========================================================================
+  reg                        s2_valid;
+  reg         [  SLOT_W-1:0] s2_slot;
+  reg signed  [SAMPLE_W-1:0] s2_i;
+  reg signed  [SAMPLE_W-1:0] s2_q;
+  reg         [ ANGLE_W-1:0] s2_angle;
+  reg                        s2_first;
+  reg                        s2_last;
+  reg         [         3:0] s2_len;
+  wire signed [    DC_W-1:0] dc_step_i;
+  wire signed [    DC_W-1:0] dc_step_q;
+  wire                       dc_on;
+
+  function [SAMPLE_W-1:0] sat_diff;
+    input [DIFF_W-1:0] value;
+    begin
+      if (value[DIFF_W-1:SAMPLE_W-1] != {(DIFF_W - SAMPLE_W + 1) {value[DIFF_W-1]}})
+        sat_diff = value[DIFF_W-1] ? SAMPLE_MIN : SAMPLE_MAX;
+      else sat_diff = value[SAMPLE_W-1:0];
+    end
+  endfunction
+
+  assign dc_on = (reg_dc_shift != 4'd0);
+  assign dc_step_i = ($signed(
+      {{(DC_W - DIFF_W) {s1_i[DIFF_W-1]}}, s1_i}
+  ) <<< DC_FRAC) >>> reg_dc_shift;
+  assign dc_step_q = ($signed(
+      {{(DC_W - DIFF_W) {s1_q[DIFF_W-1]}}, s1_q}
+  ) <<< DC_FRAC) >>> reg_dc_shift;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (a = 0; a < NUM_ANT; a = a + 1) begin
+        dc_acc_i[a] <= {DC_W{1'b0}};
+        dc_acc_q[a] <= {DC_W{1'b0}};
+      end
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+      for (a = 0; a < NUM_ANT; a = a + 1) begin
+        if (!dc_on) begin
+          dc_acc_i[a] <= {DC_W{1'b0}};
+          dc_acc_q[a] <= {DC_W{1'b0}};
+        end else if (s1_valid && s1_en && s1_slot == a[SLOT_W-1:0]) begin
+          dc_acc_i[a] <= dc_acc_i[a] + dc_step_i;
+          dc_acc_q[a] <= dc_acc_q[a] + dc_step_q;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_slot  <= s1_slot;
+    s2_i     <= sat_diff(s1_i);
+    s2_q     <= sat_diff(s1_q);
+    s2_angle <= s1_angle;
+    s2_first <= s1_first;
+    s2_last  <= s1_last;
+    s2_len   <= s1_len;
+  end
+
+  assign out_valid = s2_valid;
+  assign out_slot  = s2_slot;
+  assign out_i     = s2_i;
+  assign out_q     = s2_q;
+  assign out_angle = s2_angle;
+  assign out_first = s2_first;
+  assign out_last  = s2_last;
+  assign out_len   = s2_len;
+  assign clip      = clip_q;
+
+endmodule
