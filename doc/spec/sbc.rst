@@ -195,6 +195,14 @@ Position j is above the threshold when den > 0 and num·2^16 >= T2·den, where
 T2 is the sampled ``reg_sbc_thresh``. This is the test \|C\|² >= T²·P1·P2 with
 the shared exponent cancelled.
 
+The same test is applied to the three-position sums. For 1 <= j <= J - 2,
+Σ(j) = S(j-1) + S(j) + S(j+1), formed component by component as exact 46-bit
+signed values, is normalized like S and passes when its num and den meet the
+test above. k is the first j whose Σ(j) passes, or J when none does. Σ(j) is
+complete when position j + 1 arrives, so the evaluator keeps the running sums
+S of the two positions before the current one. A region with J < 3 has no
+three-position sum and k = J.
+
 For the maximum, num and den are each reduced to a 16-bit mantissa with a
 leading one and a signed exponent: for a nonzero value u of b significant
 bits, m = floor(u·2^(16-b)) and x = b - 16 (the shift is left for b < 16). A
@@ -217,16 +225,24 @@ Field             Value
 ================  ===========================================================
 sbc_est_seq/tag   seq and tag fields of the region's descriptor
 sbc_est_max       o(maximum)
-sbc_est_isi       o(i_first), or L when no position is above the threshold
+sbc_est_isi       o(min(k, i_last)), or L when no position is above the threshold
 sbc_est_end       o(i_last) + B, or L when no position is above the threshold
 sbc_est_noisi     no position above the threshold
-sbc_est_cfo_ok    a position is above the threshold and the CFO sum is nonzero
+sbc_est_cfo_ok    a position is above the threshold, the CFO sum is nonzero and
+                  the energy floor is met
 sbc_est_cfo_inc   -a·2^(8 - ncode) when sbc_est_cfo_ok, else 0
 ================  ===========================================================
 
-The delay-spread estimate is sbc_est_isi - sbc_est_end + L, so a region
-without any position above the threshold reports a delay spread of L, and
-sbc_est_isi is never above sbc_est_end - B.
+sbc_est_isi is never above sbc_est_end - B. Window control forms the delay
+spread reported to the MAC from these fields (``doc/spec/win.rst``) as
+
+* d = min(L, max(0, sbc_est_isi - min(e, 0))), with e = sbc_est_end - L,
+
+so d lies in [0, L] and is never below the ISI end measured from the
+schedule. A prefix end found early (e < 0) means that the schedule is late by
+-e, which is added back. A prefix end found late is not subtracted, because a
+subblock that straddles the prefix end can still pass the threshold. A region
+without any position above the threshold gives d = L.
 
 The CFO sum X is the sum of the current symbol's normalized C over the
 positions i_first to i_last inclusive, held in 50 bits signed. X is
@@ -236,6 +252,18 @@ offset in subcarrier spacings, because C correlates r(t) with r(t + N). The
 increment therefore measures the offset in NCO units, where one subcarrier
 spacing is 2^32/N, and is positive when the received signal turns
 counter-clockwise. ncode is the region's N code (log2(N) - 8).
+
+The energy floor compares the current symbol with the average. E_cur is the
+sum of the current symbol's normalized P2 over the positions i_first to
+i_last (48 bits unsigned) and E_avg is the sum of the P2 component of S over
+the same positions (52 bits unsigned). The floor is met when
+4·M·E_cur > E_avg, with M the region's limited average length. A symbol
+whose ISI-free subblocks carry less than a quarter of the mean energy of the
+average therefore gives no CFO estimate, which is the case at a loss of
+signal while older symbols still hold the average above the threshold. P2 is
+used because the later sample of each pair is the first to go silent. While
+the history holds fewer than M symbols the floor is lower, and a first region
+meets it whenever E_cur is nonzero.
 
 The estimate strobe comes 41 cycles after the tap-bus cycle that carries slot
 NUM_ANT - 1 of the last group of the region's last complete half-subblock
@@ -287,7 +315,34 @@ The target run uses N = 1,024, L = 256, B = 16, one antenna, 15 dB SNR,
   combined testbench counts it from ``win_rpt_spread``.
 
 The reference paper's worked case (N = 1,024, L = 256, B = 16, paths at 0, 64
-and 128 samples) must give an ISI end of 128, eight subblocks. A variant that
-decided the ISI end on a smoothed coefficient (the sum of the two neighbouring
-positions) was tried. It reached 93.3 % on the target run but moved the
-worked case to 136, so it was not adopted.
+and 128 samples) must give an ISI end of 128, eight subblocks.
+
+The ISI end is taken from the three-position sums because the averaged
+coefficient crosses the threshold slowly on an exponential profile. Near the
+crossing its noise moves the first single position above the threshold by two
+or three positions. Σ(j) spans 2B groups centred on position j, so it
+lowers the noise of the test without moving its centre. A linear slope is not
+biased, and an abrupt ISI end such as the worked case stays at 128. A sum of
+two neighbouring positions is centred B/4 after a grid position, so it moves
+an abrupt ISI end later and does not keep the worked case.
+Counting the above-threshold positions, or a crossing with hysteresis, can only
+move the estimate later and leaves the scatter unchanged. Interpolating between
+the two positions that straddle the threshold removes the grid step, but on
+this profile the crossing lies a few samples above D_ref, so more estimates
+fall below D_ref. The rule was chosen on channel realizations other than the
+one of the target run. The table compares it with the first single position
+on 100 realizations (seeds 1,000 to 1,099, conditions of the target run,
+253 estimates each, ``make study-sbc``).
+
+==================  ========  ========  ============  ===========  ===========
+ISI end             In range  In range  Realizations  Below D_ref  Above
+                    (mean)    (median)  at >= 95 %                 D_ref + B
+==================  ========  ========  ============  ===========  ===========
+o(min(k, i_last))   80.9 %    85.2 %    18            4.9 %        14.2 %
+o(i_first)          74.4 %    77.5 %    5             12.8 %       12.8 %
+==================  ========  ========  ============  ===========  ===========
+
+Most realizations stay below 95 % with either rule, because the crossing
+scatters from symbol to symbol, and D_ref steps between path delays, by
+amounts comparable to B.
+
