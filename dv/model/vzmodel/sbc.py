@@ -18,6 +18,7 @@ CFO_W = 50
 CFO_IN_W = 18
 HIST_DEPTH = 16
 TIME_MOD = 1 << 32
+FLOOR_SCALE = 4
 
 # -----------------------------------------------------------------------------
 # Arithmetic helpers
@@ -71,6 +72,28 @@ def greater(a, b):
     if d == -1:
         return p1 > 2 * p2
     return False
+
+
+def coefficient(triple):
+    """num = |C|^2 and den = P1·P2 of a triple on its 16-bit mantissas."""
+    (cr, ci, p1, p2), _ = normalize(list(triple), MAN_W)
+    return cr * cr + ci * ci, p1 * p2
+
+
+def passes(triple, thresh):
+    """Threshold test |C|^2 >= T^2·P1·P2 on the normalized triple."""
+    num, den = coefficient(triple)
+    return den > 0 and (num << 16) >= thresh * den
+
+
+def smoothed_crossing(sums, thresh):
+    """First j whose three-position sum S(j-1) + S(j) + S(j+1) passes the
+    threshold, or len(sums) when none does."""
+    for j in range(1, len(sums) - 1):
+        total = tuple(a + b + c for a, b, c in zip(sums[j - 1], sums[j], sums[j + 1]))
+        if passes(total, thresh):
+            return j
+    return len(sums)
 
 
 # -----------------------------------------------------------------------------
@@ -152,6 +175,7 @@ class Estimate:
     cfo_inc: int
     rho: list = field(default_factory=list, repr=False)
     offsets: list = field(default_factory=list, repr=False)
+    crossing: int = field(default=0, repr=False)
 
     def key(self):
         return (self.seq, self.tag, self.max, self.isi, self.end,
@@ -228,14 +252,11 @@ class Sbc:
             self.stored = (self.stored + [new])[-HIST_DEPTH:]
 
         # evaluation
-        above = []
+        above = [passes(s, thresh) for s in sums]
         metrics = []
         rho = []
         for s in sums:
-            (cr, ci, p1, p2), _ = normalize(list(s), MAN_W)
-            num = cr * cr + ci * ci
-            den = p1 * p2
-            above.append(den > 0 and (num << 16) >= thresh * den)
+            num, den = coefficient(s)
             metrics.append((leading_one(num), leading_one(den)))
             rho.append(math.sqrt(num / den) if den > 0 else 0.0)
         best = 0
@@ -245,20 +266,27 @@ class Sbc:
             if not zero_j and (zero_b or greater(metrics[j], metrics[best])):
                 best = j
 
+        smooth = smoothed_crossing(sums, thresh)
         offsets = [offset0 + j * rgn.b // 2 for j in range(count)]
         hits = [j for j in range(count) if above[j]]
         noisi = not hits
         if noisi:
             isi = end = rgn.l
             xr = xi = 0
+            floor_ok = False
         else:
             first, last = hits[0], hits[-1]
-            isi = offsets[first]
+            isi = offsets[min(smooth, last)]
             end = offsets[last] + rgn.b
             xr = sum(new[j][0] for j in range(first, last + 1))
             xi = sum(new[j][1] for j in range(first, last + 1))
             xr, xi = wrap(xr, CFO_W), wrap(xi, CFO_W)
-        cfo_ok = (not noisi) and (xr != 0 or xi != 0)
+
+            # energy floor of the current symbol
+            current = sum(new[j][3] for j in range(first, last + 1))
+            averaged = sum(sums[j][3] for j in range(first, last + 1))
+            floor_ok = FLOOR_SCALE * avg * current > averaged
+        cfo_ok = floor_ok and (xr != 0 or xi != 0)
         if cfo_ok:
             (nr, ni), _ = normalize([xr, xi], CFO_IN_W)
             angle = cordic_angle(nr, ni)
@@ -266,7 +294,8 @@ class Sbc:
         else:
             cfo_inc = 0
         return Estimate(rgn.seq, rgn.tag, offsets[best] if count else offset0,
-                        isi, end, noisi, cfo_ok, cfo_inc, rho, offsets)
+                        isi, end, noisi, cfo_ok, cfo_inc, rho, offsets,
+                        rgn.l if noisi else offsets[hits[0]])
 
 
 # -----------------------------------------------------------------------------
