@@ -17,7 +17,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-sbc $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -47,6 +47,10 @@ test-model:
 
 $(addprefix test-,$(UNITS)): test-%:
 	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$* SIM=$(call sim_of,$*) SEED=$(SEED)
+
+# ISI-end rules of the correlator on 100 channel realizations (model only)
+study-sbc:
+	$(PYTHON) dv/unit/sbc/isi_rule_study.py
 
 # -----------------------------------------------------------------------------
 # Lint of both builds (waivers with reasons in rtl/lint/verilator.vlt)
