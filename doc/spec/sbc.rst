@@ -195,13 +195,15 @@ Position j is above the threshold when den > 0 and num·2^16 >= T2·den, where
 T2 is the sampled ``reg_sbc_thresh``. This is the test \|C\|² >= T²·P1·P2 with
 the shared exponent cancelled.
 
-The same test is applied to the three-position sums. For 1 <= j <= J - 2,
-Σ(j) = S(j-1) + S(j) + S(j+1), formed component by component as exact 46-bit
-signed values, is normalized like S and passes when its num and den meet the
-test above. k is the first j whose Σ(j) passes, or J when none does. Σ(j) is
-complete when position j + 1 arrives, so the evaluator keeps the running sums
-S of the two positions before the current one. A region with J < 3 has no
-three-position sum and k = J.
+A position j with 1 <= j <= J - 2 that is above the threshold is confirmed
+when its guarded sum G(j) = S'(j-1) + S(j) + S'(j+1) also passes the test.
+A neighbour enters as S'(i) = S(i) when it is at or above the guard level,
+that is den > 0 and num·2^16 >= (2·T2 - 2^16)·den (a coefficient of at least
+2T² - 1), and as S'(i) = S(j) otherwise. G(j) is formed component by
+component as exact 46-bit signed values and normalized like S. k is the first
+confirmed position, or J when there is none. G(j) is complete when position
+j + 1 arrives, so the evaluator keeps the running sums and the two test
+results of the two positions before the current one.
 
 For the maximum, num and den are each reduced to a 16-bit mantissa with a
 leading one and a signed exponent: for a nonzero value u of b significant
@@ -317,32 +319,37 @@ The target run uses N = 1,024, L = 256, B = 16, one antenna, 15 dB SNR,
 The reference paper's worked case (N = 1,024, L = 256, B = 16, paths at 0, 64
 and 128 samples) must give an ISI end of 128, eight subblocks.
 
-The ISI end is taken from the three-position sums because the averaged
+The ISI end is taken from the first confirmed position because the averaged
 coefficient crosses the threshold slowly on an exponential profile. Near the
-crossing its noise moves the first single position above the threshold by two
-or three positions. Σ(j) spans 2B groups centred on position j, so it
-lowers the noise of the test without moving its centre. A linear slope is not
-biased, and an abrupt ISI end such as the worked case stays at 128. A sum of
-two neighbouring positions is centred B/4 after a grid position, so it moves
-an abrupt ISI end later and does not keep the worked case.
-Counting the above-threshold positions, or a crossing with hysteresis, can only
-move the estimate later and leaves the scatter unchanged. Interpolating between
-the two positions that straddle the threshold removes the grid step, but on
-this profile the crossing lies a few samples above D_ref, so more estimates
-fall below D_ref. The rule was chosen on channel realizations other than the
-one of the target run. The table compares it with the first single position
-on 100 realizations (seeds 1,000 to 1,099, conditions of the target run,
-253 estimates each, ``make study-sbc``).
+crossing its noise lets single positions pass two or three positions early,
+which the MAC would read as a delay spread too short for the channel. The
+guarded sum averages the test over 2B groups centred on the position, so a
+position that passes on noise alone is not taken, and the estimate is never
+earlier than the first position above the threshold. A neighbour below the
+guard level lies further below the threshold than a noiseless ISI-free
+subblock lies above it. Such a neighbour sits across an abrupt ISI end, as in
+the worked case, and is left out so that it cannot move the end by one
+position. Counting the above-threshold positions and a plain crossing with
+hysteresis only move the estimate later without averaging the noise.
+Interpolating between the two positions that straddle the threshold removes
+the grid step, but on this profile the crossing lies a few samples above
+D_ref, so more estimates fall below D_ref.
+
+The rule was chosen on channel realizations other than the one of the target
+run. The table compares it with the first position above the threshold on 100
+realizations (seeds 1,000 to 1,099, conditions of the target run, 253
+estimates each, ``make study-sbc``).
 
 ==================  ========  ========  ============  ===========  ===========
 ISI end             In range  In range  Realizations  Below D_ref  Above
                     (mean)    (median)  at >= 95 %                 D_ref + B
 ==================  ========  ========  ============  ===========  ===========
-o(min(k, i_last))   80.9 %    85.2 %    18            4.9 %        14.2 %
+o(min(k, i_last))   76.5 %    80.2 %    9             5.8 %        17.6 %
 o(i_first)          74.4 %    77.5 %    5             12.8 %       12.8 %
 ==================  ========  ========  ============  ===========  ===========
 
 Most realizations stay below 95 % with either rule, because the crossing
 scatters from symbol to symbol, and D_ref steps between path delays, by
-amounts comparable to B.
-
+amounts comparable to B. The worked case gives 128 for every estimate at
+30 dB. At 15 dB a neighbour across the step can reach the guard level, and 7
+of 81 estimates give 136 (``make study-sbc``).
