@@ -56,21 +56,28 @@ def triple(rho, power=1 << 24):
 # -----------------------------------------------------------------------------
 # ISI end
 # -----------------------------------------------------------------------------
-def test_three_position_crossing():
-    # a lone position above the threshold does not end the ISI region
-    rhos = [0.5, 0.5, 0.99, 0.5, 0.5, 0.99, 0.99, 0.99, 0.99]
-    assert sbc.smoothed_crossing([triple(r) for r in rhos], THRESH) == 6
-    assert sbc.smoothed_crossing([triple(0.99)] * 2, THRESH) == 2
-    assert sbc.smoothed_crossing([triple(0.9)] * 5, THRESH) == 5
+def test_lone_position_not_confirmed():
+    # position 2 passes alone, position 5 passes with its neighbourhood
+    rhos = [0.90, 0.93, 0.96, 0.93, 0.93, 0.99, 0.99, 0.99]
+    sums = [triple(r) for r in rhos]
+    assert sbc.passes(sums[2], THRESH)
+    assert sbc.confirmed_crossing(sums, THRESH) == 5
 
 
-def test_crossing_centred_on_position():
-    # a coefficient that rises linearly in rho^2 crosses at the same position
-    # with and without the three-position sum
-    rho2 = 0.80 + 0.013 * np.arange(16)
-    sums = [triple(np.sqrt(r)) for r in rho2]
-    single = next(j for j, s in enumerate(sums) if sbc.passes(s, THRESH))
-    assert sbc.smoothed_crossing(sums, THRESH) == single
+def test_guard_keeps_abrupt_end():
+    # the neighbour across the step lies below the guard level and is replaced,
+    # so the first position after the step is confirmed
+    rhos = [0.60, 0.60, 0.85, 0.99, 0.99, 0.99]
+    sums = [triple(r) for r in rhos]
+    assert not sbc.near(sums[2], THRESH)
+    plain = tuple(a + b + c for a, b, c in zip(*sums[2:5]))
+    assert not sbc.passes(plain, THRESH)
+    assert sbc.confirmed_crossing(sums, THRESH) == 3
+
+
+def test_no_confirmed_position():
+    assert sbc.confirmed_crossing([triple(0.99)] * 2, THRESH) == 2
+    assert sbc.confirmed_crossing([triple(0.9)] * 5, THRESH) == 5
 
 
 def test_worked_case():
@@ -88,7 +95,7 @@ def test_estimate_bounds():
         st, prefix = stream(rng, 6, [0] + delays, [0, -4, -8, -12], snr)
         for e in estimates(st, prefix):
             assert e.isi <= e.end - B or (e.noisi and e.isi == e.end == L)
-            assert e.noisi or e.isi >= e.offsets[0]
+            assert e.noisi or e.isi >= e.crossing
 
 
 # -----------------------------------------------------------------------------

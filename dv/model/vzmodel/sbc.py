@@ -86,11 +86,22 @@ def passes(triple, thresh):
     return den > 0 and (num << 16) >= thresh * den
 
 
-def smoothed_crossing(sums, thresh):
-    """First j whose three-position sum S(j-1) + S(j) + S(j+1) passes the
-    threshold, or len(sums) when none does."""
+def near(triple, thresh):
+    """Coefficient at or above the guard level, rho^2 >= 2·T^2 - 1."""
+    num, den = coefficient(triple)
+    return den > 0 and (num << 16) >= (2 * thresh - (1 << 16)) * den
+
+
+def confirmed_crossing(sums, thresh):
+    """First j above the threshold whose guarded three-position sum passes as
+    well, or len(sums) when none does. A neighbour below the guard level is
+    replaced by position j itself."""
     for j in range(1, len(sums) - 1):
-        total = tuple(a + b + c for a, b, c in zip(sums[j - 1], sums[j], sums[j + 1]))
+        if not passes(sums[j], thresh):
+            continue
+        left = sums[j - 1] if near(sums[j - 1], thresh) else sums[j]
+        right = sums[j + 1] if near(sums[j + 1], thresh) else sums[j]
+        total = tuple(a + b + c for a, b, c in zip(left, sums[j], right))
         if passes(total, thresh):
             return j
     return len(sums)
@@ -266,7 +277,7 @@ class Sbc:
             if not zero_j and (zero_b or greater(metrics[j], metrics[best])):
                 best = j
 
-        smooth = smoothed_crossing(sums, thresh)
+        confirmed = confirmed_crossing(sums, thresh)
         offsets = [offset0 + j * rgn.b // 2 for j in range(count)]
         hits = [j for j in range(count) if above[j]]
         noisi = not hits
@@ -276,7 +287,7 @@ class Sbc:
             floor_ok = False
         else:
             first, last = hits[0], hits[-1]
-            isi = offsets[min(smooth, last)]
+            isi = offsets[min(confirmed, last)]
             end = offsets[last] + rgn.b
             xr = sum(new[j][0] for j in range(first, last + 1))
             xi = sum(new[j][1] for j in range(first, last + 1))
