@@ -1,9 +1,9 @@
 # =============================================================================
 # isi_rule_study.py : ISI-end rules on many channel realizations
 # =============================================================================
-"""Delay-spread figure of the three-position rule and of the plain first
+"""Delay-spread figure of the confirmed crossing and of the plain first
 crossing on the conditions of the target run, for seeds other than the one
-of the target run."""
+of the target run, and the ISI end of the worked case at two SNRs."""
 
 import multiprocessing
 import pathlib
@@ -25,17 +25,21 @@ def spread(isi, end):
     return min(L, max(0, isi - min(end - L, 0)))
 
 
+def estimates(rng, channel, symbols, snr_db):
+    st = stim.build_stream(rng, [(N, L)] * symbols, 1, channel, snr_db)
+    plan = stim.Plan(st, t0=0, num_ant=1)
+    for s in range(symbols):
+        plan.region(s, B, seq=s)
+    sbc = model.Sbc(1, 11)
+    return [sbc.region(plan.model_stream(), r, T2, AVG, 1) for r in plan.regions][3:]
+
+
 def realization(seed):
     rng = np.random.default_rng(seed)
     channel = stim.exponential(rng)
     d_ref = channel.residual_delay(LEVEL_DB)
-    st = stim.build_stream(rng, [(N, L)] * SYMBOLS, 1, channel, SNR_DB)
-    plan = stim.Plan(st, t0=0, num_ant=1)
-    for s in range(SYMBOLS):
-        plan.region(s, B, seq=s)
-    sbc = model.Sbc(1, 11)
-    ests = [sbc.region(plan.model_stream(), r, T2, AVG, 1) for r in plan.regions][3:]
-    rules = {"three-position": [spread(e.isi, e.end) for e in ests],
+    ests = estimates(rng, channel, SYMBOLS, SNR_DB)
+    rules = {"confirmed": [spread(e.isi, e.end) for e in ests],
              "first crossing": [spread(e.crossing, e.end) for e in ests]}
     return {name: np.array(d) - d_ref for name, d in rules.items()}
 
@@ -52,6 +56,15 @@ def main():
         print(f"{name:16s} {in_range.mean():7.1f} {np.median(in_range):9.1f} "
               f"{np.sum(in_range >= 95):8d} {100 * np.mean(every < 0):8.1f} "
               f"{100 * np.mean(every > B):8.1f}")
+
+    # worked case of the reference paper, seeds 7 to 9
+    channel = stim.paths([0, 64, 128], [0, -3, -3])
+    for snr_db in (15, 30):
+        ests = sum((estimates(np.random.default_rng(seed), channel, 30, snr_db)
+                    for seed in range(7, 10)), [])
+        print(f"worked case at {snr_db} dB: ISI end 128 in {sum(e.isi == 128 for e in ests)} "
+              f"of {len(ests)} estimates, first crossing 128 in "
+              f"{sum(e.crossing == 128 for e in ests)}")
 
 
 if __name__ == "__main__":
