@@ -72,8 +72,8 @@ module vz_sbc_dline #(
   // half, full, write and lag in slots 2, 3, 0 and 1.
   reg               grp_live;
   reg  [ADDR_W-1:0] grp_addr;
-  reg               ops_live;
-  reg               ops_lag;
+  reg               ram_live;
+  reg               lag_read;
   reg  [ADDR_W-1:0] addr_half;
   reg  [ADDR_W-1:0] addr_full;
   reg  [ADDR_W-1:0] addr_lag;
@@ -89,13 +89,13 @@ module vz_sbc_dline #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grp_live <= 1'b0;
-      ops_live <= 1'b0;
-      ops_lag  <= 1'b0;
+      ram_live <= 1'b0;
+      lag_read <= 1'b0;
     end else begin
       if (in_td_slot == 2'd0) grp_live <= in_td_valid;
       if (in_td_slot == 2'd1) begin
-        ops_live <= grp_live;
-        ops_lag  <= grp_live && (tap_ncode != proc_ncode);
+        ram_live <= grp_live;
+        lag_read <= grp_live && (tap_ncode != proc_ncode);
       end
     end
   end
@@ -124,19 +124,19 @@ module vz_sbc_dline #(
     ram_addr = addr_wr;
     case (in_td_slot)
       PH_HALF: begin
-        ram_en   = ops_live;
+        ram_en   = ram_live;
         ram_addr = addr_half;
       end
       PH_FULL: begin
-        ram_en   = ops_live;
+        ram_en   = ram_live;
         ram_addr = addr_full;
       end
       PH_WR: begin
-        ram_en = ops_live;
+        ram_en = ram_live;
         ram_we = 1'b1;
       end
       PH_LAG: begin
-        ram_en   = ops_lag;
+        ram_en   = lag_read;
         ram_addr = addr_lag;
       end
       default: begin

@@ -149,36 +149,36 @@ module vz_sbc_rgn #(
   // ---------------------------------------------------------------------------
   // Region queue
   // ---------------------------------------------------------------------------
-  reg  [  TIME_W-1:0] q_start [0:3];
-  reg  [  TIME_W-1:0] q_cstart[0:3];
-  reg  [   LEN_W-1:0] q_len   [0:3];
-  reg  [OFFSET_W-1:0] q_off   [0:3];
-  reg  [   POS_W-1:0] q_halves[0:3];
-  reg                 q_first [0:3];
-  reg  [   SEQ_W-1:0] q_seq   [0:3];
-  reg  [   TAG_W-1:0] q_tag   [0:3];
-  reg  [ NCODE_W-1:0] q_ncode [0:3];
-  reg  [ LCODE_W-1:0] q_lcode [0:3];
-  reg  [ BCODE_W-1:0] q_bcode [0:3];
-  reg  [        15:0] q_thresh[0:3];
-  reg  [   AVG_W-1:0] q_avg   [0:3];
+  reg  [  TIME_W-1:0] q_start     [0:3];
+  reg  [  TIME_W-1:0] q_cstart    [0:3];
+  reg  [   LEN_W-1:0] q_len       [0:3];
+  reg  [OFFSET_W-1:0] q_off       [0:3];
+  reg  [   POS_W-1:0] q_halves    [0:3];
+  reg                 q_first     [0:3];
+  reg  [   SEQ_W-1:0] q_seq       [0:3];
+  reg  [   TAG_W-1:0] q_tag       [0:3];
+  reg  [ NCODE_W-1:0] q_ncode     [0:3];
+  reg  [ LCODE_W-1:0] q_lcode     [0:3];
+  reg  [ BCODE_W-1:0] q_bcode     [0:3];
+  reg  [        15:0] q_thresh    [0:3];
+  reg  [   AVG_W-1:0] q_avg       [0:3];
 
   reg  [  QPTR_W-1:0] wr_ptr;
-  reg  [  QPTR_W-1:0] st_ptr;
+  reg  [  QPTR_W-1:0] start_ptr;
   reg  [  QPTR_W-1:0] rd_ptr;
   wire [  QPTR_W-1:0] q_used;
   wire                q_full;
   wire                q_push;
   wire [         1:0] wr_idx;
-  wire [         1:0] st_idx;
+  wire [         1:0] start_index;
   wire [         1:0] rd_idx;
 
-  assign q_used = wr_ptr - rd_ptr;
-  assign q_full = (q_used == QDEPTH);
-  assign q_push = in_valid && in_ok && !q_full;
-  assign wr_idx = wr_ptr[1:0];
-  assign st_idx = st_ptr[1:0];
-  assign rd_idx = rd_ptr[1:0];
+  assign q_used      = wr_ptr - rd_ptr;
+  assign q_full      = (q_used == QDEPTH);
+  assign q_push      = in_valid && in_ok && !q_full;
+  assign wr_idx      = wr_ptr[1:0];
+  assign start_index = start_ptr[1:0];
+  assign rd_idx      = rd_ptr[1:0];
 
   always @(posedge clk) begin
     if (q_push) begin
@@ -204,13 +204,13 @@ module vz_sbc_rgn #(
   reg               lock_q;
   wire              lock_fall;
   wire              in_grp;
-  wire [TIME_W-1:0] st_diff;
-  wire              st_hit;
+  wire [TIME_W-1:0] start_diff;
+  wire              start_hit;
 
-  assign lock_fall = lock_q && !seq_lock;
-  assign in_grp    = in_td_valid && (in_td_slot == 2'd0);
-  assign st_diff   = in_td_time - q_start[st_idx];
-  assign st_hit    = in_grp && (st_ptr != wr_ptr) && !st_diff[TIME_W-1];
+  assign lock_fall  = lock_q && !seq_lock;
+  assign in_grp     = in_td_valid && (in_td_slot == 2'd0);
+  assign start_diff = in_td_time - q_start[start_index];
+  assign start_hit  = in_grp && (start_ptr != wr_ptr) && !start_diff[TIME_W-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +219,7 @@ module vz_sbc_rgn #(
     end else begin
       lock_q <= seq_lock;
       if (!seq_lock) tap_ncode <= reg_act_cfg[CFG_N_LSB+:NCODE_W];
-      else if (st_hit) tap_ncode <= q_ncode[st_idx];
+      else if (start_hit) tap_ncode <= q_ncode[start_index];
     end
   end
 
@@ -267,17 +267,17 @@ module vz_sbc_rgn #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr <= {QPTR_W{1'b0}};
-      st_ptr <= {QPTR_W{1'b0}};
+      start_ptr <= {QPTR_W{1'b0}};
       rd_ptr <= {QPTR_W{1'b0}};
       active <= 1'b0;
     end else if (lock_fall) begin
-      st_ptr <= wr_ptr + {2'b00, q_push};
+      start_ptr <= wr_ptr + {2'b00, q_push};
       rd_ptr <= wr_ptr + {2'b00, q_push};
       wr_ptr <= wr_ptr + {2'b00, q_push};
       active <= 1'b0;
     end else begin
       if (q_push) wr_ptr <= wr_ptr + 1'b1;
-      if (st_hit) st_ptr <= st_ptr + 1'b1;
+      if (start_hit) start_ptr <= start_ptr + 1'b1;
       if (drop_now || end_now) rd_ptr <= rd_ptr + 1'b1;
       if (start_now) active <= 1'b1;
       else if (end_now) active <= 1'b0;
@@ -382,6 +382,6 @@ module vz_sbc_rgn #(
   assign rgn_active        = active;
   assign rgn_count         = q_used;
   assign rgn_drop          = drop_now;
-  assign rgn_pop_unstarted = (drop_now || end_now) && (st_ptr == rd_ptr);
+  assign rgn_pop_unstarted = (drop_now || end_now) && (start_ptr == rd_ptr);
 
 endmodule
