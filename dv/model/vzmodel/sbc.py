@@ -187,6 +187,8 @@ class Estimate:
     rho: list = field(default_factory=list, repr=False)
     offsets: list = field(default_factory=list, repr=False)
     crossing: int = field(default=0, repr=False)
+    cfo_sum: tuple = field(default=(0, 0), repr=False)
+    energy: tuple = field(default=(0, 0), repr=False)
 
     def key(self):
         return (self.seq, self.tag, self.max, self.isi, self.end,
@@ -284,6 +286,7 @@ class Sbc:
         if noisi:
             isi = end = rgn.l
             xr = xi = 0
+            current = averaged = 0
             floor_ok = False
         else:
             first, last = hits[0], hits[-1]
@@ -306,7 +309,12 @@ class Sbc:
             cfo_inc = 0
         return Estimate(rgn.seq, rgn.tag, offsets[best] if count else offset0,
                         isi, end, noisi, cfo_ok, cfo_inc, rho, offsets,
-                        rgn.l if noisi else offsets[hits[0]])
+                        rgn.l if noisi else offsets[hits[0]], (xr, xi), (current, averaged))
+
+
+def delay_spread(isi, end, l):
+    """Delay spread that window control forms from an estimate."""
+    return min(l, max(0, isi - min(end - l, 0)))
 
 
 # -----------------------------------------------------------------------------
