@@ -21,10 +21,6 @@ SEEDS = range(1000, 1100)
 N, L, B, SYMBOLS, AVG, T2, SNR_DB, LEVEL_DB = 1024, 256, 16, 256, 4, 58982, 15.0, -13.0
 
 
-def spread(isi, end):
-    return min(L, max(0, isi - min(end - L, 0)))
-
-
 def estimates(rng, channel, symbols, snr_db):
     st = stim.build_stream(rng, [(N, L)] * symbols, 1, channel, snr_db)
     plan = stim.Plan(st, t0=0, num_ant=1)
@@ -39,8 +35,8 @@ def realization(seed):
     channel = stim.exponential(rng)
     d_ref = channel.residual_delay(LEVEL_DB)
     ests = estimates(rng, channel, SYMBOLS, SNR_DB)
-    rules = {"confirmed": [spread(e.isi, e.end) for e in ests],
-             "first crossing": [spread(e.crossing, e.end) for e in ests]}
+    rules = {"confirmed": [model.delay_spread(e.isi, e.end, L) for e in ests],
+             "first crossing": [model.delay_spread(e.crossing, e.end, L) for e in ests]}
     return {name: np.array(d) - d_ref for name, d in rules.items()}
 
 

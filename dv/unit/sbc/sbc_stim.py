@@ -80,8 +80,9 @@ class Stream:
 
 
 def build_stream(rng, symbols, num_ant, channel=None, snr_db=None, lead=256,
-                 tail=None, cfo=0.0, rms=RMS):
-    """symbols: list of (n, l). Returns the quantized stream and prefix starts."""
+                 tail=None, cfo=0.0, rms=RMS, silent_from=None):
+    """symbols: list of (n, l). Returns the quantized stream and prefix starts.
+    With silent_from the transmitter stops at that sample and noise goes on."""
     parts = []
     prefix = []
     pos = lead
@@ -91,6 +92,8 @@ def build_stream(rng, symbols, num_ant, channel=None, snr_db=None, lead=256,
         pos += n + l
     tail = tail if tail is not None else symbols[-1][0] + 64
     tx = np.concatenate([np.zeros(lead)] + parts + [np.zeros(tail)])
+    if silent_from is not None:
+        tx[silent_from:] = 0
     # lead and tail carry noise only
     total = tx.size
     out_i = np.zeros((total, 4), dtype=np.int64)

@@ -91,7 +91,7 @@ async def worked_case(dut):
     want = expected(plan)
     assert compare(dut._log, got, want) == 0
     for k, e in enumerate(want):
-        spread = e.isi - e.end + 256
+        spread = model.delay_spread(e.isi, e.end, 256)
         dut._log.info("seq %d isi %d end %d max %d spread %d (%d subblocks)",
                       e.seq, e.isi, e.end, e.max, spread, spread // 16)
         # the four-symbol average is full from the fourth symbol on
@@ -116,7 +116,7 @@ async def spread_off_grid_and_full(dut):
     want = expected(plan)
     assert compare(dut._log, got, want) == 0
     for k, e in enumerate(want):
-        spread = e.isi - e.end + 256
+        spread = model.delay_spread(e.isi, e.end, 256)
         dut._log.info("spread 100: isi %d end %d estimate %d", e.isi, e.end, spread)
         if k >= 3:
             assert 100 <= spread <= 116 and not e.noisi
@@ -131,6 +131,7 @@ async def spread_off_grid_and_full(dut):
     for e in want:
         dut._log.info("spread L: noisi %d isi %d end %d cfo_ok %d", e.noisi, e.isi, e.end, e.cfo_ok)
         assert e.noisi and e.isi == 64 and e.end == 64 and not e.cfo_ok
+        assert model.delay_spread(e.isi, e.end, 64) == 64
 
 
 # -----------------------------------------------------------------------------
@@ -232,16 +233,55 @@ async def reset_and_lock_loss(dut):
 
 
 # -----------------------------------------------------------------------------
-# Targets of the correlator testbench
+# CFO estimate at a loss of signal
 # -----------------------------------------------------------------------------
 @cocotb.test()
-async def target_figures(dut):
-    """Window and delay-spread figures on the exponential channel at 15 dB."""
+async def cfo_at_signal_loss(dut):
+    """Transmitter stops inside a region: no valid CFO estimate from a region
+    whose own subblocks are silent, while the average still passes."""
     num_ant, log2_nmax = build(dut)
-    rng = np.random.default_rng(2024)
+    rng = np.random.default_rng(19)
+    syms = [(512, 64)] * 10
+    # 24 samples into the prefix of symbol 7, after the default lead of 256
+    silent_from = 256 + 7 * (512 + 64) + 24
+    st = stim.build_stream(rng, syms, num_ant, stim.paths([0, 9], [0, -4]), 25,
+                           cfo=0.12, silent_from=silent_from)
+    plan = stim.Plan(st, t0=0x0000_F000, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 1
+    plan.avg[:] = 4
+    track(plan, 8)
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+
+    held = 0
+    for k, e in enumerate(want):
+        dut._log.info("symbol %d noisi %d cfo_ok %d energy %s", k, e.noisi, e.cfo_ok, e.energy)
+        if k < 7:
+            assert e.cfo_ok, f"symbol {k} before the loss gives no CFO estimate"
+        else:
+            assert not e.cfo_ok, f"symbol {k} after the loss gives a CFO estimate"
+            # the average still passes and the silent subblocks still sum to noise
+            held += int(not e.noisi and e.cfo_sum != (0, 0))
+    assert held >= 1
+
+
+# -----------------------------------------------------------------------------
+# Targets of the correlator testbench
+# -----------------------------------------------------------------------------
+TARGET_SEED = 2024
+FURTHER_SEEDS = range(1, 9)
+# about 0.5 s of simulation per symbol, so the further realizations run shorter
+FURTHER_SYMBOLS = 64
+
+
+async def target_run(dut, seed, nsym=256):
+    """One target run on the channel realization of seed; returns its figures."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(seed)
     ch = stim.exponential(rng)
     d_ref = ch.residual_delay(LEVEL_DB)
-    n, l, b, nsym = 1024, 256, 16, 256
+    n, l, b = 1024, 256, 16
     st = stim.build_stream(rng, [(n, l)] * nsym, 1, ch, 15.0)
     plan = stim.Plan(st, t0=0x1234_5678, num_ant=num_ant, log2_nmax=log2_nmax)
     plan.ant_en[:] = 1
@@ -272,22 +312,40 @@ async def target_figures(dut):
         inside += int(d_ref <= w <= l)
     window_pct = 100.0 * inside / nsym
 
-    spreads = np.array([g["key"][3] - g["key"][4] + l for g in got])
+    spreads = np.array([model.delay_spread(g["key"][3], g["key"][4], l) for g in got])
     counted = spreads[3:]
     in_range = np.sum((counted >= d_ref) & (counted <= d_ref + b))
     spread_pct = 100.0 * in_range / counted.size
     values, counts = np.unique(counted, return_counts=True)
-    dut._log.info("FIGURE channel: reference delay spread %d (%.0f dB), largest path delay %d",
-                  d_ref, LEVEL_DB, ch.max_delay)
-    dut._log.info("FIGURE delay-spread estimates after 4-symbol averaging: %s",
-                  dict(zip(values.tolist(), counts.tolist())))
-    dut._log.info("FIGURE window in the ISI-free region: %.1f %% of %d symbols (target 99 %%)",
-                  window_pct, nsym)
-    dut._log.info("FIGURE estimate in [D_ref, D_ref + B] = [%d, %d]: %.1f %% of %d symbols "
-                  "(target 95 %%)", d_ref, d_ref + b, spread_pct, counted.size)
-    dut._log.info("FIGURE estimate against the largest path delay %d: mean %.1f, "
-                  "%.1f %% within [%d, %d]", ch.max_delay, counted.mean(),
+    dut._log.info("FIGURE seed %d channel: reference delay spread %d (%.0f dB), "
+                  "largest path delay %d", seed, d_ref, LEVEL_DB, ch.max_delay)
+    dut._log.info("FIGURE seed %d delay-spread estimates after 4-symbol averaging: %s",
+                  seed, dict(zip(values.tolist(), counts.tolist())))
+    dut._log.info("FIGURE seed %d window in the ISI-free region: %.1f %% of %d symbols "
+                  "(target 99 %%)", seed, window_pct, nsym)
+    dut._log.info("FIGURE seed %d estimate in [D_ref, D_ref + B] = [%d, %d]: %.1f %% of %d "
+                  "symbols (target 95 %%)", seed, d_ref, d_ref + b, spread_pct, counted.size)
+    dut._log.info("FIGURE seed %d estimate against the largest path delay %d: mean %.1f, "
+                  "%.1f %% within [%d, %d]", seed, ch.max_delay, counted.mean(),
                   100.0 * np.mean((counted >= ch.max_delay) & (counted <= ch.max_delay + b)),
                   ch.max_delay, ch.max_delay + b)
+    return window_pct, spread_pct
+
+
+@cocotb.test()
+async def target_figures(dut):
+    """Window and delay-spread figures on the exponential channel at 15 dB."""
+    window_pct, spread_pct = await target_run(dut, TARGET_SEED)
     assert window_pct >= 99.0, "window target missed"
     assert spread_pct >= 95.0, "delay-spread target missed"
+
+
+@cocotb.test()
+async def target_figures_realizations(dut):
+    """The figures of the target run on eight further channel realizations,
+    printed and compared with the model, not held against the targets."""
+    further = []
+    for seed in FURTHER_SEEDS:
+        further.append((seed, *await target_run(dut, seed, FURTHER_SYMBOLS)))
+    dut._log.info("FIGURE delay spread in range, %d symbols per seed: %s", FURTHER_SYMBOLS,
+                  ", ".join(f"{s}: {p:.1f} %" for s, _, p in further))
