@@ -79,6 +79,11 @@ above it have moved by its exact text within 40 lines. File paths
 are relative to ``rtl``, and a killed row names the tests that failed or the
 assertion that stopped the simulator.
 
+Rows 1 to 4 were redrawn on the same text after the acquisition and the input
+stage were split into submodules, and rows 1 to 5 were run again
+(``python3 dv/mutants/run.py --units acq,input``). Each was killed by the same
+tests as before.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 7 8 18 22 22 25 14
