@@ -19,11 +19,13 @@ reported by ``make test`` without failing it.
    * - Item
      - Reason
    * - Delay-spread target missed (``sbc/target_figures``)
-     - The estimate lies in [D_ref, D_ref + B] for 86.2 % of symbols against
-       the 95 % target (``make test-sbc``). The first crossing on the averaged
-       coefficient straddles two half-subblock positions on the test channel.
-       A smoothed crossing reached 93.3 % but moved the reference paper's
-       worked case from 128 to 136 and was not adopted.
+     - The estimate lies in [D_ref, D_ref + B] for 83.8 % of symbols against
+       the 95 % target, with the ISI end at the first confirmed position
+       (``make test-sbc``). The crossing of the averaged coefficient scatters
+       from symbol to symbol by about one subblock on the exponential profile.
+       Seven of the eight further realizations of
+       ``target_figures_realizations`` (64 symbols each) are below 95 % too.
+       Seeds 1 to 8 give 68.9, 98.4, 77.0, 91.8, 88.5, 75.4, 67.2 and 75.4 %.
    * - First-estimate placement at low prefix margin (``top/acquisition_from_search``)
      - At N 1,024 and 20 dB the single-symbol first estimate, on the half-subblock
        grid, can leave windows 4 samples inside the ISI when the backoff is only
@@ -35,12 +37,6 @@ reported by ``make test`` without failing it.
        estimate follows one region later, after window control has already
        scheduled the next frame. The test expects one skipped frame. The EVM
        of -49.2 dB meets the -42 dB target in the same run.
-   * - Correlator CFO estimate at signal loss
-     - A region at the onset of silence can deliver a CFO estimate marked valid
-       from the average while its own subblocks are silent. Reacquisition
-       measures the residual against the increment in force, so the receiver
-       recovers, but such an estimate shifts the held increment by up to
-       0.5·2^-k of a subcarrier spacing.
    * - Output buffer proof bounded at beat level
      - Symbol admission, drop outcome and header order are proved without a
        bound, but the claims that each symbol leaves complete with TLAST on its

@@ -35,8 +35,10 @@ acq/vz_acq_sums.v
 // sbc
 sbc/vz_sbc.v
 sbc/vz_sbc_bank.v
+sbc/vz_sbc_confirm.v
 sbc/vz_sbc_dline.v
 sbc/vz_sbc_eval.v
+sbc/vz_sbc_floor.v
 sbc/vz_sbc_hist.v
 sbc/vz_sbc_norm.v
 sbc/vz_sbc_rgn.v

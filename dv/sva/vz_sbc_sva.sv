@@ -112,3 +112,33 @@ bind vz_sbc vz_sbc_sva u_vz_sbc_sva (
   .eval_busy         (eval_busy),
   .hist_count        (hist_count)
 );
+
+module vz_sbc_eval_sva (
+  input wire clk,
+  input wire rst_n,
+  input wire e7_done,
+  input wire confirm_valid,
+  input wire confirm_last,
+  input wire cordic_valid,
+  input wire res_pending
+);
+
+  // the ISI end of the last position is written while its estimate is pending
+  a_confirm_pending: assert property (@(posedge clk) disable iff (!rst_n)
+    (confirm_valid && confirm_last) |-> res_pending);
+
+  // the energy floor (three cycles after the region result) precedes the angle
+  a_floor_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    e7_done |=> !cordic_valid [*4]);
+
+endmodule
+
+bind vz_sbc_eval vz_sbc_eval_sva u_vz_sbc_eval_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .e7_done       (e7_done),
+  .confirm_valid (confirm_valid),
+  .confirm_last  (confirm_last),
+  .cordic_valid  (cordic_valid),
+  .res_pending   (res_pending)
+);

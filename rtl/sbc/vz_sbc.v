@@ -121,6 +121,7 @@ module vz_sbc #(
   wire [   SUM_W-1:0] sum_p2;
   wire [   SUM_W-1:0] cur_cr;
   wire [   SUM_W-1:0] cur_ci;
+  wire [   SUM_W-1:0] cur_p2;
   wire                sum_first;
   wire                sum_last;
   wire [OFFSET_W-1:0] sum_off;
@@ -282,6 +283,7 @@ module vz_sbc #(
       .sum_p2        (sum_p2),
       .cur_cr        (cur_cr),
       .cur_ci        (cur_ci),
+      .cur_p2        (cur_p2),
       .sum_first     (sum_first),
       .sum_last      (sum_last),
       .sum_off       (sum_off),
@@ -304,10 +306,12 @@ module vz_sbc #(
       .sum_p2         (sum_p2),
       .cur_cr         (cur_cr),
       .cur_ci         (cur_ci),
+      .cur_p2         (cur_p2),
       .sum_first      (sum_first),
       .sum_last       (sum_last),
       .sum_off        (sum_off),
       .ctx_thresh     (ctx_thresh),
+      .ctx_avg        (ctx_avg),
       .ctx_ncode      (ctx_ncode),
       .ctx_lcode      (ctx_lcode),
       .ctx_bcode      (ctx_bcode),

@@ -20,11 +20,13 @@ module vz_sbc_eval #(
     input wire [            43:0] sum_p2,
     input wire [            43:0] cur_cr,
     input wire [            43:0] cur_ci,
+    input wire [            43:0] cur_p2,
     input wire                    sum_first,
     input wire                    sum_last,
     input wire [`VZ_OFFSET_W-1:0] sum_off,
 
     input wire [         15:0] ctx_thresh,
+    input wire [          4:0] ctx_avg,
     input wire [          2:0] ctx_ncode,
     input wire [          7:0] ctx_lcode,
     input wire [          1:0] ctx_bcode,
@@ -62,7 +64,7 @@ module vz_sbc_eval #(
   localparam CIN_W = 18;
   localparam CEXP_W = 6;
   localparam ANGLE_W = 16;
-  localparam SIDE_W = 2 + OFFSET_W + 2 * SUM_W;
+  localparam SIDE_W = 2 + OFFSET_W + 7 * SUM_W;
 
   // ---------------------------------------------------------------------------
   // Normalization of the averaged triple
@@ -72,7 +74,7 @@ module vz_sbc_eval #(
   wire [ MAN_W-1:0] n_ci;
   wire [ MAN_W-1:0] n_p1;
   wire [ MAN_W-1:0] n_p2;
-  reg  [SIDE_W-1:0] n_side_d1;
+  reg  [SIDE_W-1:0] n_side_early;
   reg  [SIDE_W-1:0] n_side;
 
   vz_sbc_norm #(
@@ -98,8 +100,10 @@ module vz_sbc_eval #(
   );
 
   always @(posedge clk) begin
-    n_side_d1 <= {sum_first, sum_last, sum_off, cur_ci, cur_cr};
-    n_side    <= n_side_d1;
+    n_side_early <= {
+      sum_first, sum_last, sum_off, sum_p1, sum_ci, sum_cr, sum_p2, cur_p2, cur_ci, cur_cr
+    };
+    n_side <= n_side_early;
   end
 
   // ---------------------------------------------------------------------------
@@ -165,6 +169,8 @@ module vz_sbc_eval #(
   reg [  DEN_W-1:0] e3_den;
   reg [  DEN_W-1:0] e3_thr_hi;
   reg [2*MAN_W-1:0] e3_thr_lo;
+  reg [  DEN_W-1:0] e3_guard_hi;
+  reg [2*MAN_W-1:0] e3_guard_lo;
   reg [ BLEN_W-1:0] e3_num_len;
   reg [ BLEN_W-1:0] e3_den_len;
 
@@ -173,14 +179,22 @@ module vz_sbc_eval #(
     else e3_valid <= e2_valid;
   end
 
+  // The guard level 2·T2 - 2^16 is negative below T2 = 2^15, where every
+  // position with den > 0 meets it, so it is clamped to zero there.
+  wire [MAN_W-1:0] guard_thresh;
+
+  assign guard_thresh = ctx_thresh[MAN_W-1] ? {ctx_thresh[MAN_W-2:0], 1'b0} : {MAN_W{1'b0}};
+
   always @(posedge clk) begin
-    e3_side    <= e2_side;
-    e3_num     <= e2_num;
-    e3_den     <= e2_den;
-    e3_thr_hi  <= ctx_thresh * e2_den[DEN_W-1:MAN_W];
-    e3_thr_lo  <= ctx_thresh * e2_den[MAN_W-1:0];
-    e3_num_len <= bit_length(e2_num);
-    e3_den_len <= bit_length({{(NUM_W - DEN_W) {1'b0}}, e2_den});
+    e3_side     <= e2_side;
+    e3_num      <= e2_num;
+    e3_den      <= e2_den;
+    e3_thr_hi   <= ctx_thresh * e2_den[DEN_W-1:MAN_W];
+    e3_thr_lo   <= ctx_thresh * e2_den[MAN_W-1:0];
+    e3_guard_hi <= guard_thresh * e2_den[DEN_W-1:MAN_W];
+    e3_guard_lo <= guard_thresh * e2_den[MAN_W-1:0];
+    e3_num_len  <= bit_length(e2_num);
+    e3_den_len  <= bit_length({{(NUM_W - DEN_W) {1'b0}}, e2_den});
   end
 
   // ---------------------------------------------------------------------------
@@ -192,6 +206,7 @@ module vz_sbc_eval #(
   reg  [SIDE_W-1:0] e4_side;
   reg  [ NUM_W-1:0] e4_num;
   reg  [ NUM_W-1:0] e4_thr;
+  reg  [ NUM_W-1:0] e4_guard;
   reg               e4_den_zero;
   reg               e4_zero;
   reg  [ MAN_W-1:0] e4_num_man;
@@ -219,6 +234,9 @@ module vz_sbc_eval #(
     e4_thr      <= {{(NUM_W-DEN_W){1'b0}}, e3_thr_hi} +
                    {{(NUM_W-MAN_W){1'b0}}, e3_thr_lo[2*MAN_W-1:MAN_W]} +
                    {{(NUM_W-1){1'b0}}, (e3_thr_lo[MAN_W-1:0] != {MAN_W{1'b0}})};
+    e4_guard    <= {{(NUM_W-DEN_W){1'b0}}, e3_guard_hi} +
+                   {{(NUM_W-MAN_W){1'b0}}, e3_guard_lo[2*MAN_W-1:MAN_W]} +
+                   {{(NUM_W-1){1'b0}}, (e3_guard_lo[MAN_W-1:0] != {MAN_W{1'b0}})};
     e4_den_zero <= (e3_den == {DEN_W{1'b0}});
     e4_zero <= (e3_den == {DEN_W{1'b0}}) || (e3_num == {NUM_W{1'b0}});
     e4_num_man <= num_shift[NUM_W-1-:MAN_W];
@@ -240,6 +258,7 @@ module vz_sbc_eval #(
   reg                       e5_valid;
   reg        [  SIDE_W-1:0] e5_side;
   reg                       e5_above;
+  reg                       e5_near;
   reg                       e5_zero;
   reg        [ 2*MAN_W-1:0] e5_cross_cur;
   reg        [ 2*MAN_W-1:0] e5_cross_best;
@@ -257,6 +276,7 @@ module vz_sbc_eval #(
   always @(posedge clk) begin
     e5_side <= e4_side;
     e5_above <= !e4_den_zero && (e4_num >= e4_thr);
+    e5_near <= !e4_den_zero && (e4_num >= e4_guard);
     e5_zero <= e4_zero;
     e5_cross_cur <= e4_num_man * best_den_man;
     e5_cross_best <= best_num_man * e4_den_man;
@@ -283,11 +303,21 @@ module vz_sbc_eval #(
   wire [OFFSET_W-1:0] e5_off;
   wire [   CFO_W-1:0] e5_cfo_cr;
   wire [   CFO_W-1:0] e5_cfo_ci;
+  wire [   SUM_W-1:0] e5_cur_p2;
+  wire [   SUM_W-1:0] e5_avg_p2;
+  wire [   SUM_W-1:0] e5_avg_cr;
+  wire [   SUM_W-1:0] e5_avg_ci;
+  wire [   SUM_W-1:0] e5_avg_p1;
   reg                 greater;
 
   assign {e5_first, e5_last, e5_off} = e5_side[SIDE_W-1-:2+OFFSET_W];
   assign e5_cfo_cr = {{(CFO_W - SUM_W) {e5_side[SUM_W-1]}}, e5_side[0+:SUM_W]};
   assign e5_cfo_ci = {{(CFO_W - SUM_W) {e5_side[2*SUM_W-1]}}, e5_side[SUM_W+:SUM_W]};
+  assign e5_cur_p2 = e5_side[2*SUM_W+:SUM_W];
+  assign e5_avg_p2 = e5_side[3*SUM_W+:SUM_W];
+  assign e5_avg_cr = e5_side[4*SUM_W+:SUM_W];
+  assign e5_avg_ci = e5_side[5*SUM_W+:SUM_W];
+  assign e5_avg_p1 = e5_side[6*SUM_W+:SUM_W];
 
   always @(*) begin
     case (e5_dx)
@@ -299,7 +329,6 @@ module vz_sbc_eval #(
   end
 
   reg                 any_above;
-  reg  [OFFSET_W-1:0] first_off;
   reg  [OFFSET_W-1:0] last_off;
   reg  [  HALF_W-1:0] cfo_lo_r;
   reg  [  HALF_W-1:0] cfo_lo_i;
@@ -350,7 +379,6 @@ module vz_sbc_eval #(
         best_zero    <= e5_zero;
         best_off     <= e5_off;
       end
-      if (e5_above && (e5_first || !any_above)) first_off <= e5_off;
       if (e5_above) last_off <= e5_off;
       cfo_lo_r <= take_cfo ? add_lo_r[HALF_W-1:0] : base_lo_r;
       cfo_lo_i <= take_cfo ? add_lo_i[HALF_W-1:0] : base_lo_i;
@@ -370,7 +398,7 @@ module vz_sbc_eval #(
   // ---------------------------------------------------------------------------
   reg  [ CFO_W-1:0] snap_r;
   reg  [ CFO_W-1:0] snap_i;
-  reg               e7_fin;
+  reg               e7_done;
 
   wire [HALF_W-1:0] base_hi_r;
   wire [HALF_W-1:0] base_hi_i;
@@ -383,8 +411,8 @@ module vz_sbc_eval #(
   assign next_hi_i = e6_take ? base_hi_i + e6_hi_i + {{(HALF_W-1){1'b0}}, e6_carry_i} : base_hi_i;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) e7_fin <= 1'b0;
-    else e7_fin <= e6_valid && e6_last;
+    if (!rst_n) e7_done <= 1'b0;
+    else e7_done <= e6_valid && e6_last;
   end
 
   always @(posedge clk) begin
@@ -402,6 +430,55 @@ module vz_sbc_eval #(
   end
 
   // ---------------------------------------------------------------------------
+  // Confirmed position
+  // ---------------------------------------------------------------------------
+  // The guarded test of the last position lands six cycles after the region
+  // result, still well ahead of the CORDIC angle, so the ISI end is written
+  // then and the estimate strobe does not move.
+  wire                confirm_valid;
+  wire                confirm_first;
+  wire                confirm_last;
+  wire                confirm_pass;
+  wire [OFFSET_W-1:0] confirm_off;
+  reg                 confirm_found;
+  reg  [OFFSET_W-1:0] confirm_found_off;
+  wire                confirm_now;
+  wire [OFFSET_W-1:0] confirm_now_off;
+
+  vz_sbc_confirm u_confirm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pos_valid    (e5_valid),
+      .pos_first    (e5_first),
+      .pos_last     (e5_last),
+      .pos_off      (e5_off),
+      .pos_cr       (e5_avg_cr),
+      .pos_ci       (e5_avg_ci),
+      .pos_p1       (e5_avg_p1),
+      .pos_p2       (e5_avg_p2),
+      .pos_above    (e5_above),
+      .pos_near     (e5_near),
+      .ctx_thresh   (ctx_thresh),
+      .confirm_valid(confirm_valid),
+      .confirm_first(confirm_first),
+      .confirm_last (confirm_last),
+      .confirm_pass (confirm_pass),
+      .confirm_off  (confirm_off)
+  );
+
+  assign confirm_now     = !confirm_first && (confirm_found || confirm_pass);
+  assign confirm_now_off = confirm_found ? confirm_found_off : confirm_off;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) confirm_found <= 1'b0;
+    else if (confirm_valid) confirm_found <= confirm_now && !confirm_last;
+  end
+
+  always @(posedge clk) begin
+    if (confirm_valid && !confirm_found) confirm_found_off <= confirm_off;
+  end
+
+  // ---------------------------------------------------------------------------
   // Region result
   // ---------------------------------------------------------------------------
   reg                 res_noisi;
@@ -414,31 +491,54 @@ module vz_sbc_eval #(
   reg  [ NCODE_W-1:0] res_ncode;
   reg                 res_pending;
 
-  wire [OFFSET_W-1:0] l_off;
-  wire [OFFSET_W-1:0] b_off;
+  wire [OFFSET_W-1:0] prefix_off;
+  wire [OFFSET_W-1:0] block_off;
+  wire [OFFSET_W-1:0] confirm_lead;
+  wire [OFFSET_W-1:0] isi_off;
 
-  assign l_off = {{(OFFSET_W - LCODE_W - 3) {1'b0}}, ctx_lcode, 3'b000};
-  assign b_off = {{(OFFSET_W - 6) {1'b0}}, 6'd8 << ctx_bcode};
+  assign prefix_off   = {{(OFFSET_W - LCODE_W - 3) {1'b0}}, ctx_lcode, 3'b000};
+  assign block_off    = {{(OFFSET_W - 6) {1'b0}}, 6'd8 << ctx_bcode};
+  assign confirm_lead = last_off - confirm_now_off;
+  assign isi_off      = (confirm_now && !confirm_lead[OFFSET_W-1]) ? confirm_now_off : last_off;
 
   always @(posedge clk) begin
-    if (e7_fin) begin
+    if (e7_done) begin
       res_noisi  <= !any_above;
       res_cfo_ok <= any_above && ((snap_r != {CFO_W{1'b0}}) || (snap_i != {CFO_W{1'b0}}));
       res_max    <= best_off;
-      res_isi    <= any_above ? first_off : l_off;
-      res_end    <= any_above ? last_off + b_off : l_off;
+      res_end    <= any_above ? last_off + block_off : prefix_off;
       res_seq    <= ctx_seq;
       res_tag    <= ctx_tag;
       res_ncode  <= ctx_ncode;
     end
+    if (confirm_valid && confirm_last) res_isi <= any_above ? isi_off : prefix_off;
   end
+
+  // ---------------------------------------------------------------------------
+  // Energy floor
+  // ---------------------------------------------------------------------------
+  wire res_floor_ok;
+
+  vz_sbc_floor u_floor (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pos_valid(e5_valid),
+      .pos_first(e5_first),
+      .pos_above(e5_above),
+      .pos_take (take_cfo),
+      .cur_p2   (e5_cur_p2),
+      .avg_p2   (e5_avg_p2),
+      .rgn_done (e7_done),
+      .ctx_avg  (ctx_avg),
+      .floor_ok (res_floor_ok)
+  );
 
   // ---------------------------------------------------------------------------
   // Fractional CFO
   // ---------------------------------------------------------------------------
-  wire               cn_valid;
-  wire [  CIN_W-1:0] cn_r;
-  wire [  CIN_W-1:0] cn_i;
+  wire               cfo_norm_valid;
+  wire [  CIN_W-1:0] cfo_norm_r;
+  wire [  CIN_W-1:0] cfo_norm_i;
   wire               cordic_valid;
   wire [ANGLE_W-1:0] cordic_angle;
 
@@ -449,14 +549,14 @@ module vz_sbc_eval #(
   ) u_cfo_norm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (e7_fin),
+      .in_valid (e7_done),
       .in_a     (snap_r),
       .in_b     (snap_i),
       .in_c     ({CFO_W{1'b0}}),
       .in_d     ({CFO_W{1'b0}}),
-      .out_valid(cn_valid),
-      .out_a    (cn_r),
-      .out_b    (cn_i),
+      .out_valid(cfo_norm_valid),
+      .out_a    (cfo_norm_r),
+      .out_b    (cfo_norm_i),
       /* verilator lint_off PINCONNECTEMPTY */
       .out_c    (),
       .out_d    (),
@@ -471,10 +571,10 @@ module vz_sbc_eval #(
   ) u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (cn_valid),
+      .in_valid (cfo_norm_valid),
       .in_rotate(1'b0),
-      .in_x     (cn_r),
-      .in_y     (cn_i),
+      .in_x     (cfo_norm_r),
+      .in_y     (cfo_norm_i),
       .in_angle ({ANGLE_W{1'b0}}),
       .out_valid(cordic_valid),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -505,17 +605,18 @@ module vz_sbc_eval #(
       res_pending     <= 1'b0;
     end else begin
       sbc_est_valid <= cordic_valid && res_pending;
-      if (e7_fin) res_pending <= 1'b1;
+      if (e7_done) res_pending <= 1'b1;
       else if (cordic_valid) res_pending <= 1'b0;
       if (cordic_valid && res_pending) begin
-        sbc_est_seq     <= res_seq;
-        sbc_est_tag     <= res_tag;
-        sbc_est_max     <= res_max;
-        sbc_est_isi     <= res_isi;
-        sbc_est_end     <= res_end;
-        sbc_est_noisi   <= res_noisi;
-        sbc_est_cfo_ok  <= res_cfo_ok;
-        sbc_est_cfo_inc <= res_cfo_ok ? (angle_neg << (4'd8 - {1'b0, res_ncode})) : {NCO_W{1'b0}};
+        sbc_est_seq <= res_seq;
+        sbc_est_tag <= res_tag;
+        sbc_est_max <= res_max;
+        sbc_est_isi <= res_isi;
+        sbc_est_end <= res_end;
+        sbc_est_noisi <= res_noisi;
+        sbc_est_cfo_ok <= res_cfo_ok && res_floor_ok;
+        sbc_est_cfo_inc <= (res_cfo_ok && res_floor_ok) ? (angle_neg << (4'd8 - {1'b0, res_ncode})) :
+                                                          {NCO_W{1'b0}};
       end
     end
   end

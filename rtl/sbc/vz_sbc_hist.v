@@ -36,6 +36,7 @@ module vz_sbc_hist #(
     output reg [            43:0] sum_p2,
     output reg [            43:0] cur_cr,
     output reg [            43:0] cur_ci,
+    output reg [            43:0] cur_p2,
     output reg                    sum_first,
     output reg                    sum_last,
     output reg [`VZ_OFFSET_W-1:0] sum_off,
@@ -289,6 +290,7 @@ module vz_sbc_hist #(
   reg [ SUM_W-1:0] h3_p2;
   reg [ SUM_W-1:0] h3_new_cr;
   reg [ SUM_W-1:0] h3_new_ci;
+  reg [ SUM_W-1:0] h3_new_p2;
   reg [ SUM_W-1:0] h3_old_cr;
   reg [ SUM_W-1:0] h3_old_ci;
   reg [ SUM_W-1:0] h3_old_p1;
@@ -304,6 +306,7 @@ module vz_sbc_hist #(
     h3_p2       <= old_sum_p2 + h2_p2;
     h3_new_cr   <= h2_cr;
     h3_new_ci   <= h2_ci;
+    h3_new_p2   <= h2_p2;
     if (h2_use_old) begin
       h3_old_cr <= expand(hram_rd[0*MAN_W+:MAN_W], hram_rd[4*MAN_W+:EXP_W]);
       h3_old_ci <= expand(hram_rd[1*MAN_W+:MAN_W], hram_rd[4*MAN_W+:EXP_W]);
@@ -333,6 +336,7 @@ module vz_sbc_hist #(
     sum_p2                         <= h3_p2 - h3_old_p2;
     cur_cr                         <= h3_new_cr;
     cur_ci                         <= h3_new_ci;
+    cur_p2                         <= h3_new_p2;
     {sum_first, sum_last, sum_off} <= {h3_side[SIDE_W-1-:2], h3_side[OFFSET_W-1:0]};
   end
 
