@@ -15,7 +15,9 @@ The unit has five parts: the delay line (``vz_sbc_dline``), the region queue
 and position sequencer (``vz_sbc_rgn``), the correlator banks
 (``vz_sbc_bank``), the history and moving average (``vz_sbc_hist``) and the
 evaluator (``vz_sbc_eval``). ``vz_sbc_norm`` is the shared mantissa and
-exponent normalizer.
+exponent normalizer. The evaluator places ``vz_sbc_confirm``, which forms and
+tests the guarded three-position sums, and ``vz_sbc_floor``, which holds the
+energy sums and the floor test of the CFO estimate.
 
 Ports
 -----
