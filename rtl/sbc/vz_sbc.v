@@ -84,11 +84,11 @@ module vz_sbc #(
   wire [SAMPLE_W-1:0] dl_lag_q;
 
   wire                grp_acc;
-  wire                grp_clr;
-  wire                grp_hend;
+  wire                grp_clear;
+  wire                grp_half_end;
   wire                grp_emit;
-  wire                grp_pfirst;
-  wire                grp_plast;
+  wire                grp_pos_first;
+  wire                grp_pos_last;
   wire [   POS_W-1:0] grp_pos;
   wire [OFFSET_W-1:0] grp_off;
 
@@ -194,11 +194,11 @@ module vz_sbc #(
       .tap_ncode        (tap_ncode),
       .proc_ncode       (proc_ncode),
       .grp_acc          (grp_acc),
-      .grp_clr          (grp_clr),
-      .grp_hend         (grp_hend),
+      .grp_clear        (grp_clear),
+      .grp_half_end     (grp_half_end),
       .grp_emit         (grp_emit),
-      .grp_pfirst       (grp_pfirst),
-      .grp_plast        (grp_plast),
+      .grp_pos_first    (grp_pos_first),
+      .grp_pos_last     (grp_pos_last),
       .grp_pos          (grp_pos),
       .grp_off          (grp_off),
       .ctx_start        (ctx_start),
@@ -225,32 +225,32 @@ module vz_sbc #(
       .NUM_ANT  (NUM_ANT),
       .LOG2_NMAX(LOG2_NMAX)
   ) u_bank (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .dl_valid  (sbc_tap_valid),
-      .dl_slot   (sbc_tap_slot),
-      .dl_cur_i  (sbc_tap_cur_i),
-      .dl_cur_q  (sbc_tap_cur_q),
-      .dl_lag_i  (dl_lag_i),
-      .dl_lag_q  (dl_lag_q),
-      .in_ant_en (in_ant_en),
-      .grp_acc   (grp_acc),
-      .grp_clr   (grp_clr),
-      .grp_hend  (grp_hend),
-      .grp_emit  (grp_emit),
-      .grp_pfirst(grp_pfirst),
-      .grp_plast (grp_plast),
-      .grp_pos   (grp_pos),
-      .grp_off   (grp_off),
-      .tri_valid (tri_valid),
-      .tri_cr    (tri_cr),
-      .tri_ci    (tri_ci),
-      .tri_p1    (tri_p1),
-      .tri_p2    (tri_p2),
-      .tri_first (tri_first),
-      .tri_last  (tri_last),
-      .tri_pos   (tri_pos),
-      .tri_off   (tri_off)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dl_valid     (sbc_tap_valid),
+      .dl_slot      (sbc_tap_slot),
+      .dl_cur_i     (sbc_tap_cur_i),
+      .dl_cur_q     (sbc_tap_cur_q),
+      .dl_lag_i     (dl_lag_i),
+      .dl_lag_q     (dl_lag_q),
+      .in_ant_en    (in_ant_en),
+      .grp_acc      (grp_acc),
+      .grp_clear    (grp_clear),
+      .grp_half_end (grp_half_end),
+      .grp_emit     (grp_emit),
+      .grp_pos_first(grp_pos_first),
+      .grp_pos_last (grp_pos_last),
+      .grp_pos      (grp_pos),
+      .grp_off      (grp_off),
+      .tri_valid    (tri_valid),
+      .tri_cr       (tri_cr),
+      .tri_ci       (tri_ci),
+      .tri_p1       (tri_p1),
+      .tri_p2       (tri_p2),
+      .tri_first    (tri_first),
+      .tri_last     (tri_last),
+      .tri_pos      (tri_pos),
+      .tri_off      (tri_off)
   );
 
   // ===========================================================================

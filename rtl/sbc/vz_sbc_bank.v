@@ -20,11 +20,11 @@ module vz_sbc_bank #(
     input wire [     NUM_ANT-1:0] in_ant_en,
 
     input wire                    grp_acc,
-    input wire                    grp_clr,
-    input wire                    grp_hend,
+    input wire                    grp_clear,
+    input wire                    grp_half_end,
     input wire                    grp_emit,
-    input wire                    grp_pfirst,
-    input wire                    grp_plast,
+    input wire                    grp_pos_first,
+    input wire                    grp_pos_last,
     input wire [   LOG2_NMAX-3:0] grp_pos,
     input wire [`VZ_OFFSET_W-1:0] grp_off,
 
@@ -91,8 +91,8 @@ module vz_sbc_bank #(
   assign b1_last_slot  = b1_valid && (b1_slot == SLOT_LAST);
 
   reg                     b2_use;
-  reg                     b2_clr;
-  reg                     b2_hend;
+  reg                     b2_clear;
+  reg                     b2_half_end;
   reg                     b2_emit;
   reg        [SIDE_W-1:0] b2_side;
   reg signed [PROD_W-1:0] b2_xiyi;
@@ -106,20 +106,20 @@ module vz_sbc_bank #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b2_use  <= 1'b0;
-      b2_clr  <= 1'b0;
-      b2_hend <= 1'b0;
+      b2_use <= 1'b0;
+      b2_clear <= 1'b0;
+      b2_half_end <= 1'b0;
       b2_emit <= 1'b0;
     end else begin
-      b2_use  <= b1_valid && b1_enabled && grp_acc;
-      b2_clr  <= b1_first_slot && grp_clr;
-      b2_hend <= b1_last_slot && grp_hend;
+      b2_use <= b1_valid && b1_enabled && grp_acc;
+      b2_clear <= b1_first_slot && grp_clear;
+      b2_half_end <= b1_last_slot && grp_half_end;
       b2_emit <= b1_last_slot && grp_emit;
     end
   end
 
   always @(posedge clk) begin
-    b2_side <= {grp_pfirst, grp_plast, grp_pos, grp_off};
+    b2_side <= {grp_pos_first, grp_pos_last, grp_pos, grp_off};
     b2_xiyi <= b1_xi * b1_yi;
     b2_xqyq <= b1_xq * b1_yq;
     b2_xqyi <= b1_xq * b1_yi;
@@ -133,8 +133,8 @@ module vz_sbc_bank #(
   // ---------------------------------------------------------------------------
   // Stage 3: per-sample terms
   // ---------------------------------------------------------------------------
-  reg                     b3_clr;
-  reg                     b3_hend;
+  reg                     b3_clear;
+  reg                     b3_half_end;
   reg                     b3_emit;
   reg        [SIDE_W-1:0] b3_side;
   reg signed [TERM_W-1:0] b3_cr;
@@ -144,12 +144,12 @@ module vz_sbc_bank #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b3_clr  <= 1'b0;
-      b3_hend <= 1'b0;
+      b3_clear <= 1'b0;
+      b3_half_end <= 1'b0;
       b3_emit <= 1'b0;
     end else begin
-      b3_clr  <= b2_clr;
-      b3_hend <= b2_hend;
+      b3_clear <= b2_clear;
+      b3_half_end <= b2_half_end;
       b3_emit <= b2_emit;
     end
   end
@@ -176,7 +176,7 @@ module vz_sbc_bank #(
   // odd ones, each the sum of two neighbouring half-subblocks.
   localparam EXT_W = TRI_W - TERM_W;
 
-  reg                     b4_hend;
+  reg                     b4_half_end;
   reg                     b4_emit;
   reg        [SIDE_W-1:0] b4_side;
   reg signed [ TRI_W-1:0] acc_cr;
@@ -186,20 +186,20 @@ module vz_sbc_bank #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b4_hend <= 1'b0;
+      b4_half_end <= 1'b0;
       b4_emit <= 1'b0;
     end else begin
-      b4_hend <= b3_hend;
+      b4_half_end <= b3_half_end;
       b4_emit <= b3_emit;
     end
   end
 
   always @(posedge clk) begin
     b4_side <= b3_side;
-    acc_cr  <= (b3_clr ? {TRI_W{1'b0}} : acc_cr) + {{EXT_W{b3_cr[TERM_W-1]}}, b3_cr};
-    acc_ci  <= (b3_clr ? {TRI_W{1'b0}} : acc_ci) + {{EXT_W{b3_ci[TERM_W-1]}}, b3_ci};
-    acc_e1  <= (b3_clr ? {TRI_W{1'b0}} : acc_e1) + {{EXT_W{b3_e1[TERM_W-1]}}, b3_e1};
-    acc_e2  <= (b3_clr ? {TRI_W{1'b0}} : acc_e2) + {{EXT_W{b3_e2[TERM_W-1]}}, b3_e2};
+    acc_cr  <= (b3_clear ? {TRI_W{1'b0}} : acc_cr) + {{EXT_W{b3_cr[TERM_W-1]}}, b3_cr};
+    acc_ci  <= (b3_clear ? {TRI_W{1'b0}} : acc_ci) + {{EXT_W{b3_ci[TERM_W-1]}}, b3_ci};
+    acc_e1  <= (b3_clear ? {TRI_W{1'b0}} : acc_e1) + {{EXT_W{b3_e1[TERM_W-1]}}, b3_e1};
+    acc_e2  <= (b3_clear ? {TRI_W{1'b0}} : acc_e2) + {{EXT_W{b3_e2[TERM_W-1]}}, b3_e2};
   end
 
   // ---------------------------------------------------------------------------
@@ -216,7 +216,7 @@ module vz_sbc_bank #(
   end
 
   always @(posedge clk) begin
-    if (b4_hend) begin
+    if (b4_half_end) begin
       prev_cr <= acc_cr;
       prev_ci <= acc_ci;
       prev_e1 <= acc_e1;

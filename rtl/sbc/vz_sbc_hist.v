@@ -192,32 +192,32 @@ module vz_sbc_hist #(
   reg  [SADDR_W-1:0] h3_sum_addr;
   reg  [SADDR_W-1:0] h2_sum_addr;
 
-  wire               hram_en;
-  wire               hram_we;
-  wire [HADDR_W-1:0] hram_addr;
-  wire [HWORD_W-1:0] hram_rd;
-  wire               sram_en;
-  wire               sram_we;
-  wire [SADDR_W-1:0] sram_addr;
-  wire [SWORD_W-1:0] sram_rd;
+  wire               hist_ram_en;
+  wire               hist_ram_we;
+  wire [HADDR_W-1:0] hist_ram_addr;
+  wire [HWORD_W-1:0] hist_ram_rd;
+  wire               sum_ram_en;
+  wire               sum_ram_we;
+  wire [SADDR_W-1:0] sum_ram_addr;
+  wire [SWORD_W-1:0] sum_ram_rd;
 
-  assign hram_en   = ctx_use_hist && (h1_valid || h2_valid);
-  assign hram_we   = h2_valid;
-  assign hram_addr = h2_valid ? h2_wr_addr : h1_rd_addr;
-  assign sram_en   = ctx_use_hist && (h1_valid || h5_valid);
-  assign sram_we   = h5_valid;
-  assign sram_addr = h5_valid ? h4_sum_addr : h1_pos[SADDR_W-1:0];
+  assign hist_ram_en = ctx_use_hist && (h1_valid || h2_valid);
+  assign hist_ram_we = h2_valid;
+  assign hist_ram_addr = h2_valid ? h2_wr_addr : h1_rd_addr;
+  assign sum_ram_en = ctx_use_hist && (h1_valid || h5_valid);
+  assign sum_ram_we = h5_valid;
+  assign sum_ram_addr = h5_valid ? h4_sum_addr : h1_pos[SADDR_W-1:0];
 
   vz_ram_sp #(
       .DEPTH(HDEPTH),
       .WIDTH(HWORD_W)
   ) u_hist_ram (
       .clk    (clk),
-      .en     (hram_en),
-      .wr_en  (hram_we),
-      .addr   (hram_addr),
+      .en     (hist_ram_en),
+      .wr_en  (hist_ram_we),
+      .addr   (hist_ram_addr),
       .wr_data(h2_word),
-      .rd_data(hram_rd)
+      .rd_data(hist_ram_rd)
   );
 
   vz_ram_sp #(
@@ -225,11 +225,11 @@ module vz_sbc_hist #(
       .WIDTH(SWORD_W)
   ) u_sum_ram (
       .clk    (clk),
-      .en     (sram_en),
-      .wr_en  (sram_we),
-      .addr   (sram_addr),
+      .en     (sum_ram_en),
+      .wr_en  (sum_ram_we),
+      .addr   (sum_ram_addr),
       .wr_data({sum_p2, sum_p1, sum_ci, sum_cr}),
-      .rd_data(sram_rd)
+      .rd_data(sum_ram_rd)
   );
 
   reg              h2_last;
@@ -277,7 +277,7 @@ module vz_sbc_hist #(
   wire [SUM_W-1:0] old_sum_p1;
   wire [SUM_W-1:0] old_sum_p2;
 
-  assign {old_sum_p2, old_sum_p1, old_sum_ci, old_sum_cr} = h2_use_sum ? sram_rd : {SWORD_W{1'b0}};
+  assign {old_sum_p2, old_sum_p1, old_sum_ci, old_sum_cr} = h2_use_sum ? sum_ram_rd : {SWORD_W{1'b0}};
 
   reg              h3_last;
   // the position field has been used for the addresses by now
@@ -308,10 +308,10 @@ module vz_sbc_hist #(
     h3_new_ci   <= h2_ci;
     h3_new_p2   <= h2_p2;
     if (h2_use_old) begin
-      h3_old_cr <= expand(hram_rd[0*MAN_W+:MAN_W], hram_rd[4*MAN_W+:EXP_W]);
-      h3_old_ci <= expand(hram_rd[1*MAN_W+:MAN_W], hram_rd[4*MAN_W+:EXP_W]);
-      h3_old_p1 <= expand(hram_rd[2*MAN_W+:MAN_W], hram_rd[4*MAN_W+:EXP_W]);
-      h3_old_p2 <= expand(hram_rd[3*MAN_W+:MAN_W], hram_rd[4*MAN_W+:EXP_W]);
+      h3_old_cr <= expand(hist_ram_rd[0*MAN_W+:MAN_W], hist_ram_rd[4*MAN_W+:EXP_W]);
+      h3_old_ci <= expand(hist_ram_rd[1*MAN_W+:MAN_W], hist_ram_rd[4*MAN_W+:EXP_W]);
+      h3_old_p1 <= expand(hist_ram_rd[2*MAN_W+:MAN_W], hist_ram_rd[4*MAN_W+:EXP_W]);
+      h3_old_p2 <= expand(hist_ram_rd[3*MAN_W+:MAN_W], hist_ram_rd[4*MAN_W+:EXP_W]);
     end else begin
       h3_old_cr <= {SUM_W{1'b0}};
       h3_old_ci <= {SUM_W{1'b0}};

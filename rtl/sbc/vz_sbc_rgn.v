@@ -39,11 +39,11 @@ module vz_sbc_rgn #(
     output wire [2:0] proc_ncode,
 
     output reg                    grp_acc,
-    output reg                    grp_clr,
-    output reg                    grp_hend,
+    output reg                    grp_clear,
+    output reg                    grp_half_end,
     output reg                    grp_emit,
-    output reg                    grp_pfirst,
-    output reg                    grp_plast,
+    output reg                    grp_pos_first,
+    output reg                    grp_pos_last,
     output reg [   LOG2_NMAX-3:0] grp_pos,
     output reg [`VZ_OFFSET_W-1:0] grp_off,
 
@@ -248,21 +248,21 @@ module vz_sbc_rgn #(
   wire [  HALF_W-1:0] half_len;
   wire [  HALF_W-1:0] half_last;
   wire                acc_now;
-  wire                hend_now;
+  wire                half_end_now;
 
-  assign dl_grp     = dl_valid && (dl_slot == 2'd0);
-  assign head_valid = (rd_ptr != wr_ptr);
-  assign head_diff  = dl_time - q_cstart[rd_idx];
-  assign head_hit   = (head_diff == {TIME_W{1'b0}});
-  assign head_late  = !head_diff[TIME_W-1] && !head_hit;
-  assign start_now  = dl_grp && !active && head_valid && head_hit && !lock_fall;
-  assign drop_now   = dl_grp && !active && head_valid && head_late && !lock_fall;
-  assign end_now    = dl_grp && active && (grp_count == act_len - 1'b1) && !lock_fall;
+  assign dl_grp       = dl_valid && (dl_slot == 2'd0);
+  assign head_valid   = (rd_ptr != wr_ptr);
+  assign head_diff    = dl_time - q_cstart[rd_idx];
+  assign head_hit     = (head_diff == {TIME_W{1'b0}});
+  assign head_late    = !head_diff[TIME_W-1] && !head_hit;
+  assign start_now    = dl_grp && !active && head_valid && head_hit && !lock_fall;
+  assign drop_now     = dl_grp && !active && head_valid && head_late && !lock_fall;
+  assign end_now      = dl_grp && active && (grp_count == act_len - 1'b1) && !lock_fall;
 
-  assign half_len   = 5'd4 << act_bcode;
-  assign half_last  = half_len - 1'b1;
-  assign acc_now    = (half_index < act_halves);
-  assign hend_now   = acc_now && (half_count == half_last);
+  assign half_len     = 5'd4 << act_bcode;
+  assign half_last    = half_len - 1'b1;
+  assign acc_now      = (half_index < act_halves);
+  assign half_end_now = acc_now && (half_count == half_last);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +301,7 @@ module vz_sbc_rgn #(
       end else begin
         half_count <= half_count + 1'b1;
       end
-      if (hend_now && (half_index != {POS_W{1'b0}}))
+      if (half_end_now && (half_index != {POS_W{1'b0}}))
         pos_off <= pos_off + {{(OFFSET_W - HALF_W) {1'b0}}, half_len};
     end
   end
@@ -312,18 +312,18 @@ module vz_sbc_rgn #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grp_acc    <= 1'b0;
-      grp_clr    <= 1'b0;
-      grp_hend   <= 1'b0;
+      grp_clear    <= 1'b0;
+      grp_half_end   <= 1'b0;
       grp_emit   <= 1'b0;
-      grp_pfirst <= 1'b0;
-      grp_plast  <= 1'b0;
+      grp_pos_first <= 1'b0;
+      grp_pos_last  <= 1'b0;
     end else if (dl_grp) begin
       grp_acc    <= start_now || (active && !lock_fall && acc_now);
-      grp_clr    <= start_now || (active && (half_count == {HALF_W{1'b0}}));
-      grp_hend   <= active && !lock_fall && hend_now;
-      grp_emit   <= active && !lock_fall && hend_now && (half_index != {POS_W{1'b0}});
-      grp_pfirst <= (half_index == {{(POS_W-1){1'b0}}, 1'b1});
-      grp_plast  <= (half_index == act_halves - 1'b1);
+      grp_clear    <= start_now || (active && (half_count == {HALF_W{1'b0}}));
+      grp_half_end   <= active && !lock_fall && half_end_now;
+      grp_emit   <= active && !lock_fall && half_end_now && (half_index != {POS_W{1'b0}});
+      grp_pos_first <= (half_index == {{(POS_W-1){1'b0}}, 1'b1});
+      grp_pos_last  <= (half_index == act_halves - 1'b1);
     end
   end
 
