@@ -115,28 +115,42 @@ non-pilot grid point keeps its stored value and uses its aligned value.
 Frequency Interpolation
 -----------------------
 
-An item at k between grid points g0 = k - f and g1 = g0 + G (f = k mod G)
-gets h = (v0·(G - f) + v1·f + G/2) >> log2 G per component, where v are the
-aligned (and for pilots updated) grid values of the current symbol. Items are
-held until the item (2G+1)·NUM_ANT places later has entered, which makes
-v(g1) and, next to subcarrier 0, v(g1 + G) available. After the last item of
-a symbol the held items drain at one per cycle. The output follows the item
-that releases it by 18 cycles.
+Every item is interpolated in a frame from which the timing slope R of its
+symbol has been removed. The grid values are turned back by g·R, interpolated
+linearly and turned forward by k·R, so a pure delay, the window backoff
+included, is interpolated exactly. R is Rpred of a data symbol with a valid
+estimate. A preamble uses R = 0, because its own slope R0 is known only after
+its last item and its estimates carry no data. Symbols without a valid
+estimate also use R = 0, and their h is 0 in any case.
 
-The value at subcarrier 0 is interpolated over two grid spacings, where the
-linear phase of the channel would cost several percent of gain. It is
-therefore formed in a frame with the symbol's timing slope removed. With
-θ0 = G·Rpred (modulo 2^32), the 10-bit phase φ0 = round(θ0/2^22) mod 1024 and
-c, s the table values of cos and sin of φ0 (as for Alignment), the sum
-S = v(G) + v(-G) and the difference Δ = v(G) - v(-G) give
+An item at k lies between the left grid point gL and the right grid point
+gR = gL + S at the offset f = k - gL. Normally gL = k - (k mod G) and S = G.
+Subcarrier 0 has no stored value, so an item with 0 < \|k\| < G uses gL = -G
+and S = 2G. The values v(gL) and v(gR) are the aligned (and for pilots
+updated) grid values of the current symbol. Both ends are turned to the phase
+of k and weighted:
 
-- v(0) real part = sat16((c·S_re + s·Δ_im + 2^16) >> 17),
-- v(0) imaginary part = sat16((c·S_im - s·Δ_re + 2^16) >> 17),
+- θa = f·R and θb = (S - f)·R (modulo 2^32) give the 10-bit phases φa and
+  φb, rounded and looked up as for Alignment (ca, sa and cb, sb),
+- a = v(gL)·exp(+jφa) with ai = (ca·vi - sa·vq + 2^15) >> 16 and
+  aq = (sa·vi + ca·vq + 2^15) >> 16,
+- b = v(gR)·exp(-jφb) with bi = (cb·vi + sb·vq + 2^15) >> 16 and
+  bq = (cb·vq - sb·vi + 2^15) >> 16,
+- h = sat16(((S - f)·a + f·b + S/2) >> log2 S) per component.
 
-which is the mean of v(G)·exp(-jθ0) and v(-G)·exp(+jθ0). A pure delay
-(including the window backoff) gives the exact value. A preamble and a symbol
-without a valid estimate use c = 65536 and s = 0. The value is formed when it
-is used and is never stored.
+a and b take 18 bits and need no saturation. The right end is turned
+back by the phase of the non-negative product (S - f)·R, so both phases
+are formed and rounded the same way.
+
+Guard items carry h = 0. An item on a grid point (f = 0) gets v(gL)
+unchanged. Against the same formula with exact phases and no rounding, h is
+off by at most (π/1024 + 2^-16)·V + 1.5 LSB, with V the larger of
+\|v(gL)\| and \|v(gR)\|. The first term comes from the 10-bit table phases
+and the table rounding, the second from the roundings of a, b and h.
+
+Items are held until the item (2G+1)·NUM_ANT places later has entered, which
+makes v(gR) available. After the last item of a symbol the held items drain
+at one per cycle. The output follows the item that releases it by 21 cycles.
 
 Phase and Slope Trackers
 ------------------------
@@ -179,7 +193,8 @@ neighbour k - 2 is used on the same side of subcarrier 0, and all antennas.
 C is normalized and passed through the CORDIC as Sφ is (the same register
 and steps). With its angle α in 24-bit units, R0 = α·2^7 (modulo 2^32), half
 the angle per two subcarriers. The slope enters the alignment only through
-differences R - R(p), so it changes only the value at subcarrier 0. Two
+differences R - R(p). Its absolute value sets the frame of the frequency
+interpolation. Two
 subcarriers apart the angle is unambiguous up to a delay of N/4, beyond the
 N/(2G) that the grid can resolve at all.
 
@@ -272,6 +287,10 @@ preamble_every_d            preamble initialization and pilot updates at D = 6, 
 window_moves                moves of ±1 between pilot updates, +3 and -2, a move of 17 at lock
 dc_slope_pure_delay         1024-QAM, pure delay plus backoff at D = 6, 12, 24 with moves, worst
                             estimate error next to subcarrier 0 within 1 dB of the band's worst
+pure_delay_interpolation    noiseless pure delay with the window m samples early at N 256 D 24
+                            m 8 and at the largest N, D 24 (m 32 at N 4,096, m 16 at N 2,048),
+                            every estimate within the bound of Frequency Interpolation plus
+                            the errors of its two grid values and of R
 common_phase_drift          0.03 rad per symbol of common phase, EVM after convergence
 clock_drift_second_order    5 ppm at the largest N, EVM printed, first-order model compared
 block_exponent_changes      exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
