@@ -319,37 +319,40 @@ class Chest:
                 sd_im += int(tq[m] * ti[prev] - ti[m] * tq[prev])
             n_stat = len(sel)
 
-        # grid values, subcarrier 0 from its neighbours with the slope removed
         vi = np.array(vi)
         vq = np.array(vq)
-        z0 = np.nonzero(grid == 0)[0][0]
-        if pre:
-            dc_c, dc_s = 65536, 0
-        else:
-            dc_ph = ((((r_pred << log2g) & M32) + (1 << 21)) >> 22) & 1023
-            dc_c, dc_s = (int(v) for v in sincos(dc_ph))
-        si = vi[z0 + 1] + vi[z0 - 1]
-        sq = vq[z0 + 1] + vq[z0 - 1]
-        di = vi[z0 + 1] - vi[z0 - 1]
-        dq = vq[z0 + 1] - vq[z0 - 1]
-        vi[z0] = _sat((dc_c * si + dc_s * dq + (1 << 16)) >> 17, 16)
-        vq[z0] = _sat((dc_c * sq - dc_s * di + (1 << 16)) >> 17, 16)
-        out["dc_cs"] = (dc_c, dc_s)
         if pre or upd_ok:
             wsel = np.nonzero(write)[0]
             self.ram[addr[wsel]] = vi[wsel]
             self.ram_q[addr[wsel]] = vq[wsel]
 
-        # frequency interpolation
+        # frequency interpolation with the timing slope removed
+        r_itp = 0 if pre else r_pred
         ui = np.nonzero(kind != KIND_GUARD)[0]
-        ku_idx = k[ui]
-        f = ku_idx & (gsp - 1)
-        g0 = (ku_idx - f + ku) >> log2g
-        g1 = np.minimum(g0 + 1, len(grid) - 1)
-        for comp, v in ((0, vi), (1, vq)):
-            val = (v[g0] * (gsp - f)[:, None] + v[g1] * f[:, None]
-                   + (gsp >> 1)) >> log2g
-            h[ui, :, comp] = val
+        kv = k[ui]
+        near = np.abs(kv) < gsp
+        left = np.where(near, -gsp, kv - (kv & (gsp - 1)))
+        span = np.where(near, 2 * gsp, gsp)
+        lg_span = np.where(near, log2g + 1, log2g)
+        f = kv - left
+        il = (left + ku) >> log2g
+        ir = np.minimum(il + (span >> log2g), len(grid) - 1)
+        th_a = (f * r_itp) & M32
+        th_b = ((span - f) * r_itp) & M32
+        ca, sa = sincos(((th_a + (1 << 21)) >> 22) & 1023)
+        cb, sb = sincos(((th_b + (1 << 21)) >> 22) & 1023)
+        ca, sa, cb, sb = (x[:, None] for x in (ca, sa, cb, sb))
+        ai = (ca * vi[il] - sa * vq[il] + (1 << 15)) >> 16
+        aq = (sa * vi[il] + ca * vq[il] + (1 << 15)) >> 16
+        bi = (cb * vi[ir] + sb * vq[ir] + (1 << 15)) >> 16
+        bq = (cb * vq[ir] - sb * vi[ir] + (1 << 15)) >> 16
+        wl = (span - f)[:, None]
+        wr = f[:, None]
+        rnd = (span >> 1)[:, None]
+        sh = lg_span[:, None]
+        h[ui, :, 0] = _sat((wl * ai + wr * bi + rnd) >> sh, 16)
+        h[ui, :, 1] = _sat((wl * aq + wr * bq + rnd) >> sh, 16)
+        out["r_itp"] = r_itp
         out["h"] = h
         out["grid_i"], out["grid_q"] = vi, vq
 
