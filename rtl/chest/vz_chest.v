@@ -63,8 +63,7 @@ module vz_chest #(
   wire [14:0]                trk_db;
   wire [95:0]                trk_xinit;
   wire                       trk_xload;
-  wire signed [17:0]         trk_dc_cos;
-  wire signed [17:0]         trk_dc_sin;
+  wire [31:0]                trk_slope;
   wire                       trk_wload;
   wire [NUM_ANT*16-1:0]      trk_w_man;
   wire [NUM_ANT*6-1:0]       trk_w_exp;
@@ -221,8 +220,7 @@ module vz_chest #(
     .trk_db             (trk_db),
     .trk_xinit          (trk_xinit),
     .trk_xload          (trk_xload),
-    .trk_dc_cos         (trk_dc_cos),
-    .trk_dc_sin         (trk_dc_sin),
+    .trk_slope          (trk_slope),
     .trk_wload          (trk_wload),
     .trk_w_man          (trk_w_man),
     .trk_w_exp          (trk_w_exp),
@@ -269,8 +267,7 @@ module vz_chest #(
     .trk_w_man    (trk_w_man),
     .trk_w_exp    (trk_w_exp),
     .trk_g_exp    (trk_g_exp),
-    .trk_dc_cos   (trk_dc_cos),
-    .trk_dc_sin   (trk_dc_sin),
+    .trk_slope    (trk_slope),
     .ce_valid     (ce_valid),
     .ce_sos       (ce_sos),
     .ce_eos       (ce_eos),

@@ -34,8 +34,7 @@ module vz_chest_interp #(
   input  wire [NUM_ANT*16-1:0]         trk_w_man,
   input  wire [NUM_ANT*6-1:0]          trk_w_exp,
   input  wire [5:0]                    trk_g_exp,
-  input  wire signed [17:0]            trk_dc_cos,
-  input  wire signed [17:0]            trk_dc_sin,
+  input  wire [31:0]                   trk_slope,
 
   // estimator output
   output reg                           ce_valid,
@@ -69,6 +68,7 @@ module vz_chest_interp #(
   localparam ENTRY_W    = 2 + KIND_W + 3 + 2 + 2 + 3 + SC_W + 32;
   localparam WORD_W     = NUM_ANT * 32;
   localparam NA_SHIFT   = (NUM_ANT == 4) ? 2 : 1;
+  localparam ANT_W      = NA_SHIFT;
 
   // ===========================================================================
   // Per-symbol values waiting for the output start
@@ -77,8 +77,8 @@ module vz_chest_interp #(
   reg  [NUM_ANT*16-1:0]    pend_w_man;
   reg  [NUM_ANT*6-1:0]     pend_w_exp;
   reg  [5:0]               pend_g_exp;
-  reg  signed [17:0]       pend_dc_cos;
-  reg  signed [17:0]       pend_dc_sin;
+  reg  [31:0]              pend_slope;
+  reg  [31:0]              pend_slope3;
 
   always @(posedge clk) begin
     if (est_sos_p0) pend_desc <= est_desc_p0;
@@ -86,8 +86,8 @@ module vz_chest_interp #(
       pend_w_man <= trk_w_man;
       pend_w_exp <= trk_w_exp;
       pend_g_exp <= trk_g_exp;
-      pend_dc_cos <= trk_dc_cos;
-      pend_dc_sin <= trk_dc_sin;
+      pend_slope  <= trk_slope;
+      pend_slope3 <= trk_slope + {trk_slope[30:0], 1'b0};
     end
   end
 
@@ -182,6 +182,7 @@ module vz_chest_interp #(
   wire [WORD_W-1:0]      w1      = gq[rp_eff+3'd1];
   wire [WORD_W-1:0]      w2      = gq[rp_eff+3'd2];
   wire [WORD_W-1:0]      wp_prev = gpop ? gq[gq_rp] : prev;
+  wire [ANT_W-1:0]       ant_q0  = a_q0[ANT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,201 +243,301 @@ module vz_chest_interp #(
     k_q1    <= k_q0;
     ri_q1   <= ri_q0;
     rq_q1   <= rq_q0;
-    x0i_q1  <= w0[a_q0*32+:16];
-    x0q_q1  <= w0[a_q0*32+16+:16];
-    x1i_q1  <= w1[a_q0*32+:16];
-    x1q_q1  <= w1[a_q0*32+16+:16];
-    x2i_q1  <= w2[a_q0*32+:16];
-    x2q_q1  <= w2[a_q0*32+16+:16];
-    xpi_q1  <= wp_prev[a_q0*32+:16];
-    xpq_q1  <= wp_prev[a_q0*32+16+:16];
+    x0i_q1  <= w0[ant_q0*32+:16];
+    x0q_q1  <= w0[ant_q0*32+16+:16];
+    x1i_q1  <= w1[ant_q0*32+:16];
+    x1q_q1  <= w1[ant_q0*32+16+:16];
+    x2i_q1  <= w2[ant_q0*32+:16];
+    x2q_q1  <= w2[ant_q0*32+16+:16];
+    xpi_q1  <= wp_prev[ant_q0*32+:16];
+    xpq_q1  <= wp_prev[ant_q0*32+16+:16];
   end
 
   // ===========================================================================
-  // R1 to R3 : subcarrier 0 from its neighbours with the slope removed
+  // Slope of the symbol at Q1
   // ===========================================================================
-  // v(0) = (v(G)·exp(-jθ) + v(-G)·exp(+jθ)) / 2, written as cos·sum and sin·difference
-  reg  signed [17:0]     dc_cos;
-  reg  signed [17:0]     dc_sin;
+  reg  [31:0]            slope;
+  reg  [31:0]            slope3;
 
   always @(posedge clk) begin
     if (v_q0 & sos_q0) begin
-      dc_cos <= pend_dc_cos;
-      dc_sin <= pend_dc_sin;
+      slope  <= pend_slope;
+      slope3 <= pend_slope3;
     end
   end
 
-  wire signed [15:0] lo_i = dc0_q1 ? xpi_q1 : x0i_q1;
-  wire signed [15:0] lo_q = dc0_q1 ? xpq_q1 : x0q_q1;
-  wire signed [15:0] hi_i = dc0_q1 ? x1i_q1 : x2i_q1;
-  wire signed [15:0] hi_q = dc0_q1 ? x1q_q1 : x2q_q1;
+  // ===========================================================================
+  // T1 : span ends and phase terms
+  // ===========================================================================
+  // Items next to subcarrier 0 span -G to +G. The offset within that span
+  // is f + G above subcarrier 0, and G is a power of two above f.
+  wire                   near_q1   = dc0_q1 | dc1_q1;
+  wire [3:0]             gsp_q1    = 4'd1 << lg_q1;
+  wire [3:0]             off_q1    = {1'b0, f_q1} | (dc0_q1 ? gsp_q1 : 4'd0);
+  wire [2:0]             lgs_q1    = {1'b0, lg_q1} + {2'b00, near_q1};
+  wire [4:0]             span_q1   = 5'd1 << lgs_q1;
+  // the right-end phase is unused at offset 0, where S - f would need a fifth bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0]             rest_q1   = span_q1 - {1'b0, off_q1};
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  signed [16:0]     si_r1;
-  reg  signed [16:0]     sq_r1;
-  reg  signed [16:0]     di_r1;
-  reg  signed [16:0]     dq_r1;
-  reg  signed [34:0]     m_ci_r2;
-  reg  signed [34:0]     m_sq_r2;
-  reg  signed [34:0]     m_cq_r2;
-  reg  signed [34:0]     m_si_r2;
-  reg  signed [35:0]     re_r3;
-  reg  signed [35:0]     im_r3;
+  function [31:0] slope_times;
+    input [1:0]  m;
+    input [31:0] r;
+    input [31:0] r3;
+    begin
+      case (m)
+        2'd0:    slope_times = 32'd0;
+        2'd1:    slope_times = r;
+        2'd2:    slope_times = {r[30:0], 1'b0};
+        default: slope_times = r3;
+      endcase
+    end
+  endfunction
+
+  localparam SB_W = 2 + KIND_W + 2 + 3 + 4 + SC_W + 32;
+
+  reg  [SB_W-1:0]        sb_t1;
+  reg  signed [15:0]     left_i_t1;
+  reg  signed [15:0]     left_q_t1;
+  reg  signed [15:0]     right_i_t1;
+  reg  signed [15:0]     right_q_t1;
+  reg  [31:0]            pa_lo_t1;
+  reg  [31:0]            pa_hi_t1;
+  reg  [31:0]            pb_lo_t1;
+  reg  [31:0]            pb_hi_t1;
 
   always @(posedge clk) begin
-    si_r1   <= {hi_i[15], hi_i} + {lo_i[15], lo_i};
-    sq_r1   <= {hi_q[15], hi_q} + {lo_q[15], lo_q};
-    di_r1   <= {hi_i[15], hi_i} - {lo_i[15], lo_i};
-    dq_r1   <= {hi_q[15], hi_q} - {lo_q[15], lo_q};
-
-    m_ci_r2 <= dc_cos * si_r1;
-    m_sq_r2 <= dc_sin * dq_r1;
-    m_cq_r2 <= dc_cos * sq_r1;
-    m_si_r2 <= dc_sin * di_r1;
-
-    re_r3   <= {m_ci_r2[34], m_ci_r2} + {m_sq_r2[34], m_sq_r2};
-    im_r3   <= {m_cq_r2[34], m_cq_r2} - {m_si_r2[34], m_si_r2};
+    sb_t1      <= {sos_q1, eos_q1, kind_q1, a_q1, lgs_q1, off_q1, k_q1, ri_q1, rq_q1};
+    left_i_t1  <= dc0_q1 ? xpi_q1 : x0i_q1;
+    left_q_t1  <= dc0_q1 ? xpq_q1 : x0q_q1;
+    right_i_t1 <= dc1_q1 ? x2i_q1 : x1i_q1;
+    right_q_t1 <= dc1_q1 ? x2q_q1 : x1q_q1;
+    pa_lo_t1   <= slope_times(off_q1[1:0], slope, slope3);
+    pa_hi_t1   <= slope_times(off_q1[3:2], slope, slope3) << 2;
+    pb_lo_t1   <= slope_times(rest_q1[1:0], slope, slope3);
+    pb_hi_t1   <= slope_times(rest_q1[3:2], slope, slope3) << 2;
   end
 
-  // item fields beside the rotation
-  localparam SB_W = 2 + KIND_W + 3 + 2 + 2 + 2 + SC_W + 96;
-  wire [SB_W-1:0] sb_q1 = {sos_q1, eos_q1, kind_q1, f_q1, a_q1, lg_q1, dc0_q1, dc1_q1, k_q1,
-                           ri_q1, rq_q1, x0i_q1, x0q_q1, x1i_q1, x1q_q1};
-  reg  [SB_W-1:0] sb_r1;
-  reg  [SB_W-1:0] sb_r2;
-  reg  [SB_W-1:0] sb_r3;
-  reg  [2:0]      v_r;
+  // ===========================================================================
+  // T2 : phases f·R and (S - f)·R
+  // ===========================================================================
+  reg  [SB_W-1:0]        sb_t2;
+  reg  signed [15:0]     left_i_t2;
+  reg  signed [15:0]     left_q_t2;
+  reg  signed [15:0]     right_i_t2;
+  reg  signed [15:0]     right_q_t2;
+  reg  [31:0]            tha_t2;
+  reg  [31:0]            thb_t2;
+
+  always @(posedge clk) begin
+    sb_t2      <= sb_t1;
+    left_i_t2  <= left_i_t1;
+    left_q_t2  <= left_q_t1;
+    right_i_t2 <= right_i_t1;
+    right_q_t2 <= right_q_t1;
+    tha_t2     <= pa_lo_t1 + pa_hi_t1;
+    thb_t2     <= pb_lo_t1 + pb_hi_t1;
+  end
+
+  // ===========================================================================
+  // T3 : table values
+  // ===========================================================================
+  // eleven bits of each phase form the rounded table index
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0]            tha_w     = tha_t2;
+  wire [31:0]            thb_w     = thb_t2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [9:0]             pha_sin   = tha_w[31:22] + {9'd0, tha_w[21]};
+  wire [9:0]             phb_sin   = thb_w[31:22] + {9'd0, thb_w[21]};
+  wire [9:0]             pha_cos   = pha_sin + 10'd256;
+  wire [9:0]             phb_cos   = phb_sin + 10'd256;
+  wire [16:0]            mag_sa;
+  wire [16:0]            mag_ca;
+  wire [16:0]            mag_sb;
+  wire [16:0]            mag_cb;
+
+  function [8:0] fold;
+    input [8:0] ph;
+    begin
+      fold = ph[8] ? (9'd256 - {1'b0, ph[7:0]}) : {1'b0, ph[7:0]};
+    end
+  endfunction
+
+  function signed [17:0] signed_mag;
+    input [16:0] mag;
+    input        neg;
+    begin
+      signed_mag = neg ? -$signed({1'b0, mag}) : $signed({1'b0, mag});
+    end
+  endfunction
+
+  vz_chest_sinrom u_sin_a (
+    .addr (fold(pha_sin[8:0])),
+    .data (mag_sa)
+  );
+
+  vz_chest_sinrom u_cos_a (
+    .addr (fold(pha_cos[8:0])),
+    .data (mag_ca)
+  );
+
+  vz_chest_sinrom u_sin_b (
+    .addr (fold(phb_sin[8:0])),
+    .data (mag_sb)
+  );
+
+  vz_chest_sinrom u_cos_b (
+    .addr (fold(phb_cos[8:0])),
+    .data (mag_cb)
+  );
+
+  reg  [SB_W-1:0]        sb_t3;
+  reg  signed [15:0]     left_i_t3;
+  reg  signed [15:0]     left_q_t3;
+  reg  signed [15:0]     right_i_t3;
+  reg  signed [15:0]     right_q_t3;
+  reg  signed [17:0]     cos_a_t3;
+  reg  signed [17:0]     sin_a_t3;
+  reg  signed [17:0]     cos_b_t3;
+  reg  signed [17:0]     sin_b_t3;
+
+  always @(posedge clk) begin
+    sb_t3      <= sb_t2;
+    left_i_t3  <= left_i_t2;
+    left_q_t3  <= left_q_t2;
+    right_i_t3 <= right_i_t2;
+    right_q_t3 <= right_q_t2;
+    cos_a_t3   <= signed_mag(mag_ca, pha_cos[9]);
+    sin_a_t3   <= signed_mag(mag_sa, pha_sin[9]);
+    cos_b_t3   <= signed_mag(mag_cb, phb_cos[9]);
+    sin_b_t3   <= signed_mag(mag_sb, phb_sin[9]);
+  end
+
+  // ===========================================================================
+  // T4 to T6 : left end turned by +f·R, right end by -(S - f)·R
+  // ===========================================================================
+  reg  [SB_W-1:0]        sb_t4;
+  reg  signed [33:0]     m_ca_li_t4;
+  reg  signed [33:0]     m_sa_lq_t4;
+  reg  signed [33:0]     m_sa_li_t4;
+  reg  signed [33:0]     m_ca_lq_t4;
+  reg  signed [33:0]     m_cb_ri_t4;
+  reg  signed [33:0]     m_sb_rq_t4;
+  reg  signed [33:0]     m_sb_ri_t4;
+  reg  signed [33:0]     m_cb_rq_t4;
+
+  always @(posedge clk) begin
+    sb_t4      <= sb_t3;
+    m_ca_li_t4 <= cos_a_t3 * left_i_t3;
+    m_sa_lq_t4 <= sin_a_t3 * left_q_t3;
+    m_sa_li_t4 <= sin_a_t3 * left_i_t3;
+    m_ca_lq_t4 <= cos_a_t3 * left_q_t3;
+    m_cb_ri_t4 <= cos_b_t3 * right_i_t3;
+    m_sb_rq_t4 <= sin_b_t3 * right_q_t3;
+    m_sb_ri_t4 <= sin_b_t3 * right_i_t3;
+    m_cb_rq_t4 <= cos_b_t3 * right_q_t3;
+  end
+
+  reg  [SB_W-1:0]        sb_t5;
+  reg  signed [34:0]     ai_t5;
+  reg  signed [34:0]     aq_t5;
+  reg  signed [34:0]     bi_t5;
+  reg  signed [34:0]     bq_t5;
+
+  always @(posedge clk) begin
+    sb_t5 <= sb_t4;
+    ai_t5 <= {m_ca_li_t4[33], m_ca_li_t4} - {m_sa_lq_t4[33], m_sa_lq_t4};
+    aq_t5 <= {m_sa_li_t4[33], m_sa_li_t4} + {m_ca_lq_t4[33], m_ca_lq_t4};
+    bi_t5 <= {m_cb_ri_t4[33], m_cb_ri_t4} + {m_sb_rq_t4[33], m_sb_rq_t4};
+    bq_t5 <= {m_cb_rq_t4[33], m_cb_rq_t4} - {m_sb_ri_t4[33], m_sb_ri_t4};
+  end
+
+  // a turned 16-bit value stays below 2^16 in magnitude, so 18 bits hold it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [34:0]     ai_rnd    = (ai_t5 + 35'sd32768) >>> 16;
+  wire signed [34:0]     aq_rnd    = (aq_t5 + 35'sd32768) >>> 16;
+  wire signed [34:0]     bi_rnd    = (bi_t5 + 35'sd32768) >>> 16;
+  wire signed [34:0]     bq_rnd    = (bq_t5 + 35'sd32768) >>> 16;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg  [SB_W-1:0]        sb_t6;
+  reg  signed [17:0]     ai_t6;
+  reg  signed [17:0]     aq_t6;
+  reg  signed [17:0]     bi_t6;
+  reg  signed [17:0]     bq_t6;
+
+  always @(posedge clk) begin
+    sb_t6 <= sb_t5;
+    ai_t6 <= ai_rnd[17:0];
+    aq_t6 <= aq_rnd[17:0];
+    bi_t6 <= bi_rnd[17:0];
+    bq_t6 <= bq_rnd[17:0];
+  end
+
+  // ===========================================================================
+  // T7 and T8 : weighted sum
+  // ===========================================================================
+  wire [2:0]             lgs_t6    = sb_t6[SC_W+36+:3];
+  wire [3:0]             off_t6    = sb_t6[SC_W+32+:4];
+  wire [4:0]             left_weight_t6 = (5'd1 << lgs_t6) - {1'b0, off_t6};
+
+  reg  [SB_W-1:0]        sb_t7;
+  reg  signed [23:0]     pli_t7;
+  reg  signed [23:0]     plq_t7;
+  reg  signed [23:0]     pri_t7;
+  reg  signed [23:0]     prq_t7;
+
+  always @(posedge clk) begin
+    sb_t7  <= sb_t6;
+    pli_t7 <= ai_t6 * $signed({1'b0, left_weight_t6});
+    plq_t7 <= aq_t6 * $signed({1'b0, left_weight_t6});
+    pri_t7 <= bi_t6 * $signed({2'b00, off_t6});
+    prq_t7 <= bq_t6 * $signed({2'b00, off_t6});
+  end
+
+  reg  [SB_W-1:0]        sb_t8;
+  reg  signed [24:0]     sum_i_t8;
+  reg  signed [24:0]     sum_q_t8;
+
+  always @(posedge clk) begin
+    sb_t8    <= sb_t7;
+    sum_i_t8 <= {pli_t7[23], pli_t7} + {pri_t7[23], pri_t7};
+    sum_q_t8 <= {plq_t7[23], plq_t7} + {prq_t7[23], prq_t7};
+  end
+
+  reg  [7:0]             v_t;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) v_r <= 3'd0;
-    else v_r <= {v_r[1:0], v_q1};
+    if (!rst_n) v_t <= 8'd0;
+    else v_t <= {v_t[6:0], v_q1};
   end
-
-  always @(posedge clk) begin
-    sb_r1 <= sb_q1;
-    sb_r2 <= sb_r1;
-    sb_r3 <= sb_r2;
-  end
-
-  wire                   v_r3    = v_r[2];
-  wire                   sos_r3  = sb_r3[SB_W-1];
-  wire                   eos_r3  = sb_r3[SB_W-2];
-  wire [KIND_W-1:0]      kind_r3 = sb_r3[SB_W-3-:KIND_W];
-  wire [2:0]             f_r3    = sb_r3[SB_W-3-KIND_W-:3];
-  wire [1:0]             a_r3    = sb_r3[SB_W-6-KIND_W-:2];
-  wire [1:0]             lg_r3   = sb_r3[SB_W-8-KIND_W-:2];
-  wire                   dc0_r3  = sb_r3[SB_W-10-KIND_W];
-  wire                   dc1_r3  = sb_r3[SB_W-11-KIND_W];
-  wire [SC_W-1:0]        k_r3    = sb_r3[96+:SC_W];
-  wire [15:0]            ri_r3   = sb_r3[80+:16];
-  wire [15:0]            rq_r3   = sb_r3[64+:16];
-  wire [15:0]            x0i_r3  = sb_r3[48+:16];
-  wire [15:0]            x0q_r3  = sb_r3[32+:16];
-  wire [15:0]            x1i_r3  = sb_r3[16+:16];
-  wire [15:0]            x1q_r3  = sb_r3[0+:16];
 
   // ===========================================================================
-  // Q2 : span ends
+  // Output
   // ===========================================================================
   function [15:0] sat16;
-    input signed [35:0] x;
+    input signed [24:0] x;
     begin
-      if (x > 36'sd32767) sat16 = 16'h7FFF;
-      else if (x < -36'sd32768) sat16 = 16'h8000;
+      if (x > 25'sd32767) sat16 = 16'h7FFF;
+      else if (x < -25'sd32768) sat16 = 16'h8000;
       else sat16 = x[15:0];
     end
   endfunction
 
-  wire signed [35:0] dc_i = (re_r3 + 36'sd65536) >>> 17;
-  wire signed [35:0] dc_q = (im_r3 + 36'sd65536) >>> 17;
-
-  reg                    v_q2;
-  reg                    sos_q2;
-  reg                    eos_q2;
-  reg  [KIND_W-1:0]      kind_q2;
-  reg  [2:0]             f_q2;
-  reg  [1:0]             a_q2;
-  reg  [1:0]             lg_q2;
-  reg  [SC_W-1:0]        k_q2;
-  reg  [15:0]            ri_q2;
-  reg  [15:0]            rq_q2;
-  reg  signed [15:0]     v0i_q2;
-  reg  signed [15:0]     v0q_q2;
-  reg  signed [15:0]     v1i_q2;
-  reg  signed [15:0]     v1q_q2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) v_q2 <= 1'b0;
-    else v_q2 <= v_r3;
-  end
-
-  always @(posedge clk) begin
-    sos_q2  <= sos_r3;
-    eos_q2  <= eos_r3;
-    kind_q2 <= kind_r3;
-    f_q2    <= f_r3;
-    a_q2    <= a_r3;
-    lg_q2   <= lg_r3;
-    k_q2    <= k_r3;
-    ri_q2   <= ri_r3;
-    rq_q2   <= rq_r3;
-    v0i_q2  <= dc0_r3 ? sat16(dc_i) : x0i_r3;
-    v0q_q2  <= dc0_r3 ? sat16(dc_q) : x0q_r3;
-    v1i_q2  <= dc1_r3 ? sat16(dc_i) : x1i_r3;
-    v1q_q2  <= dc1_r3 ? sat16(dc_q) : x1q_r3;
-  end
-
-  // ===========================================================================
-  // Q3 : interpolation weights
-  // ===========================================================================
-  wire [3:0] span   = 4'd1 << lg_q2;
-  wire [3:0] w_left = span - {1'b0, f_q2};
-
-  reg                    v_q3;
-  reg                    sos_q3;
-  reg                    eos_q3;
-  reg  [KIND_W-1:0]      kind_q3;
-  reg  [1:0]             a_q3;
-  reg  [1:0]             lg_q3;
-  reg  [SC_W-1:0]        k_q3;
-  reg  [15:0]            ri_q3;
-  reg  [15:0]            rq_q3;
-  reg  signed [20:0]     p0i_q3;
-  reg  signed [20:0]     p0q_q3;
-  reg  signed [20:0]     p1i_q3;
-  reg  signed [20:0]     p1q_q3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) v_q3 <= 1'b0;
-    else v_q3 <= v_q2;
-  end
-
-  always @(posedge clk) begin
-    sos_q3  <= sos_q2;
-    eos_q3  <= eos_q2;
-    kind_q3 <= kind_q2;
-    a_q3    <= a_q2;
-    lg_q3   <= lg_q2;
-    k_q3    <= k_q2;
-    ri_q3   <= ri_q2;
-    rq_q3   <= rq_q2;
-    p0i_q3  <= v0i_q2 * $signed({1'b0, w_left});
-    p0q_q3  <= v0q_q2 * $signed({1'b0, w_left});
-    p1i_q3  <= v1i_q2 * $signed({2'b00, f_q2});
-    p1q_q3  <= v1q_q2 * $signed({2'b00, f_q2});
-  end
-
-  // ===========================================================================
-  // Q4 : output
-  // ===========================================================================
-  wire signed [21:0] half   = $signed({18'd0, 4'd1 << lg_q3}) >>> 1;
-  wire signed [21:0] sum_i  = p0i_q3 + p1i_q3 + half;
-  wire signed [21:0] sum_q  = p0q_q3 + p1q_q3 + half;
-  // a weighted mean of two 16-bit values fits 16 bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [21:0] int_i  = sum_i >>> lg_q3;
-  wire signed [21:0] int_q  = sum_q >>> lg_q3;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire               zero_h = (kind_q3 == KIND_GUARD);
+  wire                   v_t8      = v_t[7];
+  wire                   sos_t8    = sb_t8[SB_W-1];
+  wire                   eos_t8    = sb_t8[SB_W-2];
+  wire [KIND_W-1:0]      kind_t8   = sb_t8[SB_W-3-:KIND_W];
+  wire [1:0]             a_t8      = sb_t8[SB_W-3-KIND_W-:2];
+  wire [2:0]             lgs_t8    = sb_t8[SC_W+36+:3];
+  wire [SC_W-1:0]        k_t8      = sb_t8[32+:SC_W];
+  wire [15:0]            ri_t8     = sb_t8[16+:16];
+  wire [15:0]            rq_t8     = sb_t8[0+:16];
+  wire signed [24:0]     half_t8   = $signed({20'd0, 5'd1 << lgs_t8}) >>> 1;
+  wire signed [24:0]     int_i     = (sum_i_t8 + half_t8) >>> lgs_t8;
+  wire signed [24:0]     int_q     = (sum_q_t8 + half_t8) >>> lgs_t8;
+  wire                   zero_h    = (kind_t8 == KIND_GUARD);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,21 +545,21 @@ module vz_chest_interp #(
       ce_sos   <= 1'b0;
       ce_eos   <= 1'b0;
     end else begin
-      ce_valid <= v_q3;
-      ce_sos   <= v_q3 & sos_q3;
-      ce_eos   <= v_q3 & eos_q3;
+      ce_valid <= v_t8;
+      ce_sos   <= v_t8 & sos_t8;
+      ce_eos   <= v_t8 & eos_t8;
     end
   end
 
   always @(posedge clk) begin
-    ce_sc   <= k_q3;
-    ce_ant  <= a_q3;
-    ce_kind <= kind_q3;
-    ce_r_i  <= ri_q3;
-    ce_r_q  <= rq_q3;
-    ce_h_i  <= zero_h ? 16'd0 : int_i[15:0];
-    ce_h_q  <= zero_h ? 16'd0 : int_q[15:0];
-    if (v_q3 & sos_q3) begin
+    ce_sc   <= k_t8;
+    ce_ant  <= a_t8;
+    ce_kind <= kind_t8;
+    ce_r_i  <= ri_t8;
+    ce_r_q  <= rq_t8;
+    ce_h_i  <= zero_h ? 16'd0 : sat16(int_i);
+    ce_h_q  <= zero_h ? 16'd0 : sat16(int_q);
+    if (v_t8 & sos_t8) begin
       ce_desc  <= pend_desc;
       ce_w_man <= pend_w_man;
       ce_w_exp <= pend_w_exp;

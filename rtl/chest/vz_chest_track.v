@@ -29,8 +29,7 @@ module vz_chest_track #(
   output reg  [14:0]                 trk_db,
   output reg  [95:0]                 trk_xinit,
   output reg                         trk_xload,
-  output reg  signed [17:0]          trk_dc_cos,
-  output reg  signed [17:0]          trk_dc_sin,
+  output reg  [31:0]                 trk_slope,
 
   // per-symbol combiner weights
   output reg                         trk_wload,
@@ -124,7 +123,6 @@ module vz_chest_track #(
   reg                    s_pre;
   reg  [1:0]             s_s;
   reg  [NCODE_W-1:0]     s_n;
-  reg  [1:0]             s_lg;
   reg  [5:0]             s_bexp;
   reg  [SEQ_W-1:0]       s_seq;
   reg  [31:0]            r_pred;
@@ -149,14 +147,6 @@ module vz_chest_track #(
   reg  signed [31:0] x13      [0:2];
   reg  signed [19:0] lam_c    [0:NUM_ANT-1];
   wire [31:0]        move_sh  = {{24{d_move[7]}}, d_move} << (5'd24 - {2'b00, d_ncode});
-  // the rotation keeps eleven bits for the rounded table index
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg  [31:0]        dc_th;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [9:0]         dc_ph     = dc_th[31:22] + {9'd0, dc_th[21]};
-  wire [9:0]         dc_ph_cos = dc_ph + 10'd256;
-  wire [16:0]        dc_sin_mag;
-  wire [16:0]        dc_cos_mag;
   reg  [31:0]        r_tmp;
   reg  [31:0]        mv_sh;
   wire [5:0]         w_idx    [0:NUM_ANT-1];
@@ -183,17 +173,6 @@ module vz_chest_track #(
       else clamp15 = x[4:0];
     end
   endfunction
-
-  // slope rotation of the subcarrier-0 value
-  vz_chest_sinrom u_dc_sin (
-    .addr (dc_ph[8] ? (9'd256 - {1'b0, dc_ph[7:0]}) : {1'b0, dc_ph[7:0]}),
-    .data (dc_sin_mag)
-  );
-
-  vz_chest_sinrom u_dc_cos (
-    .addr (dc_ph_cos[8] ? (9'd256 - {1'b0, dc_ph_cos[7:0]}) : {1'b0, dc_ph_cos[7:0]}),
-    .data (dc_cos_mag)
-  );
 
   // ===========================================================================
   // Finisher state
@@ -385,7 +364,6 @@ module vz_chest_track #(
         s_pre    <= (d_sym == {SYMIDX_W{1'b0}});
         s_s      <= stagger(d_sym);
         s_n      <= d_ncode;
-        s_lg     <= d_dcode + 2'd1;
         s_bexp   <= d_bexp;
         s_seq    <= d_seq;
         bexp_ref <= d_bexp;
@@ -418,7 +396,6 @@ module vz_chest_track #(
         case (su_step)
           4'd1: r_pred <= r_tmp + mv_sh;
           4'd2: begin
-            dc_th <= r_pred << s_lg;
             for (i = 0; i < 3; i = i + 1) begin
               trk_dr[i*32+:32]  <= r_pred - lab_r[i];
               trk_dp[i*32+:32]  <= p_pred - lab_p[i];
@@ -432,13 +409,7 @@ module vz_chest_track #(
           4'd3: begin
             for (i = 0; i < 3; i = i + 1)
               x13[i] <= $signed(trk_dr[i*32+:32] << 3) + $signed(trk_dr[i*32+:32] << 2);
-            if (trk_est & ~s_pre) begin
-              trk_dc_cos <= dc_ph_cos[9] ? -$signed({1'b0, dc_cos_mag}) : $signed({1'b0, dc_cos_mag});
-              trk_dc_sin <= dc_ph[9] ? -$signed({1'b0, dc_sin_mag}) : $signed({1'b0, dc_sin_mag});
-            end else begin
-              trk_dc_cos <= 18'sd65536;
-              trk_dc_sin <= 18'sd0;
-            end
+            trk_slope <= (trk_est & ~s_pre) ? r_pred : 32'd0;
           end
           4'd4: begin
             for (i = 0; i < 3; i = i + 1)
