@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from chest_bench import (combine_model, compare, evm_report, parse_output, run_model,
                          write_stim)
 from chest_stim import Stream
+from vzmodel import chest
 
 CLOCK = []
 
@@ -233,6 +234,74 @@ async def dc_slope_pure_delay(dut):
     for d, near, far in rows:
         assert near <= far + 1.0, \
             f"D={d}: error next to subcarrier 0 {near:.1f} dB above the band's {far:.1f} dB"
+
+
+def interpolation_errors(sym, out, n, d):
+    """Error of every interpolated estimate against the exact channel, and its bound.
+
+    The bound is that of the interpolation arithmetic, applied to the grid
+    values the estimate was formed from: the weighted error of the two grid
+    values, the table phases and roundings, and the exact-phase interpolation
+    of the true channel under the symbol's slope R.
+    """
+    gsp = d // 3
+    ku = 13 * n // 32
+    k = np.arange(-n // 2, n // 2)
+    sel = np.nonzero(out["kind"] != chest.KIND_GUARD)[0]
+    kv = k[sel]
+    near = np.abs(kv) < gsp
+    left = np.where(near, -gsp, kv - np.mod(kv, gsp))
+    span = np.where(near, 2 * gsp, gsp)
+    f = (kv - left)[:, None]
+    span = span[:, None]
+    right = left + span[:, 0]
+    grid = out["grid_i"] + 1j * out["grid_q"]
+    il = (left + ku) // gsp
+    ir = np.minimum((right + ku) // gsp, len(grid) - 1)
+    ht = sym["h_true"].T
+    h_left, h_right, h_exact = ht[left + n // 2], ht[right + n // 2], ht[kv + n // 2]
+    slope = ((out["r_itp"] + 2 ** 31) % 2 ** 32 - 2 ** 31) * 2 * np.pi / 2 ** 32
+    ideal = ((span - f) * h_left * np.exp(1j * f * slope)
+             + f * h_right * np.exp(-1j * (span - f) * slope)) / span
+    v_left, v_right = grid[il], grid[ir]
+    grid_err = ((span - f) * np.abs(v_left - h_left) + f * np.abs(v_right - h_right)) / span
+    mag = np.maximum(np.abs(v_left), np.abs(v_right))
+    bound = (grid_err + (np.pi / 1024 + 2.0 ** -16) * mag + 1.5
+             + np.abs(ideal - h_exact))
+    h = out["h"][sel, :, 0] + 1j * out["h"][sel, :, 1]
+    err = np.abs(h - h_exact)
+    return err, bound, np.abs(h_exact), grid_err
+
+
+@cocotb.test()
+async def pure_delay_interpolation(dut):
+    """Noiseless pure delay, window m samples early: every estimate within its bound."""
+    num_ant, log2_nmax = params(dut)
+    nmax = 1 << log2_nmax
+    m_max = 32 if nmax == 4096 else 16
+    cases = ((256, 0, 8), (nmax, 0, m_max), (nmax, 1, m_max))
+    for n, delay, backoff in cases:
+        st = Stream(num_ant=num_ant, n=n, d=24, bits=10, k=4, snr_db=300, seed=300 + n,
+                    backoff=backoff)
+        rng = np.random.default_rng(400 + n + delay)
+        st.delays = np.array([delay])
+        st.gains = np.exp(2j * np.pi * rng.random((num_ant, 1)))
+        st.frame_symbols()
+        outs, _ = await run_exact(dut, st.symbols, label=f"delay N={n} m={delay + backoff}")
+        worst_rel = worst_ratio = worst_grid = 0.0
+        for sym, out in zip(st.symbols[1:], outs[1:]):
+            err, bound, mag, grid_err = interpolation_errors(sym, out, n, 24)
+            worst_ratio = max(worst_ratio, float((err / bound).max()))
+            worst_rel = max(worst_rel, float((err / mag).max()))
+            worst_grid = max(worst_grid, float(grid_err.max()))
+            bad = np.argwhere(err > bound)
+            assert not len(bad), (f"N={n} m={delay + backoff} symbol {sym['desc']['sym']}: "
+                                  f"{len(bad)} estimates outside the bound, first error "
+                                  f"{err[tuple(bad[0])]:.2f} LSB, bound "
+                                  f"{bound[tuple(bad[0])]:.2f} LSB")
+        dut._log.info(f"N={n} m={delay + backoff}: worst estimate error "
+                      f"{20 * np.log10(worst_rel):.1f} dB of |H|, {worst_ratio:.2f} of its "
+                      f"bound, grid values off by up to {worst_grid:.2f} LSB")
 
 
 @cocotb.test()
