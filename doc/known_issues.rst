@@ -66,10 +66,11 @@ reported by ``make test`` without failing it.
      - A larger offset change happens only at lock (not demodulated) and at a
        change of N, L or B, where the channel estimator restarts from the
        preamble.
-   * - Channel estimate across subcarrier 0 on dispersive channels
-     - The slope removed before interpolating across subcarrier 0 is the
-       mean-delay slope, so a strongly dispersive channel keeps some curvature
-       error there.
+   * - Channel estimate next to subcarrier 0 on dispersive channels
+     - Interpolation removes only the mean-delay slope. The items within G of
+       subcarrier 0 are interpolated over 2G, so the curvature that a
+       strongly dispersive channel keeps costs about four times the error of
+       other spans there.
    * - Cold-start convergence under clock drift
      - From a cold start with drift, the second-order trackers take about 13
        symbols to settle. Until then band-edge EVM at N 4,096 is near -20 dB.
