@@ -81,3 +81,20 @@ def test_awgn_evm_tracks_snr():
                           np.concatenate([r.tx.points for r in out]))
     # data noise plus the noise of the pilot estimate, at most about 3 dB more
     assert -25.5 < evm < -21.5
+
+
+@pytest.mark.parametrize("n,backoff", [(256, 8), (256, 32), (4096, 32)])
+def test_pure_delay_interpolated_exactly(n, backoff):
+    cfg = Config(n=n, l=64, b=16, d=24, bits=10, k=3)
+    out, _ = run_chain([cfg], [channel.flat()], backoff=backoff)
+    for res in out:
+        assert np.array_equal(res.bits, res.tx.bits)
+        assert rx_float.evm_db(res.combined, res.tx.points) < -200
+
+
+def test_two_path_1024qam_inside_prefix():
+    path = channel.Multipath(np.array([0, 2]), np.array([0.9, 0.4j]))
+    cfg = Config(n=256, l=64, b=16, d=24, bits=10, k=4)
+    out, _ = run_chain([cfg], [path], backoff=32)
+    for res in out:
+        assert np.array_equal(res.bits, res.tx.bits)

@@ -67,22 +67,22 @@ def preamble_slope(k, ls):
     return float(np.angle(c)) / 2
 
 
-def interpolate_grid(k, grid_k, values, spacing, slope):
-    """Linear interpolation, subcarrier 0 formed with the phase slope removed."""
-    i = int(np.searchsorted(grid_k, 0))
-    rot = np.exp(1j * spacing * slope)
-    zero = 0.5 * (values[:, i] * np.conj(rot) + values[:, i - 1] * rot)
-    full_k = np.insert(grid_k, i, 0)
-    full = np.insert(values, i, zero, axis=1)
+def interpolate_grid(k, grid_k, values, slope):
+    """Linear interpolation in the frame of the timing slope.
+
+    Grid values are rotated by -g·slope, interpolated and rotated back by
+    +k·slope, so that a pure delay is interpolated exactly.
+    """
+    flat = values * np.exp(-1j * slope * grid_k)[None, :]
     out = np.zeros((values.shape[0], k.size), dtype=complex)
     for a in range(values.shape[0]):
-        out[a] = (np.interp(k, full_k, full[a].real)
-                  + 1j * np.interp(k, full_k, full[a].imag))
-    return out
+        out[a] = (np.interp(k, grid_k, flat[a].real)
+                  + 1j * np.interp(k, grid_k, flat[a].imag))
+    return out * np.exp(1j * slope * k)[None, :]
 
 
 class EstimateGrid:
-    """LS estimates on the grid of spacing D/3 with linear interpolation."""
+    """LS estimates on the grid of spacing D/3, interpolated at the preamble slope."""
 
     def __init__(self, time_shift=0):
         self.time_shift = time_shift
@@ -109,8 +109,7 @@ class EstimateGrid:
         self.grid[:, pos] += weight * (ls - self.grid[:, pos])
 
     def interpolate(self):
-        return interpolate_grid(subcarriers(self.cfg.n), self.grid_k, self.grid,
-                                self.cfg.d // 3, self.slope)
+        return interpolate_grid(subcarriers(self.cfg.n), self.grid_k, self.grid, self.slope)
 
 
 # -----------------------------------------------------------------------------
@@ -257,7 +256,7 @@ class TrackingGrid:
         self.label_r[stagger] = self.post_r
         self.label_p[stagger] = self.post_p
         # the stored values of the other phases keep their own labels
-        return interpolate_grid(subcarriers(n), self.grid_k, updated, spacing, pred_r)
+        return interpolate_grid(subcarriers(n), self.grid_k, updated, pred_r)
 
 
 class WindowReceiver:
