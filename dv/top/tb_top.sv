@@ -42,6 +42,7 @@ module tb_top #(
   input  wire [31:0]                     sb_stall_len,
   input  wire [31:0]                     sb_stall_period,
   input  wire                            sb_ready_low,
+  input  wire                            sb_stall_at_last,
   input  wire [31:0]                     rp_ready_seed,
   input  wire [1:0]                      rp_ready_mode,
   input  wire [15:0]                     rp_ready_chance,
@@ -110,6 +111,7 @@ module tb_top #(
     .chance       (sb_ready_chance),
     .stall_len    (sb_stall_len),
     .stall_period (sb_stall_period),
+    .restart      (sb_stall_at_last && sb_tvalid && sb_tready && sb_tlast),
     .force_low    (sb_ready_low),
     .tready       (sb_tready)
   );
@@ -122,6 +124,7 @@ module tb_top #(
     .chance       (rp_ready_chance),
     .stall_len    (32'd0),
     .stall_period (32'd1),
+    .restart      (1'b0),
     .force_low    (rp_ready_low),
     .tready       (rp_tready)
   );

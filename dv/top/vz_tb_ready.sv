@@ -10,6 +10,7 @@ module vz_tb_ready (
   input  wire [15:0] chance,
   input  wire [31:0] stall_len,
   input  wire [31:0] stall_period,
+  input  wire        restart,
   input  wire        force_low,
   output wire        tready
 );
@@ -37,7 +38,7 @@ module vz_tb_ready (
       count <= 32'd0;
     end else begin
       lfsr  <= lfsr[0] ? ((lfsr >> 1) ^ 32'h8020_0003) : (lfsr >> 1);
-      count <= (count + 1 >= stall_period) ? 32'd0 : count + 1;
+      count <= (restart || count + 1 >= stall_period) ? 32'd0 : count + 1;
     end
   end
 

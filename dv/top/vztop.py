@@ -246,6 +246,7 @@ class Harness:
         for name in ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata",
                      "apb_pprot", "player_start", "player_cycles", "ready_load",
                      "sb_ready_mode", "sb_ready_chance", "sb_stall_len", "sb_ready_low",
+                     "sb_stall_at_last",
                      "rp_ready_mode", "rp_ready_chance", "rp_ready_low", "capture_flush",
                      "capture_windows"):
             getattr(d, name).value = 0
@@ -407,7 +408,8 @@ class Harness:
         return read_windows(pathlib.Path(os.getcwd()) / "win_capture.txt", self.epoch,
                             self.num_ant)
 
-    def ready(self, port, mode=0, chance=0, stall_len=0, stall_period=1, seed=1):
+    def ready(self, port, mode=0, chance=0, stall_len=0, stall_period=1, seed=1,
+              stall_at_last=False):
         d = self.dut
         getattr(d, f"{port}_ready_mode").value = mode
         getattr(d, f"{port}_ready_chance").value = chance
@@ -415,3 +417,4 @@ class Harness:
         if port == "sb":
             d.sb_stall_len.value = stall_len
             d.sb_stall_period.value = stall_period
+            d.sb_stall_at_last.value = int(stall_at_last)
