@@ -340,6 +340,20 @@ def decode_report(beats):
         reserved=field_of(b0, 54, 10) | field_of(b1, 56, 8) | field_of(b2, 50, 14))
 
 
+def check_spreads(report, decoded, label=""):
+    """Every report's delay spread lies in [0, L] of its own L code.
+
+    The spread is d = min(L, max(0, isi - min(e, 0))) with isi the ISI end
+    and e the prefix-end error. The report carries neither, so only the
+    range is checked here.
+    """
+    bad = [(r["seq"], r["spread"], 8 * r["l_code"]) for r in decoded
+           if not 0 <= r["spread"] <= 8 * r["l_code"]]
+    report.check(not bad, f"{label}{len(bad)} of {len(decoded)} reports carry a delay spread "
+                          f"outside [0, L], first (seq, spread, L) {bad[:3]}")
+    return not bad
+
+
 def check_reports(report, beats, windows, label="", complete=True):
     """Report packets against the window descriptors and the model's SNR."""
     packets, tail = split_symbols(beats)
@@ -395,6 +409,7 @@ def check_reports(report, beats, windows, label="", complete=True):
     report.check(missing == 0 or not complete, f"{label}{missing} windowed symbols without a report")
     report.check(wrong == 0, f"{label}{wrong} reports differ from their window descriptors")
     report.check(snr_wrong == 0, f"{label}{snr_wrong} report SNRs differ from the model")
+    check_spreads(report, decoded, label)
     windowed = {d["seq"] for d, _ in windows}
     report.check(all(r["snr_present"] == 0 and r["snr"] == 0 for r in decoded
                      if r["seq"] not in windowed),
