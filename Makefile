@@ -17,7 +17,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-sbc $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-sbc test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -51,6 +51,12 @@ $(addprefix test-,$(UNITS)): test-%:
 # ISI-end rules of the correlator on 100 channel realizations (model only)
 study-sbc:
 	$(PYTHON) dv/unit/sbc/isi_rule_study.py
+
+# Acquisition at every N and SNR on both builds, outside the CI selection
+test-top-long:
+	rm -rf build/test/top/$(TOP_SIM)_*_long
+	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=top SIM=$(TOP_SIM) SEED=$(SEED) \
+	  'TB_RUNS=small_long large_long'
 
 # -----------------------------------------------------------------------------
 # Lint of both builds (waivers with reasons in rtl/lint/verilator.vlt)

@@ -38,9 +38,12 @@ $(TB_RUNS):
 	$(PYTHON) $(ROOT)/dv/bin/run_verilator.py --root $(ROOT) \
 	  --build $(BUILD)/$(SIM)_$@ --top $(or $(TB_TOP_$@),$(TB_TOP)) --module $(or $(TB_MODULE_$@),$(TB_MODULE)) \
 	  --unit-dir $(ROOT)/$(UNIT_DIR) --seed $(SEED) $(if $(filter 1,$(COVERAGE)),--coverage) $(VERILATOR_EXTRA) \
+	  $(if $(TB_SHARE_$@),--shared-build $(BUILD)/$(TB_SHARE_$@)) \
+	  $(if $(TB_FILTER_$@),--filter '$(TB_FILTER_$@)') \
 	  $(addprefix --param ,$(TB_PARAMS_$@)) $(addprefix --flist ,$(TB_FLISTS)) \
 	  $(addprefix --file ,$(TB_FILES))
 else
 $(TB_RUNS):
+	$(if $(TB_FILTER_$@),export COCOTB_TEST_FILTER='$(TB_FILTER_$@)' &&) \
 	$(call tool_sim_cocotb,$(BUILD)/$(SIM)_$@,$(or $(TB_TOP_$@),$(TB_TOP)),$(TB_FILES),$(TB_PARAMS_$@),$(or $(TB_MODULE_$@),$(TB_MODULE)),$(or $(TB_DUT_$@),$(TB_DUT)),$(SEED))
 endif

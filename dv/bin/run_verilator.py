@@ -4,6 +4,8 @@
 # =============================================================================
 
 import argparse
+import fcntl
+import hashlib
 import pathlib
 import sys
 
@@ -26,17 +28,22 @@ def main():
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="C++ compile jobs (0 keeps the runner's own count)")
+    parser.add_argument("--shared-build", default="",
+                        help="model folder shared by several runs; --build holds the results")
+    parser.add_argument("--filter", default="", help="regular expression of test names")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root)
-    build = pathlib.Path(args.build)
+    run_dir = pathlib.Path(args.build)
+    build = pathlib.Path(args.shared_build) if args.shared_build else run_dir
+    run_dir.mkdir(parents=True, exist_ok=True)
     build.mkdir(parents=True, exist_ok=True)
-    results = build / "results.xml"
+    results = run_dir / "results.xml"
     if results.exists():
         results.unlink()
     # A crashed run must not leave the previous run's data behind
-    if args.coverage and (build / "coverage.dat").exists():
-        (build / "coverage.dat").unlink()
+    if args.coverage and (run_dir / "coverage.dat").exists():
+        (run_dir / "coverage.dat").unlink()
 
     parameters = dict(p.split("=", 1) for p in args.param)
     build_args = [
@@ -62,23 +69,42 @@ def main():
         runner_module.MAX_PARALLEL_BUILD_JOBS = args.build_jobs
 
     runner = get_runner("verilator")
-    runner.build(
-        sources=[root / f for f in args.file],
-        includes=[root / "rtl" / "include"],
-        defines={d: 1 for d in args.define},
-        hdl_toplevel=args.top,
-        parameters=parameters,
-        build_args=build_args,
-        build_dir=build,
-        always=True,
-    )
+    sources = [root / f for f in args.file]
+
+    # Runs that share a model build it once: the first takes the lock and
+    # builds, the others find the same stamp and only run.
+    inputs = sources + sorted((root / "rtl" / "include").glob("*")) + [root / f for f in args.flist]
+    model = (args.top, sorted(parameters.items()), args.define, build_args,
+             [(str(f), f.stat().st_mtime_ns) for f in inputs])
+    stamp = hashlib.sha256(repr(model).encode()).hexdigest()
+    stamp_file = build / "model.stamp"
+    with open(build / "model.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (args.shared_build and stamp_file.exists()
+                and stamp_file.read_text() == stamp):
+            stamp_file.unlink(missing_ok=True)
+            runner.build(
+                sources=sources,
+                includes=[root / "rtl" / "include"],
+                defines={d: 1 for d in args.define},
+                hdl_toplevel=args.top,
+                parameters=parameters,
+                build_args=build_args,
+                build_dir=build,
+                always=True,
+            )
+            stamp_file.write_text(stamp)
+        fcntl.flock(lock, fcntl.LOCK_UN)
+
     runner.test(
         hdl_toplevel=args.top,
+        hdl_toplevel_lang="verilog",
         test_module=args.module,
         build_dir=build,
-        test_dir=build,
+        test_dir=run_dir,
         results_xml=str(results),
         seed=args.seed,
+        test_filter=args.filter or None,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"],
     )
     return 0
