@@ -173,21 +173,62 @@ def real_windows(stimulus, windows, base):
     return [(d, x) for d, x in windows if ((d["frame"] - base) & 0xFFFF) < len(stimulus.configs)]
 
 
-def float_errors(windows, delivered, stimulus, base, ant_en, weights=None):
-    """Hard-decision errors of the float chain on the same windows."""
+def float_errors(windows, stimulus, base, ant_en, weights=None):
+    """Hard-decision errors and decisions of the float chain on the same windows."""
     windows = real_windows(stimulus, windows, base)
     zs = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(windows, weights)
     tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
-    errors = 0
+    errors = total = 0
     for desc, _ in windows:
         if desc["sym"] == 0 or desc["seq"] not in zs:
             continue
         sym = tx_by_key.get(((desc["frame"] - base) & 0xFFFF, desc["sym"]))
-        if sym is None:
+        if sym is None or zs[desc["seq"]].size * sym.cfg.bits != sym.bits.size:
             continue
         llr = rx_float.maxlog_llr(zs[desc["seq"]], 1.0, sym.cfg.bits)
         errors += np.count_nonzero(rx_float.hard_bits(llr) != sym.bits)
-    return errors
+        total += sym.bits.size
+    return errors, total
+
+
+FLOAT_MARGIN = 0.005
+FLOAT_LABEL_LIMIT = 0.3
+
+
+def hold_to_float(report, stimulus, windows, delivered, ant_en, label="", noiseless=False,
+                  first_frame=1, at_most=None, check_zeros=False):
+    """Hard decisions against the transmitted bits, held to the float chain.
+
+    The float chain runs on the same windows with the estimator's own
+    combining weights, and the receiver may miss 0.5 % of the decisions more
+    than it. A noiseless run on which the float chain is exact allows no
+    wrong and no zero soft bit. at_most keeps a test's own tighter bound.
+    """
+    if not report.check(bool(windows), f"{label}no window reached the FFT"):
+        return None
+    if first_frame is None:
+        first_frame = scenario.find_first_frame(stimulus, windows, delivered,
+                                                scenario.llr_values)
+    base = windows[0][0]["frame"] - first_frame
+    weights = {m.seq: m.weights for m in report.model_symbols}
+    wrong, total = float_errors(windows, stimulus, base, ant_en, weights)
+    report.note(f"{label}float chain on the same windows: {wrong} of {total} decisions wrong")
+    # Windows labelled with the wrong transmitted symbols leave the float
+    # chain near one error in two, which must not become the allowance.
+    report.check(wrong <= FLOAT_LABEL_LIMIT * total,
+                 f"{label}the float chain misses {wrong} of {total} decisions, so the windows "
+                 "carry the wrong frame labels")
+    exact = noiseless and wrong == 0
+    if noiseless and not exact:
+        # Linear interpolation on the pilot grid cannot follow every channel,
+        # so the reference itself misses decisions and the noisy bound applies.
+        report.note(f"{label}noiseless, but the float chain is not exact on this channel")
+    allow = 0.0 if exact else (wrong / total if total else 0.0) + FLOAT_MARGIN
+    if at_most is not None:
+        allow = min(allow, at_most)
+    return scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
+                                     label=label, first_frame=first_frame, allow_errors=allow,
+                                     check_zeros=check_zeros or exact)
 
 
 async def chain_run(dut, cfg, connected, ant_en, paths, snr=None, frames=2, mode=0,
@@ -221,20 +262,10 @@ async def default_chain(dut, all_antennas, snr):
     paths = scenario.test_paths(rng, len(connected))
     harness, report, stimulus, windows, delivered, _ = await chain_run(
         dut, tx.DEFAULT, connected, ant_en, paths, snr=snr)
-    if windows:
-        base = windows[0][0]["frame"] - 1
-        reference = float_errors(windows, delivered, stimulus, base, ant_en,
-                                 {m.seq: m.weights for m in report.model_symbols})
-        total = sum(s.bits.size for s in stimulus.symbols if s.frame == 1)
-        report.note(f"float chain on the same windows: {reference} of {total} decisions wrong")
-        # A faded subcarrier of the test channel is misjudged by the float chain
-        # too, so decisions are held to the float chain's count plus 0.5 %.
-        scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
-                                  allow_errors=reference / total + 0.005, check_zeros=False)
+    base = hold_to_float(report, stimulus, windows, delivered, ant_en, noiseless=snr is None)
+    if base is not None:
         check_windows_in_isi_free(report, stimulus, windows, base,
                                   max(p.max_delay for p in paths))
-    else:
-        report.check(False, "no window reached the FFT")
     report.done()
 
 
@@ -279,8 +310,8 @@ async def hard_decisions_all_modulations(dut):
         _, report, stimulus, windows, delivered, _ = await chain_run(
             dut, cfg, list(range(num_ant)), (1 << num_ant) - 1, paths, snr=45.0,
             seed=bits, label=f"{bits} bits: ", dc_shift=DC_SHIFT_STRICT)
-        scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
-                                  label=f"{bits} bits: ")
+        hold_to_float(report, stimulus, windows, delivered, (1 << num_ant) - 1,
+                      label=f"{bits} bits: ", at_most=0.0, check_zeros=True)
         failures += report.failures
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
@@ -290,7 +321,7 @@ async def hard_decisions_all_modulations(dut):
 # -----------------------------------------------------------------------------
 
 
-async def acquisition_case(dut, cfg, snr, seed, cfo_spacings=0.3):
+async def acquisition_case(dut, cfg, snr, seed, cfo_spacings=0.3, expect_noisi=False):
     harness = await start(dut)
     label = f"N{cfg.n} L{cfg.l} {snr} dB: "
     report = Report(dut._log)
@@ -302,14 +333,15 @@ async def acquisition_case(dut, cfg, snr, seed, cfo_spacings=0.3):
     stimulus = scenario.build([cfg] * 4, num_ant, list(range(num_ant)), paths=paths,
                               snr=snr, cfo=cfo_spacings / cfg.n,
                               lead=3 * cfg.n + int(rng.integers(0, cfg.n)), seed=seed)
-    settings = await setup(harness, cfg, (1 << num_ant) - 1)
+    ant_en = (1 << num_ant) - 1
+    settings = await setup(harness, cfg, ant_en)
     status = await harness.read("STATUS")
     report.check(Harness.field(status, "STATUS", "SEARCH") == 1, f"{label}not in search")
     stats = await play(harness, stimulus)
     windows, delivered, _ = collect(harness, report)
     check_stats(report, stats)
     scenario.compare_chain(report, windows, delivered, settings, label)
-    scenario.check_reports(report, harness.reports(), windows, label)
+    decoded = scenario.check_reports(report, harness.reports(), windows, label)
     await check_counts(report, harness, windows, delivered)
     if not report.check(bool(windows), f"{label}no window"):
         return report.failures
@@ -317,37 +349,99 @@ async def acquisition_case(dut, cfg, snr, seed, cfo_spacings=0.3):
     report.check(windows[0][0]["sym"] == 0, f"{label}first window is not a preamble")
     frames = sorted({(d["frame"] - base) & 0xFFFF for d, _ in windows} & {0, 1, 2, 3})
     report.check(frames == [1, 2, 3], f"{label}windowed frames {frames}, expected 1 to 3")
-    # the correlation of each window with the received signal confirms the frame
-    check_windows_in_isi_free(report, stimulus, windows, base,
-                              max(p.max_delay for p in paths))
-    if snr >= 20:
-        scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
-                                  label=label, allow_errors=0.02)
+    isi_end = max(p.max_delay for p in paths)
+    check_windows_in_isi_free(report, stimulus, windows, base, isi_end)
+    check_first_window(report, decoded, windows, cfg, isi_end, label)
+    await check_noisi(report, harness, decoded, windows, base, expect_noisi, label)
+    hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
+                  at_most=0.02 if snr >= 20 else None)
     return report.failures
+
+
+def check_first_window(report, decoded, windows, cfg, isi_end, label=""):
+    """The first window after lock lies in the ISI-free region when it fits.
+
+    The report's timing is the window start from the scheduled prefix start,
+    which the first estimate aligns with the true prefix start.
+    """
+    backoff = HDL["RV_WIN_BACKOFF"]
+    if cfg.l - isi_end < backoff:
+        return
+    first = next((r for r in decoded if r["seq"] == windows[0][0]["seq"]), None)
+    if not report.check(first is not None, f"{label}no report for the first window"):
+        return
+    report.note(f"{label}first window at {first['timing']} from the prefix start, "
+                f"ISI end {isi_end}, L {cfg.l}")
+    report.check(isi_end <= first["timing"] <= cfg.l,
+                 f"{label}first window starts {first['timing']} samples into the prefix, "
+                 f"outside the ISI-free region [{isi_end}, {cfg.l}]")
+
+
+async def check_noisi(report, harness, decoded, windows, base, expect, label=""):
+    """Symbols without an ISI-free position are demodulated, flagged and counted."""
+    noisi = 1 << HDL["FLAG_NOISI"]
+    abort = 1 << HDL["FLAG_ABORT"]
+    real = {d["seq"] for d, _ in windows if ((d["frame"] - base) & 0xFFFF) in (1, 2, 3)}
+    flagged = [r for r in decoded if r["flags"] & noisi and not r["flags"] & abort]
+    in_frames = [r for r in flagged if r["seq"] in real]
+    count = await harness.statistic("NOISI")
+    report.note(f"{label}{len(flagged)} reports flagged without ISI-free region "
+                f"({len(in_frames)} in the transmitted frames), NOISI statistic {count}")
+    report.check(all(r["demod"] for r in in_frames),
+                 f"{label}a symbol without ISI-free region was not demodulated")
+    report.check(count >= len(flagged),
+                 f"{label}NOISI statistic {count} below the {len(flagged)} flagged reports")
+    if expect:
+        report.check(bool(in_frames), f"{label}no demodulated symbol carries FLAG_NOISI")
 
 
 @cocotb.test()
 async def acquisition_from_search(dut):
     """Lock on the first preamble, skip that frame, demodulate from the next."""
     nmax = 1 << int(dut.LOG2_NMAX.value)
-    cases = [(tx.DEFAULT.with_changes(k=4), 20.0), (Config(n=256, l=8, b=8, k=6), 5.0)]
+    cases = [(tx.DEFAULT.with_changes(k=4), 20.0, False),
+             (Config(n=256, l=8, b=8, k=6), 5.0, True)]
     if LONG:
         cases = []
         for n in tx.N_VALUES:
             if n > nmax:
                 continue
             for l in (8, n // 4):
-                for snr in (5.0, 30.0):
-                    cases.append((Config(n=n, l=l, b=8, k=3 if n >= 2048 else 6), snr))
+                for snr in (5.0, 15.0, 30.0):
+                    cases.append((Config(n=n, l=l, b=8, k=3 if n >= 2048 else 6), snr,
+                                  l == 8 and snr == 5.0))
     failures = []
-    for number, (cfg, snr) in enumerate(cases):
-        failures += await acquisition_case(dut, cfg, snr, 21 + number)
+    for number, (cfg, snr, expect_noisi) in enumerate(cases):
+        failures += await acquisition_case(dut, cfg, snr, 21 + number,
+                                           expect_noisi=expect_noisi)
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
 
 # -----------------------------------------------------------------------------
 # Combined-constellation EVM
 # -----------------------------------------------------------------------------
+
+
+def check_evm(report, stimulus, windows, delivered, ant_en, label=""):
+    """Combined-constellation EVM of symbol-mode output against the float chain."""
+    base = windows[0][0]["frame"] - 1 if windows else 0
+    # The float chain combines with the estimator's own weights, so the figure
+    # measures the arithmetic, not the noise estimates.
+    weights = {m.seq: m.weights for m in report.model_symbols}
+    reference = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(
+        real_windows(stimulus, windows, base), weights)
+    measured, ideal = [], []
+    for out in delivered:
+        if out.seq in reference and all(u["symbol_mode"] for u in out.users):
+            z = np.array([scenario.symbol_mode_value(b.data) for b in out.beats])
+            if z.size == reference[out.seq].size:
+                measured.append(z)
+                ideal.append(reference[out.seq])
+    if report.check(bool(measured), f"{label}no symbol-mode output to measure"):
+        evm = rx_float.evm_db(np.concatenate(measured), np.concatenate(ideal))
+        report.note(f"{label}combined-constellation EVM against the float model "
+                    f"{evm:.1f} dB over {len(measured)} symbols")
+        report.check(evm <= -42.0, f"{label}EVM {evm:.1f} dB above -42 dB")
 
 
 async def evm_run(dut, cfg, max_delay, trms):
@@ -364,24 +458,7 @@ async def evm_run(dut, cfg, max_delay, trms):
     check_stats(report, stats)
     scenario.compare_chain(report, windows, delivered, settings)
     scenario.check_reports(report, harness.reports(), windows)
-    base = windows[0][0]["frame"] - 1 if windows else 0
-    # The float chain combines with the estimator's own weights, so the figure
-    # measures the arithmetic, not the noise estimates.
-    weights = {m.seq: m.weights for m in report.model_symbols}
-    reference = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(
-        real_windows(stimulus, windows, base), weights)
-    measured, ideal = [], []
-    for out in delivered:
-        if out.seq in reference and all(u["symbol_mode"] for u in out.users):
-            z = np.array([scenario.symbol_mode_value(b.data) for b in out.beats])
-            if z.size == reference[out.seq].size:
-                measured.append(z)
-                ideal.append(reference[out.seq])
-    if report.check(bool(measured), "no symbol-mode output to measure"):
-        evm = rx_float.evm_db(np.concatenate(measured), np.concatenate(ideal))
-        dut._log.info(f"N={cfg.n}: combined-constellation EVM against the float model "
-                      f"{evm:.1f} dB over {len(measured)} symbols")
-        report.check(evm <= -42.0, f"N={cfg.n}: EVM {evm:.1f} dB above -42 dB")
+    check_evm(report, stimulus, windows, delivered, ant_en, f"N={cfg.n}: ")
     report.done()
 
 
@@ -408,6 +485,96 @@ async def evm_n4096(dut):
     assert await harness.read("ACT_CFG0") == before, "active configuration changed"
 
 
+def two_path(rng, count):
+    """A main path and one 6 dB to 10 dB weaker at 1 to 3 samples, per antenna."""
+    out = []
+    for _ in range(count):
+        delay = int(rng.integers(1, 4))
+        main = rng.uniform(0.7, 1.0) * np.exp(2j * np.pi * rng.uniform())
+        echo = main * rng.uniform(0.3, 0.5) * np.exp(2j * np.pi * rng.uniform())
+        out.append(channel.Multipath(np.array([0, delay]), np.array([main, echo])))
+    return out
+
+
+async def qam1024_case(dut, cfg, label):
+    """Soft bits, then symbol mode, on the same noiseless two-path channel."""
+    failures = []
+    for mode in (0, 1):
+        harness = await start(dut)
+        report = Report(dut._log)
+        num_ant = harness.num_ant
+        ant_en = (1 << num_ant) - 1
+        paths = two_path(np.random.default_rng(cfg.n), num_ant)
+        stimulus = scenario.build([cfg] * 3, num_ant, list(range(num_ant)), paths=paths,
+                                  seed=cfg.n + 3)
+        await harness.write("WIN_BACKOFF", 2 * cfg.b)
+        settings = await setup(harness, cfg, ant_en, mode=mode, dc_shift=DC_SHIFT_STRICT)
+        stats = await play(harness, stimulus)
+        windows, delivered, _ = collect(harness, report)
+        check_stats(report, stats)
+        scenario.compare_chain(report, windows, delivered, settings, label)
+        scenario.check_reports(report, harness.reports(), windows, label)
+        if mode == 0:
+            hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
+                          noiseless=True, at_most=0.0, check_zeros=True)
+        else:
+            check_evm(report, stimulus, windows, delivered, ant_en, label)
+        failures += report.failures
+    return failures
+
+
+@cocotb.test()
+async def qam1024_two_path_backoff(dut):
+    """1024-QAM, D 24, backoff 2B, noiseless two-path channel: exact decisions, EVM."""
+    cases = [Config(n=256, l=64, b=16, d=24, bits=10, k=6)]
+    if int(dut.LOG2_NMAX.value) >= 12:
+        cases.append(Config(n=4096, l=512, b=16, d=24, bits=10, k=2))
+    failures = []
+    for cfg in cases:
+        failures += await qam1024_case(dut, cfg, f"N{cfg.n}: ")
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Frame skip at lock
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def frame_skip_every_n(dut):
+    """At every N with K 1 and 2, only the lock frame is skipped."""
+    nmax = 1 << int(dut.LOG2_NMAX.value)
+    failures = []
+    for n in tx.N_VALUES:
+        if n > nmax:
+            continue
+        for k in (1, 2):
+            harness = await start(dut)
+            report = Report(dut._log)
+            label = f"N{n} K{k}: "
+            cfg = Config(n=n, l=n // 8, b=16, d=12, bits=4, k=k)
+            num_ant = harness.num_ant
+            ant_en = (1 << num_ant) - 1
+            rng = np.random.default_rng(n + k)
+            stimulus = scenario.build([cfg] * 4, num_ant, list(range(num_ant)),
+                                      paths=scenario.flat_gains(rng, num_ant), seed=n + k)
+            settings = await setup(harness, cfg, ant_en)
+            stats = await play(harness, stimulus)
+            windows, delivered, _ = collect(harness, report)
+            check_stats(report, stats, frame_skip=1)
+            scenario.compare_chain(report, windows, delivered, settings, label)
+            scenario.check_reports(report, harness.reports(), windows, label)
+            if windows:
+                base = windows[0][0]["frame"] - 1
+                frames = sorted({(d["frame"] - base) & 0xFFFF for d, _ in windows} & {0, 1, 2, 3})
+                report.check(frames == [1, 2, 3], f"{label}windowed frames {frames}, "
+                                                  "expected 1 to 3")
+            hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
+                          noiseless=True)
+            failures += report.failures
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
 # -----------------------------------------------------------------------------
 # Enabled antennas
 # -----------------------------------------------------------------------------
@@ -427,9 +594,8 @@ async def enabled_antennas(dut):
         _, report, stimulus, windows, delivered, _ = await chain_run(
             dut, cfg, connected, ant_en, paths, snr=40.0, label=f"antennas {connected}: ",
             dc_shift=DC_SHIFT_STRICT)
-        scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
-                                  label=f"antennas {connected}: ", allow_errors=0.001,
-                                  check_zeros=True)
+        hold_to_float(report, stimulus, windows, delivered, ant_en,
+                      label=f"antennas {connected}: ", at_most=0.001, check_zeros=True)
         failures += report.failures
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
@@ -490,10 +656,8 @@ async def check_after_reset(report, harness, stimulus, settings, label):
     report.check(not tail.beats, f"{label}{len(tail.beats)} beats after the last TLAST")
     scenario.compare_chain(report, windows, delivered, settings, label)
     scenario.check_reports(report, harness.reports(), windows, label)
-    # decisions only confirm the frames here (N 256 with the default DC removal)
-    scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
-                              label=label, first_frame=None, allow_errors=0.01,
-                              check_zeros=False)
+    hold_to_float(report, stimulus, windows, delivered, settings.ant_en, label=label,
+                  noiseless=True, first_frame=None)
     report.check(len(delivered) >= 8, f"{label}only {len(delivered)} symbols after the reset")
 
 
@@ -693,19 +857,23 @@ def random_configs(count, seed, nmax):
             else:
                 choice = list(rng.choice(["l", "n", "b", "d", "bits"],
                                          size=rng.integers(1, 4), replace=False))
-            if "n" in choice:
+            if "n" in choice and index % 4 == 2 and len(sizes) > 1:
+                changes["n"] = next(n for n in sizes if n != cfg.n)
+            elif "n" in choice:
                 changes["n"] = int(rng.choice(sizes))
             if "b" in choice:
                 changes["b"] = int(rng.choice(tx.B_VALUES))
             if "d" in choice:
                 changes["d"] = int(rng.choice(tx.D_VALUES))
             if "bits" in choice:
-                changes["bits"] = int(rng.choice(tx.BITS_VALUES[:3]))
+                changes["bits"] = int(rng.choice(tx.BITS_VALUES))
             new = cfg.with_changes(**changes)
             if "l" in choice or not new.is_legal(nmax):
                 low = new.b // 8
                 high = new.n // 32
                 new = new.with_changes(l=8 * int(rng.integers(low, high + 1)))
+            if index % 4 == 2 and new.l == cfg.l:
+                continue
             if new.is_legal(nmax) and new != cfg:
                 break
         configs.append(new)
@@ -718,14 +886,22 @@ async def reconfiguration_run(dut):
     """Random changes at every frame boundary: nothing lost, duplicated or mislabelled."""
     harness = await start(dut)
     report = Report(dut._log)
-    frames = 40 if LONG else 8
+    frames = 40
     configs = random_configs(frames, 51, 1 << harness.log2_nmax)
     report.note("frames: " + ", ".join(f"N{c.n} L{c.l} B{c.b} D{c.d} m{c.bits}" for c in configs))
+    both = [f for f in range(1, frames)
+            if configs[f].n != configs[f - 1].n and configs[f].l != configs[f - 1].l]
+    prefix_only = [f for f in range(1, frames)
+                   if configs[f] == configs[f - 1].with_changes(l=configs[f].l)]
+    report.check(bool(both), "no frame changes N and L together")
+    report.check(bool(prefix_only), "no prefix-only change")
+    report.check({c.bits for c in configs} == set(tx.BITS_VALUES),
+                 f"modulations {sorted({c.bits for c in configs})} do not cover all five")
     ant_en = (1 << harness.num_ant) - 1
     stimulus = scenario.build(configs, harness.num_ant, list(range(harness.num_ant)),
                               seed=51)
     await harness.write("SBC_AVG", 16)
-    settings = await setup(harness, configs[0], ant_en)
+    settings = await setup(harness, configs[0], ant_en, dc_shift=DC_SHIFT_STRICT)
     cycles = scenario.player_files(stimulus)
     harness.new_epoch()
     dut.capture_windows.value = 1
@@ -769,13 +945,17 @@ async def reconfiguration_run(dut):
     scenario.compare_chain(report, windows, delivered, settings)
     scenario.check_reports(report, harness.reports(), windows)
     await check_counts(report, harness, windows, delivered)
-    # Interpolation across D/3 of the backoff phase ramp limits decisions at
-    # N 256 and D 24, so decisions are only held to a gross bound here. The
-    # window correlation places every window in its transmitted symbol.
-    base = scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
-                                     allow_errors=0.2)
+    base = hold_to_float(report, stimulus, windows, delivered, ant_en, noiseless=True)
     if base is not None:
         check_windows_in_isi_free(report, stimulus, windows, base, 0)
+        # every frame windowed whole with its own configuration, the last one
+        # up to the end of the run
+        for frame in range(1, frames - 1):
+            got = sorted(d["sym"] for d, _ in windows if ((d["frame"] - base) & 0xFFFF) == frame)
+            report.check(got == list(range(configs[frame].k + 1)),
+                         f"frame {frame} windowed symbols {got}, "
+                         f"expected 0 to {configs[frame].k}")
+        report.note(f"N and L changed together at frames {both}, prefix-only at {prefix_only}")
 
     # one tag per frame, a new one at every change
     tags = {}
@@ -801,35 +981,57 @@ async def reconfiguration_run(dut):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
-async def throughput_decoder_stalls(dut):
-    """Full-rate input on every antenna, decoder stalls of 2,048 cycles."""
+STALL_LEN = 2048
+
+
+async def throughput_case(dut, cfg, stall_period, at_last, noiseless, label):
     harness = await start(dut)
     report = Report(dut._log)
-    nmax = 1 << harness.log2_nmax
-    n = nmax if LONG else 256
-    cfg = Config(n=n, l=8, b=8, d=6, bits=2, k=16 if n == 256 else 3)
     ant_en = (1 << harness.num_ant) - 1
     stimulus = scenario.build([cfg] * 3, harness.num_ant, list(range(harness.num_ant)),
-                              skew=[0, 1, 2, 3][: harness.num_ant], snr=40.0, seed=61)
-    harness.ready("sb", mode=2, stall_len=2048, stall_period=2048 + 1024)
+                              skew=[0, 1, 2, 3][: harness.num_ant],
+                              snr=None if noiseless else 40.0, seed=61)
+    harness.ready("sb", mode=2, stall_len=STALL_LEN, stall_period=stall_period,
+                  stall_at_last=at_last)
     harness.ready("rp", mode=1, chance=0x8000, seed=7)
     await FallingEdge(dut.clk)
     dut.ready_load.value = 1
     await FallingEdge(dut.clk)
     dut.ready_load.value = 0
-    settings = await setup(harness, cfg, ant_en)
+    settings = await setup(harness, cfg, ant_en, dc_shift=DC_SHIFT_STRICT if noiseless else None)
     stats = await play(harness, stimulus)
     windows, delivered, tail = collect(harness, report)
     check_stats(report, stats)
-    expected = scenario.compare_chain(report, windows, delivered, settings)
-    scenario.check_reports(report, harness.reports(), windows)
+    expected = scenario.compare_chain(report, windows, delivered, settings, label)
+    scenario.check_reports(report, harness.reports(), windows, label)
     await check_counts(report, harness, windows, delivered)
     report.check([e.seq for e in expected] == [d.seq for d in delivered],
-                 "the delivered symbols differ from the symbols in")
-    report.check(not any(u["drop"] for d in delivered for u in d.users), "a drop flag was set")
-    scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values)
-    report.done()
+                 f"{label}the delivered symbols differ from the symbols in")
+    report.check(not any(u["drop"] for d in delivered for u in d.users),
+                 f"{label}a drop flag was set")
+    hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
+                  noiseless=noiseless, at_most=0.0, check_zeros=True)
+    return report.failures
+
+
+@cocotb.test()
+async def throughput_decoder_stalls(dut):
+    """Full-rate input on every antenna, decoder stalls of 2,048 cycles."""
+    nmax = 1 << int(dut.LOG2_NMAX.value)
+    failures = await throughput_case(dut, Config(n=256, l=8, b=8, d=6, bits=2, k=16),
+                                     STALL_LEN + 1024, False, False, "N256: ")
+
+    # Largest N, shortest L, 1024-QAM and D 24 give the most beats per symbol.
+    # A stall starts at every TLAST and another every 8,192 cycles, so one
+    # crosses every symbol boundary and TREADY is still high for more cycles
+    # of a symbol period than the symbol has beats.
+    cfg = Config(n=nmax, l=8, b=8, d=24, bits=10, k=3)
+    period = 4 * cfg.symbol_len
+    ready_cycles = period - STALL_LEN * (1 + -(-period // 8192))
+    beats = max(tx.data_count(cfg, s) for s in range(1, cfg.k + 1))
+    assert ready_cycles > beats, f"decoder rate {ready_cycles} below {beats} beats a symbol"
+    failures += await throughput_case(dut, cfg, 8192, True, True, f"N{nmax}: ")
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
 
 # -----------------------------------------------------------------------------
@@ -930,6 +1132,9 @@ async def commit_race(dut):
 
     windows, delivered, _ = await finish_and_collect(harness, stimulus, report)
     scenario.compare_chain(report, windows, delivered, settings)
+    # The committed modulation differs from the transmitted one on purpose,
+    # so decisions are not judged here.
+    scenario.check_reports(report, harness.reports(), windows)
     # transmitted frame f is the receiver's frame frame0 + f
     base = frame0
     expected_mod = cfg.m_code
@@ -967,6 +1172,7 @@ async def drift_schedule_moves(dut):
     windows, delivered, _ = collect(harness, report)
     check_stats(report, stats)
     scenario.compare_chain(report, windows, delivered, settings)
+    scenario.check_reports(report, harness.reports(), windows)
     if not report.check(bool(windows), "no window"):
         report.done()
     base = windows[0][0]["frame"] - 1
@@ -975,7 +1181,11 @@ async def drift_schedule_moves(dut):
     report.check(any(moves.values()), "no schedule move under sampling drift")
     tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
     desc_by_seq = {d["seq"]: d for d, _ in windows}
+    weights = {m.seq: m.weights for m in report.model_symbols}
+    reference = rx_float.WindowReceiver((1 << num_ant) - 1, HDL["RV_CE_TF_SHIFT"]).run(
+        real_windows(stimulus, windows, base), weights)
     evms = {}
+    wrong = total = float_wrong = 0
     for out in delivered:
         desc = desc_by_seq.get(out.seq)
         if desc is None:
@@ -986,6 +1196,19 @@ async def drift_schedule_moves(dut):
         z = np.array([scenario.symbol_mode_value(b.data) for b in out.beats])
         if z.size == sym.points.size:
             evms[out.seq] = rx_float.evm_db(z, sym.points)
+            wrong += np.count_nonzero(rx_float.slice_points(z, sym.cfg.bits) != sym.points)
+            total += z.size
+            if out.seq in reference:
+                float_wrong += np.count_nonzero(
+                    rx_float.slice_points(reference[out.seq], sym.cfg.bits) != sym.points)
+    # Sliced symbol-mode values are the decisions here, held to the float
+    # chain's own count as in hold_to_float.
+    allow = 0 if float_wrong == 0 else float_wrong + FLOAT_MARGIN * total
+    report.note(f"sliced values off their transmitted points: {wrong} of {total}, "
+                f"float chain {float_wrong}")
+    report.check(total > 0 and wrong <= allow,
+                 f"{wrong} of {total} sliced symbol-mode values differ from the transmitted "
+                 f"points, float chain {float_wrong}")
     moved = [evms[s] for s in evms if moves.get(s)]
     still = [evms[s] for s in evms if not moves.get(s)]
     if report.check(bool(moved) and bool(still), "no symbols on both sides of a move"):
@@ -993,6 +1216,83 @@ async def drift_schedule_moves(dut):
                     f"worst after a move {max(moved):.1f} dB")
         report.check(max(moved) <= np.median(still) + 3.0,
                      f"EVM after a move {max(moved):.1f} dB, median {np.median(still):.1f} dB")
+    report.done()
+
+
+async def drift_case(dut, cfg, frames, drift, label):
+    harness = await start(dut)
+    report = Report(dut._log)
+    num_ant = harness.num_ant
+    ant_en = (1 << num_ant) - 1
+    rng = np.random.default_rng(cfg.n + 101)
+    stimulus = scenario.build([cfg] * frames, num_ant, list(range(num_ant)),
+                              paths=scenario.flat_gains(rng, num_ant), drift=drift,
+                              seed=cfg.n + 101)
+    settings = await setup(harness, cfg, ant_en, dc_shift=DC_SHIFT_STRICT)
+    stats = await play(harness, stimulus)
+    windows, delivered, _ = collect(harness, report)
+    check_stats(report, stats)
+    scenario.compare_chain(report, windows, delivered, settings, label)
+    scenario.check_reports(report, harness.reports(), windows, label)
+    hold_to_float(report, stimulus, windows, delivered, ant_en, label=label, noiseless=True,
+                  at_most=0.0, check_zeros=True)
+    return report.failures
+
+
+@cocotb.test()
+async def drift_converged_from_lock(dut):
+    """5 ppm sampling offset, noiseless, 1024-QAM: exact decisions from the first symbol."""
+    cases = [(Config(n=256, l=32, b=16, d=12, bits=10, k=8), 4)]
+    if int(dut.LOG2_NMAX.value) >= 12:
+        cases.append((Config(n=4096, l=512, b=16, d=12, bits=10, k=2), 4))
+    failures = []
+    for cfg, frames in cases:
+        failures += await drift_case(dut, cfg, frames, 5e-6, f"N{cfg.n}: ")
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Delay spread against the channel
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def delay_spread_high_snr(dut):
+    """30 dB, two paths 87 samples apart: reported spread in [D_ref, D_ref + B]."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=4, k=8)
+    num_ant = harness.num_ant
+    ant_en = (1 << num_ant) - 1
+    rng = np.random.default_rng(111)
+    # Equal paths at 0 and 87 put the ISI end off the B/2 grid. The subblock
+    # at 80 holds seven samples of the strong echo, which keeps its squared
+    # coefficient near 0.6, well below the default threshold of 0.75.
+    paths = []
+    for _ in range(num_ant):
+        phases = np.exp(2j * np.pi * rng.uniform(size=2))
+        paths.append(channel.Multipath(np.array([0, 87]), np.sqrt(0.5) * phases))
+    d_ref = max(p.residual_delay(10 ** -1.3) for p in paths)
+    stimulus = scenario.build([cfg] * 5, num_ant, list(range(num_ant)), paths=paths,
+                              snr=30.0, seed=111)
+    settings = await setup(harness, cfg, ant_en)
+    stats = await play(harness, stimulus)
+    windows, delivered, _ = collect(harness, report)
+    check_stats(report, stats)
+    scenario.compare_chain(report, windows, delivered, settings)
+    decoded = scenario.check_reports(report, harness.reports(), windows)
+    base = hold_to_float(report, stimulus, windows, delivered, ant_en)
+    if base is not None:
+        # The average of M symbols has filled once a frame of K + 1 >= M + 2
+        # symbols has passed, so frames 2 to 4 are judged.
+        judged = {d["seq"] for d, _ in windows if ((d["frame"] - base) & 0xFFFF) in (2, 3, 4)}
+        spreads = [r["spread"] for r in decoded if r["seq"] in judged]
+        outside = [d for d in spreads if not d_ref <= d <= d_ref + cfg.b]
+        report.note(f"D_ref {d_ref}: {len(spreads)} spreads judged, values "
+                    f"{sorted(set(spreads))}")
+        report.check(len(spreads) >= 3 * (cfg.k + 1) - 1, f"only {len(spreads)} reports judged")
+        report.check(not outside, f"{len(outside)} of {len(spreads)} delay spreads outside "
+                                  f"[{d_ref}, {d_ref + cfg.b}], first {outside[:3]}")
     report.done()
 
 
@@ -1058,9 +1358,8 @@ async def signal_loss_reacquisition(dut):
         for run, first_frame in ((before, 1), (second_run, None)):
             seqs = {d["seq"] for d, _ in run}
             out = [d for d in delivered if d.seq in seqs]
-            run_base = scenario.check_against_tx(report, stimulus, run, out,
-                                                 scenario.llr_values, first_frame=first_frame,
-                                                 allow_errors=0.01, check_zeros=False)
+            run_base = hold_to_float(report, stimulus, run, out, (1 << num_ant) - 1,
+                                     first_frame=first_frame, at_most=0.01)
             if run_base is not None:
                 frames_seen.append(sorted({(d["frame"] - run_base) & 0xFFFF for d, _ in run}
                                           & set(range(frames))))
