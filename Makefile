@@ -39,11 +39,14 @@ test:
 	  $(if $(SIM_FAIL_PATTERN),--fail-pattern '$(SIM_FAIL_PATTERN)') model $(filter-out top,$(UNITS)) \
 	  top@$(TOP_SIM); exit $$status
 
-# Reference model self-tests
+# Reference model self-tests, judged against the known-failure list like
+# the units. A missing or empty results file still fails.
 test-model:
+	rm -rf build/test/model/$(SIM)_pytest
 	mkdir -p build/test/model/$(SIM)_pytest
-	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests ../top/test_scoreboard.py \
+	-cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests ../top/test_scoreboard.py \
 	  --junitxml=$(ROOT)/build/test/model/$(SIM)_pytest/results.xml
+	$(PYTHON) dv/bin/check_results.py --unit model build/test/model/$(SIM)_pytest/results.xml
 
 $(addprefix test-,$(UNITS)): test-%:
 	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$* SIM=$(call sim_of,$*) SEED=$(SEED)
