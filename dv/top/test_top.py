@@ -378,19 +378,29 @@ def check_first_window(report, decoded, windows, cfg, isi_end, label=""):
 
 
 async def check_noisi(report, harness, decoded, windows, base, expect, label=""):
-    """Symbols without an ISI-free position are demodulated, flagged and counted."""
+    """Symbols without an ISI-free position are demodulated, flagged and counted.
+
+    A report carries FLAG_NOISI when its own estimate has no ISI-free region
+    or when its window was placed in the no-ISI state, which the window
+    descriptor shows. Only the first kind is an estimate counted by NOISI.
+    """
     noisi = 1 << HDL["FLAG_NOISI"]
     abort = 1 << HDL["FLAG_ABORT"]
-    real = {d["seq"] for d, _ in windows if ((d["frame"] - base) & 0xFFFF) in (1, 2, 3)}
+    desc_by_seq = {d["seq"]: d for d, _ in windows}
+    real = {seq for seq, d in desc_by_seq.items() if ((d["frame"] - base) & 0xFFFF) in (1, 2, 3)}
     flagged = [r for r in decoded if r["flags"] & noisi and not r["flags"] & abort]
     in_frames = [r for r in flagged if r["seq"] in real]
+    own = [r for r in flagged
+           if r["seq"] in desc_by_seq and not desc_by_seq[r["seq"]]["flags"] & noisi]
     count = await harness.statistic("NOISI")
     report.note(f"{label}{len(flagged)} reports flagged without ISI-free region "
-                f"({len(in_frames)} in the transmitted frames), NOISI statistic {count}")
+                f"({len(in_frames)} in the transmitted frames, {len(own)} windowed from their "
+                f"own estimate), NOISI statistic {count}")
     report.check(all(r["demod"] for r in in_frames),
                  f"{label}a symbol without ISI-free region was not demodulated")
-    report.check(count >= len(flagged),
-                 f"{label}NOISI statistic {count} below the {len(flagged)} flagged reports")
+    report.check(count >= len(own) and (count > 0 or not flagged),
+                 f"{label}NOISI statistic {count} for {len(flagged)} flagged reports, "
+                 f"{len(own)} of them from their own estimate")
     if expect:
         report.check(bool(in_frames), f"{label}no demodulated symbol carries FLAG_NOISI")
 
@@ -412,8 +422,10 @@ async def acquisition_from_search(dut):
                                   l == 8 and snr == 5.0))
     failures = []
     for number, (cfg, snr, expect_noisi) in enumerate(cases):
-        failures += await acquisition_case(dut, cfg, snr, 21 + number,
-                                           expect_noisi=expect_noisi)
+        case = await acquisition_case(dut, cfg, snr, 21 + number, expect_noisi=expect_noisi)
+        dut._log.info(f"case N{cfg.n} L{cfg.l} {snr} dB: "
+                      f"{'passed' if not case else f'{len(case)} checks failed'}")
+        failures += case
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
 
