@@ -30,13 +30,42 @@ reported by ``make test`` without failing it.
      - At N 1,024 and 20 dB the single-symbol first estimate, on the half-subblock
        grid, can leave windows 4 samples inside the ISI when the backoff is only
        B/2. At N 256, L 8 and 5 dB the prefix correlation (about 0.58 squared)
-       stays below the default threshold of 0.75, so the first region keeps
-       reporting no ISI-free position and no frame is demodulated.
-   * - Two frames skipped after lock at N 4,096 with K 2 (``top/evm_n4096``)
-     - Acquisition reports the preamble when the plateau ends and the first
-       estimate follows one region later, after window control has already
-       scheduled the next frame. The test expects one skipped frame. The EVM
-       of -49.2 dB meets the -42 dB target in the same run.
+       stays below the default threshold of 0.75, five frames are skipped and
+       only frame 1 is windowed, so no demodulated symbol carries FLAG_NOISI.
+   * - Frames skipped after lock at small K (``top/frame_skip_every_n``,
+       ``top/evm_n4096``)
+     - The first estimate after lock arrives after window control has
+       scheduled the next frame. At every N two frames are skipped with K 2
+       and three with K 1, and the largest-N throughput, drift and 1024-QAM
+       runs (K 2 or 3) are skipped one frame too many, so their windows carry
+       the wrong frame labels. The EVM of ``evm_n4096`` (-49.2 dB) meets the
+       -42 dB target in the same run.
+   * - Reported delay spread below zero (``top/enabled_antennas``,
+       ``top/soft_reset_mid_packet``, ``top/hard_reset_mid_traffic``,
+       ``top/drift_schedule_moves`` and others)
+     - The spread is formed as isi - end + L, which is negative when the
+       above-threshold run is longer than L (a subblock straddling the prefix
+       end still passes). Reports of -4 to -168 samples were seen, most in
+       the silence after the frames. At 30 dB on a channel with D_ref 88
+       (``top/delay_spread_high_snr``) a positive prefix-end error gives 80,
+       below D_ref.
+   * - Frequency interpolation across the window's phase ramp
+       (``top/evm_n256``, ``top/qam1024_two_path_backoff``,
+       ``top/chain_one_antenna_noiseless``, ``top/reconfiguration_run``,
+       ``model/test_chain_evm_against_float[256]``)
+     - The channel estimator interpolates on values that still carry the
+       linear phase of the window position, which scales the mid-span estimate
+       by cos(π·m·G/N) for a window m samples ahead of the first path. The
+       float chain removes the timing slope, so against it EVM at N 256 is
+       -13.3 dB (small) and -16.2 dB (large), about 10,000 of 23,920
+       1024-QAM decisions are wrong at backoff 2B, and the noiseless 40-frame
+       reconfiguration run has 2,526 of 290,856 wrong decisions.
+   * - Decisions under 5 ppm sampling offset from lock
+       (``top/drift_converged_from_lock``)
+     - On a noiseless channel with 1024-QAM at N 256 about 3,540 of 45,780
+       decisions are wrong from the first demodulated symbol on. The float
+       chain on the same windows misses about 200 of them, although it is
+       exact on windows cut from the channel output without the front end.
    * - Output buffer proof bounded at beat level
      - Symbol admission, drop outcome and header order are proved without a
        bound, but the claims that each symbol leaves complete with TLAST on its
