@@ -89,10 +89,11 @@ run under Verilator.
 | Window in the ISI-free region (N 1,024, L 256, B 16, 15-path channel, 15 dB, 256 symbols) | ≥ 99 % | 100 % | `make test-sbcwin` (`window_and_spread_figures`) |
 | Delay spread in [reference, reference + B] after four-symbol averaging | ≥ 95 % | 86.2 % (missed) | `make test-sbc` (`target_figures`) |
 | Worked case of the reference paper (delay spread 128) | ISI region of 8 subblocks | 8 subblocks | `make test-sbc` (`worked_case`) |
-| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -52.2 dB small, -55.8 dB large | `make test-top` (`evm_n256`) |
-| Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -49.2 dB (test fails on a frame-skip count) | `make test-top` (`evm_n4096`) |
-| Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled | passes, 40 frames on the small build | `make test-top VZ_TOP_LONG=1` (`reconfiguration_run`) |
-| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | passes at N 256, L 8 (the largest N runs only in the long selection, not yet run) | `make test-top` (`throughput_decoder_stalls`) |
+| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -13.3 dB small, -16.2 dB large (missed: the channel estimator interpolates across the window's phase ramp, which the float chain removes) | `make test-top` (`evm_n256`) |
+| Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.0 dB (test fails on a frame-skip count) | `make test-top` (`evm_n4096`) |
+| Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds: no symbol lost, duplicated or mislabelled, lock kept; the test fails on 9 negative delay spreads in 201 reports and 2,526 of 290,856 wrong decisions at 256- and 1024-QAM | `make test-top` (`reconfiguration_run`) |
+| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); at the largest N two frames are skipped after lock, so only three symbols were delivered | `make test-top` (`throughput_decoder_stalls`) |
+| Acquisition from search at every N, L 8 and N/4, 5, 15 and 30 dB | frames 1 to 3 demodulated after the lock frame | 5 of 24 cases pass on the small build and 4 of 30 on the large (frames skipped after lock, windows outside the ISI-free region, no demodulation at 5 dB with L 8) | `make test-top-long` (`acquisition_from_search`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +128 ps, worst hold +0.5 ps | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +28 ps, 244,289 cells | `make synth` |
 | Line and branch coverage of the units | ≥ 90 % | 99.3 % lines, 98.6 % branches over the unit testbenches, measured before the last channel-estimator, acquisition and correlator changes; top level not included | `make coverage` |
@@ -121,6 +122,7 @@ listed below.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test-<unit>` | one unit (`SIM=verilator` for Verilator) |
+| `make test-top-long` | acquisition from search at every N of both builds, L 8 and N/4, 5, 15 and 30 dB |
 | `make formal` | SymbiYosys proofs of the output buffer and FIFO |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test |
 | `make coverage` | line and branch coverage under Verilator |
