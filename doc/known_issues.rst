@@ -26,6 +26,14 @@ reported by ``make test`` without failing it.
        Seven of the eight further realizations of
        ``target_figures_realizations`` (64 symbols each) are below 95 % too.
        Seeds 1 to 8 give 68.9, 98.4, 77.0, 91.8, 88.5, 75.4, 67.2 and 75.4 %.
+       The comparison of ISI-end rules on 100 model realizations is given in
+       the correlator specification (``make study-sbc``).
+   * - Worked case at 15 dB
+     - At 30 dB, as in ``sbc/worked_case``, every estimate gives the ISI end
+       of 128. At 15 dB the position before the step sometimes reaches the
+       guard level, its sum with the confirmed position then stays below the
+       threshold, and 7 of 81 model estimates give 136 (``make study-sbc``).
+       The first position above the threshold gives 128 in all 81.
    * - First-estimate placement at low prefix margin (``top/acquisition_from_search``)
      - At N 1,024 and 20 dB the single-symbol first estimate, on the half-subblock
        grid, can leave windows 4 samples inside the ISI when the backoff is only

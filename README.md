@@ -87,7 +87,7 @@ run under Verilator.
 | Requirement | Target | Measured | Target run |
 |---|---|---|---|
 | Window in the ISI-free region (N 1,024, L 256, B 16, 15-path channel, 15 dB, 256 symbols) | ≥ 99 % | 100 % | `make test-sbcwin` (`window_and_spread_figures`) |
-| Delay spread in [reference, reference + B] after four-symbol averaging | ≥ 95 % | 86.2 % (missed) | `make test-sbc` (`target_figures`) |
+| Delay spread in [reference, reference + B] after four-symbol averaging | ≥ 95 % | 83.8 % (missed) | `make test-sbc` (`target_figures`) |
 | Worked case of the reference paper (delay spread 128) | ISI region of 8 subblocks | 8 subblocks | `make test-sbc` (`worked_case`) |
 | Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -13.3 dB small, -16.2 dB large (missed: the channel estimator interpolates across the window's phase ramp, which the float chain removes) | `make test-top` (`evm_n256`) |
 | Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.0 dB (test fails on a frame-skip count) | `make test-top` (`evm_n4096`) |
@@ -123,6 +123,7 @@ listed below.
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test-<unit>` | one unit (`SIM=verilator` for Verilator) |
 | `make test-top-long` | acquisition from search at every N of both builds, L 8 and N/4, 5, 15 and 30 dB |
+| `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
 | `make formal` | SymbiYosys proofs of the output buffer and FIFO |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test |
 | `make coverage` | line and branch coverage under Verilator |
