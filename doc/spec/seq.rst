@@ -111,9 +111,12 @@ the found position plus one frame length, and the lock frame itself is counted
 as skipped (window control reports it with ``win_frame_start`` and
 ``win_frame_demod`` low).
 
-``seq_demod`` follows ``win_frame_demod`` at every ``win_frame_start`` while
-tracking and is low otherwise. ``seq_frame_skip`` pulses for every frame start
-without demodulation while tracking.
+Window control reports every tracked frame once with ``win_frame_start``, at
+the issue of its preamble, or when its schedule enters a frame whose preamble
+it skips. ``seq_demod`` follows ``win_frame_demod`` at every
+``win_frame_start`` while tracking and is low otherwise. ``seq_frame_skip``
+pulses for every frame start without demodulation while tracking, so exactly
+one frame is counted after a lock when K is at least 2.
 
 Application Point
 -----------------

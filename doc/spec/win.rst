@@ -48,8 +48,8 @@ win_desc             DESC_W     out   descriptor of the window
 win_rpt_*            see bus    out   report half
 ===================  =========  ====  ================================================
 
-``sbc_est_tag`` and ``sbc_est_max`` are not used. ``acq_pre_time`` is taken
-with every ``acq_found``.
+``sbc_est_tag`` is not used. ``acq_pre_time`` is taken with every
+``acq_found``.
 
 Constants
 ---------
@@ -61,7 +61,8 @@ Name              Value  Meaning
 ================  =====  ===================================================
 ISSUE_LEAD        72     descriptor issued this far before the prefix start
 APP_LEAD          80     application point before the preamble prefix start
-FIRST_MARGIN      8      a first region must start at least this far ahead
+FIRST_MARGIN      8      a first region is strobed at least this far before
+                         its start group plus N
 widening          N/16   first region widening on each side (N >> ACQ_ERR_SHIFT)
 ================  =====  ===================================================
 
@@ -76,10 +77,15 @@ At ``seq_lock_acq`` the cursor is set to ``acq_pre_time`` with index 0, the
 frame takes the active configuration and tag and the number ``seq_frame``, and
 window control pulses ``win_frame_start`` with ``win_frame_demod`` low. The
 preamble itself has passed. Until the first region is issued the schedule
-skips every symbol that is a preamble or whose widened region would start less
-than FIRST_MARGIN groups ahead of the time base, that is, when
-S - 2B - N/16 - 8 is before the latest group's time base. Skipped symbols are
-not tracked.
+skips every symbol that is a preamble or whose widened region could no longer
+be correlated, that is, when S - 2B - N/16 + N - FIRST_MARGIN is before the
+latest group's time base. Skipped symbols are not tracked.
+
+The correlator correlates a region with start s while the groups from s + N
+on pass its taps, so a first region may be strobed after its start. With the
+preamble reported at the end of its prefix plateau, the first region is
+therefore the first data symbol of the lock frame, and its estimate arrives
+before the preamble of the next frame is issued whenever K is at least 2.
 
 Each symbol is issued when the time base reaches S - ISSUE_LEAD, or
 S - ISSUE_LEAD - N/16 for a first region. At the issue the cursor moves by
@@ -90,7 +96,7 @@ window control then
    therefore computed from the old N, L and K,
 2. waits for ``seq_frame_go`` (the application point of the new frame),
 3. takes ``reg_act_cfg`` and ``reg_act_tag`` as the new frame's configuration
-   and tag, increments the frame number, and pulses ``win_frame_start``.
+   and tag and increments the frame number.
 
 A preamble descriptor carries ``FLAG_CFG_NEW`` when a configuration was applied
 at its frame's application point and ``FLAG_LATE`` when that application was
@@ -113,7 +119,11 @@ win_rgn_first    0                           1
 
 The first region after lock is the first issued symbol. It is always a data
 symbol, so that it never precedes an application point. Its descriptor carries
-``FLAG_LOCK_FIRST`` and a move of 0.
+``FLAG_LOCK_FIRST`` and a move of 0. It may be strobed after its start (see
+Schedule). Every other region is strobed ahead of its start, except after a
+step of more than about ISSUE_LEAD - 2B groups towards earlier times, and
+every region is strobed at least FIRST_MARGIN groups before its start group
+plus N.
 
 The descriptor holds the symbol's sequence number (one per issued region,
 counting from 0 after reset and kept across losses of lock), frame number,
@@ -124,10 +134,23 @@ Estimates and Decisions
 -----------------------
 
 Every offset of an estimate is relative to ``win_rgn_sched`` of its symbol s.
-For an estimate of symbol s with prefix L:
+An estimate gives an ISI-free run from i to p, with i = ``sbc_est_isi`` and
+p = ``sbc_est_end``. When ``sbc_est_noisi`` is set, the best subblock stands in
+for the run, so i = ``sbc_est_max`` + B/2 and p = ``sbc_est_max`` + B. For an
+estimate of symbol s with prefix L and subblock length B, the prefix-end
+error is e = p - L.
 
-* prefix-end error e = ``sbc_est_end`` - L,
-* delay spread d = ``sbc_est_isi`` - ``sbc_est_end`` + L.
+The delay spread d is the ISI end measured from the schedule, moved by the
+prefix-end error only when the schedule is late.
+
+    d = min(L, max(0, i - min(e', 0)))
+
+Here e' is the first-step error e - B/2 (see below) for the estimate that
+takes the step, and e for every other estimate. d therefore lies in [0, L],
+and it is never below the ISI end measured from the schedule when that end
+is inside the prefix. An above-threshold run longer than L (a subblock that
+straddles the prefix end still passes at the default threshold) gives
+d = i, not a negative value.
 
 Estimates are taken in sequence order while tracking, and each one must arrive
 at least 12 cycles before symbol s + 2 is issued (its issue time is
@@ -136,11 +159,15 @@ from symbol s + 2, whatever the arrival time, so the outcome does not depend on
 the correlator's latency.
 
 **First estimate.** The estimate of a first region moves the schedule in one
-step. When it has an ISI-free region, the step e is applied to the first data
-symbol with sequence number s + 2 or later, before its issue time is computed,
-and the delay spread d becomes the stored spread. When it has no ISI-free
-region nothing moves, and the first data symbol with sequence number s + 2 or
-later gets a widened first region again.
+step of e - B/2. The crossing of a single symbol lies on the B/2 grid of the
+positions, so the true prefix end lies between p - B/2 and p, and the step
+takes the early side of that interval. The window offset at the step is then
+placed between i and p - B/2. The step is applied to the first symbol
+(preamble or data) with sequence number s + 2 or later, before its issue time
+is computed. The delay spread d becomes the stored spread, and the no-ISI
+state takes ``sbc_est_noisi`` of the estimate. A first estimate without an
+ISI-free position therefore steps from the timing maximum, and demodulation
+starts all the same.
 
 **Epochs.** An epoch starts at the symbol that takes the step, at the preamble
 of a frame whose N, L or B differs from the previous frame, and at a symbol
@@ -168,10 +195,9 @@ The move of symbol s + 2 is +1 when x > M·``reg_win_hyst``, -1 when
 x < -M·``reg_win_hyst``, and 0 otherwise or when the estimate has no ISI-free
 region. ``reg_win_hyst`` is sampled with the estimate.
 
-**Delay spread.** A used estimate with an ISI-free region sets the stored
-spread d from symbol s + 2 on. A used estimate without one sets the no-ISI
-state from s + 2 on, and the next used estimate with one clears it. The stored
-spread is a channel property and is kept through every configuration change.
+**Delay spread.** A used estimate sets the stored spread d and the no-ISI
+state (its ``sbc_est_noisi``) from symbol s + 2 on. The stored spread is a
+channel property and is kept through every configuration change.
 
 Requirements on the Correlator
 ------------------------------
@@ -181,6 +207,8 @@ assertions check each point:
 
 * exactly one estimate per region descriptor while tracking, in sequence
   order, with the descriptor's tag,
+* ``sbc_est_max`` the offset of the position with the largest coefficient,
+  also when no position is above the threshold,
 * each estimate at least 12 cycles before the issue of the symbol two later,
 * the average over the last M regions, with M sampled in the cycle of the
   region's ``win_rgn_valid``, as window control samples it.
@@ -193,12 +221,9 @@ Window Placement
 
 Only the prefix end moves the schedule. The window of a symbol starts at
 S + w, where w is the window offset in samples from the scheduled prefix start.
-Its target is
-
-* L - backoff in the no-ISI state,
-* otherwise the later of L - backoff and the stored spread,
-
-limited to 0 to L. The backoff is ``reg_win_backoff`` sampled at the issue.
+Its target is the later of L - backoff and the stored spread, limited to 0 to
+L. In the no-ISI state the stored spread comes from the timing maximum, so
+the window starts no earlier than the centre of the best subblock. The backoff is ``reg_win_backoff`` sampled at the issue.
 The window therefore starts at the later of (prefix end - backoff) and the ISI
 end, never past the prefix end. At the first issued symbol, at the symbol that
 takes the step and at the preamble of a frame with a new N, L or B, w takes the
@@ -209,7 +234,8 @@ is 224. When L changes to 144 the offset becomes max(112, 128) = 128 at the new
 preamble, so the window starts at the ISI end and not 16 samples inside the
 ISI, and the schedule stays where the prefix end puts it.
 
-A descriptor carrying ``FLAG_NOISI`` was placed in the no-ISI state.
+A descriptor carrying ``FLAG_NOISI`` was placed in the no-ISI state. Such a
+symbol is windowed and demodulated like any other, and the lock is kept.
 
 Move Field
 ----------
@@ -224,10 +250,18 @@ change (saturated), and the channel estimator reinitializes from that preamble.
 Demodulation
 ------------
 
-A frame is demodulated when the step has been taken when the schedule enters
-it. Every symbol of a demodulated frame is windowed. The lock frame is never
-demodulated, so demodulation starts at a preamble, and every frame entered
-without demodulation is counted by the sequencer as skipped.
+The decision is taken per frame at the issue of its preamble. A frame is
+demodulated when the step has been taken by then, the step of the preamble
+itself included. Every symbol of a demodulated frame is windowed, and no
+symbol of another frame is. Demodulation therefore starts at a preamble.
+
+Window control pulses ``win_frame_start`` with ``win_frame_demod`` at the
+issue of each preamble. A frame whose preamble the schedule skipped (the lock
+frame, and a frame entered before the first region is issued) is reported
+with ``win_frame_demod`` low when the schedule enters it. The sequencer
+counts every frame reported without demodulation as skipped. With K of 2 or
+more, only the lock frame is skipped. With K = 1 the first estimate arrives
+after the next preamble is issued, so two frames are skipped.
 
 FFT Forwarding
 --------------
