@@ -114,7 +114,7 @@ module vz_win #(
   wire [OFFSET_W-1:0] step_val;
   wire [SEQ_W-1:0]    step_min;
   wire [OFFSET_W-1:0] step_spread;
-  wire                retry;
+  wire                step_noisi;
   wire                iss_valid;
   wire [SEQ_W-1:0]    iss_seq;
   wire [`VZ_DESC_W-1:0] iss_desc;
@@ -163,7 +163,7 @@ module vz_win #(
     .step_val        (step_val),
     .step_min        (step_min),
     .step_spread     (step_spread),
-    .retry           (retry),
+    .step_noisi      (step_noisi),
     .epoch_seq       (epoch_seq),
     .epoch_m         (epoch_m),
     .step_done       (step_done),
@@ -200,6 +200,7 @@ module vz_win #(
     .reg_win_hyst    (reg_win_hyst),
     .sbc_est_valid   (sbc_est_valid),
     .sbc_est_seq     (sbc_est_seq),
+    .sbc_est_max     (sbc_est_max),
     .sbc_est_isi     (sbc_est_isi),
     .sbc_est_end     (sbc_est_end),
     .sbc_est_noisi   (sbc_est_noisi),
@@ -226,7 +227,7 @@ module vz_win #(
     .step_val        (step_val),
     .step_min        (step_min),
     .step_spread     (step_spread),
-    .retry           (retry),
+    .step_noisi      (step_noisi),
     .win_rpt_valid   (win_rpt_valid),
     .win_rpt_desc    (win_rpt_desc),
     .win_rpt_timing  (win_rpt_timing),
@@ -267,7 +268,7 @@ module vz_win #(
     .win_sym_bound   (win_sym_bound)
   );
 
-  // the estimate tag is checked by the bound assertions, the maximum is unused
-  wire unused_ok = &{1'b0, sbc_est_tag, sbc_est_max};
+  // the estimate tag is checked by the bound assertions
+  wire unused_ok = &{1'b0, sbc_est_tag};
 
 endmodule

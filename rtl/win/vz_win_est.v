@@ -14,6 +14,7 @@ module vz_win_est (
   // correlator estimates
   input  wire                        sbc_est_valid,
   input  wire [`VZ_SEQ_W-1:0]        sbc_est_seq,
+  input  wire [`VZ_OFFSET_W-1:0]     sbc_est_max,
   input  wire [`VZ_OFFSET_W-1:0]     sbc_est_isi,
   input  wire [`VZ_OFFSET_W-1:0]     sbc_est_end,
   input  wire                        sbc_est_noisi,
@@ -48,7 +49,7 @@ module vz_win_est (
   output reg  [`VZ_OFFSET_W-1:0]     step_val,
   output reg  [`VZ_SEQ_W-1:0]        step_min,
   output reg  [`VZ_OFFSET_W-1:0]     step_spread,
-  output reg                         retry,
+  output reg                         step_noisi,
 
   // report half
   output reg                         win_rpt_valid,
@@ -73,18 +74,18 @@ module vz_win_est (
   localparam D_W     = 12;
   localparam X_W     = 24;
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_E1   = 4'd1;
-  localparam [3:0] ST_E2   = 4'd2;
-  localparam [3:0] ST_E3   = 4'd3;
-  localparam [3:0] ST_E4   = 4'd4;
-  localparam [3:0] ST_E5   = 4'd5;
-  localparam [3:0] ST_E6   = 4'd6;
-  localparam [3:0] ST_E7   = 4'd7;
-  localparam [3:0] ST_E8   = 4'd8;
-  localparam [3:0] ST_F0   = 4'd9;
-  localparam [3:0] ST_F1   = 4'd10;
-  localparam [3:0] ST_F2   = 4'd11;
+  localparam [3:0] ST_IDLE         = 4'd0;
+  localparam [3:0] ST_READ         = 4'd1;
+  localparam [3:0] ST_RECORD       = 4'd2;
+  localparam [3:0] ST_ERROR        = 4'd3;
+  localparam [3:0] ST_SPREAD       = 4'd4;
+  localparam [3:0] ST_LIMIT        = 4'd5;
+  localparam [3:0] ST_SPAN         = 4'd6;
+  localparam [3:0] ST_SCALE        = 4'd7;
+  localparam [3:0] ST_DECIDE       = 4'd8;
+  localparam [3:0] ST_FLUSH_READ   = 4'd9;
+  localparam [3:0] ST_FLUSH_WAIT   = 4'd10;
+  localparam [3:0] ST_FLUSH_REPORT = 4'd11;
 
   // ===========================================================================
   // Record ring and move history
@@ -123,72 +124,94 @@ module vz_win_est (
     .rd_data (mv_rd_data)
   );
 
-  wire [DESC_W-1:0] rec_desc  = rec_rd_data[DESC_W-1:0];
-  wire [OFS_W-1:0]  rec_w     = rec_rd_data[DESC_W +: OFS_W];
-  wire              rec_demod = rec_rd_data[DESC_W + OFS_W];
-  wire              rec_first = rec_rd_data[DESC_W + OFS_W + 1];
-  wire [SEQ_W-1:0]  rec_seq   = rec_desc[DESC_SEQ_LSB +: SEQ_W];
-  wire [OFS_W-1:0]  rec_l     = {{(OFS_W-LCODE_W-3){1'b0}}, rec_desc[DESC_L_LSB +: LCODE_W], 3'b000};
+  wire [DESC_W-1:0]  rec_desc  = rec_rd_data[DESC_W-1:0];
+  wire [OFS_W-1:0]   rec_w     = rec_rd_data[DESC_W +: OFS_W];
+  wire               rec_demod = rec_rd_data[DESC_W + OFS_W];
+  wire               rec_first = rec_rd_data[DESC_W + OFS_W + 1];
+  wire [SEQ_W-1:0]   rec_seq   = rec_desc[DESC_SEQ_LSB +: SEQ_W];
+  wire [OFS_W-1:0]   rec_l     = {{(OFS_W-LCODE_W-3){1'b0}}, rec_desc[DESC_L_LSB +: LCODE_W], 3'b000};
+  wire [BCODE_W-1:0] rec_bcode = rec_desc[DESC_B_LSB +: BCODE_W];
+  wire [OFS_W-1:0]   rec_b     = {{(OFS_W-6){1'b0}}, 6'd8 << rec_bcode};
+  wire [OFS_W-1:0]   rec_half  = {{(OFS_W-5){1'b0}}, 5'd4 << rec_bcode};
 
   // ===========================================================================
   // Evaluation registers
   // ===========================================================================
   reg  [3:0]         state_q;
   reg                lock_q;
-  reg  [SEQ_W-1:0]   e_seq_q;
-  reg  [OFS_W-1:0]   e_isi_q;
-  reg  [OFS_W-1:0]   e_end_q;
-  reg                e_noisi_q;
-  reg  [DESC_W-1:0]  r_desc_q;
-  reg  [OFS_W-1:0]   r_w_q;
-  reg  [OFS_W-1:0]   r_l_q;
-  reg                r_demod_q;
-  reg                r_first_q;
-  reg                r_ok_q;
-  reg  [1:0]         mv_s_q;
-  reg  [1:0]         mv_old_q;
+
+  // estimate and its record
+  reg  [SEQ_W-1:0]   est_seq_q;
+  reg  [OFS_W-1:0]   est_isi_q;
+  reg  [OFS_W-1:0]   est_end_q;
+  reg  [OFS_W-1:0]   est_max_q;
+  reg                est_noisi_q;
+  reg  [DESC_W-1:0]  held_desc_q;
+  reg  [OFS_W-1:0]   held_w_q;
+  reg  [OFS_W-1:0]   held_l_q;
+  reg                held_demod_q;
+  reg                held_first_q;
+  reg                held_ok_q;
+
+  // ISI-free run, prefix-end errors and delay spread
+  reg  [OFS_W-1:0]   isi_used_q;
+  reg  [OFS_W-1:0]   end_used_q;
+  reg  [OFS_W-1:0]   l_plus_half_q;
   reg  [OFS_W-1:0]   err_q;
-  reg  [OFS_W-1:0]   isi_end_q;
+  reg  [OFS_W-1:0]   err_first_q;
+  reg  [OFS_W-1:0]   spread_raw_q;
   reg  [OFS_W-1:0]   spread_q;
-  reg  [SEQ_W-1:0]   u_q;
+
+  // averaging span and decision
+  reg  [1:0]         move_own_q;
+  reg  [1:0]         move_out_q;
+  reg  [SEQ_W-1:0]   epoch_age_q;
   reg                usable_q;
   reg                fill_q;
-  reg                first_case_q;
-  reg  [X_W-1:0]     me_q;
-  reg  [X_W-1:0]     mh_q;
-  reg  [W_W-1:0]     w_sum_q;
-  reg  [W_W-1:0]     w_new_q;
-  reg  [D_W-1:0]     d_sum_q;
-  reg  [D_W-1:0]     d_new_q;
+  reg                first_step_q;
+  reg  [X_W-1:0]     err_scaled_q;
+  reg  [X_W-1:0]     hyst_scaled_q;
+  reg  [W_W-1:0]     span_w_q;
+  reg  [W_W-1:0]     span_w_new_q;
+  reg  [D_W-1:0]     span_d_q;
+  reg  [D_W-1:0]     span_d_new_q;
   reg  [X_W-1:0]     x_q;
-  reg  [1:0]         mv_last_q;
-  reg  [2:0]         flush_cnt_q;
-  reg  [1:0]         flush_idx_q;
-  reg  [1:0]         last_iss_q;
+  reg  [1:0]         move_last_q;
+
+  // flush after loss of lock
+  reg  [2:0]         flush_count_q;
+  reg  [1:0]         flush_index_q;
+  reg  [1:0]         last_issued_q;
   reg                cancel_valid_q;
   reg  [SEQ_W-1:0]   cancel_seq_q;
 
   // ===========================================================================
-  // Arithmetic helpers
+  // Arithmetic
   // ===========================================================================
-  wire [4:0]       m_minus1  = epoch_m - 1'b1;
-  wire [W_W-1:0]   mv_s_ext  = {{(W_W-1){mv_s_q[1]}}, mv_s_q[0]};
-  wire [W_W-1:0]   mv_o_ext  = {{(W_W-1){mv_old_q[1]}}, mv_old_q[0]};
-  wire [D_W-1:0]   m_mv_last = (mv_last_q == 2'b01) ? {{(D_W-5){1'b0}}, epoch_m} :
-                               (mv_last_q == 2'b11) ? (~{{(D_W-5){1'b0}}, epoch_m} + 1'b1) :
-                               {D_W{1'b0}};
-  wire signed [OFS_W+5:0] me_w = $signed(err_q) * $signed({1'b0, epoch_m});
-  wire        [12:0]      mh_w = reg_win_hyst * epoch_m;
-  wire [X_W-1:0]   d_ext     = {{(X_W-D_W){d_new_q[D_W-1]}}, d_new_q};
-  wire [X_W-1:0]   x_plus_h  = x_q + mh_q;
-  wire [X_W-1:0]   h_minus_x = mh_q - x_q;
-  wire             move_up   = h_minus_x[X_W-1];
-  wire             move_down = x_plus_h[X_W-1];
-  wire [1:0]       decision  = move_up ? 2'b01 : (move_down ? 2'b11 : 2'b00);
+  wire [4:0]       m_minus1   = epoch_m - 1'b1;
+  wire [W_W-1:0]   move_own_x = {{(W_W-1){move_own_q[1]}}, move_own_q[0]};
+  wire [W_W-1:0]   move_out_x = {{(W_W-1){move_out_q[1]}}, move_out_q[0]};
+  wire [D_W-1:0]   m_move     = (move_last_q == 2'b01) ? {{(D_W-5){1'b0}}, epoch_m} :
+                                (move_last_q == 2'b11) ? (~{{(D_W-5){1'b0}}, epoch_m} + 1'b1) :
+                                {D_W{1'b0}};
+  wire signed [OFS_W+5:0] err_m_w  = $signed(err_q) * $signed({1'b0, epoch_m});
+  wire        [12:0]      hyst_m_w = reg_win_hyst * epoch_m;
+  wire [X_W-1:0]   span_d_x   = {{(X_W-D_W){span_d_new_q[D_W-1]}}, span_d_new_q};
+  wire [X_W-1:0]   x_plus_h   = x_q + hyst_scaled_q;
+  wire [X_W-1:0]   h_minus_x  = hyst_scaled_q - x_q;
+  wire             move_up    = h_minus_x[X_W-1];
+  wire             move_down  = x_plus_h[X_W-1];
+  wire [1:0]       decision   = move_up ? 2'b01 : (move_down ? 2'b11 : 2'b00);
+
+  // Only a schedule that is late shifts the ISI end, so the spread is never
+  // below the ISI end measured from the schedule.
+  wire [OFS_W-1:0] err_spread = first_step_q ? err_first_q : err_q;
+  wire [OFS_W-1:0] isi_shift  = err_spread[OFS_W-1] ? err_spread : {OFS_W{1'b0}};
+  wire [OFS_W-1:0] l_minus_raw = held_l_q - spread_raw_q;
 
   // the rings are indexed by the low sequence bits
-  wire             unused_ok = &{1'b0, iss_seq[SEQ_W-1:5]};
-  wire [SEQ_W-1:0] u_w       = e_seq_q - epoch_seq;
+  wire             unused_ok  = &{1'b0, iss_seq[SEQ_W-1:5]};
+  wire [SEQ_W-1:0] epoch_age  = est_seq_q - epoch_seq;
 
   // ===========================================================================
   // State machine
@@ -202,36 +225,41 @@ module vz_win_est (
       rec_rd_addr    <= 2'd0;
       mv_rd_en       <= 1'b0;
       mv_rd_addr     <= 5'd0;
-      e_seq_q        <= {SEQ_W{1'b0}};
-      e_isi_q        <= {OFS_W{1'b0}};
-      e_end_q        <= {OFS_W{1'b0}};
-      e_noisi_q      <= 1'b0;
-      r_desc_q       <= {DESC_W{1'b0}};
-      r_w_q          <= {OFS_W{1'b0}};
-      r_l_q          <= {OFS_W{1'b0}};
-      r_demod_q      <= 1'b0;
-      r_first_q      <= 1'b0;
-      r_ok_q         <= 1'b0;
-      mv_s_q         <= 2'b00;
-      mv_old_q       <= 2'b00;
+      est_seq_q      <= {SEQ_W{1'b0}};
+      est_isi_q      <= {OFS_W{1'b0}};
+      est_end_q      <= {OFS_W{1'b0}};
+      est_max_q      <= {OFS_W{1'b0}};
+      est_noisi_q    <= 1'b0;
+      held_desc_q    <= {DESC_W{1'b0}};
+      held_w_q       <= {OFS_W{1'b0}};
+      held_l_q       <= {OFS_W{1'b0}};
+      held_demod_q   <= 1'b0;
+      held_first_q   <= 1'b0;
+      held_ok_q      <= 1'b0;
+      isi_used_q     <= {OFS_W{1'b0}};
+      end_used_q     <= {OFS_W{1'b0}};
+      l_plus_half_q  <= {OFS_W{1'b0}};
       err_q          <= {OFS_W{1'b0}};
-      isi_end_q      <= {OFS_W{1'b0}};
+      err_first_q    <= {OFS_W{1'b0}};
+      spread_raw_q   <= {OFS_W{1'b0}};
       spread_q       <= {OFS_W{1'b0}};
-      u_q            <= {SEQ_W{1'b0}};
+      move_own_q     <= 2'b00;
+      move_out_q     <= 2'b00;
+      epoch_age_q    <= {SEQ_W{1'b0}};
       usable_q       <= 1'b0;
       fill_q         <= 1'b0;
-      first_case_q   <= 1'b0;
-      me_q           <= {X_W{1'b0}};
-      mh_q           <= {X_W{1'b0}};
-      w_sum_q        <= {W_W{1'b0}};
-      w_new_q        <= {W_W{1'b0}};
-      d_sum_q        <= {D_W{1'b0}};
-      d_new_q        <= {D_W{1'b0}};
+      first_step_q   <= 1'b0;
+      err_scaled_q   <= {X_W{1'b0}};
+      hyst_scaled_q  <= {X_W{1'b0}};
+      span_w_q       <= {W_W{1'b0}};
+      span_w_new_q   <= {W_W{1'b0}};
+      span_d_q       <= {D_W{1'b0}};
+      span_d_new_q   <= {D_W{1'b0}};
       x_q            <= {X_W{1'b0}};
-      mv_last_q      <= 2'b00;
-      flush_cnt_q    <= 3'd0;
-      flush_idx_q    <= 2'd0;
-      last_iss_q     <= 2'd0;
+      move_last_q    <= 2'b00;
+      flush_count_q  <= 3'd0;
+      flush_index_q  <= 2'd0;
+      last_issued_q  <= 2'd0;
       cancel_valid_q <= 1'b0;
       cancel_seq_q   <= {SEQ_W{1'b0}};
       dec_wr         <= 1'b0;
@@ -245,7 +273,7 @@ module vz_win_est (
       step_val       <= {OFS_W{1'b0}};
       step_min       <= {SEQ_W{1'b0}};
       step_spread    <= {OFS_W{1'b0}};
-      retry          <= 1'b0;
+      step_noisi     <= 1'b0;
       win_rpt_valid  <= 1'b0;
       win_rpt_desc   <= {DESC_W{1'b0}};
       win_rpt_timing <= {OFS_W{1'b0}};
@@ -257,159 +285,167 @@ module vz_win_est (
       mv_rd_en      <= 1'b0;
       dec_wr        <= 1'b0;
       step_wr       <= 1'b0;
-      retry         <= 1'b0;
       win_rpt_valid <= 1'b0;
 
       if (iss_valid) begin
         rec_valid_q[iss_seq[1:0]] <= 1'b1;
-        last_iss_q                <= iss_seq[1:0];
+        last_issued_q             <= iss_seq[1:0];
       end
 
       // Loss of lock closes every open record with an aborted report. The
       // window not yet started never reaches the FFT, so it reports no SNR.
       if (lock_q && !seq_lock) begin
         // oldest record first, so that reports stay in sequence order
-        state_q        <= ST_F0;
-        flush_cnt_q    <= 3'd0;
-        flush_idx_q    <= last_iss_q + 1'b1;
+        state_q        <= ST_FLUSH_READ;
+        flush_count_q  <= 3'd0;
+        flush_index_q  <= last_issued_q + 1'b1;
         cancel_valid_q <= fwd_pend_valid;
         cancel_seq_q   <= fwd_pend_seq;
       end else begin
         case (state_q)
           ST_IDLE: begin
             if (sbc_est_valid && seq_lock) begin
-              e_seq_q     <= sbc_est_seq;
-              e_isi_q     <= sbc_est_isi;
-              e_end_q     <= sbc_est_end;
-              e_noisi_q   <= sbc_est_noisi;
+              est_seq_q   <= sbc_est_seq;
+              est_isi_q   <= sbc_est_isi;
+              est_end_q   <= sbc_est_end;
+              est_max_q   <= sbc_est_max;
+              est_noisi_q <= sbc_est_noisi;
               rec_rd_en   <= 1'b1;
               rec_rd_addr <= sbc_est_seq[1:0];
               mv_rd_en    <= 1'b1;
               mv_rd_addr  <= sbc_est_seq[4:0];
-              state_q     <= ST_E1;
+              state_q     <= ST_READ;
             end
           end
 
-          ST_E1: begin
-            state_q <= ST_E2;
+          ST_READ: begin
+            state_q <= ST_RECORD;
           end
 
-          // record, own move and the move leaving the average
-          ST_E2: begin
-            r_desc_q   <= rec_desc;
-            r_w_q      <= rec_w;
-            r_l_q      <= rec_l;
-            r_demod_q  <= rec_demod;
-            r_first_q  <= rec_first;
-            r_ok_q     <= rec_valid_q[e_seq_q[1:0]] && (rec_seq == e_seq_q);
-            mv_s_q     <= mv_rd_data;
-            mv_rd_en   <= 1'b1;
-            mv_rd_addr <= (u_w == {{(SEQ_W-5){1'b0}}, m_minus1}) ? epoch_seq[4:0] :
-                          (e_seq_q[4:0] - epoch_m);
-            err_q      <= e_end_q - rec_l;
-            isi_end_q  <= e_isi_q - e_end_q;
-            u_q        <= u_w;
-            dec_epoch  <= epoch_seq;
-            state_q    <= ST_E3;
+          // Without an ISI-free position the best subblock stands in for the
+          // run, its centre as the ISI end and its end as the prefix end.
+          ST_RECORD: begin
+            held_desc_q   <= rec_desc;
+            held_w_q      <= rec_w;
+            held_l_q      <= rec_l;
+            held_demod_q  <= rec_demod;
+            held_first_q  <= rec_first;
+            held_ok_q     <= rec_valid_q[est_seq_q[1:0]] && (rec_seq == est_seq_q);
+            isi_used_q    <= est_noisi_q ? (est_max_q + rec_half) : est_isi_q;
+            end_used_q    <= est_noisi_q ? (est_max_q + rec_b) : est_end_q;
+            l_plus_half_q <= rec_l + rec_half;
+            move_own_q    <= mv_rd_data;
+            mv_rd_en      <= 1'b1;
+            mv_rd_addr    <= (epoch_age == {{(SEQ_W-5){1'b0}}, m_minus1}) ? epoch_seq[4:0] :
+                             (est_seq_q[4:0] - epoch_m);
+            epoch_age_q   <= epoch_age;
+            dec_epoch     <= epoch_seq;
+            state_q       <= ST_ERROR;
           end
 
-          ST_E3: begin
-            state_q <= ST_E4;
+          // The first step takes the prefix end half a grid step early, the
+          // side on which a single-symbol crossing is uncertain.
+          ST_ERROR: begin
+            err_q        <= end_used_q - held_l_q;
+            err_first_q  <= end_used_q - l_plus_half_q;
+            first_step_q <= held_first_q && !step_done;
+            state_q      <= ST_SPREAD;
           end
 
-          ST_E4: begin
-            mv_old_q     <= mv_rd_data;
-            spread_q     <= isi_end_q + r_l_q;
-            usable_q     <= step_done && !u_q[SEQ_W-1] && (u_q >= {{(SEQ_W-5){1'b0}}, m_minus1});
-            fill_q       <= (u_q == {{(SEQ_W-5){1'b0}}, m_minus1});
-            first_case_q <= r_first_q && !step_done;
-            me_q         <= {{(X_W-OFS_W-6){me_w[OFS_W+5]}}, me_w};
-            mh_q         <= {{(X_W-13){1'b0}}, mh_w};
-            state_q      <= ST_E5;
+          ST_SPREAD: begin
+            move_out_q    <= mv_rd_data;
+            spread_raw_q  <= isi_used_q - isi_shift;
+            usable_q      <= step_done && !epoch_age_q[SEQ_W-1] &&
+                             (epoch_age_q >= {{(SEQ_W-5){1'b0}}, m_minus1});
+            fill_q        <= (epoch_age_q == {{(SEQ_W-5){1'b0}}, m_minus1});
+            err_scaled_q  <= {{(X_W-OFS_W-6){err_m_w[OFS_W+5]}}, err_m_w};
+            hyst_scaled_q <= {{(X_W-13){1'b0}}, hyst_m_w};
+            state_q       <= ST_LIMIT;
           end
 
           // Correction for moves made inside the averaging span. At the fill
           // the only move inside is that of the epoch's first symbol, nonzero
           // when a new M started the epoch after the move was applied.
-          ST_E5: begin
-            w_new_q <= fill_q ? mv_o_ext : (w_sum_q + mv_s_ext - mv_o_ext);
-            state_q <= ST_E6;
+          ST_LIMIT: begin
+            spread_q     <= spread_raw_q[OFS_W-1] ? {OFS_W{1'b0}} :
+                            l_minus_raw[OFS_W-1]  ? held_l_q      : spread_raw_q;
+            span_w_new_q <= fill_q ? move_out_x : (span_w_q + move_own_x - move_out_x);
+            state_q      <= ST_SPAN;
           end
 
-          ST_E6: begin
-            d_new_q <= fill_q ? {D_W{1'b0}} :
-                       (d_sum_q + m_mv_last - {{(D_W-W_W){w_new_q[W_W-1]}}, w_new_q});
-            state_q <= ST_E7;
+          ST_SPAN: begin
+            span_d_new_q <= fill_q ? {D_W{1'b0}} :
+                            (span_d_q + m_move - {{(D_W-W_W){span_w_new_q[W_W-1]}}, span_w_new_q});
+            state_q      <= ST_SCALE;
           end
 
-          ST_E7: begin
-            x_q     <= me_q - d_ext;
-            state_q <= ST_E8;
+          ST_SCALE: begin
+            x_q     <= err_scaled_q - span_d_x;
+            state_q <= ST_DECIDE;
           end
 
           // decision, lock step and report
-          ST_E8: begin
-            if (r_ok_q) begin
-              rec_valid_q[e_seq_q[1:0]] <= 1'b0;
+          ST_DECIDE: begin
+            if (held_ok_q) begin
+              rec_valid_q[est_seq_q[1:0]] <= 1'b0;
               win_rpt_valid  <= 1'b1;
-              win_rpt_desc   <= r_desc_q | ({{(DESC_W-1){1'b0}}, e_noisi_q} << (DESC_FLAG_LSB + FLAG_NOISI));
-              win_rpt_timing <= r_w_q;
-              win_rpt_spread <= e_noisi_q ? r_l_q : spread_q;
-              win_rpt_demod  <= r_demod_q;
-              if (first_case_q) begin
-                step_min <= e_seq_q + {{(SEQ_W-2){1'b0}}, 2'd2};
-                if (e_noisi_q) begin
-                  retry <= 1'b1;
-                end else begin
-                  step_wr     <= 1'b1;
-                  step_val    <= err_q;
-                  step_spread <= spread_q;
-                end
+              win_rpt_desc   <= held_desc_q |
+                                ({{(DESC_W-1){1'b0}}, est_noisi_q} << (DESC_FLAG_LSB + FLAG_NOISI));
+              win_rpt_timing <= held_w_q;
+              win_rpt_spread <= est_noisi_q ? held_l_q : spread_q;
+              win_rpt_demod  <= held_demod_q;
+              if (first_step_q) begin
+                step_wr     <= 1'b1;
+                step_val    <= err_first_q;
+                step_min    <= est_seq_q + {{(SEQ_W-2){1'b0}}, 2'd2};
+                step_spread <= spread_q;
+                step_noisi  <= est_noisi_q;
               end
               if (usable_q) begin
-                dec_wr     <= 1'b1;
-                dec_seq    <= e_seq_q + {{(SEQ_W-2){1'b0}}, 2'd2};
-                dec_mv     <= e_noisi_q ? 2'b00 : decision;
-                dec_upd    <= 1'b1;
-                dec_spread <= spread_q;
-                dec_noisi  <= e_noisi_q;
-                w_sum_q    <= w_new_q;
-                d_sum_q    <= d_new_q;
-                mv_last_q  <= e_noisi_q ? 2'b00 : decision;
+                dec_wr      <= 1'b1;
+                dec_seq     <= est_seq_q + {{(SEQ_W-2){1'b0}}, 2'd2};
+                dec_mv      <= est_noisi_q ? 2'b00 : decision;
+                dec_upd     <= 1'b1;
+                dec_spread  <= spread_q;
+                dec_noisi   <= est_noisi_q;
+                span_w_q    <= span_w_new_q;
+                span_d_q    <= span_d_new_q;
+                move_last_q <= est_noisi_q ? 2'b00 : decision;
               end else begin
-                mv_last_q  <= 2'b00;
+                move_last_q <= 2'b00;
               end
             end
             state_q <= ST_IDLE;
           end
 
           // flush after loss of lock
-          ST_F0: begin
-            if (flush_cnt_q[2]) begin
+          ST_FLUSH_READ: begin
+            if (flush_count_q[2]) begin
               state_q <= ST_IDLE;
             end else begin
               rec_rd_en   <= 1'b1;
-              rec_rd_addr <= flush_idx_q;
-              state_q     <= ST_F1;
+              rec_rd_addr <= flush_index_q;
+              state_q     <= ST_FLUSH_WAIT;
             end
           end
 
-          ST_F1: begin
-            state_q <= ST_F2;
+          ST_FLUSH_WAIT: begin
+            state_q <= ST_FLUSH_REPORT;
           end
 
-          ST_F2: begin
-            if (rec_valid_q[flush_idx_q]) begin
-              rec_valid_q[flush_idx_q] <= 1'b0;
+          ST_FLUSH_REPORT: begin
+            if (rec_valid_q[flush_index_q]) begin
+              rec_valid_q[flush_index_q] <= 1'b0;
               win_rpt_valid  <= 1'b1;
-              win_rpt_desc   <= rec_desc | ({{(DESC_W-1){1'b0}}, 1'b1} << (DESC_FLAG_LSB + FLAG_ABORT));
+              win_rpt_desc   <= rec_desc |
+                                ({{(DESC_W-1){1'b0}}, 1'b1} << (DESC_FLAG_LSB + FLAG_ABORT));
               win_rpt_timing <= rec_w;
               win_rpt_spread <= {OFS_W{1'b0}};
               win_rpt_demod  <= rec_demod && !(cancel_valid_q && cancel_seq_q == rec_seq);
             end
-            flush_idx_q <= flush_idx_q + 1'b1;
-            flush_cnt_q <= flush_cnt_q + 1'b1;
-            state_q     <= ST_F0;
+            flush_index_q <= flush_index_q + 1'b1;
+            flush_count_q <= flush_count_q + 1'b1;
+            state_q       <= ST_FLUSH_READ;
           end
 
           default: state_q <= ST_IDLE;

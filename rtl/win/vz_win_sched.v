@@ -43,7 +43,7 @@ module vz_win_sched #(
   input  wire [`VZ_OFFSET_W-1:0]     step_val,
   input  wire [`VZ_SEQ_W-1:0]        step_min,
   input  wire [`VZ_OFFSET_W-1:0]     step_spread,
-  input  wire                        retry,
+  input  wire                        step_noisi,
 
   // state for the estimate path
   output reg  [`VZ_SEQ_W-1:0]        epoch_seq,
@@ -93,23 +93,23 @@ module vz_win_sched #(
   localparam NLEN_W       = LOG2_NMAX + 1;
   localparam OFS_W        = `VZ_OFFSET_W;
 
-  localparam [4:0] ST_IDLE   = 5'd0;
-  localparam [4:0] ST_XP1    = 5'd1;
-  localparam [4:0] ST_XP2    = 5'd2;
-  localparam [4:0] ST_EVAL   = 5'd3;
-  localparam [4:0] ST_WAIT   = 5'd4;
-  localparam [4:0] ST_ADV    = 5'd5;
-  localparam [4:0] ST_XWAIT  = 5'd6;
-  localparam [4:0] ST_XLATCH = 5'd7;
-  localparam [4:0] ST_I0     = 5'd8;
-  localparam [4:0] ST_I1     = 5'd9;
-  localparam [4:0] ST_I2     = 5'd10;
-  localparam [4:0] ST_I3     = 5'd11;
-  localparam [4:0] ST_I4     = 5'd12;
-  localparam [4:0] ST_I5     = 5'd13;
-  localparam [4:0] ST_I6     = 5'd14;
-  localparam [4:0] ST_I7     = 5'd15;
-  localparam [4:0] ST_I8     = 5'd16;
+  localparam [4:0] ST_IDLE       = 5'd0;
+  localparam [4:0] ST_SIZES      = 5'd1;
+  localparam [4:0] ST_OFFSETS    = 5'd2;
+  localparam [4:0] ST_TIMES      = 5'd3;
+  localparam [4:0] ST_COMPARE    = 5'd4;
+  localparam [4:0] ST_ADVANCE    = 5'd5;
+  localparam [4:0] ST_FRAME_WAIT = 5'd6;
+  localparam [4:0] ST_FRAME_TAKE = 5'd7;
+  localparam [4:0] ST_DECIDE     = 5'd8;
+  localparam [4:0] ST_MOVE       = 5'd9;
+  localparam [4:0] ST_TARGET     = 5'd10;
+  localparam [4:0] ST_LIMIT      = 5'd11;
+  localparam [4:0] ST_OFFSET     = 5'd12;
+  localparam [4:0] ST_REGION     = 5'd13;
+  localparam [4:0] ST_MOVE_SUM   = 5'd14;
+  localparam [4:0] ST_STROBE     = 5'd15;
+  localparam [4:0] ST_EPOCH_M    = 5'd16;
 
   // ===========================================================================
   // Time base
@@ -127,47 +127,53 @@ module vz_win_sched #(
   // Registers
   // ===========================================================================
   reg  [4:0]          state_q;
-  reg  [TIME_W-1:0]   pre_q;
+  reg  [TIME_W-1:0]   found_pre_q;
   reg  [TIME_W-1:0]   sched_q;
-  reg  [SYMIDX_W-1:0] idx_q;
+  reg  [SYMIDX_W-1:0] sym_idx_q;
   reg  [SEQ_W-1:0]    seq_q;
-  reg  [FRAME_W-1:0]  fnum_q;
-  reg  [TAG_W-1:0]    ftag_q;
-  reg  [CFG_W-1:0]    fcfg_q;
-  reg                 fnew_q;
-  reg                 flate_q;
-  reg                 fdemod_q;
-  reg                 fchg_q;
+
+  // current frame
+  reg  [FRAME_W-1:0]  frame_num_q;
+  reg  [TAG_W-1:0]    frame_tag_q;
+  reg  [CFG_W-1:0]    frame_cfg_q;
+  reg                 frame_cfg_new_q;
+  reg                 frame_late_q;
+  reg                 frame_demod_q;
+  reg                 frame_reshape_q;
+  reg                 frame_report_q;
   reg                 apply_seen_q;
   reg                 late_seen_q;
-  reg  [1:0]          go_q;
+  reg  [1:0]          go_delay_q;
   reg                 go_seen_q;
 
+  // sizes of the frame configuration
   reg  [SYM_W-1:0]    sym_len_q;
   reg  [8:0]          widen_q;
   reg  [6:0]          two_b_q;
-  reg  [11:0]         l2b_q;
-  reg  [9:0]          lead_f_q;
-  reg  [9:0]          miss_off_q;
+  reg  [11:0]         l_plus_2b_q;
+  reg  [9:0]          first_lead_q;
+  reg  [12:0]         skip_offset_q;
 
-  reg  [TIME_W-1:0]   t_issue_q;
-  reg  [TIME_W-1:0]   t_miss_q;
-  reg                 issue_ok_q;
-  reg                 missed_q;
-  reg  [1:0]          cmp_cnt_q;
+  // issue and skip times
+  reg  [TIME_W-1:0]   issue_time_q;
+  reg  [TIME_W-1:0]   skip_time_q;
+  reg                 issue_due_q;
+  reg                 skip_due_q;
+  reg  [1:0]          compare_wait_q;
 
+  // lock step
   reg                 scan_q;
   reg                 need_first_q;
-  reg  [SEQ_W-1:0]    first_min_q;
-  reg                 reeval_q;
   reg                 lock_first_q;
   reg                 step_pend_q;
   reg  [OFS_W-1:0]    step_val_q;
   reg  [SEQ_W-1:0]    step_min_q;
   reg  [OFS_W-1:0]    step_spread_q;
+  reg                 step_noisi_q;
   reg                 step_hit_q;
-  reg  [OFS_W-1:0]    smove_acc_q;
+  reg  [OFS_W-1:0]    step_move_q;
 
+  // decisions, one slot per sequence parity
   reg  [1:0]          slot_valid_q;
   reg  [SEQ_W-1:0]    slot_seq_q    [0:1];
   reg  [1:0]          slot_mv_q     [0:1];
@@ -175,96 +181,97 @@ module vz_win_sched #(
   reg  [OFS_W-1:0]    slot_spread_q [0:1];
   reg  [1:0]          slot_noisi_q;
 
+  // window placement
   reg  [OFS_W-1:0]    spread_q;
   reg                 noisi_q;
-  reg  [OFS_W-1:0]    w_prev_q;
-  reg  [OFS_W-1:0]    w_new_q;
-  reg  [9:0]          bo_q;
-  reg  [1:0]          smv_q;
-  reg                 jump_q;
-  reg                 first_q;
-  reg  [OFS_W-1:0]    lb_q;
-  reg  [OFS_W-1:0]    t1_q;
-  reg  [OFS_W-1:0]    wt_q;
-  reg  [12:0]         off_s_q;
-  reg  [12:0]         off_e_q;
-  reg  [TIME_W-1:0]   wstart_q;
-  reg  [OFS_W-1:0]    dw_q;
-  reg  [OFS_W-1:0]    smove_q;
-  reg  [OFS_W-1:0]    move_q;
+  reg  [OFS_W-1:0]    offset_prev_q;
+  reg  [OFS_W-1:0]    offset_q;
+  reg  [9:0]          backoff_q;
+  reg  [1:0]          sched_move_q;
+  reg                 offset_jump_q;
+  reg                 first_rgn_q;
+  reg  [OFS_W-1:0]    backoff_point_q;
+  reg  [OFS_W-1:0]    target_raw_q;
+  reg  [OFS_W-1:0]    target_q;
+  reg  [12:0]         rgn_before_q;
+  reg  [12:0]         rgn_after_q;
+  reg  [TIME_W-1:0]   win_start_q;
+  reg  [OFS_W-1:0]    offset_step_q;
+  reg  [OFS_W-1:0]    sched_move_sum_q;
+  reg  [OFS_W-1:0]    move_sum_q;
 
   // ===========================================================================
   // Frame configuration fields
   // ===========================================================================
-  wire [NCODE_W-1:0] f_ncode = fcfg_q[CFG_N_LSB +: NCODE_W];
-  wire [LCODE_W-1:0] f_lcode = fcfg_q[CFG_L_LSB +: LCODE_W];
-  wire [BCODE_W-1:0] f_bcode = fcfg_q[CFG_B_LSB +: BCODE_W];
-  wire [KDATA_W-1:0] f_k     = fcfg_q[CFG_K_LSB +: KDATA_W];
-  wire [12:0]        f_n     = 13'd1 << (f_ncode + LOG2_NMIN);
-  wire [10:0]        f_l     = {f_lcode, 3'b000};
-  wire [5:0]         f_b     = 6'd8 << f_bcode;
+  wire [NCODE_W-1:0] frame_ncode = frame_cfg_q[CFG_N_LSB +: NCODE_W];
+  wire [LCODE_W-1:0] frame_lcode = frame_cfg_q[CFG_L_LSB +: LCODE_W];
+  wire [BCODE_W-1:0] frame_bcode = frame_cfg_q[CFG_B_LSB +: BCODE_W];
+  wire [KDATA_W-1:0] frame_k     = frame_cfg_q[CFG_K_LSB +: KDATA_W];
+  wire [12:0]        frame_n     = 13'd1 << (frame_ncode + LOG2_NMIN);
+  wire [10:0]        frame_l     = {frame_lcode, 3'b000};
+  wire [5:0]         frame_b     = 6'd8 << frame_bcode;
 
-  wire               a_chg   = (reg_act_cfg[CFG_N_LSB +: NCODE_W] != f_ncode) ||
-                               (reg_act_cfg[CFG_L_LSB +: LCODE_W] != f_lcode) ||
-                               (reg_act_cfg[CFG_B_LSB +: BCODE_W] != f_bcode);
+  wire act_reshape = (reg_act_cfg[CFG_N_LSB +: NCODE_W] != frame_ncode) ||
+                     (reg_act_cfg[CFG_L_LSB +: LCODE_W] != frame_lcode) ||
+                     (reg_act_cfg[CFG_B_LSB +: BCODE_W] != frame_bcode);
 
   // ===========================================================================
-  // Issue and miss comparisons
+  // Issue and skip comparisons
   // ===========================================================================
-  wire [TIME_W-1:0] d_issue = now_q - t_issue_q;
-  wire [TIME_W-1:0] d_miss  = now_q - t_miss_q;
+  wire [TIME_W-1:0] issue_diff = now_q - issue_time_q;
+  wire [TIME_W-1:0] skip_diff  = now_q - skip_time_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_ok_q <= 1'b0;
-      missed_q   <= 1'b0;
+      issue_due_q <= 1'b0;
+      skip_due_q  <= 1'b0;
     end else begin
-      issue_ok_q <= ~d_issue[TIME_W-1];
-      missed_q   <= ~d_miss[TIME_W-1] && (d_miss != {TIME_W{1'b0}});
+      issue_due_q <= ~issue_diff[TIME_W-1];
+      skip_due_q  <= ~skip_diff[TIME_W-1] && (skip_diff != {TIME_W{1'b0}});
     end
   end
 
   // ===========================================================================
-  // Issue arithmetic helpers
+  // Issue arithmetic
   // ===========================================================================
-  wire [4:0]        m_eff      = (reg_sbc_avg == 5'd0) ? 5'd1 :
-                                 (reg_sbc_avg > 5'd16) ? 5'd16 : reg_sbc_avg;
-  wire              cur_slot   = seq_q[0];
-  wire              slot_ok    = slot_valid_q[cur_slot] && (slot_seq_q[cur_slot] == seq_q);
-  wire              m_change   = (m_eff != epoch_m);
-  wire              cfg_epoch  = (idx_q == {SYMIDX_W{1'b0}}) && fchg_q;
-  wire              epoch_now  = step_hit_q || cfg_epoch || lock_first_q;
-  wire [SEQ_W-1:0]  step_dist  = seq_q - step_min_q;
-  wire [SEQ_W-1:0]  first_dist = seq_q - first_min_q;
-  wire              first_now  = need_first_q && (idx_q != {SYMIDX_W{1'b0}}) &&
-                                 !first_dist[SEQ_W-1];
-  wire              step_elig  = step_pend_q && (idx_q != {SYMIDX_W{1'b0}}) &&
-                                 !step_dist[SEQ_W-1];
-  wire [OFS_W-1:0]  smv_ext    = {{(OFS_W-1){smv_q[1]}}, smv_q[0]};
-  wire [OFS_W-1:0]  f_l_ext    = {{(OFS_W-11){1'b0}}, f_l};
-  wire [OFS_W-1:0]  lb_minus   = lb_q - spread_q;
-  wire [OFS_W-1:0]  wt_minus_w = wt_q - w_prev_q;
-  wire [OFS_W-1:0]  l_minus_t1 = f_l_ext - t1_q;
-  wire              move_hi    = !move_q[OFS_W-1] && (|move_q[OFS_W-2:DESC_MOVE_W-1]);
-  wire              move_lo    = move_q[OFS_W-1] && !(&move_q[OFS_W-2:DESC_MOVE_W-1]);
-  wire [DESC_MOVE_W-1:0] move_sat = move_hi ? {1'b0, {(DESC_MOVE_W-1){1'b1}}} :
-                                    move_lo ? {1'b1, {(DESC_MOVE_W-1){1'b0}}} :
-                                    move_q[DESC_MOVE_W-1:0];
+  wire [4:0]       m_limited     = (reg_sbc_avg == 5'd0) ? 5'd1 :
+                                   (reg_sbc_avg > 5'd16) ? 5'd16 : reg_sbc_avg;
+  wire             preamble_now  = (sym_idx_q == {SYMIDX_W{1'b0}});
+  wire             slot_now      = seq_q[0];
+  wire             slot_ok       = slot_valid_q[slot_now] && (slot_seq_q[slot_now] == seq_q);
+  wire             m_change      = (m_limited != epoch_m);
+  wire             cfg_epoch     = preamble_now && frame_reshape_q;
+  wire             epoch_now     = step_hit_q || cfg_epoch || lock_first_q;
+  wire [SEQ_W-1:0] step_distance = seq_q - step_min_q;
+  wire             first_now     = need_first_q && !preamble_now;
+  wire             step_eligible = step_pend_q && !step_distance[SEQ_W-1];
+
+  wire [OFS_W-1:0] sched_move_ext      = {{(OFS_W-1){sched_move_q[1]}}, sched_move_q[0]};
+  wire [OFS_W-1:0] frame_l_ext         = {{(OFS_W-11){1'b0}}, frame_l};
+  wire [OFS_W-1:0] point_minus_spread  = backoff_point_q - spread_q;
+  wire [OFS_W-1:0] target_minus_offset = target_q - offset_prev_q;
+  wire [OFS_W-1:0] l_minus_target      = frame_l_ext - target_raw_q;
+
+  wire                   move_high  = !move_sum_q[OFS_W-1] && (|move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
+  wire                   move_low   = move_sum_q[OFS_W-1] && !(&move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
+  wire [DESC_MOVE_W-1:0] move_field = move_high ? {1'b0, {(DESC_MOVE_W-1){1'b1}}} :
+                                      move_low  ? {1'b1, {(DESC_MOVE_W-1){1'b0}}} :
+                                      move_sum_q[DESC_MOVE_W-1:0];
 
   // descriptor of the symbol being issued
-  reg [DESC_W-1:0] desc_w;
+  reg [DESC_W-1:0] desc_now;
   always @(*) begin
-    desc_w = {DESC_W{1'b0}};
-    desc_w[DESC_SEQ_LSB   +: SEQ_W]       = seq_q;
-    desc_w[DESC_FRAME_LSB +: FRAME_W]     = fnum_q;
-    desc_w[DESC_SYM_LSB   +: SYMIDX_W]    = idx_q;
-    desc_w[DESC_TAG_LSB   +: TAG_W]       = ftag_q;
-    desc_w[DESC_N_LSB     +: CFG_W]       = fcfg_q;
-    desc_w[DESC_MOVE_LSB  +: DESC_MOVE_W] = lock_first_q ? {DESC_MOVE_W{1'b0}} : move_sat;
-    desc_w[DESC_FLAG_LSB + FLAG_NOISI]      = noisi_q;
-    desc_w[DESC_FLAG_LSB + FLAG_LATE]       = (idx_q == {SYMIDX_W{1'b0}}) && flate_q;
-    desc_w[DESC_FLAG_LSB + FLAG_CFG_NEW]    = (idx_q == {SYMIDX_W{1'b0}}) && fnew_q;
-    desc_w[DESC_FLAG_LSB + FLAG_LOCK_FIRST] = first_q;
+    desc_now = {DESC_W{1'b0}};
+    desc_now[DESC_SEQ_LSB   +: SEQ_W]       = seq_q;
+    desc_now[DESC_FRAME_LSB +: FRAME_W]     = frame_num_q;
+    desc_now[DESC_SYM_LSB   +: SYMIDX_W]    = sym_idx_q;
+    desc_now[DESC_TAG_LSB   +: TAG_W]       = frame_tag_q;
+    desc_now[DESC_N_LSB     +: CFG_W]       = frame_cfg_q;
+    desc_now[DESC_MOVE_LSB  +: DESC_MOVE_W] = lock_first_q ? {DESC_MOVE_W{1'b0}} : move_field;
+    desc_now[DESC_FLAG_LSB + FLAG_NOISI]      = noisi_q;
+    desc_now[DESC_FLAG_LSB + FLAG_LATE]       = preamble_now && frame_late_q;
+    desc_now[DESC_FLAG_LSB + FLAG_CFG_NEW]    = preamble_now && frame_cfg_new_q;
+    desc_now[DESC_FLAG_LSB + FLAG_LOCK_FIRST] = first_rgn_q;
   end
 
   assign win_frame_pre = sched_q;
@@ -274,91 +281,91 @@ module vz_win_sched #(
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= ST_IDLE;
-      pre_q           <= {TIME_W{1'b0}};
-      sched_q         <= {TIME_W{1'b0}};
-      idx_q           <= {SYMIDX_W{1'b0}};
-      seq_q           <= {SEQ_W{1'b0}};
-      fnum_q          <= {FRAME_W{1'b0}};
-      ftag_q          <= {TAG_W{1'b0}};
-      fcfg_q          <= {CFG_W{1'b0}};
-      fnew_q          <= 1'b0;
-      flate_q         <= 1'b0;
-      fdemod_q        <= 1'b0;
-      fchg_q          <= 1'b0;
-      apply_seen_q    <= 1'b0;
-      late_seen_q     <= 1'b0;
-      go_q            <= 2'b00;
-      go_seen_q       <= 1'b0;
-      sym_len_q       <= {SYM_W{1'b0}};
-      widen_q         <= 9'd0;
-      two_b_q         <= 7'd0;
-      l2b_q           <= 12'd0;
-      lead_f_q        <= 10'd0;
-      miss_off_q      <= 10'd0;
-      t_issue_q       <= {TIME_W{1'b0}};
-      t_miss_q        <= {TIME_W{1'b0}};
-      cmp_cnt_q       <= 2'd0;
-      scan_q          <= 1'b0;
-      need_first_q    <= 1'b0;
-      first_min_q     <= {SEQ_W{1'b0}};
-      reeval_q        <= 1'b0;
-      lock_first_q    <= 1'b0;
-      step_pend_q     <= 1'b0;
-      step_val_q      <= {OFS_W{1'b0}};
-      step_min_q      <= {SEQ_W{1'b0}};
-      step_spread_q   <= {OFS_W{1'b0}};
-      step_hit_q      <= 1'b0;
-      step_done       <= 1'b0;
-      smove_acc_q     <= {OFS_W{1'b0}};
-      slot_valid_q    <= 2'b00;
-      slot_seq_q[0]   <= {SEQ_W{1'b0}};
-      slot_seq_q[1]   <= {SEQ_W{1'b0}};
-      slot_mv_q[0]    <= 2'b00;
-      slot_mv_q[1]    <= 2'b00;
-      slot_upd_q      <= 2'b00;
+      state_q          <= ST_IDLE;
+      found_pre_q      <= {TIME_W{1'b0}};
+      sched_q          <= {TIME_W{1'b0}};
+      sym_idx_q        <= {SYMIDX_W{1'b0}};
+      seq_q            <= {SEQ_W{1'b0}};
+      frame_num_q      <= {FRAME_W{1'b0}};
+      frame_tag_q      <= {TAG_W{1'b0}};
+      frame_cfg_q      <= {CFG_W{1'b0}};
+      frame_cfg_new_q  <= 1'b0;
+      frame_late_q     <= 1'b0;
+      frame_demod_q    <= 1'b0;
+      frame_reshape_q  <= 1'b0;
+      frame_report_q   <= 1'b0;
+      apply_seen_q     <= 1'b0;
+      late_seen_q      <= 1'b0;
+      go_delay_q       <= 2'b00;
+      go_seen_q        <= 1'b0;
+      sym_len_q        <= {SYM_W{1'b0}};
+      widen_q          <= 9'd0;
+      two_b_q          <= 7'd0;
+      l_plus_2b_q      <= 12'd0;
+      first_lead_q     <= 10'd0;
+      skip_offset_q    <= 13'd0;
+      issue_time_q     <= {TIME_W{1'b0}};
+      skip_time_q      <= {TIME_W{1'b0}};
+      compare_wait_q   <= 2'd0;
+      scan_q           <= 1'b0;
+      need_first_q     <= 1'b0;
+      lock_first_q     <= 1'b0;
+      step_pend_q      <= 1'b0;
+      step_val_q       <= {OFS_W{1'b0}};
+      step_min_q       <= {SEQ_W{1'b0}};
+      step_spread_q    <= {OFS_W{1'b0}};
+      step_noisi_q     <= 1'b0;
+      step_hit_q       <= 1'b0;
+      step_done        <= 1'b0;
+      step_move_q      <= {OFS_W{1'b0}};
+      slot_valid_q     <= 2'b00;
+      slot_seq_q[0]    <= {SEQ_W{1'b0}};
+      slot_seq_q[1]    <= {SEQ_W{1'b0}};
+      slot_mv_q[0]     <= 2'b00;
+      slot_mv_q[1]     <= 2'b00;
+      slot_upd_q       <= 2'b00;
       slot_spread_q[0] <= {OFS_W{1'b0}};
       slot_spread_q[1] <= {OFS_W{1'b0}};
-      slot_noisi_q    <= 2'b00;
-      spread_q        <= {OFS_W{1'b0}};
-      noisi_q         <= 1'b0;
-      w_prev_q        <= {OFS_W{1'b0}};
-      w_new_q         <= {OFS_W{1'b0}};
-      bo_q            <= 10'd0;
-      smv_q           <= 2'b00;
-      jump_q          <= 1'b0;
-      first_q         <= 1'b0;
-      lb_q            <= {OFS_W{1'b0}};
-      t1_q            <= {OFS_W{1'b0}};
-      wt_q            <= {OFS_W{1'b0}};
-      off_s_q         <= 13'd0;
-      off_e_q         <= 13'd0;
-      wstart_q        <= {TIME_W{1'b0}};
-      dw_q            <= {OFS_W{1'b0}};
-      smove_q         <= {OFS_W{1'b0}};
-      move_q          <= {OFS_W{1'b0}};
-      epoch_seq       <= {SEQ_W{1'b0}};
-      epoch_m         <= 5'd1;
-      iss_valid       <= 1'b0;
-      iss_seq         <= {SEQ_W{1'b0}};
-      iss_desc        <= {DESC_W{1'b0}};
-      iss_w           <= {OFS_W{1'b0}};
-      iss_demod       <= 1'b0;
-      iss_first       <= 1'b0;
-      iss_mv          <= 2'b00;
-      iss_wstart      <= {TIME_W{1'b0}};
-      iss_len         <= {NLEN_W{1'b0}};
-      bnd_push        <= 1'b0;
-      bnd_time        <= {TIME_W{1'b0}};
-      win_rgn_valid   <= 1'b0;
-      win_rgn_start   <= {TIME_W{1'b0}};
-      win_rgn_end     <= {TIME_W{1'b0}};
-      win_rgn_sched   <= {TIME_W{1'b0}};
-      win_rgn_first   <= 1'b0;
-      win_rgn_desc    <= {DESC_W{1'b0}};
-      win_frame_valid <= 1'b0;
-      win_frame_start <= 1'b0;
-      win_frame_demod <= 1'b0;
+      slot_noisi_q     <= 2'b00;
+      spread_q         <= {OFS_W{1'b0}};
+      noisi_q          <= 1'b0;
+      offset_prev_q    <= {OFS_W{1'b0}};
+      offset_q         <= {OFS_W{1'b0}};
+      backoff_q        <= 10'd0;
+      sched_move_q     <= 2'b00;
+      offset_jump_q    <= 1'b0;
+      first_rgn_q      <= 1'b0;
+      backoff_point_q  <= {OFS_W{1'b0}};
+      target_raw_q     <= {OFS_W{1'b0}};
+      target_q         <= {OFS_W{1'b0}};
+      rgn_before_q     <= 13'd0;
+      rgn_after_q      <= 13'd0;
+      win_start_q      <= {TIME_W{1'b0}};
+      offset_step_q    <= {OFS_W{1'b0}};
+      sched_move_sum_q <= {OFS_W{1'b0}};
+      move_sum_q       <= {OFS_W{1'b0}};
+      epoch_seq        <= {SEQ_W{1'b0}};
+      epoch_m          <= 5'd1;
+      iss_valid        <= 1'b0;
+      iss_seq          <= {SEQ_W{1'b0}};
+      iss_desc         <= {DESC_W{1'b0}};
+      iss_w            <= {OFS_W{1'b0}};
+      iss_demod        <= 1'b0;
+      iss_first        <= 1'b0;
+      iss_mv           <= 2'b00;
+      iss_wstart       <= {TIME_W{1'b0}};
+      iss_len          <= {NLEN_W{1'b0}};
+      bnd_push         <= 1'b0;
+      bnd_time         <= {TIME_W{1'b0}};
+      win_rgn_valid    <= 1'b0;
+      win_rgn_start    <= {TIME_W{1'b0}};
+      win_rgn_end      <= {TIME_W{1'b0}};
+      win_rgn_sched    <= {TIME_W{1'b0}};
+      win_rgn_first    <= 1'b0;
+      win_rgn_desc     <= {DESC_W{1'b0}};
+      win_frame_valid  <= 1'b0;
+      win_frame_start  <= 1'b0;
+      win_frame_demod  <= 1'b0;
     end else begin
       iss_valid       <= 1'b0;
       bnd_push        <= 1'b0;
@@ -367,19 +374,19 @@ module vz_win_sched #(
       win_frame_start <= 1'b0;
 
       if (acq_found)
-        pre_q <= acq_pre_time;
+        found_pre_q <= acq_pre_time;
 
       // application points seen since the last frame start
-      go_q <= {go_q[0], seq_frame_go};
-      if (go_q[1])
+      go_delay_q <= {go_delay_q[0], seq_frame_go};
+      if (go_delay_q[1])
         go_seen_q <= 1'b1;
       if (seq_lock && seq_apply) begin
         apply_seen_q <= 1'b1;
         late_seen_q  <= late_seen_q | seq_apply_late;
       end
 
-      if (cmp_cnt_q != 2'd0)
-        cmp_cnt_q <= cmp_cnt_q - 1'b1;
+      if (compare_wait_q != 2'd0)
+        compare_wait_q <= compare_wait_q - 1'b1;
 
       // decisions and the lock step from the estimate path
       // a decision made before the current epoch began is dropped
@@ -396,11 +403,7 @@ module vz_win_sched #(
         step_val_q    <= step_val;
         step_min_q    <= step_min;
         step_spread_q <= step_spread;
-      end
-      if (retry) begin
-        need_first_q <= 1'b1;
-        first_min_q  <= step_min;
-        reeval_q     <= 1'b1;
+        step_noisi_q  <= step_noisi;
       end
 
       if (!seq_lock && !seq_lock_acq) begin
@@ -414,221 +417,230 @@ module vz_win_sched #(
         case (state_q)
           ST_IDLE: begin
             if (seq_lock_acq) begin
-              sched_q         <= pre_q;
-              idx_q           <= {SYMIDX_W{1'b0}};
-              fcfg_q          <= reg_act_cfg;
-              ftag_q          <= reg_act_tag;
-              fnum_q          <= seq_frame;
-              fnew_q          <= 1'b0;
-              flate_q         <= 1'b0;
-              fdemod_q        <= 1'b0;
-              fchg_q          <= 1'b0;
+              sched_q         <= found_pre_q;
+              sym_idx_q       <= {SYMIDX_W{1'b0}};
+              frame_cfg_q     <= reg_act_cfg;
+              frame_tag_q     <= reg_act_tag;
+              frame_num_q     <= seq_frame;
+              frame_cfg_new_q <= 1'b0;
+              frame_late_q    <= 1'b0;
+              frame_demod_q   <= 1'b0;
+              frame_reshape_q <= 1'b0;
+              frame_report_q  <= 1'b0;
               apply_seen_q    <= 1'b0;
               late_seen_q     <= 1'b0;
               go_seen_q       <= 1'b0;
               scan_q          <= 1'b1;
               need_first_q    <= 1'b1;
-              first_min_q     <= seq_q;
-              reeval_q        <= 1'b0;
               lock_first_q    <= 1'b1;
               step_pend_q     <= 1'b0;
               step_hit_q      <= 1'b0;
               step_done       <= 1'b0;
-              smove_acc_q     <= {OFS_W{1'b0}};
+              step_move_q     <= {OFS_W{1'b0}};
               slot_valid_q    <= 2'b00;
               spread_q        <= {OFS_W{1'b0}};
               noisi_q         <= 1'b0;
-              w_prev_q        <= {OFS_W{1'b0}};
+              offset_prev_q   <= {OFS_W{1'b0}};
               win_frame_start <= 1'b1;
               win_frame_demod <= 1'b0;
-              state_q         <= ST_XP1;
+              state_q         <= ST_SIZES;
             end
           end
 
-          // derived quantities of the frame configuration
-          ST_XP1: begin
-            sym_len_q <= {{(SYM_W-13){1'b0}}, f_n} + {{(SYM_W-11){1'b0}}, f_l};
-            widen_q   <= f_n[12:4];
-            two_b_q   <= {f_b, 1'b0};
-            state_q   <= ST_XP2;
+          // sizes of the frame configuration
+          ST_SIZES: begin
+            sym_len_q <= {{(SYM_W-13){1'b0}}, frame_n} + {{(SYM_W-11){1'b0}}, frame_l};
+            widen_q   <= frame_n[12:4];
+            two_b_q   <= {frame_b, 1'b0};
+            state_q   <= ST_OFFSETS;
           end
 
-          ST_XP2: begin
-            l2b_q      <= {1'b0, f_l} + {5'd0, two_b_q};
-            lead_f_q   <= {1'b0, widen_q} + ISSUE_LEAD[9:0];
-            miss_off_q <= {1'b0, widen_q} + {3'd0, two_b_q} + FIRST_MARGIN[9:0];
-            state_q    <= ST_EVAL;
+          // A first region may be strobed after its start, as long as the
+          // group start + N has not reached the correlator taps.
+          ST_OFFSETS: begin
+            l_plus_2b_q   <= {1'b0, frame_l} + {5'd0, two_b_q};
+            first_lead_q  <= {1'b0, widen_q} + ISSUE_LEAD[9:0];
+            skip_offset_q <= frame_n - {4'd0, widen_q} - {6'd0, two_b_q} - FIRST_MARGIN[12:0];
+            state_q       <= ST_TIMES;
           end
 
-          ST_EVAL: begin
-            t_issue_q <= sched_q - (first_now ?
-                                    {{(TIME_W-10){1'b0}}, lead_f_q} : ISSUE_LEAD[TIME_W-1:0]);
-            t_miss_q  <= sched_q - {{(TIME_W-10){1'b0}}, miss_off_q};
-            reeval_q  <= 1'b0;
-            cmp_cnt_q <= 2'd3;
-            state_q   <= ST_WAIT;
+          ST_TIMES: begin
+            issue_time_q   <= sched_q - (first_now ?
+                                         {{(TIME_W-10){1'b0}}, first_lead_q} :
+                                         ISSUE_LEAD[TIME_W-1:0]);
+            skip_time_q    <= sched_q + {{(TIME_W-13){1'b0}}, skip_offset_q};
+            compare_wait_q <= 2'd3;
+            state_q        <= ST_COMPARE;
           end
 
-          ST_WAIT: begin
-            if (cmp_cnt_q == 2'd0) begin
-              if (step_elig) begin
+          ST_COMPARE: begin
+            if (compare_wait_q == 2'd0) begin
+              if (step_eligible) begin
                 // The step moves the issue time too, so it is applied before
                 // the issue comparison rather than in the issue pipeline.
                 sched_q     <= sched_q + {{(TIME_W-OFS_W){step_val_q[OFS_W-1]}}, step_val_q};
-                smove_acc_q <= step_val_q;
+                step_move_q <= step_val_q;
                 step_hit_q  <= 1'b1;
                 step_pend_q <= 1'b0;
-                state_q     <= ST_EVAL;
-              end else if (reeval_q) begin
-                state_q <= ST_EVAL;
-              end else if (scan_q && (idx_q == {SYMIDX_W{1'b0}} || missed_q)) begin
-                state_q <= ST_ADV;
-              end else if (issue_ok_q) begin
-                state_q <= ST_I0;
+                state_q     <= ST_TIMES;
+              end else if (scan_q && (preamble_now || skip_due_q)) begin
+                state_q <= ST_ADVANCE;
+              end else if (issue_due_q) begin
+                state_q <= ST_DECIDE;
               end
             end
           end
 
-          ST_ADV: begin
+          ST_ADVANCE: begin
             sched_q <= sched_q + {{(TIME_W-SYM_W){1'b0}}, sym_len_q};
-            if (idx_q == f_k) begin
-              idx_q           <= {SYMIDX_W{1'b0}};
+            if (sym_idx_q == frame_k) begin
+              sym_idx_q       <= {SYMIDX_W{1'b0}};
               win_frame_valid <= 1'b1;
-              state_q         <= ST_XWAIT;
+              state_q         <= ST_FRAME_WAIT;
             end else begin
-              idx_q   <= idx_q + 1'b1;
-              state_q <= ST_EVAL;
+              sym_idx_q <= sym_idx_q + 1'b1;
+              state_q   <= ST_TIMES;
             end
           end
 
           // wait until the sequencer has passed this frame's application point
-          ST_XWAIT: begin
+          ST_FRAME_WAIT: begin
             if (go_seen_q)
-              state_q <= ST_XLATCH;
+              state_q <= ST_FRAME_TAKE;
           end
 
-          ST_XLATCH: begin
-            fcfg_q          <= reg_act_cfg;
-            ftag_q          <= reg_act_tag;
-            fnew_q          <= apply_seen_q;
-            flate_q         <= late_seen_q;
-            fchg_q          <= a_chg;
+          // A frame entered while scanning loses its preamble, so it is
+          // reported at once. Otherwise the report waits for the preamble.
+          ST_FRAME_TAKE: begin
+            frame_cfg_q     <= reg_act_cfg;
+            frame_tag_q     <= reg_act_tag;
+            frame_cfg_new_q <= apply_seen_q;
+            frame_late_q    <= late_seen_q;
+            frame_reshape_q <= act_reshape;
             apply_seen_q    <= 1'b0;
             late_seen_q     <= 1'b0;
             go_seen_q       <= 1'b0;
-            fnum_q          <= fnum_q + 1'b1;
-            fdemod_q        <= step_done;
-            win_frame_start <= 1'b1;
-            win_frame_demod <= step_done;
-            state_q         <= ST_XP1;
+            frame_num_q     <= frame_num_q + 1'b1;
+            frame_demod_q   <= 1'b0;
+            frame_report_q  <= !scan_q;
+            win_frame_start <= scan_q;
+            win_frame_demod <= 1'b0;
+            state_q         <= ST_SIZES;
           end
 
-          // apply decisions of earlier estimates
-          ST_I0: begin
-            smv_q   <= (slot_ok && !epoch_now) ? slot_mv_q[cur_slot] : 2'b00;
-            jump_q  <= step_hit_q || cfg_epoch || lock_first_q;
-            first_q <= first_now;
-            bo_q    <= reg_win_backoff;
+          // decisions of earlier estimates, demodulation at the preamble
+          ST_DECIDE: begin
+            sched_move_q  <= (slot_ok && !epoch_now) ? slot_mv_q[slot_now] : 2'b00;
+            offset_jump_q <= epoch_now;
+            first_rgn_q   <= first_now;
+            backoff_q     <= reg_win_backoff;
             if (first_now)
               need_first_q <= 1'b0;
+            if (preamble_now)
+              frame_demod_q <= step_done || step_hit_q;
             if (slot_ok) begin
-              slot_valid_q[cur_slot] <= 1'b0;
-              if (slot_upd_q[cur_slot]) begin
-                noisi_q <= slot_noisi_q[cur_slot];
-                if (!slot_noisi_q[cur_slot])
-                  spread_q <= slot_spread_q[cur_slot];
+              slot_valid_q[slot_now] <= 1'b0;
+              if (slot_upd_q[slot_now]) begin
+                noisi_q  <= slot_noisi_q[slot_now];
+                spread_q <= slot_spread_q[slot_now];
               end
             end
             if (step_hit_q) begin
               spread_q  <= step_spread_q;
-              noisi_q   <= 1'b0;
+              noisi_q   <= step_noisi_q;
               step_done <= 1'b1;
             end
             if (epoch_now) begin
               epoch_seq <= seq_q;
-              slot_valid_q[~cur_slot] <= 1'b0;
+              slot_valid_q[~slot_now] <= 1'b0;
             end
-            state_q <= ST_I1;
+            state_q <= ST_MOVE;
           end
 
-          ST_I1: begin
-            sched_q <= sched_q + {{(TIME_W-2){smv_q[1]}}, smv_q};
-            lb_q    <= f_l_ext - {{(OFS_W-10){1'b0}}, bo_q};
-            state_q <= ST_I2;
+          ST_MOVE: begin
+            sched_q         <= sched_q + {{(TIME_W-2){sched_move_q[1]}}, sched_move_q};
+            backoff_point_q <= frame_l_ext - {{(OFS_W-10){1'b0}}, backoff_q};
+            state_q         <= ST_TARGET;
           end
 
           // window offset: later of backoff point and ISI end, within the prefix
-          ST_I2: begin
-            t1_q    <= (noisi_q || !lb_minus[OFS_W-1]) ? lb_q : spread_q;
-            state_q <= ST_I3;
+          ST_TARGET: begin
+            target_raw_q <= point_minus_spread[OFS_W-1] ? spread_q : backoff_point_q;
+            state_q      <= ST_LIMIT;
           end
 
-          ST_I3: begin
-            wt_q    <= t1_q[OFS_W-1] ? {OFS_W{1'b0}} : (l_minus_t1[OFS_W-1] ? f_l_ext : t1_q);
-            state_q <= ST_I4;
+          ST_LIMIT: begin
+            target_q <= target_raw_q[OFS_W-1]   ? {OFS_W{1'b0}} :
+                        l_minus_target[OFS_W-1] ? frame_l_ext   : target_raw_q;
+            state_q  <= ST_OFFSET;
           end
 
-          ST_I4: begin
-            if (jump_q || wt_minus_w == {OFS_W{1'b0}})
-              w_new_q <= wt_q;
-            else if (wt_minus_w[OFS_W-1])
-              w_new_q <= w_prev_q - 1'b1;
+          ST_OFFSET: begin
+            if (offset_jump_q || target_minus_offset == {OFS_W{1'b0}})
+              offset_q <= target_q;
+            else if (target_minus_offset[OFS_W-1])
+              offset_q <= offset_prev_q - 1'b1;
             else
-              w_new_q <= w_prev_q + 1'b1;
-            off_s_q <= {6'd0, two_b_q} + (first_q ? {4'd0, widen_q} : 13'd0);
-            off_e_q <= {1'b0, l2b_q} + (first_q ? {4'd0, widen_q} : 13'd0);
-            state_q <= ST_I5;
+              offset_q <= offset_prev_q + 1'b1;
+            rgn_before_q <= {6'd0, two_b_q} + (first_rgn_q ? {4'd0, widen_q} : 13'd0);
+            rgn_after_q  <= {1'b0, l_plus_2b_q} + (first_rgn_q ? {4'd0, widen_q} : 13'd0);
+            state_q      <= ST_REGION;
           end
 
-          ST_I5: begin
-            win_rgn_start <= sched_q - {{(TIME_W-13){1'b0}}, off_s_q};
-            win_rgn_end   <= sched_q + {{(TIME_W-13){1'b0}}, off_e_q};
-            wstart_q      <= sched_q + {{(TIME_W-OFS_W){w_new_q[OFS_W-1]}}, w_new_q};
-            dw_q          <= w_new_q - w_prev_q;
-            smove_q       <= smove_acc_q + smv_ext;
-            state_q       <= ST_I6;
+          ST_REGION: begin
+            win_rgn_start    <= sched_q - {{(TIME_W-13){1'b0}}, rgn_before_q};
+            win_rgn_end      <= sched_q + {{(TIME_W-13){1'b0}}, rgn_after_q};
+            win_start_q      <= sched_q + {{(TIME_W-OFS_W){offset_q[OFS_W-1]}}, offset_q};
+            offset_step_q    <= offset_q - offset_prev_q;
+            sched_move_sum_q <= step_move_q + sched_move_ext;
+            state_q          <= ST_MOVE_SUM;
           end
 
-          ST_I6: begin
-            move_q   <= smove_q + dw_q;
-            bnd_time <= wstart_q + {{(TIME_W-13){1'b0}}, f_n};
-            state_q  <= ST_I7;
+          ST_MOVE_SUM: begin
+            move_sum_q <= sched_move_sum_q + offset_step_q;
+            bnd_time   <= win_start_q + {{(TIME_W-13){1'b0}}, frame_n};
+            state_q    <= ST_STROBE;
           end
 
-          ST_I7: begin
+          ST_STROBE: begin
             win_rgn_valid <= 1'b1;
             win_rgn_sched <= sched_q;
-            win_rgn_first <= first_q;
-            win_rgn_desc  <= desc_w;
+            win_rgn_first <= first_rgn_q;
+            win_rgn_desc  <= desc_now;
             iss_valid     <= 1'b1;
             iss_seq       <= seq_q;
-            iss_desc      <= desc_w;
-            iss_w         <= w_new_q;
-            iss_demod     <= fdemod_q;
-            iss_first     <= first_q;
-            iss_mv        <= smv_q;
-            iss_wstart    <= wstart_q;
-            iss_len       <= f_n[NLEN_W-1:0];
+            iss_desc      <= desc_now;
+            iss_w         <= offset_q;
+            iss_demod     <= frame_demod_q;
+            iss_first     <= first_rgn_q;
+            iss_mv        <= sched_move_q;
+            iss_wstart    <= win_start_q;
+            iss_len       <= frame_n[NLEN_W-1:0];
             seq_q         <= seq_q + 1'b1;
-            w_prev_q      <= w_new_q;
+            offset_prev_q <= offset_q;
             scan_q        <= 1'b0;
             lock_first_q  <= 1'b0;
             step_hit_q    <= 1'b0;
-            smove_acc_q   <= {OFS_W{1'b0}};
-            state_q       <= ST_I8;
+            step_move_q   <= {OFS_W{1'b0}};
+            if (preamble_now && frame_report_q) begin
+              win_frame_start <= 1'b1;
+              win_frame_demod <= frame_demod_q;
+              frame_report_q  <= 1'b0;
+            end
+            state_q       <= ST_EPOCH_M;
           end
 
           // M is taken with the region strobe, in the cycle the correlator
           // takes it. A new M starts the epoch at the symbol just issued, whose
           // schedule move is already applied and stays.
-          ST_I8: begin
+          ST_EPOCH_M: begin
             bnd_push <= 1'b1;
-            epoch_m  <= m_eff;
+            epoch_m  <= m_limited;
             if (m_change) begin
               epoch_seq <= iss_seq;
               slot_valid_q[seq_q[0]] <= 1'b0;
             end
-            state_q  <= ST_ADV;
+            state_q  <= ST_ADVANCE;
           end
 
           default: state_q <= ST_IDLE;
