@@ -8,7 +8,10 @@ module vz_win_sva #(
   parameter SEQ_W   = 16,
   parameter DESC_W  = 92,
   parameter TAG_W   = 4,
-  parameter TAG_LSB = 40
+  parameter TAG_LSB = 40,
+  parameter N_LSB   = 44,
+  parameter SYM_LSB = 32,
+  parameter FRM_LSB = 16
 ) (
   input wire              clk,
   input wire              rst_n,
@@ -37,17 +40,22 @@ module vz_win_sva #(
   input wire [SEQ_W-1:0]  next_seq,
   input wire [3:0]        rec_valid,
   input wire              iss_valid,
-  input wire [SEQ_W-1:0]  iss_seq
+  input wire [SEQ_W-1:0]  iss_seq,
+  input wire              iss_demod,
+  input wire [DESC_W-1:0] iss_desc
 );
 
   // checker state: latest time base, last region and last report
   reg [TIME_W-1:0] now_q;
   reg [TIME_W-1:0] last_end_q;
   reg [SEQ_W-1:0]  last_seq_q;
+  reg [2:0]        last_ncode_q;
   reg [SEQ_W-1:0]  last_rpt_q;
   reg              have_rgn_q;
   reg              have_rpt_q;
   reg [TAG_W-1:0]  tag_q [0:3];
+  reg              pre_demod_q;
+  reg [15:0]       pre_frame_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,7 +63,10 @@ module vz_win_sva #(
       last_end_q <= 0;
       last_seq_q <= 0;
       last_rpt_q <= 0;
+      last_ncode_q <= 0;
       have_rgn_q <= 0;
+      pre_demod_q <= 0;
+      pre_frame_q <= 0;
       have_rpt_q <= 0;
     end else begin
       if (in_td_valid && in_td_slot == 2'd0)
@@ -64,10 +75,17 @@ module vz_win_sva #(
         tag_q[win_rgn_desc[1:0]] <= win_rgn_desc[TAG_LSB +: TAG_W];
         last_end_q <= win_rgn_end;
         last_seq_q <= win_rgn_desc[SEQ_W-1:0];
+        last_ncode_q <= rgn_ncode;
         have_rgn_q <= 1'b1;
       end
-      if (!seq_lock)
-        have_rgn_q <= 1'b0;
+      if (iss_valid && iss_desc[SYM_LSB +: 8] == 8'd0) begin
+        pre_demod_q <= iss_demod;
+        pre_frame_q <= iss_desc[FRM_LSB +: 16];
+      end
+      if (!seq_lock) begin
+        have_rgn_q  <= 1'b0;
+        pre_demod_q <= 1'b0;
+      end
       if (win_rpt_valid) begin
         last_rpt_q <= win_rpt_desc[SEQ_W-1:0];
         have_rpt_q <= 1'b1;
@@ -75,17 +93,24 @@ module vz_win_sva #(
     end
   end
 
+  wire [2:0]        rgn_ncode = win_rgn_desc[N_LSB +: 3];
+  wire [TIME_W-1:0] rgn_n     = 32'd256 << rgn_ncode;
   wire [TIME_W-1:0] lead      = win_rgn_start - now_q;
+  wire [TIME_W-1:0] lead_taps = win_rgn_start + rgn_n - now_q;
   wire [TIME_W-1:0] gap       = win_rgn_start - last_end_q;
   wire [TIME_W-1:0] pre_start = win_rgn_sched - win_rgn_start;
   wire [TIME_W-1:0] post_end  = win_rgn_end - win_rgn_sched;
   wire [SEQ_W-1:0]  est_age   = next_seq - sbc_est_seq;
 
-  // regions: ordered, issued ahead of their start, never overlapping
+  // Regions are ordered and never overlap. The correlator takes a region up
+  // to its start group plus N, but the tap lag switches at the start, so a
+  // region with a new N must be strobed ahead of its start.
   a_rgn_order: assert property (@(posedge clk) disable iff (!rst_n)
     win_rgn_valid |-> !pre_start[TIME_W-1] && pre_start != 0 && !post_end[TIME_W-1]);
-  a_rgn_ahead: assert property (@(posedge clk) disable iff (!rst_n)
-    win_rgn_valid |-> !lead[TIME_W-1] && lead != 0);
+  a_rgn_taps: assert property (@(posedge clk) disable iff (!rst_n)
+    win_rgn_valid |-> !lead_taps[TIME_W-1] && lead_taps > 8);
+  a_rgn_ahead_new_n: assert property (@(posedge clk) disable iff (!rst_n)
+    win_rgn_valid && have_rgn_q && rgn_ncode != last_ncode_q |-> !lead[TIME_W-1] && lead != 0);
   a_rgn_apart: assert property (@(posedge clk) disable iff (!rst_n)
     win_rgn_valid && have_rgn_q |-> !gap[TIME_W-1]);
   a_rgn_seq: assert property (@(posedge clk) disable iff (!rst_n)
@@ -98,6 +123,11 @@ module vz_win_sva #(
     sbc_est_valid && seq_lock |-> sbc_est_tag == tag_q[sbc_est_seq[1:0]]);
   a_dec_ahead: assert property (@(posedge clk) disable iff (!rst_n)
     dec_wr |-> (dec_seq - next_seq) < 2);
+
+  // demodulation starts at a windowed preamble of the same frame
+  a_demod_from_preamble: assert property (@(posedge clk) disable iff (!rst_n)
+    iss_valid && iss_demod && iss_desc[SYM_LSB +: 8] != 8'd0 |->
+      pre_demod_q && pre_frame_q == iss_desc[FRM_LSB +: 16]);
 
   // no open record overwritten
   a_rec_free: assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,5 +181,7 @@ bind vz_win vz_win_sva #(
   .next_seq      (u_sched.seq_q),
   .rec_valid     (u_est.rec_valid_q),
   .iss_valid     (iss_valid),
-  .iss_seq       (iss_seq)
+  .iss_seq       (iss_seq),
+  .iss_demod     (iss_demod),
+  .iss_desc      (iss_desc)
 );

@@ -223,7 +223,9 @@ async def window_and_spread_figures(dut):
         spread = signed(int(r[5], 16), 16)
         e = est_by_seq[seq]
         isi, end, noisi = signed(int(e[4], 16), 16), signed(int(e[5], 16), 16), int(e[6])
-        assert spread == (L if noisi else isi - end + L), f"report spread of seq {seq}"
+        # the ISI end from the schedule, moved only when the schedule is late
+        rule = min(L, max(0, isi - min(end - L, 0)))
+        assert spread == (L if noisi else rule), f"report spread of seq {seq}"
         spreads.append(spread)
     spreads = np.array(spreads)
     spread_pct = 100.0 * np.mean((spreads >= d_ref) & (spreads <= d_ref + B))

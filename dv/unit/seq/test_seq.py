@@ -293,7 +293,14 @@ async def stranded_pending(dut):
     assert len(applies) == 1, "pending configuration stranded in search"
     a = applies[0]
     assert a["args"][0] == 0 and a["args"][2] == target - 1
-    assert abs(sdiff(a["now"], pre_target - wm.APP_LEAD)) <= 2, "applied away from its point"
+    # The flywheel runs on from the last preamble position window control
+    # reported, which the lock step may leave up to B/2 early.
+    reports = [e for e in env.log_events("report") if e["cycle"] < lost["cycle"]]
+    last_pre = reports[-1]["args"][0]
+    frames_on = round(sdiff(pre_target, last_pre) / FRAME)
+    point = (last_pre + frames_on * FRAME - wm.APP_LEAD) % wm.TIME_MOD
+    assert abs(sdiff(last_pre + frames_on * FRAME, pre_target)) <= BASE.B // 2
+    assert abs(sdiff(a["now"], point)) <= 2, "applied away from its point"
     assert env.act_cfg() == new and env.act_tag() == (tag + 1) % 16
     assert [e for e in env.log_events("search") if e["cycle"] >= a["cycle"]]
     # the search in the new configuration finds the frame after the target

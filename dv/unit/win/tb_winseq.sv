@@ -38,6 +38,7 @@ module tb_winseq #(
   input  wire [`VZ_TAG_W-1:0]          est_tag,
   input  wire [`VZ_OFFSET_W-1:0]       est_isi,
   input  wire [`VZ_OFFSET_W-1:0]       est_end,
+  input  wire [`VZ_OFFSET_W-1:0]       est_max,
   input  wire                          est_noisi,
 
   // timed preamble checks and finds
@@ -114,6 +115,7 @@ module tb_winseq #(
   reg  [TAG_W-1:0]    eq_tag   [0:QD-1];
   reg  [OFFSET_W-1:0] eq_isi   [0:QD-1];
   reg  [OFFSET_W-1:0] eq_end   [0:QD-1];
+  reg  [OFFSET_W-1:0] eq_max   [0:QD-1];
   reg                 eq_noisi [0:QD-1];
   reg  [3:0]          eq_wr, eq_rd;
   reg  [TIME_W-1:0]   cq_at [0:QD-1];
@@ -127,6 +129,7 @@ module tb_winseq #(
   reg  [TAG_W-1:0]    sbc_est_tag;
   reg  [OFFSET_W-1:0] sbc_est_isi;
   reg  [OFFSET_W-1:0] sbc_est_end;
+  reg  [OFFSET_W-1:0] sbc_est_max;
   reg                 sbc_est_noisi;
   reg                 acq_chk_valid;
   reg                 acq_chk_ok;
@@ -142,7 +145,7 @@ module tb_winseq #(
       eq_wr <= 0; eq_rd <= 0; cq_wr <= 0; cq_rd <= 0; fq_valid <= 0;
       fq_at <= 0; fq_pre <= 0;
       sbc_est_valid <= 0; sbc_est_seq <= 0; sbc_est_tag <= 0;
-      sbc_est_isi <= 0; sbc_est_end <= 0; sbc_est_noisi <= 0;
+      sbc_est_isi <= 0; sbc_est_end <= 0; sbc_est_max <= 0; sbc_est_noisi <= 0;
       acq_chk_valid <= 0; acq_chk_ok <= 0; acq_found <= 0; acq_pre_time <= 0;
     end else begin
       sbc_est_valid <= 0;
@@ -152,6 +155,7 @@ module tb_winseq #(
         eq_at[eq_wr[2:0]] <= est_at;   eq_seq[eq_wr[2:0]] <= est_seq;
         eq_tag[eq_wr[2:0]] <= est_tag; eq_isi[eq_wr[2:0]] <= est_isi;
         eq_end[eq_wr[2:0]] <= est_end; eq_noisi[eq_wr[2:0]] <= est_noisi;
+        eq_max[eq_wr[2:0]] <= est_max;
         eq_wr <= eq_wr + 1;
       end
       if (chk_load) begin
@@ -167,6 +171,7 @@ module tb_winseq #(
         sbc_est_tag   <= eq_tag[eq_rd[2:0]];
         sbc_est_isi   <= eq_isi[eq_rd[2:0]];
         sbc_est_end   <= eq_end[eq_rd[2:0]];
+        sbc_est_max   <= eq_max[eq_rd[2:0]];
         sbc_est_noisi <= eq_noisi[eq_rd[2:0]];
         eq_rd <= eq_rd + 1;
       end
@@ -353,7 +358,7 @@ module tb_winseq #(
     .sbc_est_valid    (sbc_est_valid),
     .sbc_est_seq      (sbc_est_seq),
     .sbc_est_tag      (sbc_est_tag),
-    .sbc_est_max      (16'd0),
+    .sbc_est_max      (sbc_est_max),
     .sbc_est_isi      (sbc_est_isi),
     .sbc_est_end      (sbc_est_end),
     .sbc_est_noisi    (sbc_est_noisi),

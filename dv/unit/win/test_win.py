@@ -163,23 +163,36 @@ async def drift_slips(dut):
 # First estimate without an ISI-free region
 # =============================================================================
 @cocotb.test()
-async def first_noisi_retry(dut):
-    """A first estimate with no ISI-free region moves nothing; the next data
-    symbol at or after s+2 gets a widened first region and its estimate steps."""
-    env = Env(dut, "first_noisi_retry")
+async def first_noisi_step(dut):
+    """A first estimate with no ISI-free position still steps, from the timing
+    maximum: the prefix end is taken half a subblock past the maximum, the
+    windows carry FLAG_NOISI until an estimate with an ISI-free position, and
+    demodulation starts at the next preamble."""
+    env = Env(dut, "first_noisi_step")
     await env.start(BASE, backoff=8, hyst=2, avg=2)
     state = {"n": 0}
 
     def est(rgn):
-        isi, end, noisi, truth = env.channel.estimate(rgn["sched"])
+        isi, end, noisi, mx, truth = env.channel.estimate(rgn["sched"])
         state["n"] += 1
         if state["n"] == 1:
-            return 0, 0, True
-        return isi, end, noisi
+            return BASE.L, BASE.L, True, mx
+        return isi, end, noisi, mx
     env.est_fn = est
-    syms, ch, _ = await tracked_run(env, BASE, {}, 5, err=+19)
+    syms, ch, _ = await tracked_run(env, BASE, {}, 5, err=+19, avg=2)
     firsts = [s for s in syms if s.first]
-    assert len(firsts) == 2 and firsts[1].seq >= firsts[0].seq + 2
+    assert len(firsts) == 1 and syms[0].first
+    first_est = env.estimates[firsts[0].seq]
+    steps = [s for s in syms if s.move not in (0, 1, -1)]
+    assert len(steps) == 1, f"one lock step expected: {steps}"
+    # the maximum is the last subblock inside the prefix, so the step puts
+    # the scheduled prefix end half a subblock before the true one
+    assert first_est[3] == -19 + BASE.L - BASE.B
+    true, _, _, _ = ch.nearest(steps[0].sched)
+    assert sdiff(steps[0].sched, true) == -BASE.B // 2, "step not taken from the maximum"
+    assert steps[0].flags & (1 << wm.FLAG_NOISI), "step from the maximum not flagged"
+    demod = [s for s in syms if s.demod]
+    assert demod and demod[0].idx == 0, "demodulation must start at a preamble"
     assert_isi_free(ch, syms, 12)
 
 
@@ -236,7 +249,9 @@ async def prefix_change_keeps_lock(dut):
 @cocotb.test()
 async def review_a_short_prefix(dut):
     """N 1,024, delay spread 128, backoff 32, L 256 to 144: the window moves to
-    the ISI end, never into the ISI, and the offset change is a window move."""
+    the ISI end, never into the ISI, and the offset change is a window move.
+    The spread is measured from the schedule, which may lie a few samples
+    early after the lock step, so the offset is checked against the truth."""
     big = Cfg(n=2, l=32, b=1, d=1, m=1, k=2)
     short = Cfg(n=2, l=18, b=1, d=1, m=1, k=2)
     env = Env(dut, "review_a")
@@ -246,9 +261,13 @@ async def review_a_short_prefix(dut):
     assert_isi_free(ch, syms, 128)
     c = [s for s in syms if s.idx == 0 and s.cfg == short][0]
     prev = model.syms[c.seq - 1]
-    assert prev.w == 256 - 32 and c.w == 128, (prev.w, c.w)
-    assert c.move == 128 - 224, "offset change not carried in the move field"
-    assert all(s.w == 128 for s in syms if s.seq > c.seq)
+    true, _, _, _ = ch.nearest(c.sched)
+    assert prev.w == 256 - 32 and 128 <= sdiff(c.wstart, true) <= 130, (prev.w, c.w)
+    assert c.move == c.w - 224, "offset change not carried in the move field"
+    for s in syms:
+        if s.seq > c.seq:
+            true, _, _, _ = ch.nearest(s.sched)
+            assert 128 <= sdiff(s.wstart, true) <= 130, f"window {s.seq} left the ISI end"
 
 
 # =============================================================================
@@ -419,7 +438,8 @@ async def prefix_down_up_long_average(dut):
 async def drift_quantized(dut):
     """A slow sample clock (-1,000 ppm) with prefix-end and ISI-end estimates
     on the B/2 grid: the schedule slips back one sample at a time and never
-    hunts by more than the grid step, and windows stay ISI-free."""
+    hunts by more than the grid step, and windows stay ISI-free. The lock
+    step puts the schedule up to B early, half a grid step of it on purpose."""
     env = Env(dut, "drift_quantized")
     env.est_latency = BASE.N + 40
     await env.start(BASE, backoff=6, hyst=0, avg=2)
@@ -427,9 +447,11 @@ async def drift_quantized(dut):
                                     backoff=6, hyst=0, avg=2, quant=True)
     later = [s for s in syms if s.demod]
     assert sum(1 for s in later if s.move == -1) >= 5, "drift not followed"
+    step = later[0].seq
     for s in later:
         true, c, f, j = ch.nearest(s.sched)
-        assert 0 <= sdiff(s.sched, true) + 8 and sdiff(s.sched, true) <= 8
+        low = -c.B if s.seq < step + 16 else -c.B // 2
+        assert low <= sdiff(s.sched, true) <= c.B // 2, (s.seq, sdiff(s.sched, true))
     assert_isi_free(ch, syms, 10)
 
 

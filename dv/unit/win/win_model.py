@@ -174,9 +174,10 @@ class WinModel:
         self.fdemod = False
         self.fchg = False
         self.scan = True
-        self.need_first, self.first_min = True, seq
+        self.need_first = True
         self.lock_first = True
-        self.step = None            # (value, min seq, spread)
+        self.step = None            # (value, min seq, spread, no-ISI)
+        self.report_frame = False
         self.step_done = False
         self.slots = {}
         self.spread, self.noisi = 0, False
@@ -197,8 +198,12 @@ class WinModel:
             ncfg, self.tag, self.fnew, self.flate = self.frame_info(self.fnum)
             self.fchg = (ncfg.n, ncfg.l, ncfg.b) != (c.n, c.l, c.b)
             self.cfg = ncfg
-            self.fdemod = self.step_done
-            self.frame_starts.append((self.fnum, self.fdemod, self.sched))
+            self.fdemod = False
+            # a frame entered while scanning loses its preamble and is
+            # reported at once, otherwise at its preamble's issue
+            self.report_frame = not self.scan
+            if self.scan:
+                self.frame_starts.append((self.fnum, False, self.sched))
         else:
             self.idx += 1
 
@@ -209,8 +214,8 @@ class WinModel:
         while True:
             c = self.cfg
             widen = c.N >> ACQ_ERR_SHIFT
-            if self.scan and (self.idx == 0 or
-                              sdiff(self.now, self.sched - (2 * c.B + widen + FIRST_MARGIN)) > 0):
+            late = c.N - widen - 2 * c.B - FIRST_MARGIN
+            if self.scan and (self.idx == 0 or sdiff(self.now, self.sched + late) > 0):
                 self._advance()
                 continue
             break
@@ -219,10 +224,10 @@ class WinModel:
         widen = c.N >> ACQ_ERR_SHIFT
         smove_acc = 0
         step_hit = False
-        if self.step and self.idx != 0 and sdiff(q, self.step[1], 16) >= 0:
+        if self.step and sdiff(q, self.step[1], 16) >= 0:
             smove_acc = self.step[0]
             self.sched = (self.sched + smove_acc) % TIME_MOD
-            spread_step = self.step[2]
+            spread_step, noisi_step = self.step[2], self.step[3]
             self.step = None
             step_hit = True
         backoff, _, avg = self.regs(q)
@@ -232,12 +237,15 @@ class WinModel:
         slot = self.slots.pop(q, None)
         smv = slot.mv if (slot and not epoch) else 0
         if slot:
-            self.noisi = slot.noisi
-            if not slot.noisi:
-                self.spread = slot.spread
+            self.noisi, self.spread = slot.noisi, slot.spread
         if step_hit:
-            self.spread, self.noisi, self.step_done = spread_step, False, True
-        first = self.need_first and self.idx != 0 and sdiff(q, self.first_min, 16) >= 0
+            self.spread, self.noisi, self.step_done = spread_step, noisi_step, True
+        if self.idx == 0:
+            self.fdemod = self.step_done
+            if self.report_frame:
+                self.frame_starts.append((self.fnum, self.fdemod, self.sched))
+                self.report_frame = False
+        first = self.need_first and self.idx != 0
         if first:
             self.need_first = False
         # M is taken with the region strobe, after the move of q is applied
@@ -246,7 +254,7 @@ class WinModel:
             self.slots.pop(q + 1, None)
         self.sched = (self.sched + smv) % TIME_MOD
         lb = c.L - backoff
-        t1 = lb if (self.noisi or lb >= self.spread) else self.spread
+        t1 = lb if lb >= self.spread else self.spread
         wt = 0 if t1 < 0 else min(t1, c.L)
         jump = step_hit or cfg_epoch or self.lock_first
         if jump or wt == self.w_prev:
@@ -281,11 +289,17 @@ class WinModel:
     # -------------------------------------------------------------------------
     # estimate of an issued symbol
     # -------------------------------------------------------------------------
-    def estimate(self, s, isi, end, noisi):
+    def estimate(self, s, isi, end, noisi, mx):
         r = self.syms[s]
         c = r.cfg
+        if noisi:
+            # the best subblock stands in for the ISI-free run
+            isi, end = mx + c.B // 2, mx + c.B
         e = end - c.L
-        spread_s = isi - end + c.L
+        e_first = e - c.B // 2
+        first = r.first and not self.step_done
+        e_spread = e_first if first else e
+        spread_s = min(c.L, max(0, isi - min(e_spread, 0)))
         _, hyst, _ = self.regs(s)
         m = self.epoch_m
         u = sdiff(s, self.epoch_seq, 16)
@@ -295,11 +309,8 @@ class WinModel:
         rep = Report(seq=s, desc=desc, timing=r.w, spread=c.L if noisi else spread_s,
                      demod=r.demod)
         self.reports.append(rep)
-        if r.first and not self.step_done:
-            if noisi:
-                self.need_first, self.first_min = True, s + 2
-            else:
-                self.step = (e, s + 2, spread_s)
+        if first:
+            self.step = (e_first, s + 2, spread_s, noisi)
         if usable:
             # at the fill the span holds one move, that of the epoch's first symbol
             wn = (self.mv_hist[self.epoch_seq] if fill else

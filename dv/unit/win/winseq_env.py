@@ -82,7 +82,8 @@ class Channel:
             h = c.B // 2
             end = -2 * c.B + ((end + 2 * c.B) // h) * h
             isi = -2 * c.B - ((-(isi + 2 * c.B)) // h) * h
-        return isi, end, noisi, (true, c, f, j)
+        # the best subblock is the last one inside the prefix
+        return isi, end, noisi, end - c.B, (true, c, f, j)
 
 
 class Env:
@@ -116,7 +117,7 @@ class Env:
                     "est_load", "chk_load", "found_load", "est_noisi", "chk_ok"):
             getattr(dut, sig).value = 0
         for sig in ("apb_paddr", "apb_pwdata", "td_load_time", "est_at", "est_seq", "est_tag",
-                    "est_isi", "est_end", "chk_at", "found_at", "found_pre"):
+                    "est_isi", "est_end", "est_max", "chk_at", "found_at", "found_pre"):
             getattr(dut, sig).value = 0
         dut.td_gap_mask.value = gap_mask
         dut.rst_n.value = 0
@@ -300,15 +301,15 @@ class Env:
         seq = desc["seq"]
         if self.est_enable and self.channel is not None:
             if self.est_fn is not None:
-                isi, end, noisi = self.est_fn(rgn)
+                isi, end, noisi, mx = self.est_fn(rgn)
                 truth = None
             else:
-                isi, end, noisi, truth = self.channel.estimate(rgn["sched"])
-            self.estimates[seq] = (isi, end, noisi)
+                isi, end, noisi, mx, truth = self.channel.estimate(rgn["sched"])
+            self.estimates[seq] = (isi, end, noisi, mx)
             self.truth[seq] = truth
             await self._load("est", at=(rgn["end"] + self.est_latency) % wm.TIME_MOD, seq=seq,
                              tag=desc["tag"], isi=isi & 0xFFFF, end=end & 0xFFFF,
-                             noisi=int(noisi))
+                             max=mx & 0xFFFF, noisi=int(noisi))
         if desc["sym"] == 0:
             ok = self.chk_fn(desc["frame"], seq)
             await self._load("chk", at=(rgn["end"] + CHK_LATENCY) % wm.TIME_MOD, ok=int(ok))
