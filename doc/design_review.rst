@@ -98,7 +98,7 @@ severity, the fix, and the unit tests (unit and test name) that cover it.
      - Preamble timed from the midpoint of the above-threshold interval. The
        first region after lock is widened by the stated bound and moves the
        schedule in one step. Demodulation starts at the next preamble.
-     - acq ``search_sweep``, win ``track_basic`` (one-step move at lock), top ``acquisition_from_search`` (fails, listed as a known issue)
+     - acq ``search_sweep``, win ``track_basic`` (one-step move at lock), top ``acquisition_from_search``
    * - DR10
      - 15-path exponential channel with delays under 128. Paths beyond about
        48 samples carry under 1% of the power, so threshold detection cannot
@@ -169,3 +169,61 @@ Each held for the plan and was settled in the specification.
      - On loss of lock, window control completes the open window with zero
        groups, one per frame, and flags the symbol as aborted.
      - win ``review_b_abort``, fft ``abort_mid_window``
+
+Findings from the Top-Level Tests
+=================================
+
+The top-level tests found the cases below in window control after the units
+had passed their own tests. Each was fixed in the specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR2
+     - A run of above-threshold positions longer than L (a subblock that
+       straddles the prefix end still passes at the default threshold) gives
+       d = isi - end + L below zero. Reports carry spreads of -8 in
+       ``reconfiguration_run`` and -32 in ``hard_reset_mid_traffic``, and the
+       MAC shortens the prefix from that number.
+     - high
+     - The delay spread is the ISI end measured from the schedule, moved by
+       the prefix-end error only when the schedule is late, and limited to
+       0 to L. Window placement stores the same value.
+     - win ``track_basic``, ``drift_quantized`` and ``review_a_short_prefix`` (reports against the model), every top-level test checks each report's spread
+   * - TR3
+     - N 1,024, L 256, 20 dB, backoff B/2. The first estimate comes from one
+       symbol on the B/2 grid, and its crossing at the prefix end lands up to
+       12 samples late, so the first demodulated windows start up to 4
+       samples past the prefix end.
+     - high
+     - The lock step takes the prefix end half a grid step early, so the
+       first window lies between the measured ISI end and the early side of
+       the crossing interval.
+     - win ``track_basic`` and ``drift_quantized``, top ``acquisition_from_search``
+   * - TR4
+     - N 256, L 8, 5 dB. No position reaches the default threshold, the first
+       estimate never steps, and no frame is demodulated.
+     - high
+     - Without an ISI-free position the best subblock (``sbc_est_max``)
+       stands in for the run. The first estimate steps from it, windows start
+       at its centre or later, and the symbols are demodulated with
+       ``FLAG_NOISI`` in descriptor and report. The lock is kept.
+     - win ``first_noisi_step`` and ``noisi_tracking``, top ``acquisition_from_search``
+   * - TR5
+     - N 4,096, L 512, K 2. The first region was the second data symbol of
+       the lock frame, so the first estimate arrived after the next frame's
+       preamble had been scheduled without demodulation, and two frames were
+       skipped.
+     - medium
+     - A first region may be strobed after its start while its start plus N
+       has not reached the correlator taps, so it is the first data symbol of
+       the lock frame. The step may land on a preamble, and each frame is
+       decided at its preamble's issue. With K = 1 two frames are still
+       skipped (a known issue).
+     - win ``track_basic`` and ``lock_scan_crossing``, top ``evm_n4096``

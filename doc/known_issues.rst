@@ -74,6 +74,22 @@ reported by ``make test`` without failing it.
        decisions are wrong from the first demodulated symbol on. The float
        chain on the same windows misses about 200 of them, although it is
        exact on windows cut from the channel output without the front end.
+   * - Two frames skipped after lock with K = 1
+     - The first region is the only data symbol of the lock frame, and its
+       estimate arrives about 2B + N/16 groups after the next preamble's
+       prefix start, after that preamble has been issued. The next frame is
+       therefore not demodulated either. Demodulating it would need its
+       preamble windowed from the acquisition timing alone.
+   * - Preamble issued late after a large early lock step
+     - When the lock step lands on a preamble and moves it more than about
+       ISSUE_LEAD - 2B groups earlier, the preamble is issued at its
+       application point, after its region start. The correlator still takes
+       the region, but a change of N at that preamble would switch its tap
+       lag late (assertion ``a_rgn_ahead_new_n``). A step above
+       ISSUE_LEAD + L - backoff also loads the window after its start. With
+       the acquisition bound N/32 + 8 plus the B/2 of the step, the first
+       case is reachable from N 1,024 on and the second only with short
+       prefixes at N 2,048 and 4,096. Neither was seen in a test.
    * - Output buffer proof bounded at beat level
      - Symbol admission, drop outcome and header order are proved without a
        bound, but the claims that each symbol leaves complete with TLAST on its
