@@ -174,7 +174,7 @@ bind vz_win vz_win_sva #(
   .win_slot      (win_slot),
   .win_rpt_valid (win_rpt_valid),
   .win_rpt_desc  (win_rpt_desc),
-  .bnd_full      (u_fwd.bnd_full),
+  .bnd_full      (u_fwd.bound_full),
   .bnd_push      (bnd_push),
   .dec_wr        (dec_wr),
   .dec_seq       (dec_seq),

@@ -81,18 +81,18 @@ module vz_seq #(
   localparam HOLD_W       = 4;
   localparam APPLY_HOLD   = 3;
   localparam APP_HOLD     = 8;
-  localparam FLY_DELAY    = 5;
+  localparam FLYWHEEL_DELAY = 5;
   localparam FOUND_HOLD   = 4;
   localparam SYM_W        = 14;
   localparam FLEN_W       = 24;
 
-  localparam [2:0] ST_IDLE   = 3'd0;
-  localparam [2:0] ST_SEARCH = 3'd1;
-  localparam [2:0] ST_LOCK1  = 3'd2;
-  localparam [2:0] ST_LOCK2  = 3'd3;
-  localparam [2:0] ST_LOCK3  = 3'd4;
-  localparam [2:0] ST_LOCK4  = 3'd5;
-  localparam [2:0] ST_TRACK  = 3'd6;
+  localparam [2:0] ST_IDLE         = 3'd0;
+  localparam [2:0] ST_SEARCH       = 3'd1;
+  localparam [2:0] ST_LOCK_DIFF    = 3'd2;
+  localparam [2:0] ST_LOCK_ABS     = 3'd3;
+  localparam [2:0] ST_LOCK_SAME    = 3'd4;
+  localparam [2:0] ST_LOCK_DECLARE = 3'd5;
+  localparam [2:0] ST_TRACK        = 3'd6;
 
   // ===========================================================================
   // Time base
@@ -137,7 +137,7 @@ module vz_seq #(
   reg                enable_q;
   reg  [FRAME_W-1:0] frame_q;
   reg  [FRAME_W-1:0] frame_next_q;
-  reg                fly_valid_q;
+  reg                flywheel_valid_q;
   reg                next_win_q;
   reg  [TIME_W-1:0]  next_pre_q;
   reg  [TIME_W-1:0]  last_pre_q;
@@ -145,12 +145,12 @@ module vz_seq #(
   reg                due_q;
   reg  [HOLD_W-1:0]  app_hold_q;
   reg  [HOLD_W-1:0]  apply_hold_q;
-  reg  [HOLD_W-1:0]  fly_cnt_q;
+  reg  [HOLD_W-1:0]  flywheel_wait_q;
   reg  [HOLD_W-1:0]  found_hold_q;
   reg  [3:0]         miss_q;
   reg  [TIME_W-1:0]  found_pre_q;
   reg  [TIME_W-1:0]  found_diff_q;
-  reg  [TIME_W-1:0]  found_abs_q;
+  reg  [TIME_W-1:0]  found_dist_q;
   reg                same_frame_q;
   reg                demod_q;
 
@@ -162,7 +162,7 @@ module vz_seq #(
   // ===========================================================================
   wire [TIME_W-1:0] now_minus_app = now_q - app_time_q;
   wire              app_armed     = (app_hold_q == {HOLD_W{1'b0}}) &&
-                                    ((tracking && next_win_q) || (searching && fly_valid_q));
+                                    ((tracking && next_win_q) || (searching && flywheel_valid_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,8 +192,8 @@ module vz_seq #(
   // at once while searching or idle
   wire apply_once  = !fire && pend_ready &&
                      ((state_q == ST_IDLE) ||
-                      (searching && (!fly_valid_q || reg_pend_now || cur_passed)));
-  wire late_once   = searching && fly_valid_q && !reg_pend_now;
+                      (searching && (!flywheel_valid_q || reg_pend_now || cur_passed)));
+  wire late_once   = searching && flywheel_valid_q && !reg_pend_now;
 
   // The register block copies pending to active on this pulse, so it must see
   // the same pending word that was compared here.
@@ -226,18 +226,18 @@ module vz_seq #(
       enable_q         <= 1'b0;
       frame_q          <= {FRAME_W{1'b0}};
       frame_next_q     <= {{(FRAME_W-1){1'b0}}, 1'b1};
-      fly_valid_q      <= 1'b0;
+      flywheel_valid_q <= 1'b0;
       next_win_q       <= 1'b0;
       next_pre_q       <= {TIME_W{1'b0}};
       last_pre_q       <= {TIME_W{1'b0}};
       app_hold_q       <= {HOLD_W{1'b0}};
       apply_hold_q     <= {HOLD_W{1'b0}};
-      fly_cnt_q        <= {HOLD_W{1'b0}};
+      flywheel_wait_q  <= {HOLD_W{1'b0}};
       found_hold_q     <= {HOLD_W{1'b0}};
       miss_q           <= 4'd0;
       found_pre_q      <= {TIME_W{1'b0}};
       found_diff_q     <= {TIME_W{1'b0}};
-      found_abs_q      <= {TIME_W{1'b0}};
+      found_dist_q     <= {TIME_W{1'b0}};
       same_frame_q     <= 1'b0;
       seq_search_start <= 1'b0;
       demod_q          <= 1'b0;
@@ -268,16 +268,16 @@ module vz_seq #(
 
       // frame count and flywheel
       if (fire) begin
-        frame_q      <= frame_next_q;
-        frame_next_q <= frame_next_q + 1'b1;
-        last_pre_q   <= next_pre_q;
-        next_win_q   <= 1'b0;
-        app_hold_q   <= APP_HOLD[HOLD_W-1:0];
-        fly_cnt_q    <= FLY_DELAY[HOLD_W-1:0];
-        seq_frame_go <= tracking;
-      end else if (fly_cnt_q != {HOLD_W{1'b0}}) begin
-        fly_cnt_q <= fly_cnt_q - 1'b1;
-        if (fly_cnt_q == {{(HOLD_W-1){1'b0}}, 1'b1} && !next_win_q)
+        frame_q         <= frame_next_q;
+        frame_next_q    <= frame_next_q + 1'b1;
+        last_pre_q      <= next_pre_q;
+        next_win_q      <= 1'b0;
+        app_hold_q      <= APP_HOLD[HOLD_W-1:0];
+        flywheel_wait_q <= FLYWHEEL_DELAY[HOLD_W-1:0];
+        seq_frame_go    <= tracking;
+      end else if (flywheel_wait_q != {HOLD_W{1'b0}}) begin
+        flywheel_wait_q <= flywheel_wait_q - 1'b1;
+        if (flywheel_wait_q == {{(HOLD_W-1){1'b0}}, 1'b1} && !next_win_q)
           next_pre_q <= next_pre_q + {{(TIME_W-FLEN_W){1'b0}}, frame_len_q};
       end
 
@@ -309,42 +309,42 @@ module vz_seq #(
 
         ST_SEARCH: begin
           if (!reg_rx_enable) begin
-            state_q     <= ST_IDLE;
-            fly_valid_q <= 1'b0;
+            state_q          <= ST_IDLE;
+            flywheel_valid_q <= 1'b0;
           end else if (seq_apply || (|in_ovf)) begin
             seq_search_start <= 1'b1;
             found_hold_q     <= FOUND_HOLD[HOLD_W-1:0];
           end else if (acq_found && found_hold_q == {HOLD_W{1'b0}}) begin
-            state_q      <= ST_LOCK1;
-            found_pre_q  <= acq_pre_time;
+            state_q     <= ST_LOCK_DIFF;
+            found_pre_q <= acq_pre_time;
           end
         end
 
         // decide whether the found preamble continues the flywheel frame
-        ST_LOCK1: begin
+        ST_LOCK_DIFF: begin
           found_diff_q <= found_pre_q - last_pre_q;
-          state_q      <= ST_LOCK2;
+          state_q      <= ST_LOCK_ABS;
         end
 
-        ST_LOCK2: begin
-          found_abs_q <= found_diff_q[TIME_W-1] ? (~found_diff_q + 1'b1) : found_diff_q;
-          state_q     <= ST_LOCK3;
+        ST_LOCK_ABS: begin
+          found_dist_q <= found_diff_q[TIME_W-1] ? (~found_diff_q + 1'b1) : found_diff_q;
+          state_q      <= ST_LOCK_SAME;
         end
 
-        ST_LOCK3: begin
-          same_frame_q <= fly_valid_q && (found_abs_q < half_len);
-          state_q      <= ST_LOCK4;
+        ST_LOCK_SAME: begin
+          same_frame_q <= flywheel_valid_q && (found_dist_q < half_len);
+          state_q      <= ST_LOCK_DECLARE;
         end
 
-        ST_LOCK4: begin
-          state_q      <= ST_TRACK;
-          seq_lock_acq <= 1'b1;
-          miss_q       <= 4'd0;
-          fly_valid_q  <= 1'b1;
-          next_win_q   <= 1'b0;
-          fly_cnt_q    <= {HOLD_W{1'b0}};
-          last_pre_q   <= found_pre_q;
-          next_pre_q   <= found_pre_q + {{(TIME_W-FLEN_W){1'b0}}, frame_len_q};
+        ST_LOCK_DECLARE: begin
+          state_q          <= ST_TRACK;
+          seq_lock_acq     <= 1'b1;
+          miss_q           <= 4'd0;
+          flywheel_valid_q <= 1'b1;
+          next_win_q       <= 1'b0;
+          flywheel_wait_q  <= {HOLD_W{1'b0}};
+          last_pre_q       <= found_pre_q;
+          next_pre_q       <= found_pre_q + {{(TIME_W-FLEN_W){1'b0}}, frame_len_q};
           if (!same_frame_q) begin
             frame_q      <= frame_next_q;
             frame_next_q <= frame_next_q + 1'b1;
@@ -353,9 +353,9 @@ module vz_seq #(
 
         ST_TRACK: begin
           if (!reg_rx_enable) begin
-            state_q       <= ST_IDLE;
-            fly_valid_q   <= 1'b0;
-            seq_lock_lost <= 1'b1;
+            state_q          <= ST_IDLE;
+            flywheel_valid_q <= 1'b0;
+            seq_lock_lost    <= 1'b1;
           end else if (lose_lock) begin
             state_q          <= ST_SEARCH;
             seq_lock_lost    <= 1'b1;
@@ -372,8 +372,8 @@ module vz_seq #(
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign seq_search = searching || (state_q == ST_LOCK1) || (state_q == ST_LOCK2) ||
-                      (state_q == ST_LOCK3) || (state_q == ST_LOCK4);
+  assign seq_search = searching || (state_q == ST_LOCK_DIFF) || (state_q == ST_LOCK_ABS) ||
+                      (state_q == ST_LOCK_SAME) || (state_q == ST_LOCK_DECLARE);
   assign seq_lock   = tracking;
   assign seq_demod  = tracking && demod_q;
   assign seq_frame  = frame_q;

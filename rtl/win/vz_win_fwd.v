@@ -61,11 +61,11 @@ module vz_win_fwd #(
   // ===========================================================================
   // Bound queue
   // ===========================================================================
-  wire              bnd_empty;
-  wire              bnd_full;
-  wire [TIME_W-1:0] bnd_head;
-  wire [1:0]        bnd_count;
-  wire              bnd_pop;
+  wire              bound_empty;
+  wire              bound_full;
+  wire [TIME_W-1:0] bound_head;
+  wire [1:0]        bound_count;
+  wire              bound_pop;
 
   vz_fifo #(
     .DEPTH   (2),
@@ -75,11 +75,11 @@ module vz_win_fwd #(
     .rst_n   (rst_n),
     .wr_en   (bnd_push),
     .wr_data (bnd_time),
-    .full    (bnd_full),
-    .rd_en   (bnd_pop),
-    .rd_data (bnd_head),
-    .empty   (bnd_empty),
-    .count   (bnd_count)
+    .full    (bound_full),
+    .rd_en   (bound_pop),
+    .rd_data (bound_head),
+    .empty   (bound_empty),
+    .count   (bound_count)
   );
 
   // ===========================================================================
@@ -92,33 +92,33 @@ module vz_win_fwd #(
   reg  [1:0]         td_slot_q;
   reg  [SAMPLE_W-1:0] td_i_q;
   reg  [SAMPLE_W-1:0] td_q_q;
-  reg                hit_q;
-  reg                bhit_q;
-  reg                bok_q;
-  reg                hok_q;
+  reg                start_hit_q;
+  reg                bound_hit_q;
+  reg                bound_ready_q;
+  reg                load_idle_q;
 
   wire [TIME_W-1:0] start_diff = in_td_time - pend_start_q;
-  wire [TIME_W-1:0] bound_diff = in_td_time - bnd_head;
+  wire [TIME_W-1:0] bound_diff = in_td_time - bound_head;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      td_valid_q <= 1'b0;
-      td_slot_q  <= 2'd0;
-      td_i_q     <= {SAMPLE_W{1'b0}};
-      td_q_q     <= {SAMPLE_W{1'b0}};
-      hit_q      <= 1'b0;
-      bhit_q     <= 1'b0;
-      bok_q      <= 1'b0;
-      hok_q      <= 1'b0;
+      td_valid_q    <= 1'b0;
+      td_slot_q     <= 2'd0;
+      td_i_q        <= {SAMPLE_W{1'b0}};
+      td_q_q        <= {SAMPLE_W{1'b0}};
+      start_hit_q   <= 1'b0;
+      bound_hit_q   <= 1'b0;
+      bound_ready_q <= 1'b0;
+      load_idle_q   <= 1'b0;
     end else begin
-      td_valid_q <= in_td_valid;
-      td_slot_q  <= in_td_slot;
-      td_i_q     <= in_td_i;
-      td_q_q     <= in_td_q;
-      hit_q      <= ~start_diff[TIME_W-1];
-      bhit_q     <= ~bound_diff[TIME_W-1];
-      bok_q      <= !bnd_empty;
-      hok_q      <= !ld_valid;
+      td_valid_q    <= in_td_valid;
+      td_slot_q     <= in_td_slot;
+      td_i_q        <= in_td_i;
+      td_q_q        <= in_td_q;
+      start_hit_q   <= ~start_diff[TIME_W-1];
+      bound_hit_q   <= ~bound_diff[TIME_W-1];
+      bound_ready_q <= !bound_empty;
+      load_idle_q   <= !ld_valid;
     end
   end
 
@@ -134,9 +134,9 @@ module vz_win_fwd #(
 
   wire frame_first = (td_slot_q == 2'd0);
   wire lock_fall   = lock_q && !seq_lock;
-  // hit_q is stale in the cycle after a load
-  wire start       = frame_first && !active_q && pend_valid && seq_lock && td_valid_q && hit_q &&
-                     hok_q;
+  // start_hit_q is stale in the cycle after a load
+  wire start       = frame_first && !active_q && pend_valid && seq_lock && td_valid_q &&
+                     start_hit_q && load_idle_q;
 
   reg  [1:0] mode_now;
   always @(*) begin
@@ -156,8 +156,9 @@ module vz_win_fwd #(
   wire used_slot = ({30'd0, td_slot_q} < NUM_ANT);
 
   // the comparison is only valid when the head was present a cycle earlier
-  assign bnd_pop  = !bnd_empty && ((frame_first && td_valid_q && bhit_q && bok_q) || !seq_lock);
-  assign pend_seq = pend_desc_q[DESC_SEQ_LSB +: SEQ_W];
+  assign bound_pop = !bound_empty &&
+                     ((frame_first && td_valid_q && bound_hit_q && bound_ready_q) || !seq_lock);
+  assign pend_seq  = pend_desc_q[DESC_SEQ_LSB +: SEQ_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,10 +248,10 @@ module vz_win_fwd #(
         end
       endcase
 
-      win_sym_bound <= bnd_pop && seq_lock;
+      win_sym_bound <= bound_pop && seq_lock;
     end
   end
 
-  wire unused_ok = &{1'b0, bnd_full, bnd_count};
+  wire unused_ok = &{1'b0, bound_full, bound_count};
 
 endmodule
