@@ -143,14 +143,12 @@ error is e = p - L.
 The delay spread d is the ISI end measured from the schedule, moved by the
 prefix-end error only when the schedule is late.
 
-    d = min(L, max(0, i - min(e', 0)))
+    d = min(L, max(0, i - min(e, 0)))
 
-Here e' is the first-step error e - B/2 (see below) for the estimate that
-takes the step, and e for every other estimate. d therefore lies in [0, L],
-and it is never below the ISI end measured from the schedule when that end
-is inside the prefix. An above-threshold run longer than L (a subblock that
-straddles the prefix end still passes at the default threshold) gives
-d = i, not a negative value.
+d therefore lies in [0, L], and it is never below the ISI end measured from
+the schedule when that end is inside the prefix. An above-threshold run
+longer than L (a subblock that straddles the prefix end still passes at the
+default threshold) gives d = i, not a negative value.
 
 Estimates are taken in sequence order while tracking, and each one must arrive
 at least 12 cycles before symbol s + 2 is issued (its issue time is
@@ -159,15 +157,14 @@ from symbol s + 2, whatever the arrival time, so the outcome does not depend on
 the correlator's latency.
 
 **First estimate.** The estimate of a first region moves the schedule in one
-step of e - B/2. The crossing of a single symbol lies on the B/2 grid of the
-positions, so the true prefix end lies between p - B/2 and p, and the step
-takes the early side of that interval. The window offset at the step is then
-placed between i and p - B/2. The step is applied to the first symbol
-(preamble or data) with sequence number s + 2 or later, before its issue time
-is computed. The delay spread d becomes the stored spread, and the no-ISI
+step e. The step is applied to the first symbol (preamble or data) with
+sequence number s + 2 or later, before its issue time is computed. Because
+the schedule moves by the whole of e, the stored spread becomes the ISI end
+measured from the stepped schedule, min(L, max(0, i - e)), and the no-ISI
 state takes ``sbc_est_noisi`` of the estimate. A first estimate without an
 ISI-free position therefore steps from the timing maximum, and demodulation
-starts all the same.
+starts all the same. The report of the first region carries d as for any
+other estimate.
 
 **Epochs.** An epoch starts at the symbol that takes the step, at the preamble
 of a frame whose N, L or B differs from the previous frame, and at a symbol
@@ -223,11 +220,12 @@ Only the prefix end moves the schedule. The window of a symbol starts at
 S + w, where w is the window offset in samples from the scheduled prefix start.
 Its target is the later of L - backoff and the stored spread, limited to 0 to
 L. In the no-ISI state the stored spread comes from the timing maximum, so
-the window starts no earlier than the centre of the best subblock. The backoff is ``reg_win_backoff`` sampled at the issue.
-The window therefore starts at the later of (prefix end - backoff) and the ISI
-end, never past the prefix end. At the first issued symbol, at the symbol that
-takes the step and at the preamble of a frame with a new N, L or B, w takes the
-target at once. Otherwise w moves by at most one sample per symbol towards it.
+the window starts no earlier than the centre of the best subblock. The backoff
+is ``reg_win_backoff`` sampled at the issue. The window therefore starts at
+the later of (prefix end - backoff) and the ISI end, never past the prefix
+end. At the first issued symbol, at the symbol that takes the step and at the
+preamble of a frame with a new N, L or B, w takes the target at once.
+Otherwise w moves by at most one sample per symbol towards it.
 
 Example: N 1,024, delay spread 128, backoff 32. With L 256 the window offset
 is 224. When L changes to 144 the offset becomes max(112, 128) = 128 at the new
