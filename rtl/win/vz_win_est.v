@@ -156,11 +156,11 @@ module vz_win_est (
   // ISI-free run, prefix-end errors and delay spread
   reg  [OFS_W-1:0]   isi_used_q;
   reg  [OFS_W-1:0]   end_used_q;
-  reg  [OFS_W-1:0]   l_plus_half_q;
   reg  [OFS_W-1:0]   err_q;
-  reg  [OFS_W-1:0]   err_first_q;
   reg  [OFS_W-1:0]   spread_raw_q;
   reg  [OFS_W-1:0]   spread_q;
+  reg  [OFS_W-1:0]   stepped_raw_q;
+  reg  [OFS_W-1:0]   stepped_q;
 
   // averaging span and decision
   reg  [1:0]         move_own_q;
@@ -205,9 +205,9 @@ module vz_win_est (
 
   // Only a schedule that is late shifts the ISI end, so the spread is never
   // below the ISI end measured from the schedule.
-  wire [OFS_W-1:0] err_spread = first_step_q ? err_first_q : err_q;
-  wire [OFS_W-1:0] isi_shift  = err_spread[OFS_W-1] ? err_spread : {OFS_W{1'b0}};
+  wire [OFS_W-1:0] isi_shift   = err_q[OFS_W-1] ? err_q : {OFS_W{1'b0}};
   wire [OFS_W-1:0] l_minus_raw = held_l_q - spread_raw_q;
+  wire [OFS_W-1:0] l_minus_stepped = held_l_q - stepped_raw_q;
 
   // the rings are indexed by the low sequence bits
   wire             unused_ok  = &{1'b0, iss_seq[SEQ_W-1:5]};
@@ -238,11 +238,11 @@ module vz_win_est (
       held_ok_q      <= 1'b0;
       isi_used_q     <= {OFS_W{1'b0}};
       end_used_q     <= {OFS_W{1'b0}};
-      l_plus_half_q  <= {OFS_W{1'b0}};
       err_q          <= {OFS_W{1'b0}};
-      err_first_q    <= {OFS_W{1'b0}};
       spread_raw_q   <= {OFS_W{1'b0}};
       spread_q       <= {OFS_W{1'b0}};
+      stepped_raw_q  <= {OFS_W{1'b0}};
+      stepped_q      <= {OFS_W{1'b0}};
       move_own_q     <= 2'b00;
       move_out_q     <= 2'b00;
       epoch_age_q    <= {SEQ_W{1'b0}};
@@ -333,7 +333,6 @@ module vz_win_est (
             held_ok_q     <= rec_valid_q[est_seq_q[1:0]] && (rec_seq == est_seq_q);
             isi_used_q    <= est_noisi_q ? (est_max_q + rec_half) : est_isi_q;
             end_used_q    <= est_noisi_q ? (est_max_q + rec_b) : est_end_q;
-            l_plus_half_q <= rec_l + rec_half;
             move_own_q    <= mv_rd_data;
             mv_rd_en      <= 1'b1;
             mv_rd_addr    <= (epoch_age == {{(SEQ_W-5){1'b0}}, m_minus1}) ? epoch_seq[4:0] :
@@ -343,11 +342,8 @@ module vz_win_est (
             state_q       <= ST_ERROR;
           end
 
-          // The first step takes the prefix end half a grid step early, the
-          // side on which a single-symbol crossing is uncertain.
           ST_ERROR: begin
             err_q        <= end_used_q - held_l_q;
-            err_first_q  <= end_used_q - l_plus_half_q;
             first_step_q <= held_first_q && !step_done;
             state_q      <= ST_SPREAD;
           end
@@ -355,6 +351,7 @@ module vz_win_est (
           ST_SPREAD: begin
             move_out_q    <= mv_rd_data;
             spread_raw_q  <= isi_used_q - isi_shift;
+            stepped_raw_q <= isi_used_q - err_q;
             usable_q      <= step_done && !epoch_age_q[SEQ_W-1] &&
                              (epoch_age_q >= {{(SEQ_W-5){1'b0}}, m_minus1});
             fill_q        <= (epoch_age_q == {{(SEQ_W-5){1'b0}}, m_minus1});
@@ -369,6 +366,8 @@ module vz_win_est (
           ST_LIMIT: begin
             spread_q     <= spread_raw_q[OFS_W-1] ? {OFS_W{1'b0}} :
                             l_minus_raw[OFS_W-1]  ? held_l_q      : spread_raw_q;
+            stepped_q    <= stepped_raw_q[OFS_W-1]   ? {OFS_W{1'b0}} :
+                            l_minus_stepped[OFS_W-1] ? held_l_q      : stepped_raw_q;
             span_w_new_q <= fill_q ? move_out_x : (span_w_q + move_own_x - move_out_x);
             state_q      <= ST_SPAN;
           end
@@ -396,9 +395,9 @@ module vz_win_est (
               win_rpt_demod  <= held_demod_q;
               if (first_step_q) begin
                 step_wr     <= 1'b1;
-                step_val    <= err_first_q;
+                step_val    <= err_q;
                 step_min    <= est_seq_q + {{(SEQ_W-2){1'b0}}, 2'd2};
-                step_spread <= spread_q;
+                step_spread <= stepped_q;
                 step_noisi  <= est_noisi_q;
               end
               if (usable_q) begin
