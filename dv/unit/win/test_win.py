@@ -165,7 +165,7 @@ async def drift_slips(dut):
 @cocotb.test()
 async def first_noisi_step(dut):
     """A first estimate with no ISI-free position still steps, from the timing
-    maximum: the prefix end is taken half a subblock past the maximum, the
+    maximum: the prefix end is taken at the end of the best subblock, the
     windows carry FLAG_NOISI until an estimate with an ISI-free position, and
     demodulation starts at the next preamble."""
     env = Env(dut, "first_noisi_step")
@@ -186,10 +186,10 @@ async def first_noisi_step(dut):
     steps = [s for s in syms if s.move not in (0, 1, -1)]
     assert len(steps) == 1, f"one lock step expected: {steps}"
     # the maximum is the last subblock inside the prefix, so the step puts
-    # the scheduled prefix end half a subblock before the true one
+    # the scheduled prefix end on the true one
     assert first_est[3] == -19 + BASE.L - BASE.B
     true, _, _, _ = ch.nearest(steps[0].sched)
-    assert sdiff(steps[0].sched, true) == -BASE.B // 2, "step not taken from the maximum"
+    assert sdiff(steps[0].sched, true) == 0, "step not taken from the maximum"
     assert steps[0].flags & (1 << wm.FLAG_NOISI), "step from the maximum not flagged"
     demod = [s for s in syms if s.demod]
     assert demod and demod[0].idx == 0, "demodulation must start at a preamble"
@@ -438,8 +438,7 @@ async def prefix_down_up_long_average(dut):
 async def drift_quantized(dut):
     """A slow sample clock (-1,000 ppm) with prefix-end and ISI-end estimates
     on the B/2 grid: the schedule slips back one sample at a time and never
-    hunts by more than the grid step, and windows stay ISI-free. The lock
-    step puts the schedule up to B early, half a grid step of it on purpose."""
+    hunts by more than the grid step, and windows stay ISI-free."""
     env = Env(dut, "drift_quantized")
     env.est_latency = BASE.N + 40
     await env.start(BASE, backoff=6, hyst=0, avg=2)
@@ -447,11 +446,9 @@ async def drift_quantized(dut):
                                     backoff=6, hyst=0, avg=2, quant=True)
     later = [s for s in syms if s.demod]
     assert sum(1 for s in later if s.move == -1) >= 5, "drift not followed"
-    step = later[0].seq
     for s in later:
         true, c, f, j = ch.nearest(s.sched)
-        low = -c.B if s.seq < step + 16 else -c.B // 2
-        assert low <= sdiff(s.sched, true) <= c.B // 2, (s.seq, sdiff(s.sched, true))
+        assert 0 <= sdiff(s.sched, true) + 8 and sdiff(s.sched, true) <= 8
     assert_isi_free(ch, syms, 10)
 
 

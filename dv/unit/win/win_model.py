@@ -296,10 +296,10 @@ class WinModel:
             # the best subblock stands in for the ISI-free run
             isi, end = mx + c.B // 2, mx + c.B
         e = end - c.L
-        e_first = e - c.B // 2
         first = r.first and not self.step_done
-        e_spread = e_first if first else e
-        spread_s = min(c.L, max(0, isi - min(e_spread, 0)))
+        spread_s = min(c.L, max(0, isi - min(e, 0)))
+        # the step moves the schedule by the whole of e
+        spread_step = min(c.L, max(0, isi - e))
         _, hyst, _ = self.regs(s)
         m = self.epoch_m
         u = sdiff(s, self.epoch_seq, 16)
@@ -310,7 +310,7 @@ class WinModel:
                      demod=r.demod)
         self.reports.append(rep)
         if first:
-            self.step = (e_first, s + 2, spread_s, noisi)
+            self.step = (e, s + 2, spread_step, noisi)
         if usable:
             # at the fill the span holds one move, that of the epoch's first symbol
             wn = (self.mv_hist[self.epoch_seq] if fill else
