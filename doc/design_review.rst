@@ -174,7 +174,8 @@ Findings from the Top-Level Tests
 =================================
 
 The top-level tests found the cases below in window control after the units
-had passed their own tests. Each was fixed in the specification and the RTL.
+had passed their own tests. TR2, TR4 and TR5 were fixed in the specification
+and the RTL. TR3 is open, although its test passes.
 
 .. list-table::
    :header-rows: 1
@@ -202,10 +203,16 @@ had passed their own tests. Each was fixed in the specification and the RTL.
        12 samples late, so the first demodulated windows start up to 4
        samples past the prefix end.
      - high
-     - The lock step takes the prefix end half a grid step early, so the
-       first window lies between the measured ISI end and the early side of
-       the crossing interval.
-     - win ``track_basic`` and ``drift_quantized``, top ``acquisition_from_search``
+     - Open. Two fixes were measured and not taken. Stepping the schedule
+       half a grid step early leaves it there inside the grid's dead band,
+       and giving the step symbol's window B/2 more backoff until the
+       schedule can move places the first frame's windows 16 samples from
+       the body. Both make ``hard_decisions_all_modulations`` decide 12 to
+       13 of 30,520 bits wrongly at 1024-QAM, a test that passes with the
+       window 8 samples from the body. The test case passes since the first
+       region is the first data symbol (TR5), whose crossing lands 4 samples
+       late, but the margin is not held by design.
+     - top ``acquisition_from_search``
    * - TR4
      - N 256, L 8, 5 dB. No position reaches the default threshold, the first
        estimate never steps, and no frame is demodulated.
