@@ -225,7 +225,8 @@ is ``reg_win_backoff`` sampled at the issue. The window therefore starts at
 the later of (prefix end - backoff) and the ISI end, never past the prefix
 end. At the first issued symbol, at the symbol that takes the step and at the
 preamble of a frame with a new N, L or B, w takes the target at once.
-Otherwise w moves by at most one sample per symbol towards it.
+Otherwise w moves by at most one sample per symbol towards it (see Move Field
+for a symbol whose schedule moves back).
 
 Example: N 1,024, delay spread 128, backoff 32. With L 256 the window offset
 is 224. When L changes to 144 the offset becomes max(112, 128) = 128 at the new
@@ -242,7 +243,9 @@ The move field of symbol q is the change of window start from the previous
 issued symbol beyond the nominal spacing: the step or schedule move applied to
 q plus w(q) - w(q-1), saturated to -128 to +127. It is 0 for the first symbol
 after lock. Within a frame it is at most one sample for the schedule plus one
-for the offset. At a frame with a new N, L or B it carries the whole offset
+for the offset, and never below -1, because the offset does not move back in
+a symbol whose schedule moves back. Window starts within a frame are
+therefore at least N + L - 1 groups apart, as the FFT requires. At a frame with a new N, L or B it carries the whole offset
 change (saturated), and the channel estimator reinitializes from that preamble.
 
 Demodulation
