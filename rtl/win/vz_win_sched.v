@@ -575,9 +575,13 @@ module vz_win_sched #(
             state_q  <= ST_OFFSET;
           end
 
+          // The offset does not step back together with the schedule, so the
+          // window starts stay at least N + L - 1 groups apart for the FFT.
           ST_OFFSET: begin
             if (offset_jump_q || target_minus_offset == {OFS_W{1'b0}})
               offset_q <= target_q;
+            else if (target_minus_offset[OFS_W-1] && sched_move_q == 2'b11)
+              offset_q <= offset_prev_q;
             else if (target_minus_offset[OFS_W-1])
               offset_q <= offset_prev_q - 1'b1;
             else
