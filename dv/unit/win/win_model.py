@@ -259,6 +259,9 @@ class WinModel:
         jump = step_hit or cfg_epoch or self.lock_first
         if jump or wt == self.w_prev:
             w = wt
+        elif wt < self.w_prev and smv == -1:
+            # never back together with the schedule (FFT window spacing)
+            w = self.w_prev
         else:
             w = self.w_prev + (1 if wt > self.w_prev else -1)
         ext = widen if first else 0
