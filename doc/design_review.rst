@@ -174,8 +174,8 @@ Findings from the Top-Level Tests
 =================================
 
 The top-level tests found the cases below in window control after the units
-had passed their own tests. TR2, TR4 and TR5 were fixed in the specification
-and the RTL. TR3 is open, although its test passes.
+had passed their own tests. TR2, TR4, TR5 and TR6 were fixed in the
+specification and the RTL. TR3 is open, although its test passes.
 
 .. list-table::
    :header-rows: 1
@@ -234,3 +234,13 @@ and the RTL. TR3 is open, although its test passes.
        decided at its preamble's issue. With K = 1 two frames are still
        skipped (a known issue).
      - win ``track_basic`` and ``lock_scan_crossing``, top ``evm_n4096``
+   * - TR6
+     - N 256, L 8, flat channel. With the spread measured from the schedule
+       the window offset slews by one sample as the crossing moves on the
+       grid, and a backward schedule move in the same symbol brought two
+       window starts 262 pushes apart, below the FFT's minimum of 263
+       (``throughput_decoder_stalls``, assertion ``a_window_spacing``).
+     - high
+     - The offset does not move back in a symbol whose schedule moves back,
+       so window starts within a frame stay at least N + L - 1 groups apart.
+     - top ``throughput_decoder_stalls``
