@@ -69,3 +69,201 @@ bind vz_report vz_report_sva u_vz_report_sva (
   .running       (running),
   .beat          (beat)
 );
+
+// =============================================================================
+// Join order
+// =============================================================================
+
+// The checker queues every half taken and every report sent, so each emitted
+// half is compared with the oldest one taken and each packet with the oldest
+// report kept. Checking stops at a soft reset request until rst_n, because
+// the close-out discards reports on purpose.
+module vz_report_order_sva (
+  input wire        clk,
+  input wire        rst_n,
+  input wire        reg_srst_req,
+  input wire        running,
+  input wire        early_push,
+  input wire        early_lost,
+  input wire [91:0] win_rpt_desc,
+  input wire        win_rpt_demod,
+  input wire        emit,
+  input wire        out_full,
+  input wire [91:0] head_desc,
+  input wire        head_demod,
+  input wire        ce_snr_valid,
+  input wire [15:0] ce_snr_seq,
+  input wire [15:0] ce_snr,
+  input wire        rp_tvalid,
+  input wire        rp_tready,
+  input wire [63:0] rp_tdata,
+  input wire        rp_abort,
+  input wire        rp_tlast,
+  input wire        rp_drop
+);
+
+  `include "vz_defs.vh"
+  `include "vz_desc.vh"
+  `include "vz_stream.vh"
+
+  localparam SNR_W = `VZ_SNR_W;
+  localparam Q_A   = 6;
+  localparam Q_N   = 1 << Q_A;
+  localparam KEY_W = SEQ_W + TAG_W + DESC_FLAG_W + 1;
+
+  // flags compared on every report, all but the FFT saturation flag
+  localparam [DESC_FLAG_W-1:0] FLAG_MASK = ~(8'd1 << FLAG_FFT_SAT);
+
+  function automatic [KEY_W-1:0] half_key(input [91:0] desc, input demod);
+    half_key = {desc[DESC_SEQ_LSB +: SEQ_W], desc[DESC_TAG_LSB +: TAG_W],
+                desc[DESC_FLAG_LSB +: DESC_FLAG_W] & FLAG_MASK, demod};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checking window
+  // ---------------------------------------------------------------------------
+  reg srst_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      srst_seen <= 1'b0;
+    else if (reg_srst_req)
+      srst_seen <= 1'b1;
+  end
+
+  wire off = !rst_n || srst_seen || reg_srst_req;
+
+  // ---------------------------------------------------------------------------
+  // Halves taken, reports kept and SNRs given
+  // ---------------------------------------------------------------------------
+  reg [KEY_W-1:0] half_q   [0:Q_N-1];
+  reg [KEY_W-1:0] rpt_q    [0:Q_N-1];
+  reg             rpt_ok_q [0:Q_N-1];
+  reg [SNR_W-1:0] rpt_snr_q [0:Q_N-1];
+  reg [Q_A:0]     half_wr;
+  reg [Q_A:0]     half_rd;
+  reg [Q_A:0]     rpt_wr;
+  reg [Q_A:0]     rpt_rd;
+  reg [1:0]       beat;
+  reg             pkt_ok;
+  reg             drop_due;
+
+  // last SNR given for each of the 256 latest sequence numbers
+  reg             snr_known [0:255];
+  reg [SEQ_W-1:0] snr_seq   [0:255];
+  reg [SNR_W-1:0] snr_value [0:255];
+
+  wire [KEY_W-1:0] head_key   = half_key(head_desc, head_demod);
+  wire [KEY_W-1:0] half_front = half_q[half_rd[Q_A-1:0]];
+  wire [KEY_W-1:0] rpt_front  = rpt_q[rpt_rd[Q_A-1:0]];
+  wire [SEQ_W-1:0] head_seq   = head_desc[DESC_SEQ_LSB +: SEQ_W];
+  wire             head_ok    = rp_tdata[RPD_SNROK_BIT];
+  wire [KEY_W-1:0] out_key    = {rp_tdata[RPD_SEQ_LSB +: SEQ_W], rp_tdata[RPD_TAG_LSB +: TAG_W],
+                                 rp_tdata[RPD_FLAG_LSB +: DESC_FLAG_W] & FLAG_MASK,
+                                 rp_tdata[RPD_DEMOD_BIT]};
+  wire             take       = rp_tvalid && rp_tready && !rp_abort;
+  wire             half_empty = half_wr == half_rd;
+  wire             rpt_empty  = rpt_wr == rpt_rd;
+
+  // SNR the joiner owes the emitted half, if any
+  wire [7:0]       head_index = head_seq[7:0];
+  wire             snr_due    = snr_known[head_index] && snr_seq[head_index] == head_seq;
+
+  integer n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_wr  <= {(Q_A+1){1'b0}};
+      half_rd  <= {(Q_A+1){1'b0}};
+      rpt_wr   <= {(Q_A+1){1'b0}};
+      rpt_rd   <= {(Q_A+1){1'b0}};
+      beat     <= 2'd0;
+      pkt_ok   <= 1'b0;
+      drop_due <= 1'b0;
+      for (n = 0; n < 256; n = n + 1)
+        snr_known[n] <= 1'b0;
+    end else begin
+      drop_due <= (emit && out_full) || early_lost;
+      if (early_push) begin
+        half_q[half_wr[Q_A-1:0]] <= half_key(win_rpt_desc, win_rpt_demod);
+        half_wr <= half_wr + 1'b1;
+      end
+      if (emit && !half_empty)
+        half_rd <= half_rd + 1'b1;
+      if (emit && !out_full) begin
+        rpt_q[rpt_wr[Q_A-1:0]]     <= head_key;
+        rpt_ok_q[rpt_wr[Q_A-1:0]]  <= snr_due && head_demod;
+        rpt_snr_q[rpt_wr[Q_A-1:0]] <= snr_value[head_index];
+        rpt_wr <= rpt_wr + 1'b1;
+      end
+      if (ce_snr_valid && running) begin
+        snr_known[ce_snr_seq[7:0]] <= 1'b1;
+        snr_seq[ce_snr_seq[7:0]]   <= ce_snr_seq;
+        snr_value[ce_snr_seq[7:0]] <= ce_snr;
+      end
+      if (take) begin
+        beat <= rp_tlast ? 2'd0 : beat + 2'd1;
+        if (beat == 2'd0)
+          pkt_ok <= head_ok;
+        if (rp_tlast && !rpt_empty)
+          rpt_rd <= rpt_rd + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  // halves are joined in the order they were taken, each once
+  a_emit_taken: assert property (@(posedge clk) disable iff (off)
+    emit |-> !half_empty);
+  a_emit_order: assert property (@(posedge clk) disable iff (off)
+    (emit && !half_empty) |-> head_key == half_front);
+
+  // packets follow the kept reports in order, with their own fields
+  a_packet_kept: assert property (@(posedge clk) disable iff (off)
+    (rp_tvalid && !rp_abort) |-> !rpt_empty);
+  a_packet_order: assert property (@(posedge clk) disable iff (off)
+    (rp_tvalid && !rp_abort && beat == 2'd0 && !rpt_empty) |-> out_key == rpt_front);
+  a_packet_last: assert property (@(posedge clk) disable iff (off)
+    (rp_tvalid && !rp_abort) |-> rp_tlast == (beat == 2'd2));
+
+  // an SNR is reported only with a demodulated half, and it is the latest one
+  // given for that sequence number before the join
+  a_snr_owed: assert property (@(posedge clk) disable iff (off)
+    (rp_tvalid && !rp_abort && beat == 2'd0 && !rpt_empty && head_ok) |->
+      rpt_ok_q[rpt_rd[Q_A-1:0]]);
+  a_snr_value: assert property (@(posedge clk) disable iff (off)
+    (rp_tvalid && !rp_abort && beat == 2'd1 && !rpt_empty) |->
+      rp_tdata[RPD_SNR_LSB +: SNR_W] ==
+      (pkt_ok ? rpt_snr_q[rpt_rd[Q_A-1:0]] : {SNR_W{1'b0}}));
+
+  // every report lost is signalled
+  a_drop_signalled: assert property (@(posedge clk) disable iff (off)
+    drop_due |-> rp_drop);
+
+endmodule
+
+bind vz_report vz_report_order_sva u_vz_report_order_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .reg_srst_req  (reg_srst_req),
+  .running       (running),
+  .early_push    (early_push),
+  .early_lost    (early_lost),
+  .win_rpt_desc  (win_rpt_desc),
+  .win_rpt_demod (win_rpt_demod),
+  .emit          (emit),
+  .out_full      (out_full),
+  .head_desc     (early_head[EH_DESC +: DESC_W]),
+  .head_demod    (head_demod),
+  .ce_snr_valid  (ce_snr_valid),
+  .ce_snr_seq    (ce_snr_seq),
+  .ce_snr        (ce_snr),
+  .rp_tvalid     (rp_tvalid),
+  .rp_tready     (rp_tready),
+  .rp_tdata      (rp_tdata),
+  .rp_abort      (rp_tuser[RPU_ABORT_BIT]),
+  .rp_tlast      (rp_tlast),
+  .rp_drop       (rp_drop)
+);
