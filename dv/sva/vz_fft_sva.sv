@@ -213,3 +213,111 @@ bind vz_fft_delay_sp vz_fft_delay_sp_sva u_vz_fft_delay_sp_sva (
   .rd_group (rd_group),
   .wr_pend  (wr_pend)
 );
+
+// -----------------------------------------------------------------------------
+// Descriptor order from windows to symbols
+// -----------------------------------------------------------------------------
+// The checker queues the descriptor of every complete window, with the abort
+// flag ORed over the window, and compares each output symbol with the oldest
+// one queued. A reset empties the queue, as it does the FFT.
+module vz_fft_order_sva #(
+  parameter NUM_ANT = 4
+) (
+  input wire        clk,
+  input wire        rst_n,
+  input wire        win_push,
+  input wire        win_valid,
+  input wire        win_sos,
+  input wire [1:0]  win_slot,
+  input wire [2:0]  win_ncode,
+  input wire [91:0] win_desc,
+  input wire        fft_valid,
+  input wire        fft_sos,
+  input wire [91:0] fft_desc
+);
+
+  `include "vz_defs.vh"
+  `include "vz_desc.vh"
+
+  localparam Q_A   = 6;
+  localparam Q_N   = 1 << Q_A;
+  localparam KEY_W = SEQ_W + FRAME_W + SYMIDX_W + TAG_W + 1;
+
+  function automatic [KEY_W-1:0] desc_key(input [91:0] desc, input abort);
+    desc_key = {desc[DESC_SEQ_LSB +: SEQ_W], desc[DESC_FRAME_LSB +: FRAME_W],
+                desc[DESC_SYM_LSB +: SYMIDX_W], desc[DESC_TAG_LSB +: TAG_W], abort};
+  endfunction
+
+  reg [KEY_W-1:0] desc_q [0:Q_N-1];
+  reg [Q_A:0]     q_wr;
+  reg [Q_A:0]     q_rd;
+  reg             in_window;
+  reg [12:0]      groups;
+  reg [12:0]      size;
+  reg [91:0]      window_desc;
+  reg             window_abort;
+
+  wire win_abort   = win_desc[DESC_FLAG_LSB + FLAG_ABORT];
+  wire group_start = win_push && win_valid && win_slot == 2'd0;
+  wire window_end  = win_push && win_valid && win_slot == NUM_ANT - 1 &&
+                     in_window && groups == size;
+  wire abort_now   = window_abort || (win_push && win_valid && win_abort);
+  wire q_empty     = q_wr == q_rd;
+  wire out_start   = fft_valid && fft_sos;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_wr         <= {(Q_A+1){1'b0}};
+      q_rd         <= {(Q_A+1){1'b0}};
+      in_window    <= 1'b0;
+      groups       <= 13'd0;
+      size         <= 13'd0;
+      window_abort <= 1'b0;
+    end else begin
+      if (group_start && win_sos) begin
+        in_window    <= 1'b1;
+        groups       <= 13'd1;
+        size         <= 13'd256 << win_ncode;
+        window_desc  <= win_desc;
+        window_abort <= win_abort;
+      end else begin
+        if (group_start && in_window)
+          groups <= groups + 13'd1;
+        if (win_push && win_valid && in_window)
+          window_abort <= abort_now;
+        if (window_end)
+          in_window <= 1'b0;
+      end
+      if (window_end) begin
+        desc_q[q_wr[Q_A-1:0]] <= desc_key(window_desc, abort_now);
+        q_wr <= q_wr + 1'b1;
+      end
+      if (out_start && !q_empty)
+        q_rd <= q_rd + 1'b1;
+    end
+  end
+
+  // every symbol out belongs to the oldest complete window not yet sent
+  a_symbol_owed: assert property (@(posedge clk) disable iff (!rst_n)
+    out_start |-> !q_empty);
+  a_symbol_order: assert property (@(posedge clk) disable iff (!rst_n)
+    (out_start && !q_empty) |-> desc_key(fft_desc, fft_desc[DESC_FLAG_LSB + FLAG_ABORT]) ==
+                                desc_q[q_rd[Q_A-1:0]]);
+
+endmodule
+
+bind vz_fft vz_fft_order_sva #(
+  .NUM_ANT   (NUM_ANT)
+) u_vz_fft_order_sva (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .win_push  (win_push),
+  .win_valid (win_valid),
+  .win_sos   (win_sos),
+  .win_slot  (win_slot),
+  .win_ncode (win_ncode),
+  .win_desc  (win_desc),
+  .fft_valid (fft_valid),
+  .fft_sos   (fft_sos),
+  .fft_desc  (fft_desc)
+);
