@@ -77,6 +77,12 @@ module vz_obuf_formal #(
 
   reg  [CNT_W-1:0]    in_count;
 
+`ifdef VZ_FORMAL_SHORT
+  // lengths of the short stand-in for vz_obuf_beats
+  always @* begin
+    in_count = (in_symidx[1:0] == 2'd3) ? 12'd2 : 12'd2 + {10'd0, in_symidx[1:0]};
+  end
+`else
   always @* begin
     case ({in_ncode, in_dcode, in_phase[1:0]})
       {NCODE_256, DCODE_6,  2'd0}: in_count = 12'd174;
@@ -127,6 +133,7 @@ module vz_obuf_formal #(
       default:                     in_count = 12'd3190;
     endcase
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Reset at the start
@@ -312,6 +319,25 @@ module vz_obuf_formal #(
       out_took_last <= out_take && sb_tlast;
     end
   end
+
+`ifdef VZ_FORMAL_SHORT
+  // whole symbols delivered since reset, for the depth cover
+  reg [2:0] out_symbols;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      out_symbols <= 3'd0;
+    else if (out_take && sb_tlast && out_symbols != 3'd7)
+      out_symbols <= out_symbols + 3'd1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_one_symbol: cover (out_symbols == 3'd1);
+      c_two_symbols: cover (out_symbols == 3'd2);
+    end
+  end
+`endif
 
   // AXI4-Stream hold state
   reg                  hold;

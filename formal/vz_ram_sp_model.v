@@ -19,8 +19,26 @@ module vz_ram_sp #(
   output wire [WIDTH-1:0]  rd_data
 );
 
-  reg [WIDTH-1:0] mem [0:DEPTH-1];
+`ifdef VZ_FORMAL_RAM_ROWS
+  // A bounded proof that never gets past the first rows after a reset can
+  // keep only those rows. Any access beyond them fails the proof.
+  localparam ROWS   = `VZ_FORMAL_RAM_ROWS;
+`else
+  localparam ROWS   = DEPTH;
+`endif
+  localparam ROW_W  = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  reg [WIDTH-1:0] mem [0:ROWS-1];
   reg [WIDTH-1:0] rd_data_q;
+  wire [ROW_W-1:0] row = addr[ROW_W-1:0];
+
+`ifdef VZ_FORMAL_RAM_ROWS
+  always @(posedge clk) begin
+    if (en) begin
+      a_ram_rows: assert (addr < ROWS);
+    end
+  end
+`endif
 
 `ifdef VZ_FORMAL_FREE_RAM
   // Every read returns an arbitrary word, for proofs that must hold whatever
@@ -33,9 +51,9 @@ module vz_ram_sp #(
   always @(posedge clk) begin
     if (en) begin
       if (wr_en)
-        mem[addr] <= wr_data;
+        mem[row] <= wr_data;
       else
-        rd_data_q <= mem[addr];
+        rd_data_q <= mem[row];
     end
   end
 `endif
