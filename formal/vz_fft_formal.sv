@@ -24,9 +24,15 @@ module vz_fft_formal #(
   `include "vz_defs.vh"
   `include "vz_desc.vh"
 
-  localparam NMAX    = 1 << LOG2_NMAX;
-  localparam GROUP_W = LOG2_NMAX + 1;
-  localparam SPACE_W = $clog2(SPACING + 1);
+  localparam NMAX        = 1 << LOG2_NMAX;
+  localparam ADDR_W      = LOG2_NMAX + 1;
+  localparam GROUP_W     = LOG2_NMAX + 1;
+  localparam SPACE_W     = $clog2(SPACING + 1);
+
+  // descriptor FIFO depth as vz_fft sets it
+  localparam PIPE_GROUPS = (1 + 3 * LOG2_NMAX + 8 * 5 + 9 + 3) / 4;
+  localparam DESC_DEPTH  = (2 * NMAX + PIPE_GROUPS + 262) / 263 + 1;
+  localparam DESC_AW     = $clog2(DESC_DEPTH);
 
   // colours in the two low bits of the sequence number
   localparam [1:0] COLOUR_BEFORE  = 2'b00;
@@ -159,6 +165,9 @@ module vz_fft_formal #(
     if (group_start && in_window) begin
       assume (win_valid);
     end
+    if (group_start && win_valid && !win_sos) begin
+      assume (in_window);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -225,6 +234,12 @@ module vz_fft_formal #(
     end
   end
 
+  // descriptor FIFO ports
+  wire              desc_push  = u_dut.desc_push;
+  wire              desc_pop   = u_dut.desc_pop;
+  wire              desc_full  = u_dut.desc_full;
+  wire              desc_empty = u_dut.desc_empty;
+
   // symbols sent since reset, for the depth cover
   reg [1:0] out_symbols;
 
@@ -242,13 +257,271 @@ module vz_fft_formal #(
   end
 
   // ---------------------------------------------------------------------------
+  // Invariants for k-induction
+  // ---------------------------------------------------------------------------
+  // Descriptors are held, oldest first, as the symbol being sent, the FIFO
+  // entries, the descriptor due to be pushed and the open window. The read
+  // side of the reorder is END_LAT cycles behind the window logic, because the
+  // stand-ins delay the control by whole cycles.
+  wire [ADDR_W-1:0]  wr_count   = u_dut.u_reorder.wr_count;
+  wire [ADDR_W-1:0]  rd_count   = u_dut.u_reorder.rd_count;
+  wire [ADDR_W-1:0]  head_first = u_dut.u_reorder.head_first;
+  wire [ADDR_W-1:0]  sym_first  = u_dut.u_reorder.sym_first;
+  wire [4:0]         gtok_d     = u_dut.u_reorder.gtok_d;
+  wire [DESC_AW:0]   desc_count = u_dut.u_desc_fifo.count;
+  wire [DESC_AW-1:0] desc_rd    = u_dut.u_desc_fifo.g_flops.rd_ptr;
+  wire [DESC_AW-1:0] desc_wr    = u_dut.u_desc_fifo.g_flops.wr_ptr;
+  wire [DESC_AW-1:0] desc_next  = (desc_rd == DESC_DEPTH - 1) ? {DESC_AW{1'b0}} : desc_rd + 1'b1;
+  wire [1:0]         rq_count   = u_dut.u_reorder.u_rq.count;
+  wire               rq_rd      = u_dut.u_reorder.u_rq.g_flops.rd_ptr;
+  wire               rq_wr      = u_dut.u_reorder.u_rq.g_flops.wr_ptr;
+  wire [DESC_W-1:0]  fifo_word0 = u_dut.u_desc_fifo.g_flops.mem[desc_rd];
+  wire [DESC_W-1:0]  fifo_word1 = u_dut.u_desc_fifo.g_flops.mem[desc_next];
+  wire [DESC_W-1:0]  push_word  = u_dut.desc_entry;
+  wire               win_open   = u_dut.win_open;
+  wire [DESC_W-1:0]  hold_word  = u_dut.win_hold;
+  wire               hold_abort = u_dut.win_hold[DESC_FLAG_LSB + FLAG_ABORT] | u_dut.win_abort;
+  wire [DESC_W-1:0]  read_word  = u_dut.u_reorder.desc_r1;
+
+  // The last push of a window reaches the read queue END_LAT cycles later,
+  // through the input register, the stage stand-ins, the twiddle stages and
+  // rq_push. The history registers keep the window state over that time.
+  localparam TWIDDLES = (LOG2_NMAX - 1) / 2;
+  localparam END_LAT  = 2 + 3 * LOG2_NMAX + 8 * TWIDDLES;
+
+  reg                 last_group;
+  reg [END_LAT-1:0]   end_d;
+  reg [LOG2_NMAX-1:0] pos_d   [0:END_LAT-1];
+  reg                 open_d  [0:END_LAT-1];
+  reg                 valid_d [0:END_LAT-1];
+  reg                 last_d  [0:END_LAT-1];
+  reg [4:0]           in_transit;
+  integer             k;
+
+  wire window_end = win_push && win_slot == NUM_ANT[1:0] - 2'd1 && last_group;
+
+  always @* begin
+    in_transit = 5'd0;
+    for (k = 1; k < END_LAT; k = k + 1)
+      in_transit = in_transit + {4'd0, end_d[k]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_group <= 1'b0;
+      end_d      <= {END_LAT{1'b0}};
+    end else begin
+      if (group_start && win_valid && in_window && groups == NMAX[GROUP_W-1:0] - 1'b1)
+        last_group <= 1'b1;
+      else if (window_end)
+        last_group <= 1'b0;
+      end_d <= {end_d[END_LAT-2:0], window_end};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < END_LAT; k = k + 1) begin
+        pos_d[k]   <= {LOG2_NMAX{1'b0}};
+        open_d[k]  <= 1'b0;
+        valid_d[k] <= 1'b0;
+        last_d[k]  <= 1'b0;
+      end
+    end else begin
+      pos_d[0]   <= u_dut.win_pos;
+      open_d[0]  <= u_dut.win_open;
+      valid_d[0] <= group_valid;
+      last_d[0]  <= u_dut.win_last;
+      for (k = 1; k < END_LAT; k = k + 1) begin
+        pos_d[k]   <= pos_d[k-1];
+        open_d[k]  <= open_d[k-1];
+        valid_d[k] <= valid_d[k-1];
+        last_d[k]  <= last_d[k-1];
+      end
+    end
+  end
+
+  // A popped descriptor leaves with its first item seven cycles later.
+  localparam POP_LAT = 3'd6;
+
+  reg       out_pending;
+  reg [1:0] pop_colour;
+  reg [2:0] pop_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_pending <= 1'b0;
+      pop_colour  <= COLOUR_BEFORE;
+      pop_age     <= 3'd7;
+    end else begin
+      if (desc_pop)
+        pop_age <= 3'd0;
+      else if (pop_age != 3'd7)
+        pop_age <= pop_age + 3'd1;
+      if (desc_pop) begin
+        out_pending <= 1'b1;
+        pop_colour  <= u_dut.desc_head[DESC_SEQ_LSB +: 2];
+      end else if (out_start) begin
+        out_pending <= 1'b0;
+      end
+    end
+  end
+
+  function automatic watched_ok(input [DESC_W-1:0] word, input abort);
+    watched_ok = word[DESC_SEQ_LSB +: SEQ_W] == w_seq &&
+                 word[DESC_TAG_LSB +: TAG_W] == w_tag && abort == w_abort;
+  endfunction
+
+  reg       held_sorted;
+  reg       held_watched;
+  reg       held_after;
+  reg       held_fields;
+  reg [1:0] held_last;
+  reg [1:0] held_colour [0:4];
+  reg       held_valid  [0:4];
+  reg       held_match  [0:4];
+  integer   i;
+
+  always @* begin
+    held_valid[0]  = out_pending;
+    held_colour[0] = pop_colour;
+    held_match[0]  = watched_ok(read_word, read_word[DESC_FLAG_LSB + FLAG_ABORT]);
+    held_valid[1]  = desc_count != 0;
+    held_colour[1] = fifo_word0[DESC_SEQ_LSB +: 2];
+    held_match[1]  = watched_ok(fifo_word0, fifo_word0[DESC_FLAG_LSB + FLAG_ABORT]);
+    held_valid[2]  = desc_count == 2;
+    held_colour[2] = fifo_word1[DESC_SEQ_LSB +: 2];
+    held_match[2]  = watched_ok(fifo_word1, fifo_word1[DESC_FLAG_LSB + FLAG_ABORT]);
+    held_valid[3]  = desc_push;
+    held_colour[3] = push_word[DESC_SEQ_LSB +: 2];
+    held_match[3]  = watched_ok(push_word, push_word[DESC_FLAG_LSB + FLAG_ABORT]);
+    held_valid[4]  = win_open;
+    held_colour[4] = hold_word[DESC_SEQ_LSB +: 2];
+    held_match[4]  = hold_word[DESC_SEQ_LSB +: SEQ_W] == w_seq &&
+                     hold_word[DESC_TAG_LSB +: TAG_W] == w_tag &&
+                     (w_open || hold_abort == w_abort);
+
+    held_sorted  = 1'b1;
+    held_watched = 1'b0;
+    held_after   = 1'b0;
+    held_fields  = 1'b1;
+    held_last    = out_seen ? colour_last : COLOUR_BEFORE;
+    for (i = 0; i < 5; i = i + 1) begin
+      if (held_valid[i]) begin
+        if (held_colour[i] < held_last || held_colour[i] == 2'd3 ||
+            (held_colour[i] == COLOUR_WATCHED && held_watched))
+          held_sorted = 1'b0;
+        if (held_colour[i] == COLOUR_AFTER)
+          held_after = 1'b1;
+        if (held_colour[i] == COLOUR_WATCHED) begin
+          held_watched = 1'b1;
+          held_fields  = held_fields & held_match[i] & (i == 4 || w_done);
+        end
+        held_last = held_colour[i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // counters and FIFO pointers
+      i_counts: assert (rd_count + gtok_d[0] + gtok_d[1] == wr_count);
+      i_desc_ptr: assert (desc_count <= 2 &&
+                          desc_wr == ((desc_count == 0) ? desc_rd :
+                                      (desc_count == 1) ? desc_next :
+                                      (desc_next == DESC_DEPTH - 1) ? {DESC_AW{1'b0}} :
+                                      desc_next + 1'b1));
+      i_rq_ptr: assert (rq_count <= 2'd2 && rq_wr == (rq_rd ^ (rq_count == 2'd1)));
+
+      // window state of the unit against the harness
+      i_slots: assert ((!slot_open || (phase == slot_due && slot_due != 2'd0 &&
+                                       slot_due < NUM_ANT)) &&
+                       (!(in_window || last_group) || group_valid) &&
+                       (!last_group || slot_open));
+      i_groups: assert (!(in_window && last_group) &&
+                        (!in_window || (groups != 0 && groups < NMAX[GROUP_W-1:0])) &&
+                        (!last_group || groups == NMAX[GROUP_W-1:0]));
+      i_win_open: assert (win_open == (in_window || last_group));
+      if (win_open) begin
+        i_win_pos: assert ({1'b0, u_dut.win_pos} == groups - 1'b1 &&
+                           u_dut.win_last == (groups == NMAX[GROUP_W-1:0]) &&
+                           last_group == u_dut.win_last);
+      end else begin
+        i_win_closed: assert (!last_group);
+      end
+
+      // write side of the reorder seven cycles behind the window logic
+      i_rq_push: assert (u_dut.u_reorder.rq_push == end_d[END_LAT-1]);
+      i_wr_open: assert (u_dut.u_reorder.sym_open ==
+                         (open_d[END_LAT-2] || u_dut.u_reorder.rq_push));
+      i_wr_group: assert (u_dut.u_reorder.grp_valid == valid_d[END_LAT-2] &&
+                          u_dut.u_reorder.grp_eos == (valid_d[END_LAT-2] && last_d[END_LAT-2]));
+      if (u_dut.u_reorder.sym_open) begin
+        i_wr_pos: assert (u_dut.u_reorder.wpos_q == pos_d[END_LAT-2] &&
+                          wr_count - sym_first ==
+                          {1'b0, u_dut.u_reorder.wpos_q} + 1'b1);
+      end
+
+      // descriptors against windows ended and symbols queued
+      i_push_due: assert (desc_push == end_d[0]);
+      i_rq_due: assert (u_dut.u_reorder.rq_wr_en == end_d[END_LAT-1]);
+      i_level: assert (desc_count == rq_count + in_transit);
+      i_ends_apart: assert (in_transit + {4'd0, end_d[0]} <= 5'd1 &&
+                            (!window_end || end_d == {END_LAT{1'b0}}));
+      i_rq_single: assert (rq_count <= 2'd1);
+      if (rq_count != 2'd0) begin
+        i_rq_due_soon: assert ((rd_count - head_first == NMAX[ADDR_W-1:0] ||
+                                rd_count - head_first == NMAX[ADDR_W-1:0] - 1'b1) &&
+                               (wr_count - head_first == NMAX[ADDR_W-1:0] ||
+                                wr_count - head_first == NMAX[ADDR_W-1:0] + 1'b1));
+        if (u_dut.u_reorder.sym_open) begin
+          i_rq_next: assert (sym_first - head_first == NMAX[ADDR_W-1:0] &&
+                             u_dut.u_reorder.wpos_q == {LOG2_NMAX{1'b0}});
+        end
+      end
+
+      // colours held and the watched window
+      i_sorted: assert (held_sorted);
+      i_watched: assert (held_watched == (w_chosen && !w_shown));
+      i_fields: assert (held_fields);
+      i_open: assert (w_open == (win_open && hold_word[DESC_SEQ_LSB +: 2] == COLOUR_WATCHED));
+      if (w_open) begin
+        i_open_abort: assert (hold_abort == w_abort);
+      end
+      if (!w_chosen) begin
+        i_unchosen: assert (!w_shown && !w_done && !w_open && !held_after &&
+                            (!out_seen || colour_last == COLOUR_BEFORE));
+      end
+      if (w_done) begin
+        i_done: assert (!w_open);
+      end
+      if (w_shown) begin
+        i_shown: assert (out_seen && colour_last != COLOUR_BEFORE);
+      end
+      if (out_seen) begin
+        i_last: assert (colour_last != 2'd3 && (colour_last == COLOUR_BEFORE || w_shown));
+      end
+
+      // one symbol in flight from its pop to its first item
+      if (out_start) begin
+        i_start_owed: assert (out_pending && out_colour == pop_colour);
+      end
+      i_pop_age: assert (out_pending == (pop_age <= POP_LAT) &&
+                         out_start == (pop_age == POP_LAT));
+      if (desc_pop) begin
+        i_pop_single: assert (!out_pending);
+      end
+      if (out_pending) begin
+        i_read_colour: assert (read_word[DESC_SEQ_LSB +: 2] == pop_colour &&
+                               (u_dut.u_reorder.sos_r1 ||
+                                u_dut.u_reorder.out_desc[DESC_SEQ_LSB +: 2] == pop_colour));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  wire [DESC_W-1:0] desc_in  = u_dut.u_desc_fifo.wr_data;
-  wire              desc_push = u_dut.desc_push;
-  wire              desc_pop  = u_dut.desc_pop;
-  wire              desc_full = u_dut.desc_full;
-  wire              desc_empty = u_dut.desc_empty;
 
   always @(posedge clk) begin
     if (!rst_n) begin
