@@ -8,8 +8,10 @@ fields
 fields_bmc
 
 [options]
-~fields_bmc: mode prove
-~fields_bmc: depth 4
+order: mode prove
+order: depth 4
+fields: mode prove
+fields: depth 4
 fields_bmc: mode bmc
 fields_bmc: depth 12
 
@@ -18,11 +20,11 @@ smtbmc yices
 
 [script]
 order: read_slang -I rtl/include --top vz_report_formal vz_fifo.v vz_report.v vz_report_formal.sv
-fields fields_bmc: read_slang -I rtl/include -D VZ_FORMAL_FIELDS --top vz_report_formal vz_fifo.v vz_report.v vz_report_formal.sv
+fields: read_slang -I rtl/include -D VZ_FORMAL_FIELDS --top vz_report_formal vz_fifo.v vz_report.v vz_report_formal.sv
+fields_bmc: read_slang -I rtl/include -D VZ_FORMAL_FIELDS --top vz_report_formal vz_fifo.v vz_report.v vz_report_formal.sv
 prep -top vz_report_formal
 flatten
 memory_map
-setundef -undriven -anyseq
 opt -full
 opt_clean -purge
 
