@@ -5,7 +5,6 @@
 [tasks]
 port
 hdr
-order
 symbols
 whole
 whole_cover
@@ -13,8 +12,6 @@ whole_cover
 [options]
 port: mode prove
 hdr: mode prove
-order: mode bmc
-order: depth 32
 symbols: mode bmc
 symbols: depth 26
 whole: mode bmc
@@ -25,7 +22,6 @@ whole_cover: depth 24
 [engines]
 port: abc pdr
 hdr: abc pdr
-order: abc bmc3
 symbols: abc bmc3
 whole: abc bmc3
 whole_cover: smtbmc yices
@@ -33,7 +29,6 @@ whole_cover: smtbmc yices
 [script]
 port: read_slang -I rtl/include -D VZ_FORMAL_PORT -D VZ_FORMAL_ALL_BITS -D VZ_FORMAL_FREE_RAM --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
 hdr: read_slang -I rtl/include -D VZ_FORMAL_HDR -D VZ_FORMAL_FREE_RAM --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
-order: read_slang -I rtl/include -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
 symbols: read_slang -I rtl/include -D VZ_FORMAL_PORT -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
 whole: read_slang -I rtl/include -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT -D VZ_FORMAL_RAM_ROWS=16 --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
 whole_cover: read_slang -I rtl/include -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT -D VZ_FORMAL_RAM_ROWS=16 --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
