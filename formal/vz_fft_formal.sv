@@ -92,8 +92,9 @@ module vz_fft_formal #(
   // Input rules
   // ---------------------------------------------------------------------------
   // Groups start on phase 0 of a four-cycle frame and push their slots in
-  // consecutive cycles with one win_valid. A window is NMAX valid groups, and
-  // window starts are at least SPACING groups apart.
+  // consecutive cycles with one win_valid. A window is NMAX valid groups, no
+  // valid group lies outside a window, and window starts are at least SPACING
+  // groups apart.
   reg  [1:0]         phase;
   reg                group_valid;
   reg                in_window;
