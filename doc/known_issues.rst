@@ -109,8 +109,11 @@ reported by ``make test`` without failing it.
    * - Output buffer proof bounded at beat level
      - Symbol admission, drop outcome and header order are proved without a
        bound, but the claims that each symbol leaves complete with TLAST on its
-       last beat are bounded at 26 to 32 cycles (``make formal``), which
-       covers no whole symbol.
+       last beat are bounded (``make formal``). With formal symbol lengths of
+       two to four beats the bound of 24 cycles covers two whole symbols of
+       two beats. It reaches no drop and no whole symbol of the product's
+       lengths, and induction did not close without invariants on all 364
+       buffer words.
    * - Acquisition bound measured in AWGN only
      - The timing error bound N/32 + 8 was measured without multipath, which
        delays the estimate by about half the delay spread. A noiseless

@@ -4,55 +4,78 @@ Formal Proofs
 Scope
 -----
 
-SymbiYosys proves properties of the output buffer at ``LOG2_NMAX = 8`` and
-of the show-ahead FIFO at four and six entries (flip-flop form) and at four
-entries of 1,040 bits (register-file form). ``make formal`` runs every proof
-and fails on any result other than PASS, and ``make formal-faults`` shows that
-each proof fails on a copy of the RTL with one fault. The harnesses, the
-exact property lists and the fault table are described in ``formal/README.rst``.
+SymbiYosys proves properties of four units: the output buffer at
+``LOG2_NMAX = 8``, the show-ahead FIFO at four and six entries (flip-flop
+form) and at four entries of 1,040 bits (register-file form), the report
+joiner at ``LOG2_NMAX = 8`` and the descriptor path of the FFT at
+``LOG2_NMAX = 8`` with two antennas. ``make formal`` runs every proof and
+fails on any result other than PASS, and ``make formal-faults`` shows that
+proofs fail on copies of the RTL with one fault. The harnesses, the exact
+property lists, the run times and the fault table are described in
+``formal/README.rst``.
 
-The buffer harness picks one symbol and one of its beats by free inputs, so
-every admission index and beat position is covered, and marks them in the
-sequence number and TDATA bit 0. Inputs follow the rules of the specification
-(framing, one beat per four cycles, exact beat counts, legal codes). The RAM
-wrapper is replaced by its contract, or by a RAM that returns arbitrary words
-where a property must hold for any buffer contents.
+Every harness watches one item (a symbol, a report half or a window) chosen
+by a free input, so every admission index is covered, and colours the items
+before, at and after it in two bits that the unit carries without reading
+(sequence number or frame number). Inputs follow the rules of the
+specification. RAM contents are free wherever a property does not depend on
+them.
 
 Results
 -------
 
-The table gives each proof, its mode and what it shows.
+The table gives each proof, its size and depth, and what it shows. Depths are
+in clock cycles from the reset.
 
-============  ===================  ==============================================
-Proof         Mode                 Shows
-============  ===================  ==============================================
-obuf_port     unbounded            AXI4-Stream hold and stability, reset and
-                                   quiet behaviour, TUSER padding and mode flag,
-                                   ``ob_sym_out`` timing, one ``ob_drop`` per
-                                   symbol at most
-obuf_hdr      unbounded            one outcome per symbol (header or drop)
-                                   before the next SOS, the header carries the
-                                   symbol's seq, tag and drop flag, no header
-                                   overflow, one header pop per packet
-tag_order     bounded, 32 cycles   symbols and tags leave in admission order,
-                                   tags step by at most one without a drop
-obuf_symbols  bounded, 26 cycles   all of the above plus first flag, TLAST at
-                                   the exact count, beat order within a
-                                   symbol, beats show their packet's header
-fifo          unbounded            count, full and empty, no entry lost, copied
-fifo6                              or reordered
-fifo_ram      unbounded            as fifo, with ``empty`` allowed to lag
-                                   ``count`` by one cycle
-============  ===================  ==============================================
+================  ================  ===========  ============================================
+Proof             Size              Depth        Shows
+================  ================  ===========  ============================================
+obuf_port         LOG2_NMAX 8       unbounded    AXI4-Stream hold and stability, reset and
+                                                 quiet behaviour, TUSER padding and mode
+                                                 flag, ``ob_sym_out`` timing, one
+                                                 ``ob_drop`` per symbol at most
+obuf_hdr          LOG2_NMAX 8       unbounded    one outcome per symbol (header or drop)
+                                                 before the next SOS, the header carries the
+                                                 symbol's seq, tag and drop flag, no header
+                                                 overflow, one header pop per packet
+obuf_symbols      LOG2_NMAX 8       26           symbol and tag order, tags stepping by at
+                                                 most one without a drop, first flag, TLAST at
+                                                 the exact count, beat order within a symbol,
+                                                 beats show their packet's header
+obuf_whole        LOG2_NMAX 8,      24           the order and beat claims of obuf_symbols
+                  2 to 4 beats                   over two whole symbols (cover at cycle 21)
+report_order      LOG2_NMAX 8       unbounded    reports leave in the order of their window
+                                                 halves, each once, three beats with TLAST
+                                                 on the third, a lost report signalled
+report_fields     LOG2_NMAX 8       unbounded    as report_order, and each report carries its
+                                                 own seq, tag, flags and demodulated flag,
+                                                 and the latest SNR given for its seq
+fft_order         LOG2_NMAX 8       unbounded    window descriptors reach the output in
+                                                 order, each once, after the window, with its
+                                                 seq, tag and abort OR, and the descriptor
+                                                 FIFO never overflows or underflows
+fifo, fifo6       4 and 6 entries   unbounded    count, full and empty, no entry lost, copied
+                                                 or reordered
+fifo_ram          4 x 1,040         unbounded    as fifo, with ``empty`` allowed to lag
+                                                 ``count`` by one cycle
+================  ================  ===========  ============================================
 
-Symbol order and the absence of lost or copied symbols are proved without
-bound at the level of the header FIFO, for any buffer contents. The step from
-headers to beats (one TLAST per symbol at its exact count, each beat showing
-its packet's header) is proved only to the bounded depths, which cover the
-first beats after a reset and neither a whole symbol (at least 689 cycles)
-nor a drop. Induction on it did not close without invariants on the buffer's
-internal pointers, queue and drop state. The same properties are asserted in
-every simulation of the buffer by ``vz_obuf_formal_sva``, which compares each
-delivered symbol and beat with its own copy of the admitted ones. The soft
-reset close-out, the subcarrier and CSI fields and a time bound from a
+The output buffer proves symbol order and the absence of lost or copied
+symbols without bound at the level of the header FIFO, for any buffer
+contents. The beat-level claims (one TLAST per symbol at its exact count,
+each beat showing its packet's header) are bounded. At the product's symbol
+lengths the bound covers only the first beats of the first symbol, so
+``obuf_whole`` replaces the length table by one of two to four beats and
+keeps the rest of the buffer as built. Its bound of 24 cycles covers two whole
+symbols of two beats but not a drop. The report joiner is proved without bound
+by k-induction with invariants on the FIFO contents. The FFT descriptor path
+is proved without bound by k-induction at 256 points, with the butterfly
+stages replaced by a control delay and windows allowed back to back. A cover
+at four points shows two whole symbols leaving the same harness.
+
+The same properties run as concurrent assertions in every unit test of the
+buffer, the report assembler and the FFT, on the event simulator and on
+Verilator, where they compare every symbol, report and descriptor with a
+copy kept by the checker. The soft reset close-out of the buffer, FFT sizes
+of 256 points and up, a change of N between windows and a time bound from a
 complete symbol to its TLAST are not covered formally.

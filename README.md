@@ -124,7 +124,7 @@ listed below.
 | `make test-<unit>` | one unit (`SIM=verilator` for Verilator) |
 | `make test-top-long` | acquisition from search at every N of both builds, L 8 and N/4, 5, 15 and 30 dB |
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
-| `make formal` | SymbiYosys proofs of the output buffer and FIFO |
+| `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test |
 | `make coverage` | line and branch coverage under Verilator |
 | `make synth` | full large build synthesized and timed at the slow corner |
