@@ -173,9 +173,10 @@ Each held for the plan and was settled in the specification.
 Findings from the Top-Level Tests
 =================================
 
-The top-level tests found the cases below in window control after the units
-had passed their own tests. TR2, TR4, TR5 and TR6 were fixed in the
-specification and the RTL. TR3 is open, although its test passes.
+The correlator's target run and the top-level tests found the cases below
+after the units had passed their own tests. TR2, TR4, TR5 and TR6 were fixed
+in the specification and the RTL. TR1 was changed in both, and its target is
+still missed. TR3 is open, although its test passes.
 
 .. list-table::
    :header-rows: 1
@@ -186,6 +187,21 @@ specification and the RTL. TR3 is open, although its test passes.
      - Severity
      - Fix
      - Covered by
+   * - TR1
+     - N 1,024, L 256, B 16, M 4, T² 58,982, 15 dB, exponential test channel
+       with D_ref 28. The first position above the threshold on the averaged
+       coefficient wanders by two or three positions where the coefficient
+       crosses slowly, so 86.2 % of estimates lie in [D_ref, D_ref + B]
+       against the 95 % target, and noise alone can pass a position early,
+       which reports a delay spread shorter than the channel's.
+     - medium
+     - The ISI end is the first position above the threshold whose guarded
+       three-position sum passes too. The rule was chosen on 100 channel
+       realizations other than the target run's (``make study-sbc``), where
+       it raises the mean in-range share from 74.4 % to 76.5 % and halves the
+       estimates below D_ref. The target run gives 83.8 %, so the target is
+       still missed (known issue).
+     - sbc ``target_figures``, ``target_figures_realizations``, ``worked_case``
    * - TR2
      - A run of above-threshold positions longer than L (a subblock that
        straddles the prefix end still passes at the default threshold) gives
