@@ -3,7 +3,13 @@
 # =============================================================================
 
 ROOT    := $(abspath .)
-PYTHON  ?= python3
+# The interpreter is named by its absolute path and handed to every sub-make
+# and copy, because the simulator's embedded Python finds the venv's packages
+# only through that path.
+ifndef PYTHON
+PYTHON  := $(or $(wildcard $(ROOT)/build/venv/bin/python),$(shell python3 -c 'import sys; print(sys.executable)'))
+endif
+export PYTHON
 SIM     ?= event
 SEED    ?= 1
 

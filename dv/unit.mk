@@ -3,7 +3,9 @@
 # =============================================================================
 
 ROOT     ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-PYTHON   ?= python3
+ifndef PYTHON
+PYTHON   := $(or $(wildcard $(ROOT)/build/venv/bin/python),$(shell python3 -c 'import sys; print(sys.executable)'))
+endif
 SIM      ?= event
 SEED     ?= 1
 UNIT_DIR ?= $(if $(filter top,$(UNIT)),dv/top,dv/unit/$(UNIT))
