@@ -10,7 +10,7 @@ EQCHECK    ?= eqcheck
 # -----------------------------------------------------------------------------
 # cocotb on the event simulator
 # -----------------------------------------------------------------------------
-COCOTB_VPI  = $(shell cocotb-config --lib-name-path vpi icarus)
+COCOTB_VPI  = $(shell $(PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus)
 COCOTB_GPI  = $(shell $(PYTHON) -m cocotb_tools.config --libpython);$(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
 
 # Log text of a failed concurrent assertion, read by the results check
