@@ -58,8 +58,9 @@ def main():
     ]
     for flist in args.flist:
         build_args += ["-F", str(root / flist)]
+    # Toggle points are counted nowhere, so they are not built in
     if args.coverage:
-        build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+        build_args += ["--coverage-line", "--coverage-user"]
 
     # The runner passes its own sys.path to the simulation as PYTHONPATH
     for path in (str(root / "dv" / "model"), str(root / "dv" / "common"), args.unit_dir):
