@@ -54,8 +54,14 @@ test-model:
 	  --junitxml=$(ROOT)/build/test/model/$(SIM)_pytest/results.xml
 	$(PYTHON) dv/bin/check_results.py --unit model build/test/model/$(SIM)_pytest/results.xml
 
+# The top-level selection keeps Verilator's coverage on, so that make coverage
+# takes its data instead of running it a second time.
+TOP_COVERAGE ?= 1
+cov_of   = $(if $(and $(filter top,$(1)),$(filter verilator,$(TOP_SIM))),COVERAGE=$(TOP_COVERAGE))
+
 $(addprefix test-,$(UNITS)): test-%:
-	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$* SIM=$(call sim_of,$*) SEED=$(SEED)
+	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$* SIM=$(call sim_of,$*) SEED=$(SEED) \
+	  $(call cov_of,$*)
 
 # ISI-end rules of the correlator on 100 channel realizations (model only)
 study-sbc:
