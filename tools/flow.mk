@@ -57,7 +57,8 @@ mkdir -p $(4) && \
   test $$status -eq 0 || { tail -20 $(4)/synth.log; exit 1; }
 endef
 
-.PHONY: synth synth-gate synth-unit synth-unit-list pnr pnr-unit pnr-report gate-unit
+.PHONY: synth synth-small synth-gate gate-top gate-top-netlist gate-top-reset gate-top-frame \
+        gate-top-event synth-unit synth-unit-list pnr pnr-unit pnr-report gate-unit
 
 # -----------------------------------------------------------------------------
 # Full build
@@ -66,6 +67,12 @@ synth:
 	@test -f $(ROOT)/rtl/vz_ofdmrx_large.f || { echo "synth: rtl/vz_ofdmrx_large.f is missing"; exit 1; }
 	@$(call flow_synth,vz_ofdmrx_large,$(ROOT)/rtl/vz_ofdmrx_large.f,,$(FLOW_SYNTH_DIR)/large)
 	$(PYTHON) $(ROOT)/tools/flow_report.py synth $(FLOW_SYNTH_DIR)/large
+
+# The small build as a whole, for the gate-level top-level run
+synth-small:
+	@test -f $(ROOT)/rtl/vz_ofdmrx_small.f || { echo "synth-small: rtl/vz_ofdmrx_small.f is missing"; exit 1; }
+	@$(call flow_synth,vz_ofdmrx_small,$(ROOT)/rtl/vz_ofdmrx_small.f,,$(FLOW_SYNTH_DIR)/small)
+	$(PYTHON) $(ROOT)/tools/flow_report.py synth $(FLOW_SYNTH_DIR)/small
 
 # The synthesized full build from X through reset
 synth-gate:
@@ -172,3 +179,61 @@ gate-unit:
 	  cd $(FLOW_GATE_DIR) && $(POPPY) sim tb_gate.sv $$net $(FLOW_ASAP7_SIM)/*RVT*.v $(FLOW_ASAP7_SIM)/empty.v \
 	    $(ROOT)/rtl/macros/*.v --top tb_gate --timescale 1ns/1ps -nospecify > gate.log 2>&1; \
 	  echo $$? > $(FLOW_GATE_DIR)/gate.rc
+
+# -----------------------------------------------------------------------------
+# Small build as a whole at gate level
+# -----------------------------------------------------------------------------
+# The synthesized netlist runs from X through reset on the event simulator,
+# then the short top-level test runs on it in the top-level harness, with the
+# macro models and the platform's cell models.
+GATE_TOP_NETLIST  = $(FLOW_SYNTH_DIR)/small/vz_ofdmrx_small.v
+GATE_TOP_RESET    = $(FLOW_DIR)/small/vz_ofdmrx_small/gate/gate.log
+GATE_TOP_HARNESS  = dv/top/vz_tb_player.sv dv/top/vz_tb_ready.sv dv/top/vz_tb_capture.sv \
+                    dv/top/vz_tb_win_capture.sv dv/top/vz_tb_axis_sva.sv \
+                    dv/top/vz_ofdmrx_gate.sv dv/top/tb_top.sv
+GATE_TOP_CELLS    = $(wildcard $(FLOW_ASAP7_SIM)/*RVT*.v) $(FLOW_ASAP7_SIM)/empty.v \
+                    $(wildcard $(ROOT)/rtl/macros/*.v)
+
+gate-top: gate-top-reset gate-top-frame
+
+gate-top-netlist:
+	@test -f $(GATE_TOP_NETLIST) || $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-small
+
+gate-top-reset: gate-top-netlist
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gate-unit UNIT=vz_ofdmrx_small \
+	  BUILD=small GATE_NETLIST=$(GATE_TOP_NETLIST)
+	@grep "GATE \(unknown control\|summary\)" $(GATE_TOP_RESET)
+	@grep -q "GATE summary .* unknown_control 0 " $(GATE_TOP_RESET) || \
+	  { echo "gate-top: control outputs unknown after reset"; exit 1; }
+
+# The event simulator was measured at under two cycles a second on the whole
+# netlist, so the one-frame test runs under Verilator, two-state from random
+# register values.
+GATE_TOP_FRAME_DIR = $(FLOW_DIR)/small/top_frame
+
+gate-top-frame: gate-top-netlist
+	$(PYTHON) $(ROOT)/dv/bin/run_verilator.py --root $(ROOT) --build $(GATE_TOP_FRAME_DIR) \
+	  --top tb_top --module test_gate --unit-dir $(ROOT)/dv/top --seed $(SEED) \
+	  --param NUM_ANT=2 --param LOG2_NMAX=11 --build-jobs $(NUM_CORES) \
+	  $(addprefix --file ,$(GATE_TOP_HARNESS) $(GATE_TOP_NETLIST) $(GATE_TOP_CELLS)) \
+	  > $(FLOW_DIR)/small/top_frame.log 2>&1 || true
+	$(PYTHON) $(ROOT)/dv/bin/check_results.py --unit top $(GATE_TOP_FRAME_DIR)/results.xml
+
+# The same test on the event simulator from X, stopped after GATE_TOP_EVENT_PS
+GATE_TOP_EVENT_DIR = $(FLOW_DIR)/small/top_event
+GATE_TOP_EVENT_PS ?= 3000000
+
+gate-top-event: gate-top-netlist
+	rm -rf $(GATE_TOP_EVENT_DIR) && mkdir -p $(GATE_TOP_EVENT_DIR)
+	cd $(GATE_TOP_EVENT_DIR) && \
+	  COCOTB_TEST_MODULES=test_gate COCOTB_TOPLEVEL=tb_top COCOTB_RANDOM_SEED=$(SEED) \
+	  PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(COCOTB_GPI)" \
+	  PYTHONPATH=$(ROOT)/dv/model:$(ROOT)/dv/common:$(ROOT)/dv/top:$$PYTHONPATH \
+	  $(POPPY) sim $(addprefix $(ROOT)/,$(GATE_TOP_HARNESS)) $(GATE_TOP_NETLIST) $(GATE_TOP_CELLS) \
+	    --top tb_top -I$(ROOT)/rtl/include -GNUM_ANT=2 -GLOG2_NMAX=11 \
+	    --timescale 1ns/1ps --seed $(SEED) -nospecify -timeout $(GATE_TOP_EVENT_PS) \
+	    -vpi $(COCOTB_VPI) > sim.log 2>&1; \
+	  echo $$? > sim.rc
+	@grep -m 4 -A 1 "$(SIM_FAIL_PATTERN)" $(GATE_TOP_EVENT_DIR)/sim.log || true
+	$(PYTHON) $(ROOT)/dv/bin/check_results.py --unit top --fail-pattern '$(SIM_FAIL_PATTERN)' \
+	  $(GATE_TOP_EVENT_DIR)/results.xml

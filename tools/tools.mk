@@ -35,3 +35,17 @@ endef
 define tool_elab
 $(GATESYN) lint --top $(1) --rules chip --no-latches -F $(2) $(addprefix -G,$(3)) > $(4) 2>&1
 endef
+
+# -----------------------------------------------------------------------------
+# Tools that the continuous-integration run needs
+# -----------------------------------------------------------------------------
+# The including makefile keeps its own default goal
+TOOLS_GOAL := $(.DEFAULT_GOAL)
+
+.PHONY: tools-check
+tools-check:
+	@for tool in $(POPPY) $(GATESYN); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+.DEFAULT_GOAL := $(TOOLS_GOAL)
