@@ -58,9 +58,11 @@ def main():
     ]
     for flist in args.flist:
         build_args += ["-F", str(root / flist)]
-    # Toggle points are counted nowhere, so they are not built in
+    # Toggle points are counted nowhere, so they are not built in. The
+    # coverage counters make the top level's input evaluation one function
+    # that the C++ compiler took over 50 minutes on, so functions are split.
     if args.coverage:
-        build_args += ["--coverage-line", "--coverage-user"]
+        build_args += ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "2000"]
 
     # The runner passes its own sys.path to the simulation as PYTHONPATH
     for path in (str(root / "dv" / "model"), str(root / "dv" / "common"), args.unit_dir):
