@@ -153,3 +153,14 @@ reported by ``make test`` without failing it.
      - The event simulator runs the top-level selection about five times
        slower than Verilator, past the time budget of a landing. Unit tests
        run on both.
+   * - One-frame test not passed on the synthesized small build
+     - On the event simulator the netlist's rp_tvalid and sb_tvalid become
+       unknown from cycle 680 of ``gate_one_frame``, after configuration and
+       enable, and stay unknown (``make gate-top-event``). The simulator ran
+       1.6 cycles a second, and the Verilator build of the netlist did not
+       finish in 18 minutes, so the test has not run to its end on the
+       netlist (``doc/gate_level.rst``). Reset from X passes.
+   * - Cover points not hit
+     - The cover points listed in ``doc/coverage.rst`` (section Results) were
+       measured by ``make coverage`` and not hit by any unit or top-level
+       test. The causes have not been analysed.
