@@ -96,12 +96,15 @@ run under Verilator.
 | Acquisition from search at every N, L 8 and N/4, 5, 15 and 30 dB | frames 1 to 3 demodulated after the lock frame | 5 of 24 cases pass on the small build and 4 of 30 on the large (frames skipped after lock, windows outside the ISI-free region, no demodulation at 5 dB with L 8) | `make test-top-long` (`acquisition_from_search`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +128 ps, worst hold +0.5 ps | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +28 ps, 244,289 cells | `make synth` |
-| Line and branch coverage of the units | ≥ 90 % | 99.3 % lines, 98.6 % branches over the unit testbenches, measured before the last channel-estimator, acquisition and correlator changes; top level not included | `make coverage` |
+| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 94.4 % lines, 95.9 % branches, 31 of 39 cover points hit | `make test`, then `make coverage` |
+| Synthesized small build from unknown state through reset | every control output known | 7 of 7 known in reset and 16 cycles after | `make gate-top-reset` |
+| Synthesized small build, one frame at N 256 | top-level test passes | not passed: TVALID unknown from cycle 680 on the event simulator, Verilator build not finished | `make gate-top-frame`, `make gate-top-event` |
 
 The known issues, including the missed delay-spread target and the failing
 top-level tests, are listed in `doc/known_issues.rst`. Layout figures per
-unit are in `syn/results.rst`, formal results in `formal/README.rst` and
-mutant results in `doc/mutants.rst`.
+unit are in `syn/results.rst`, formal results in `formal/README.rst`,
+mutant results in `doc/mutants.rst`, coverage in `doc/coverage.rst` and the
+gate-level run of the whole small build in `doc/gate_level.rst`.
 
 ## Use
 
@@ -126,12 +129,16 @@ listed below.
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test |
-| `make coverage` | line and branch coverage under Verilator |
+| `make coverage` | line and branch coverage under Verilator, cover points of the test plan |
 | `make synth` | full large build synthesized and timed at the slow corner |
 | `make pnr` | the small build unit by unit: synthesis, layout, equivalence and gate-level reset run |
+| `make synth-small` | whole small build synthesized at the slow corner |
+| `make gate-top` | synthesized small build from unknown state through reset, then the one-frame top-level test |
 
 `make pnr` runs the small build unit by unit from one layout configuration
 (`pnr/config.mk`) and one SDC (`syn/vz_ofdmrx.sdc`). `.ci/run` installs the
-Python packages into `build/venv` and runs lint, test, elab, formal and
-mutants. The commands of the flow's own tools are in `tools/`, and
-`tools/README.rst` lists their versions and which tool runs each step.
+Python packages into `build/venv`, passes that interpreter to every target by
+its path and runs lint, test, elab, coverage, formal and mutants, printing
+the wall time of each step. The commands of the flow's own tools are in
+`tools/`, and `tools/README.rst` lists their versions and which tool runs
+each step.
