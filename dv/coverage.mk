@@ -52,7 +52,8 @@ coverage-run-top-here:
 # make test runs the top-level selection with coverage on (TOP_COVERAGE), so
 # its data are taken from there when every run left them. Otherwise the
 # selection runs here.
-COVERAGE_TOP_RUNS = $(shell sed -n 's/^TB_RUNS *:\?= *//p' dv/top/test.mk)
+COVERAGE_TOP_RUNS = $(shell $(MAKE) -s --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=top \
+                      --eval 'coverage-list-runs: ; @echo $$(TB_RUNS)' coverage-list-runs)
 
 coverage-run-top:
 	@rm -rf $(COVERAGE_DIR)/top
