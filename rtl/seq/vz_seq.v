@@ -226,7 +226,6 @@ module vz_seq #(
       enable_q         <= 1'b0;
       frame_q          <= {FRAME_W{1'b0}};
       frame_next_q     <= {{(FRAME_W-1){1'b0}}, 1'b1};
-      flywheel_valid_q <= 1'b0;
       next_win_q       <= 1'b0;
       next_pre_q       <= {TIME_W{1'b0}};
       last_pre_q       <= {TIME_W{1'b0}};
@@ -310,7 +309,6 @@ module vz_seq #(
         ST_SEARCH: begin
           if (!reg_rx_enable) begin
             state_q          <= ST_IDLE;
-            flywheel_valid_q <= 1'b0;
           end else if (seq_apply || (|in_ovf)) begin
             seq_search_start <= 1'b1;
             found_hold_q     <= FOUND_HOLD[HOLD_W-1:0];
@@ -340,7 +338,6 @@ module vz_seq #(
           state_q          <= ST_TRACK;
           seq_lock_acq     <= 1'b1;
           miss_q           <= 4'd0;
-          flywheel_valid_q <= 1'b1;
           next_win_q       <= 1'b0;
           flywheel_wait_q  <= {HOLD_W{1'b0}};
           last_pre_q       <= found_pre_q;
@@ -354,7 +351,6 @@ module vz_seq #(
         ST_TRACK: begin
           if (!reg_rx_enable) begin
             state_q          <= ST_IDLE;
-            flywheel_valid_q <= 1'b0;
             seq_lock_lost    <= 1'b1;
           end else if (lose_lock) begin
             state_q          <= ST_SEARCH;
@@ -380,5 +376,18 @@ module vz_seq #(
 
   // reg_pend_cfg is compared by the register block, not here
   wire unused_ok = &{1'b0, reg_pend_cfg, reg_act_cfg[CFG_B_LSB +: BCODE_W + DCODE_W + MCODE_W]};
+
+  // ===========================================================================
+  // Flywheel validity
+  // ===========================================================================
+  wire flywheel_set   = (state_q == ST_LOCK_DECLARE);
+  wire flywheel_clear = !reg_rx_enable && ((state_q == ST_SEARCH) || (state_q == ST_TRACK));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      flywheel_valid_q <= 1'b0;
+    else if (flywheel_set || flywheel_clear)
+      flywheel_valid_q <= flywheel_set;
+  end
 
 endmodule
