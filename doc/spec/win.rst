@@ -236,6 +236,32 @@ ISI, and the schedule stays where the prefix end puts it.
 A descriptor carrying ``FLAG_NOISI`` was placed in the no-ISI state. Such a
 symbol is windowed and demodulated like any other, and the lock is kept.
 
+First-Window Margin
+-------------------
+
+From lock until a symbol takes its first tracking decision, the backoff
+point b = L - backoff is replaced by
+
+    b' = min(b, max(b - B/2, d + B/2))
+
+with d the stored spread. The window thus starts up to B/2 deeper in the
+prefix, but no closer than B/2 to the measured ISI end unless the backoff
+point already is. The margin covers the first estimate, whose prefix end
+comes from a single symbol on the B/2 grid and can be late by more than B/2
+at the default threshold (12 samples with B 16 at N 1,024, L 256 and
+20 dB). The step moves the schedule late by that error, and until the
+averaged estimates can move the schedule back, only the margin keeps the
+window inside the prefix. It is a window offset and not a schedule move, so
+the stored spread and the reported delay spread are not biased by it. The
+symbol that takes the first decision drops the margin, and from there w
+moves to the new target one sample per symbol.
+
+With the default backoff of B/2 and a first prefix-end error late by at most
+B, the first windows after lock lie in the ISI-free region whenever that
+region is at least B/2 long and the ISI end is measured without error.
+The B/2 kept to the ISI end is what protects the windows against sampling
+drift while the schedule cannot move.
+
 Move Field
 ----------
 
