@@ -187,10 +187,15 @@ module vz_win_sched #(
   reg  [OFS_W-1:0]    offset_prev_q;
   reg  [OFS_W-1:0]    offset_q;
   reg  [9:0]          backoff_q;
+  reg  [10:0]         backoff_wide_q;
+  reg                 margin_q;
+  reg                 margin_use_q;
   reg  [1:0]          sched_move_q;
   reg                 offset_jump_q;
   reg                 first_rgn_q;
   reg  [OFS_W-1:0]    backoff_point_q;
+  reg  [OFS_W-1:0]    margin_point_q;
+  reg  [OFS_W-1:0]    spread_half_q;
   reg  [OFS_W-1:0]    target_raw_q;
   reg  [OFS_W-1:0]    target_q;
   reg  [12:0]         rgn_before_q;
@@ -245,10 +250,16 @@ module vz_win_sched #(
   wire [SEQ_W-1:0] step_distance = seq_q - step_min_q;
   wire             first_now     = need_first_q && !preamble_now;
   wire             step_eligible = step_pend_q && !step_distance[SEQ_W-1];
+  wire             slot_used     = slot_ok && slot_upd_q[slot_now];
+  wire             margin_now    = margin_q && !slot_used;
 
   wire [OFS_W-1:0] sched_move_ext      = {{(OFS_W-1){sched_move_q[1]}}, sched_move_q[0]};
   wire [OFS_W-1:0] frame_l_ext         = {{(OFS_W-11){1'b0}}, frame_l};
   wire [OFS_W-1:0] point_minus_spread  = backoff_point_q - spread_q;
+  wire [OFS_W-1:0] half_minus_margin   = spread_half_q - margin_point_q;
+  wire [OFS_W-1:0] point_minus_half    = backoff_point_q - spread_half_q;
+  wire             margin_below        = half_minus_margin[OFS_W-1];
+  wire             margin_above        = point_minus_half[OFS_W-1];
   wire [OFS_W-1:0] target_minus_offset = target_q - offset_prev_q;
   wire [OFS_W-1:0] l_minus_target      = frame_l_ext - target_raw_q;
 
@@ -275,6 +286,25 @@ module vz_win_sched #(
   end
 
   assign win_frame_pre = sched_q;
+
+  // ===========================================================================
+  // First-window margin
+  // ===========================================================================
+  // Up to B/2 of extra backoff is held from lock until a symbol takes its
+  // first tracking decision, because the single-symbol prefix end that steps
+  // the schedule lies on the B/2 grid and can be late by more than B/2. The
+  // margin is taken only where it leaves B/2 to the measured ISI end, so
+  // that drift during the frozen average does not reach the ISI.
+  wire in_lock      = seq_lock || seq_lock_acq;
+  wire margin_set   = in_lock && (state_q == ST_IDLE) && seq_lock_acq;
+  wire margin_clear = in_lock && (state_q == ST_DECIDE) && slot_used;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      margin_q <= 1'b0;
+    else if (margin_set || margin_clear)
+      margin_q <= margin_set;
+  end
 
   // ===========================================================================
   // Schedule state machine
@@ -332,10 +362,14 @@ module vz_win_sched #(
       offset_prev_q    <= {OFS_W{1'b0}};
       offset_q         <= {OFS_W{1'b0}};
       backoff_q        <= 10'd0;
+      backoff_wide_q   <= 11'd0;
+      margin_use_q     <= 1'b0;
       sched_move_q     <= 2'b00;
       offset_jump_q    <= 1'b0;
       first_rgn_q      <= 1'b0;
       backoff_point_q  <= {OFS_W{1'b0}};
+      margin_point_q   <= {OFS_W{1'b0}};
+      spread_half_q    <= {OFS_W{1'b0}};
       target_raw_q     <= {OFS_W{1'b0}};
       target_q         <= {OFS_W{1'b0}};
       rgn_before_q     <= 13'd0;
@@ -533,7 +567,9 @@ module vz_win_sched #(
             sched_move_q  <= (slot_ok && !epoch_now) ? slot_mv_q[slot_now] : 2'b00;
             offset_jump_q <= epoch_now;
             first_rgn_q   <= first_now;
-            backoff_q     <= reg_win_backoff;
+            backoff_q      <= reg_win_backoff;
+            backoff_wide_q <= {1'b0, reg_win_backoff} + {6'd0, frame_b[5:1]};
+            margin_use_q   <= margin_now;
             if (first_now)
               need_first_q <= 1'b0;
             if (preamble_now)
@@ -560,12 +596,16 @@ module vz_win_sched #(
           ST_MOVE: begin
             sched_q         <= sched_q + {{(TIME_W-2){sched_move_q[1]}}, sched_move_q};
             backoff_point_q <= frame_l_ext - {{(OFS_W-10){1'b0}}, backoff_q};
+            margin_point_q  <= frame_l_ext - {{(OFS_W-11){1'b0}}, backoff_wide_q};
+            spread_half_q   <= spread_q + {{(OFS_W-5){1'b0}}, frame_b[5:1]};
             state_q         <= ST_TARGET;
           end
 
           // window offset: later of backoff point and ISI end, within the prefix
           ST_TARGET: begin
-            target_raw_q <= point_minus_spread[OFS_W-1] ? spread_q : backoff_point_q;
+            target_raw_q <= (margin_use_q && margin_below)  ? margin_point_q :
+                            (margin_use_q && !margin_above) ? spread_half_q  :
+                            point_minus_spread[OFS_W-1]     ? spread_q       : backoff_point_q;
             state_q      <= ST_LIMIT;
           end
 
