@@ -150,12 +150,15 @@ async def drift_slips(dut):
     env = Env(dut, "drift_slips")
     env.est_latency = BASE.N + 40        # as late as the correlator delivers
     await env.start(BASE, backoff=8, hyst=1, avg=4, gap_mask=0x03)
-    syms, ch, _ = await tracked_run(env, BASE, {}, 9, err=-17, ppm=1500.0, hyst=1)
-    steps = [s for s in syms if s.move not in (0, 1, -1)]
-    assert len(steps) == 1, f"only the lock step may exceed one sample: {steps}"
+    syms, ch, model = await tracked_run(env, BASE, {}, 9, err=-17, ppm=1500.0, hyst=1)
+    steps = [s for s in syms if abs(s.move) > 2]
+    assert len(steps) == 1, f"only the lock step may exceed two samples: {steps}"
     later = syms[syms.index(steps[0]) + 1:]
-    assert sum(1 for s in later if s.move == 1) >= 5, "drift not followed"
-    assert all(s.move in (0, 1) for s in later)
+    # the move field also carries the release of the first-window margin
+    moves = [model.mv_hist[s.seq] for s in later]
+    assert sum(1 for m in moves if m == 1) >= 5, "drift not followed"
+    assert all(m in (0, 1) for m in moves)
+    assert all(s.move in (0, 1, 2) for s in later)
     assert_isi_free(ch, syms, 12)
 
 
@@ -194,6 +197,39 @@ async def first_noisi_step(dut):
     demod = [s for s in syms if s.demod]
     assert demod and demod[0].idx == 0, "demodulation must start at a preamble"
     assert_isi_free(ch, syms, 12)
+
+
+# =============================================================================
+# First windows after a late first estimate
+# =============================================================================
+@cocotb.test()
+async def first_window_margin(dut):
+    """A first estimate whose prefix end is 12 samples late (more than B/2)
+    steps the schedule late. The extra B/2 of backoff keeps every demodulated
+    window in the ISI-free region until tracking has pulled the schedule
+    back, and the window returns to L - backoff afterwards."""
+    env = Env(dut, "first_window_margin")
+    await env.start(BASE, backoff=8, hyst=2, avg=4)
+    state = {"n": 0}
+
+    def est(rgn):
+        isi, end, noisi, mx, truth = env.channel.estimate(rgn["sched"])
+        state["n"] += 1
+        if state["n"] == 1:
+            return isi, end + 12, noisi, mx
+        return isi, end, noisi, mx
+    env.est_fn = est
+    syms, ch, _ = await tracked_run(env, BASE, {}, 8, err=-20, spread=12, avg=4)
+    steps = [s for s in syms if s.move not in (0, 1, -1)]
+    assert len(steps) == 1, f"one lock step expected: {steps}"
+    true, _, _, _ = ch.nearest(steps[0].sched)
+    assert sdiff(steps[0].sched, true) == 12, "step not taken from the late estimate"
+    assert steps[0].w == BASE.L - 8 - BASE.B // 2, "no margin at the step"
+    assert_isi_free(ch, syms, 12)
+    last = syms[-1]
+    true, _, _, _ = ch.nearest(last.sched)
+    assert last.w == BASE.L - 8, f"margin not released: window offset {last.w}"
+    assert abs(sdiff(last.sched, true)) <= 2, "schedule not pulled back"
 
 
 # =============================================================================
@@ -262,8 +298,10 @@ async def review_a_short_prefix(dut):
     c = [s for s in syms if s.idx == 0 and s.cfg == short][0]
     prev = model.syms[c.seq - 1]
     true, _, _, _ = ch.nearest(c.sched)
-    assert prev.w == 256 - 32 and 128 <= sdiff(c.wstart, true) <= 130, (prev.w, c.w)
-    assert c.move == c.w - 224, "offset change not carried in the move field"
+    # the first-window margin may still be released one sample per symbol
+    assert 256 - 32 - 8 <= prev.w <= 256 - 32 and 128 <= sdiff(c.wstart, true) <= 130, \
+        (prev.w, c.w)
+    assert c.move == c.w - prev.w, "offset change not carried in the move field"
     for s in syms:
         if s.seq > c.seq:
             true, _, _, _ = ch.nearest(s.sched)

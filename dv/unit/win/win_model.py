@@ -179,6 +179,7 @@ class WinModel:
         self.step = None            # (value, min seq, spread, no-ISI)
         self.report_frame = False
         self.step_done = False
+        self.margin = True
         self.slots = {}
         self.spread, self.noisi = 0, False
         self.w_prev = 0
@@ -236,6 +237,10 @@ class WinModel:
         epoch = step_hit or cfg_epoch or self.lock_first
         slot = self.slots.pop(q, None)
         smv = slot.mv if (slot and not epoch) else 0
+        # B/2 of extra backoff until the first tracking decision
+        if slot:
+            self.margin = False
+        margin = self.margin
         if slot:
             self.noisi, self.spread = slot.noisi, slot.spread
         if step_hit:
@@ -254,6 +259,10 @@ class WinModel:
             self.slots.pop(q + 1, None)
         self.sched = (self.sched + smv) % TIME_MOD
         lb = c.L - backoff
+        if margin:
+            # up to B/2 deeper, keeping B/2 to the measured ISI end
+            half = c.B // 2
+            lb = min(max(self.spread + half, lb - half), lb)
         t1 = lb if lb >= self.spread else self.spread
         wt = 0 if t1 < 0 else min(t1, c.L)
         jump = step_hit or cfg_epoch or self.lock_first
