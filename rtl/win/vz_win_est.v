@@ -214,6 +214,51 @@ module vz_win_est (
   wire [SEQ_W-1:0] epoch_age  = est_seq_q - epoch_seq;
 
   // ===========================================================================
+  // Read addresses and report fields
+  // ===========================================================================
+  // Each register below is loaded from two exclusive states through one
+  // select, which keeps the synthesized select free of an unreachable default.
+  wire flush_start = lock_q && !seq_lock;
+  wire in_state    = !flush_start;
+  wire rd_est      = in_state && (state_q == ST_IDLE) && sbc_est_valid && seq_lock;
+  wire rd_flush    = in_state && (state_q == ST_FLUSH_READ) && !flush_count_q[2];
+  wire rd_span     = in_state && (state_q == ST_RECORD);
+  wire rpt_track   = in_state && (state_q == ST_DECIDE) && held_ok_q;
+  wire rpt_flush   = in_state && (state_q == ST_FLUSH_REPORT) && rec_valid_q[flush_index_q];
+
+  wire [DESC_W-1:0] rpt_track_desc = held_desc_q |
+                                     ({{(DESC_W-1){1'b0}}, est_noisi_q} << (DESC_FLAG_LSB + FLAG_NOISI));
+  wire [DESC_W-1:0] rpt_flush_desc = rec_desc |
+                                     ({{(DESC_W-1){1'b0}}, 1'b1} << (DESC_FLAG_LSB + FLAG_ABORT));
+  wire [4:0]        span_addr      = (epoch_age == {{(SEQ_W-5){1'b0}}, m_minus1}) ? epoch_seq[4:0] :
+                                     (est_seq_q[4:0] - epoch_m);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_rd_addr    <= 2'd0;
+      mv_rd_addr     <= 5'd0;
+      win_rpt_desc   <= {DESC_W{1'b0}};
+      win_rpt_timing <= {OFS_W{1'b0}};
+      win_rpt_spread <= {OFS_W{1'b0}};
+      win_rpt_demod  <= 1'b0;
+    end else begin
+      if (rd_est || rd_flush)
+        rec_rd_addr <= rd_est ? sbc_est_seq[1:0] : flush_index_q;
+
+      if (rd_est || rd_span)
+        mv_rd_addr <= rd_est ? sbc_est_seq[4:0] : span_addr;
+
+      if (rpt_track || rpt_flush) begin
+        win_rpt_desc   <= rpt_track ? rpt_track_desc : rpt_flush_desc;
+        win_rpt_timing <= rpt_track ? held_w_q : rec_w;
+        win_rpt_spread <= rpt_track ? (est_noisi_q ? held_l_q : spread_q) : {OFS_W{1'b0}};
+        win_rpt_demod  <= rpt_track ? held_demod_q :
+                                      (rec_demod && !(cancel_valid_q && cancel_seq_q == rec_seq));
+      end
+    end
+  end
+
+  // ===========================================================================
   // State machine
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -222,9 +267,7 @@ module vz_win_est (
       lock_q         <= 1'b0;
       rec_valid_q    <= 4'b0000;
       rec_rd_en      <= 1'b0;
-      rec_rd_addr    <= 2'd0;
       mv_rd_en       <= 1'b0;
-      mv_rd_addr     <= 5'd0;
       est_seq_q      <= {SEQ_W{1'b0}};
       est_isi_q      <= {OFS_W{1'b0}};
       est_end_q      <= {OFS_W{1'b0}};
@@ -275,10 +318,6 @@ module vz_win_est (
       step_spread    <= {OFS_W{1'b0}};
       step_noisi     <= 1'b0;
       win_rpt_valid  <= 1'b0;
-      win_rpt_desc   <= {DESC_W{1'b0}};
-      win_rpt_timing <= {OFS_W{1'b0}};
-      win_rpt_spread <= {OFS_W{1'b0}};
-      win_rpt_demod  <= 1'b0;
     end else begin
       lock_q        <= seq_lock;
       rec_rd_en     <= 1'b0;
@@ -311,9 +350,7 @@ module vz_win_est (
               est_max_q   <= sbc_est_max;
               est_noisi_q <= sbc_est_noisi;
               rec_rd_en   <= 1'b1;
-              rec_rd_addr <= sbc_est_seq[1:0];
               mv_rd_en    <= 1'b1;
-              mv_rd_addr  <= sbc_est_seq[4:0];
               state_q     <= ST_READ;
             end
           end
@@ -335,8 +372,6 @@ module vz_win_est (
             end_used_q    <= est_noisi_q ? (est_max_q + rec_b) : est_end_q;
             move_own_q    <= mv_rd_data;
             mv_rd_en      <= 1'b1;
-            mv_rd_addr    <= (epoch_age == {{(SEQ_W-5){1'b0}}, m_minus1}) ? epoch_seq[4:0] :
-                             (est_seq_q[4:0] - epoch_m);
             epoch_age_q   <= epoch_age;
             dec_epoch     <= epoch_seq;
             state_q       <= ST_ERROR;
@@ -388,11 +423,6 @@ module vz_win_est (
             if (held_ok_q) begin
               rec_valid_q[est_seq_q[1:0]] <= 1'b0;
               win_rpt_valid  <= 1'b1;
-              win_rpt_desc   <= held_desc_q |
-                                ({{(DESC_W-1){1'b0}}, est_noisi_q} << (DESC_FLAG_LSB + FLAG_NOISI));
-              win_rpt_timing <= held_w_q;
-              win_rpt_spread <= est_noisi_q ? held_l_q : spread_q;
-              win_rpt_demod  <= held_demod_q;
               if (first_step_q) begin
                 step_wr     <= 1'b1;
                 step_val    <= err_q;
@@ -423,7 +453,6 @@ module vz_win_est (
               state_q <= ST_IDLE;
             end else begin
               rec_rd_en   <= 1'b1;
-              rec_rd_addr <= flush_index_q;
               state_q     <= ST_FLUSH_WAIT;
             end
           end
@@ -436,11 +465,6 @@ module vz_win_est (
             if (rec_valid_q[flush_index_q]) begin
               rec_valid_q[flush_index_q] <= 1'b0;
               win_rpt_valid  <= 1'b1;
-              win_rpt_desc   <= rec_desc |
-                                ({{(DESC_W-1){1'b0}}, 1'b1} << (DESC_FLAG_LSB + FLAG_ABORT));
-              win_rpt_timing <= rec_w;
-              win_rpt_spread <= {OFS_W{1'b0}};
-              win_rpt_demod  <= rec_demod && !(cancel_valid_q && cancel_seq_q == rec_seq);
             end
             flush_index_q <= flush_index_q + 1'b1;
             flush_count_q <= flush_count_q + 1'b1;
