@@ -307,23 +307,123 @@ module vz_win_sched #(
   end
 
   // ===========================================================================
+  // Schedule and frame registers
+  // ===========================================================================
+  // Each register below is loaded from exclusive states through one select,
+  // which keeps the synthesized select free of an unreachable default.
+  wire in_run        = seq_lock || seq_lock_acq;
+  wire unlock        = !in_run;
+  wire lock_start    = in_run && (state_q == ST_IDLE) && seq_lock_acq;
+  wire step_take     = in_run && (state_q == ST_COMPARE) && (compare_wait_q == 2'd0) && step_eligible;
+  wire at_advance    = in_run && (state_q == ST_ADVANCE);
+  wire frame_take    = in_run && (state_q == ST_FRAME_TAKE);
+  wire at_decide     = in_run && (state_q == ST_DECIDE);
+  wire at_move       = in_run && (state_q == ST_MOVE);
+  wire at_strobe     = in_run && (state_q == ST_STROBE);
+  wire at_epoch_m    = in_run && (state_q == ST_EPOCH_M);
+  wire strobe_report = at_strobe && preamble_now && frame_report_q;
+  wire first_clear   = at_decide && first_now;
+  wire demod_decide  = at_decide && preamble_now;
+  wire done_set      = at_decide && step_hit_q;
+  wire spread_take   = at_decide && (slot_used || step_hit_q);
+  wire epoch_decide  = at_decide && epoch_now;
+  wire epoch_strobe  = at_epoch_m && m_change;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_q         <= {TIME_W{1'b0}};
+      sym_idx_q       <= {SYMIDX_W{1'b0}};
+      frame_num_q     <= {FRAME_W{1'b0}};
+      frame_cfg_new_q <= 1'b0;
+      frame_late_q    <= 1'b0;
+      frame_reshape_q <= 1'b0;
+      frame_demod_q   <= 1'b0;
+      frame_report_q  <= 1'b0;
+      win_frame_demod <= 1'b0;
+      scan_q          <= 1'b0;
+      need_first_q    <= 1'b0;
+      lock_first_q    <= 1'b0;
+      step_hit_q      <= 1'b0;
+      step_done       <= 1'b0;
+      step_move_q     <= {OFS_W{1'b0}};
+      spread_q        <= {OFS_W{1'b0}};
+      noisi_q         <= 1'b0;
+      offset_prev_q   <= {OFS_W{1'b0}};
+      epoch_seq       <= {SEQ_W{1'b0}};
+    end else begin
+      // The step moves the issue time too, so it is applied before the issue
+      // comparison rather than in the issue pipeline.
+      if (lock_start || step_take || at_advance || at_move)
+        sched_q <= lock_start ? found_pre_q :
+                   step_take  ? sched_q + {{(TIME_W-OFS_W){step_val_q[OFS_W-1]}}, step_val_q} :
+                   at_advance ? sched_q + {{(TIME_W-SYM_W){1'b0}}, sym_len_q} :
+                                sched_q + {{(TIME_W-2){sched_move_q[1]}}, sched_move_q};
+
+      if (lock_start || at_advance)
+        sym_idx_q <= (lock_start || sym_idx_q == frame_k) ? {SYMIDX_W{1'b0}} : sym_idx_q + 1'b1;
+
+      // frame fields
+      if (lock_start || frame_take) begin
+        frame_num_q     <= lock_start ? seq_frame : frame_num_q + 1'b1;
+        frame_cfg_new_q <= frame_take && apply_seen_q;
+        frame_late_q    <= frame_take && late_seen_q;
+        frame_reshape_q <= frame_take && act_reshape;
+      end
+
+      if (lock_start || frame_take || demod_decide)
+        frame_demod_q <= demod_decide && (step_done || step_hit_q);
+
+      if (lock_start || frame_take || strobe_report)
+        frame_report_q <= frame_take && !scan_q;
+
+      if (lock_start || frame_take || strobe_report)
+        win_frame_demod <= strobe_report && frame_demod_q;
+
+      // lock progress
+      if (unlock || lock_start || at_strobe)
+        scan_q <= lock_start;
+
+      if (unlock || lock_start || first_clear)
+        need_first_q <= lock_start;
+
+      if (lock_start || at_strobe)
+        lock_first_q <= lock_start;
+
+      if (unlock || lock_start || step_take || at_strobe)
+        step_hit_q <= step_take;
+
+      if (lock_start || done_set)
+        step_done <= done_set;
+
+      if (lock_start || step_take || at_strobe)
+        step_move_q <= step_take ? step_val_q : {OFS_W{1'b0}};
+
+      // The lock step overrides a decision for the same symbol.
+      if (lock_start || spread_take) begin
+        spread_q <= lock_start ? {OFS_W{1'b0}} :
+                    step_hit_q ? step_spread_q : slot_spread_q[slot_now];
+        noisi_q  <= lock_start ? 1'b0 :
+                    step_hit_q ? step_noisi_q : slot_noisi_q[slot_now];
+      end
+
+      if (lock_start || at_strobe)
+        offset_prev_q <= at_strobe ? offset_q : {OFS_W{1'b0}};
+
+      if (epoch_decide || epoch_strobe)
+        epoch_seq <= epoch_decide ? seq_q : iss_seq;
+    end
+  end
+
+  // ===========================================================================
   // Schedule state machine
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q          <= ST_IDLE;
       found_pre_q      <= {TIME_W{1'b0}};
-      sched_q          <= {TIME_W{1'b0}};
-      sym_idx_q        <= {SYMIDX_W{1'b0}};
       seq_q            <= {SEQ_W{1'b0}};
-      frame_num_q      <= {FRAME_W{1'b0}};
       frame_tag_q      <= {TAG_W{1'b0}};
       frame_cfg_q      <= {CFG_W{1'b0}};
-      frame_cfg_new_q  <= 1'b0;
-      frame_late_q     <= 1'b0;
-      frame_demod_q    <= 1'b0;
-      frame_reshape_q  <= 1'b0;
-      frame_report_q   <= 1'b0;
       apply_seen_q     <= 1'b0;
       late_seen_q      <= 1'b0;
       go_delay_q       <= 2'b00;
@@ -337,17 +437,11 @@ module vz_win_sched #(
       issue_time_q     <= {TIME_W{1'b0}};
       skip_time_q      <= {TIME_W{1'b0}};
       compare_wait_q   <= 2'd0;
-      scan_q           <= 1'b0;
-      need_first_q     <= 1'b0;
-      lock_first_q     <= 1'b0;
       step_pend_q      <= 1'b0;
       step_val_q       <= {OFS_W{1'b0}};
       step_min_q       <= {SEQ_W{1'b0}};
       step_spread_q    <= {OFS_W{1'b0}};
       step_noisi_q     <= 1'b0;
-      step_hit_q       <= 1'b0;
-      step_done        <= 1'b0;
-      step_move_q      <= {OFS_W{1'b0}};
       slot_valid_q     <= 2'b00;
       slot_seq_q[0]    <= {SEQ_W{1'b0}};
       slot_seq_q[1]    <= {SEQ_W{1'b0}};
@@ -357,9 +451,6 @@ module vz_win_sched #(
       slot_spread_q[0] <= {OFS_W{1'b0}};
       slot_spread_q[1] <= {OFS_W{1'b0}};
       slot_noisi_q     <= 2'b00;
-      spread_q         <= {OFS_W{1'b0}};
-      noisi_q          <= 1'b0;
-      offset_prev_q    <= {OFS_W{1'b0}};
       offset_q         <= {OFS_W{1'b0}};
       backoff_q        <= 10'd0;
       backoff_wide_q   <= 11'd0;
@@ -378,7 +469,6 @@ module vz_win_sched #(
       offset_step_q    <= {OFS_W{1'b0}};
       sched_move_sum_q <= {OFS_W{1'b0}};
       move_sum_q       <= {OFS_W{1'b0}};
-      epoch_seq        <= {SEQ_W{1'b0}};
       epoch_m          <= 5'd1;
       iss_valid        <= 1'b0;
       iss_seq          <= {SEQ_W{1'b0}};
@@ -399,7 +489,6 @@ module vz_win_sched #(
       win_rgn_desc     <= {DESC_W{1'b0}};
       win_frame_valid  <= 1'b0;
       win_frame_start  <= 1'b0;
-      win_frame_demod  <= 1'b0;
     end else begin
       iss_valid       <= 1'b0;
       bnd_push        <= 1'b0;
@@ -442,41 +531,20 @@ module vz_win_sched #(
 
       if (!seq_lock && !seq_lock_acq) begin
         state_q      <= ST_IDLE;
-        scan_q       <= 1'b0;
-        need_first_q <= 1'b0;
         step_pend_q  <= 1'b0;
-        step_hit_q   <= 1'b0;
         slot_valid_q <= 2'b00;
       end else begin
         case (state_q)
           ST_IDLE: begin
             if (seq_lock_acq) begin
-              sched_q         <= found_pre_q;
-              sym_idx_q       <= {SYMIDX_W{1'b0}};
               frame_cfg_q     <= reg_act_cfg;
               frame_tag_q     <= reg_act_tag;
-              frame_num_q     <= seq_frame;
-              frame_cfg_new_q <= 1'b0;
-              frame_late_q    <= 1'b0;
-              frame_demod_q   <= 1'b0;
-              frame_reshape_q <= 1'b0;
-              frame_report_q  <= 1'b0;
               apply_seen_q    <= 1'b0;
               late_seen_q     <= 1'b0;
               go_seen_q       <= 1'b0;
-              scan_q          <= 1'b1;
-              need_first_q    <= 1'b1;
-              lock_first_q    <= 1'b1;
               step_pend_q     <= 1'b0;
-              step_hit_q      <= 1'b0;
-              step_done       <= 1'b0;
-              step_move_q     <= {OFS_W{1'b0}};
               slot_valid_q    <= 2'b00;
-              spread_q        <= {OFS_W{1'b0}};
-              noisi_q         <= 1'b0;
-              offset_prev_q   <= {OFS_W{1'b0}};
               win_frame_start <= 1'b1;
-              win_frame_demod <= 1'b0;
               state_q         <= ST_SIZES;
             end
           end
@@ -510,11 +578,6 @@ module vz_win_sched #(
           ST_COMPARE: begin
             if (compare_wait_q == 2'd0) begin
               if (step_eligible) begin
-                // The step moves the issue time too, so it is applied before
-                // the issue comparison rather than in the issue pipeline.
-                sched_q     <= sched_q + {{(TIME_W-OFS_W){step_val_q[OFS_W-1]}}, step_val_q};
-                step_move_q <= step_val_q;
-                step_hit_q  <= 1'b1;
                 step_pend_q <= 1'b0;
                 state_q     <= ST_TIMES;
               end else if (scan_q && (preamble_now || skip_due_q)) begin
@@ -526,14 +589,11 @@ module vz_win_sched #(
           end
 
           ST_ADVANCE: begin
-            sched_q <= sched_q + {{(TIME_W-SYM_W){1'b0}}, sym_len_q};
             if (sym_idx_q == frame_k) begin
-              sym_idx_q       <= {SYMIDX_W{1'b0}};
               win_frame_valid <= 1'b1;
               state_q         <= ST_FRAME_WAIT;
             end else begin
-              sym_idx_q <= sym_idx_q + 1'b1;
-              state_q   <= ST_TIMES;
+              state_q <= ST_TIMES;
             end
           end
 
@@ -548,17 +608,10 @@ module vz_win_sched #(
           ST_FRAME_TAKE: begin
             frame_cfg_q     <= reg_act_cfg;
             frame_tag_q     <= reg_act_tag;
-            frame_cfg_new_q <= apply_seen_q;
-            frame_late_q    <= late_seen_q;
-            frame_reshape_q <= act_reshape;
             apply_seen_q    <= 1'b0;
             late_seen_q     <= 1'b0;
             go_seen_q       <= 1'b0;
-            frame_num_q     <= frame_num_q + 1'b1;
-            frame_demod_q   <= 1'b0;
-            frame_report_q  <= !scan_q;
             win_frame_start <= scan_q;
-            win_frame_demod <= 1'b0;
             state_q         <= ST_SIZES;
           end
 
@@ -570,31 +623,14 @@ module vz_win_sched #(
             backoff_q      <= reg_win_backoff;
             backoff_wide_q <= {1'b0, reg_win_backoff} + {6'd0, frame_b[5:1]};
             margin_use_q   <= margin_now;
-            if (first_now)
-              need_first_q <= 1'b0;
-            if (preamble_now)
-              frame_demod_q <= step_done || step_hit_q;
-            if (slot_ok) begin
+            if (slot_ok)
               slot_valid_q[slot_now] <= 1'b0;
-              if (slot_upd_q[slot_now]) begin
-                noisi_q  <= slot_noisi_q[slot_now];
-                spread_q <= slot_spread_q[slot_now];
-              end
-            end
-            if (step_hit_q) begin
-              spread_q  <= step_spread_q;
-              noisi_q   <= step_noisi_q;
-              step_done <= 1'b1;
-            end
-            if (epoch_now) begin
-              epoch_seq <= seq_q;
+            if (epoch_now)
               slot_valid_q[~slot_now] <= 1'b0;
-            end
             state_q <= ST_MOVE;
           end
 
           ST_MOVE: begin
-            sched_q         <= sched_q + {{(TIME_W-2){sched_move_q[1]}}, sched_move_q};
             backoff_point_q <= frame_l_ext - {{(OFS_W-10){1'b0}}, backoff_q};
             margin_point_q  <= frame_l_ext - {{(OFS_W-11){1'b0}}, backoff_wide_q};
             spread_half_q   <= spread_q + {{(OFS_W-5){1'b0}}, frame_b[5:1]};
@@ -661,16 +697,8 @@ module vz_win_sched #(
             iss_wstart    <= win_start_q;
             iss_len       <= frame_n[NLEN_W-1:0];
             seq_q         <= seq_q + 1'b1;
-            offset_prev_q <= offset_q;
-            scan_q        <= 1'b0;
-            lock_first_q  <= 1'b0;
-            step_hit_q    <= 1'b0;
-            step_move_q   <= {OFS_W{1'b0}};
-            if (preamble_now && frame_report_q) begin
+            if (strobe_report)
               win_frame_start <= 1'b1;
-              win_frame_demod <= frame_demod_q;
-              frame_report_q  <= 1'b0;
-            end
             state_q       <= ST_EPOCH_M;
           end
 
@@ -680,10 +708,8 @@ module vz_win_sched #(
           ST_EPOCH_M: begin
             bnd_push <= 1'b1;
             epoch_m  <= m_limited;
-            if (m_change) begin
-              epoch_seq <= iss_seq;
+            if (m_change)
               slot_valid_q[seq_q[0]] <= 1'b0;
-            end
             state_q  <= ST_ADVANCE;
           end
 
