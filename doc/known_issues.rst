@@ -74,22 +74,14 @@ reported by ``make test`` without failing it.
        decisions are wrong from the first demodulated symbol on. The float
        chain on the same windows misses about 200 of them, although it is
        exact on windows cut from the channel output without the front end.
-   * - First windows after lock can start past the prefix end
-     - At N 1,024, L 256, 20 dB and the default threshold, a single-symbol
-       crossing at the prefix end was measured 12 samples late on the test
-       channel (first region on the second data symbol), which with a
-       backoff of B/2 put the first windows up to 4 samples past the prefix
-       end until tracking pulled the schedule back. With the first region on
-       the first data symbol the same case lands 4 samples late and
-       ``top/acquisition_from_search`` passes, but no margin holds by
-       design. The fixes tried move the first frame's windows 8 samples
-       deeper into the prefix, which costs bits at 1024-QAM (next item).
-   * - 1024-QAM sensitive to the window position inside the prefix
-     - With the backoff register at 16 instead of 8, a copy of the design
-       decided 26 of 30,520 bits wrongly in ``hard_decisions_all_modulations``
-       (N 1,024, L 64, flat channel, 45 dB), which has no error at 8. The
-       window is still inside the ISI-free prefix, so the loss lies after
-       window control. Measured once on a copy, not a test in the suite.
+   * - First windows after lock past the prefix end on a very late first
+       estimate
+     - From lock to the first tracking decision the window is held up to
+       B/2 deeper in the prefix (``doc/spec/win.rst``, First-Window Margin).
+       A first prefix-end estimate later than backoff + B/2 (B at the default
+       backoff) still puts these windows past the prefix end until tracking
+       pulls the schedule back. The largest error measured at the default
+       threshold is 12 samples with B 16 (N 1,024, L 256, 20 dB).
    * - Two frames skipped after lock with K = 1
      - The first region is the only data symbol of the lock frame, and its
        estimate arrives about 2B + N/16 groups after the next preamble's
