@@ -156,12 +156,12 @@ module vz_acq_cfo (
       hold_pre_q   <= {TIME_W{1'b0}};
       hold_ncode_q <= {NCODE_W{1'b0}};
     end else begin
+      // a launch needs an idle counter, so one select covers both cases
+      if (launch | (busy_q != 5'd0))
+        busy_q <= launch ? 5'd20 : busy_q - 1'b1;
       if (launch) begin
-        busy_q       <= 5'd20;
         hold_pre_q   <= e3_pre;
         hold_ncode_q <= e3_ncode;
-      end else if (busy_q != 5'd0) begin
-        busy_q <= busy_q - 1'b1;
       end
     end
   end
