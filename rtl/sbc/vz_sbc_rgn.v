@@ -279,30 +279,31 @@ module vz_sbc_rgn #(
       if (q_push) wr_ptr <= wr_ptr + 1'b1;
       if (start_hit) start_ptr <= start_ptr + 1'b1;
       if (drop_now || end_now) rd_ptr <= rd_ptr + 1'b1;
-      if (start_now) active <= 1'b1;
-      else if (end_now) active <= 1'b0;
+      if (start_now || end_now) active <= start_now;
     end
   end
 
+  // A region starts only while none is active, so the start and the count
+  // of an active region never meet and share one select per register
+  wire                count_now  = start_now || (dl_grp && active);
+  wire                half_wrap  = (half_count == half_last);
+  wire                pos_step   = half_end_now && (half_index != {POS_W{1'b0}});
+
   always @(posedge clk) begin
+    if (count_now) begin
+      grp_count  <= start_now ? {{(LEN_W-1){1'b0}}, 1'b1} : grp_count + 1'b1;
+      half_count <= start_now ? {{(HALF_W-1){1'b0}}, 1'b1}
+                  : half_wrap ? {HALF_W{1'b0}} : half_count + 1'b1;
+      half_index <= start_now ? {POS_W{1'b0}}
+                  : half_wrap ? half_index + 1'b1 : half_index;
+      pos_off    <= start_now ? q_off[rd_idx]
+                  : pos_step  ? pos_off + {{(OFFSET_W - HALF_W) {1'b0}}, half_len} : pos_off;
+    end
+
     if (start_now) begin
-      grp_count  <= {{(LEN_W-1){1'b0}}, 1'b1};
-      half_count <= {{(HALF_W-1){1'b0}}, 1'b1};
-      half_index <= {POS_W{1'b0}};
-      pos_off    <= q_off[rd_idx];
       act_len    <= q_len[rd_idx];
       act_halves <= q_halves[rd_idx];
       act_bcode  <= q_bcode[rd_idx];
-    end else if (dl_grp && active) begin
-      grp_count <= grp_count + 1'b1;
-      if (half_count == half_last) begin
-        half_count <= {HALF_W{1'b0}};
-        half_index <= half_index + 1'b1;
-      end else begin
-        half_count <= half_count + 1'b1;
-      end
-      if (half_end_now && (half_index != {POS_W{1'b0}}))
-        pos_off <= pos_off + {{(OFFSET_W - HALF_W) {1'b0}}, half_len};
     end
   end
 
@@ -355,8 +356,7 @@ module vz_sbc_rgn #(
       ctx_start <= 1'b0;
     end else begin
       ctx_start <= start_now;
-      if (lock_fall) key_valid <= 1'b0;
-      else if (start_now) key_valid <= head_use_hist;
+      if (lock_fall || start_now) key_valid <= start_now && head_use_hist;
     end
   end
 
