@@ -187,7 +187,7 @@ tests as before.
    * - 12
      - chest
      - control
-     - chest/vz_chest_est.v:685
+     - chest/vz_chest_align.v:81
      - ``else if (wr_go) wr_pend <= 1'b0;``
      - ``else if (wr_go) wr_pend <= 1'b1;``
      - ``test-chest TB_RUNS=small``: assertion vz_chest_sva.sv:58

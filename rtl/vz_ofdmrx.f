@@ -65,8 +65,10 @@ fft/vz_fft_twiddle_rom.v
 
 // chest
 chest/vz_chest.v
+chest/vz_chest_align.v
 chest/vz_chest_est.v
 chest/vz_chest_exprom.v
+chest/vz_chest_frame.v
 chest/vz_chest_interp.v
 chest/vz_chest_log2.v
 chest/vz_chest_logrom.v

@@ -15,10 +15,12 @@ slope of each symbol from the previous ones. Per symbol the unit measures the
 noise of every antenna, derives the combiner weights and reports an SNR.
 
 The unit accepts one item in every cycle and never stalls its input. It is
-split into ``vz_chest_est`` (item framing, alignment, update),
-``vz_chest_stats`` (pilot sums), ``vz_chest_track`` (trackers, noise,
-weights, SNR), ``vz_chest_interp`` (grid-span delay, interpolation) and three
-generated constant tables.
+split into ``vz_chest_est`` (pilot update and item output), which holds
+``vz_chest_frame`` (item count, kind, reference product) and
+``vz_chest_align`` (estimate RAM, alignment), ``vz_chest_stats`` (pilot
+sums), ``vz_chest_track`` (trackers, noise, weights, SNR),
+``vz_chest_interp`` (grid-span delay, interpolation) and three generated
+constant tables.
 
 Ports
 -----

@@ -67,7 +67,6 @@ module vz_chest_track #(
   localparam signed [41:0] DB_PER_L2 = 42'sd771;
   localparam        NL        = 2 * NUM_ANT + 4;
   localparam [5:0]  NA6       = NUM_ANT[5:0];
-  localparam        AW        = (NUM_ANT > 2) ? 2 : 1;
   localparam [5:0]  NL6       = NL[5:0];
   localparam [5:0]  FIN_LAST  = 6'd43;
 
@@ -277,19 +276,42 @@ module vz_chest_track #(
     .out_angle (cord_out_angle)
   );
 
+  // An antenna index past NUM_ANT selects zero rather than past the word end
+  function [47:0] ant_sum;
+    input [NUM_ANT*48-1:0] sums;
+    input [5:0]            ant;
+    integer                k;
+    begin
+      ant_sum = 48'd0;
+      for (k = 0; k < NUM_ANT; k = k + 1)
+        if (ant == k[5:0]) ant_sum = sums[k*48+:48];
+    end
+  endfunction
+
+  function ant_enabled;
+    input [NUM_ANT-1:0] enables;
+    input [5:0]         ant;
+    integer             k;
+    begin
+      ant_enabled = 1'b0;
+      for (k = 0; k < NUM_ANT; k = k + 1)
+        if (ant == k[5:0]) ant_enabled = enables[k];
+    end
+  endfunction
+
   // log2 feed order: E per antenna, A per antenna, n, 1 + v, sum E, sum A
   reg  [47:0] l2_feed;
   wire [5:0]  feed_idx = fin_step - 6'd3;
-  // indices stay below the antenna and result counts
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [5:0]  feed_an  = feed_idx - NA6;
+  // results go to a table of NL + 1 entries
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [5:0]  res_idx  = fin_step - 6'd6;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
     l2_feed = 48'd0;
-    if (feed_idx < NA6) l2_feed = sts_e[feed_idx[1:0]*48+:48];
-    else if (feed_idx < 2 * NA6) l2_feed = sts_a[feed_an[1:0]*48+:48];
+    if (feed_idx < NA6) l2_feed = ant_sum(sts_e, feed_idx);
+    else if (feed_idx < 2 * NA6) l2_feed = ant_sum(sts_a, feed_an);
     else if (feed_idx == 2 * NA6) l2_feed = {36'd0, sts_n};
     else if (feed_idx == 2 * NA6 + 6'd1) l2_feed = {31'd0, 17'd65536} + {31'd0, v_old};
     else if (feed_idx == 2 * NA6 + 6'd2) l2_feed = sum_e;
@@ -498,9 +520,9 @@ module vz_chest_track #(
         endcase
 
         // enabled sums, one antenna per step
-        if ((fin_step < NA6) && en[fin_step[AW-1:0]]) begin
-          sum_e <= ((fin_step == 6'd0) ? 48'd0 : sum_e) + sts_e[fin_step[1:0]*48+:48];
-          sum_a <= ((fin_step == 6'd0) ? 48'd0 : sum_a) + sts_a[fin_step[1:0]*48+:48];
+        if ((fin_step < NA6) && ant_enabled(en, fin_step)) begin
+          sum_e <= ((fin_step == 6'd0) ? 48'd0 : sum_e) + ant_sum(sts_e, fin_step);
+          sum_a <= ((fin_step == 6'd0) ? 48'd0 : sum_a) + ant_sum(sts_a, fin_step);
         end
 
         // logarithm results three cycles after each feed
