@@ -179,9 +179,10 @@ loop (ρ = 0) leaves a constant error equal to the drift per symbol. At 5 ppm,
 N = 4,096 and L = 1,024 this is 0.0256 sample per symbol and limits the
 band-edge EVM near -17 dB, while the second-order loop removes it within
 about 15 symbols. The rates survive a preamble unless N changes or no
-preamble was valid before. Every preamble sets Rpost to its slope R0 and
-clears Ppost. The labels of phase s take Rpost, Ppost and bexp after the
-update.
+preamble was valid before, in which case they restart from zero. A preamble
+that follows a tracking-only symbol seeds ρR instead (see Slope Rate Seed).
+Every preamble sets Rpost to its slope R0 and clears Ppost. The labels of
+phase s take Rpost, Ppost and bexp after the update.
 
 Preamble Slope
 --------------
@@ -199,6 +200,46 @@ differences R - R(p). Its absolute value sets the frame of the frequency
 interpolation. Two
 subcarriers apart the angle is unambiguous up to a delay of N/4, beyond the
 N/(2G) that the grid can resolve at all.
+
+Slope Rate Seed
+---------------
+
+At 5 ppm and N 4,096 the window drifts by about 0.026 sample per symbol,
+which turns a band-edge pilot by about 0.065 rad per symbol. A 1024-QAM
+corner point cannot carry that, so ρR must be right before the first data
+symbol. The frame found at lock is not demodulated, but its data symbols
+whose window start has not passed are delivered with ``FLAG_TRAIN`` set. The
+unit measures the slope change between the last of them and the next
+preamble and seeds ρR with it.
+
+A symbol with ``FLAG_TRAIN`` set and j other than 0 is tracking-only. It
+leaves no item, grid word, weight or SNR report, and it changes neither the
+trackers nor the labels. Unless ``FLAG_ABORT`` is also set, its pilots (the
+grid points of its stagger phase s other than 0) are written to the estimate
+RAM as LS values, and the unit records s, N, D, bexp and the distance
+d = K + 1 - j to the next preamble, with K and j from the descriptor. The
+record is valid for d = 1, 2 or 4 only, which divide by a shift. The move sum
+M is cleared. Every later symbol other than a preamble adds
+move·2^(32-log2 N) to M, an aborted tracking-only symbol included.
+
+A preamble seeds when it is not aborted, the record is valid and N and D
+equal the recorded ones. It reads the stored value at every grid point g of
+phase s other than 0 and aligns it as described in Alignment, with
+
+- dR = M + move·2^(32-log2 N), the preamble's own move included,
+- dP = 0,
+- db = bexp of the record - bexp, clamped to ±15.
+
+With h the aligned value and LS the preamble's value at g,
+z(g) = Σa LS·conj(h). Zt, Sd (same lag λ, the pair across subcarrier 0
+skipped in stagger phase 0), the CORDIC and eR follow Phase and Slope
+Trackers. The seed is ρR = eR >> log2 d (arithmetic), which replaces the
+rate rule above. The preamble itself is processed as usual, and every
+preamble clears the record.
+
+ρP is not seeded. The phase of Σz also carries the slope change weighted by
+the channel's power centroid in k, which a seed would put on every later
+symbol.
 
 Noise, Weights and SNR
 ----------------------
@@ -239,8 +280,8 @@ its gain (L2 = 737) and normalization shift removed. A preamble reports
 10·log10(ΣA/ΣE), which is (S + N)/N. The Q8.8 value is
 (L2 difference·771 + 512) >> 10, saturated to 16 bits. A zero residual gives
 0x7FFF. Symbols without a valid estimate, aborted symbols and data symbols
-before the first preamble report 0x8000. Every symbol produces exactly one
-report.
+before the first preamble report 0x8000. Every symbol other than a
+tracking-only one produces exactly one report.
 
 Mode Changes, Errors and Reset
 ------------------------------
@@ -295,6 +336,12 @@ pure_delay_interpolation    noiseless pure delay with the window m samples early
                             the errors of its two grid values and of R
 common_phase_drift          0.03 rad per symbol of common phase, EVM after convergence
 clock_drift_second_order    5 ppm at the largest N, EVM printed, first-order model compared
+drift_seed_from_lock        noiseless two-path channel, 5 ppm, K 2, one tracking-only symbol, then
+                            two frames at N 256 and N 4,096 (large build), every 1024-QAM
+                            decision from the unit's H right
+drift_seed_variants         N 1,024 at 5 ppm: seed over two symbols through an aborted
+                            tracking-only symbol with a move, and from stagger phase 0 with
+                            another block exponent, seed within 5 % and decisions right
 block_exponent_changes      exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
 snr_accuracy                SNR within 1 dB (mean) and 2 dB (each symbol) at 10, 20, 30 dB
 disabled_antennas           zero weights, EVM within 3 dB of the known-channel combiner
