@@ -19,6 +19,7 @@ LOG2_K = 737          # log2(1.6467603) in Q.10
 DB_PER_L2 = 771       # 10 log10(2) in Q8.8 per Q.10 unit, scaled by 1024
 SNR_NONE = -32768
 FLAG_ABORT = 2
+FLAG_TRAIN = 6
 
 M32 = (1 << 32) - 1
 
@@ -166,6 +167,13 @@ class Chest:
         self.lam = [0] * na
         self.w_ok = False
         self.g_exp = 0
+        self.train_valid = False
+        self.train_stagger = 0
+        self.train_n = 0
+        self.train_d = 0
+        self.train_bexp = 0
+        self.train_shift = 0
+        self.train_moves = 0
 
     # -------------------------------------------------------------------------
     def symbol(self, desc, r, ant_en, tf_shift, floor):
@@ -186,6 +194,7 @@ class Chest:
         j = desc["sym"]
         pre = j == 0
         abort = bool((desc["flags"] >> FLAG_ABORT) & 1)
+        train = bool((desc["flags"] >> FLAG_TRAIN) & 1) and not pre
         # The block exponent is a signed 6-bit field
         bexp = ((int(desc["bexp"]) + 32) % 64) - 32
         en = [bool((ant_en >> a) & 1) for a in range(na)]
@@ -194,6 +203,15 @@ class Chest:
         # symbol setup
         self.lam = [_wrap(v + 2048 * (self.bexp_ref - bexp), 20) for v in self.lam]
         self.bexp_ref = bexp
+        move_sh = (desc["move"] << (32 - log2n)) & M32
+        if train:
+            return self.train_symbol(desc, r, abort, move_sh, n, log2g, ku, gsp, bexp)
+        seed = (pre and not abort and self.train_valid and desc["n_code"] == self.train_n
+                and desc["d_code"] == self.train_d)
+        if pre:
+            self.train_valid = False
+        else:
+            self.train_moves = (self.train_moves + move_sh) & M32
         if pre:
             est_ok = not abort
         else:
@@ -258,6 +276,12 @@ class Chest:
             vq = ls_q[gidx]
             if not self.have_pre or desc["n_code"] != self.n_pre:
                 self.r_rate = self.p_rate = 0
+            if seed:
+                # slope drift since the tracking-only symbol
+                rate = self.seed_rate(ls_i, ls_q, gidx, grid, gphase, addr, move_sh, bexp,
+                                      log2n, log2g, gsp)
+                self.r_rate = (rate >> self.train_shift) & M32
+                out["seed_rate"] = _wrap(self.r_rate, 32)
             self.n_pre = desc["n_code"]
             self.d_pre = desc["d_code"]
             self.have_pre = True
@@ -440,6 +464,68 @@ class Chest:
             out["snr"] = int(_sat((snr_l2 * DB_PER_L2 + 512) >> 10, 16))
         out["e_sum"], out["a_sum"], out["n_stat"] = e_sum, a_sum, n_stat
         return out
+
+    # -------------------------------------------------------------------------
+    def train_symbol(self, desc, r, abort, move_sh, n, log2g, ku, gsp, bexp):
+        """Tracking-only symbol: store the pilots, emit nothing."""
+        if abort:
+            self.train_moves = (self.train_moves + move_sh) & M32
+            return dict(train=True, snr=None, seq=desc["seq"])
+        j = desc["sym"]
+        s = mod3(j - 1)
+        ref = self.reference(n)
+        ls_i = _sat(ref[:, None] * r[:, :, 0].astype(np.int64), 16)
+        ls_q = _sat(ref[:, None] * r[:, :, 1].astype(np.int64), 16)
+        grid = np.arange(-ku, ku + 1, gsp)
+        gphase = np.mod(grid >> log2g, 3)
+        addr = (grid >> log2g) & (self.depth - 1)
+        sel = np.nonzero((gphase == s) & (grid != 0))[0]
+        gidx = grid[sel] + n // 2
+        self.ram[addr[sel]] = ls_i[gidx]
+        self.ram_q[addr[sel]] = ls_q[gidx]
+        dist = (desc["k_code"] + 1 - j) & 0xFF
+        self.train_valid = dist in (1, 2, 4)
+        self.train_shift = {1: 0, 2: 1, 4: 2}.get(dist, 0)
+        self.train_stagger = s
+        self.train_n = desc["n_code"]
+        self.train_d = desc["d_code"]
+        self.train_bexp = bexp
+        self.train_moves = 0
+        return dict(train=True, snr=None, seq=desc["seq"])
+
+    def seed_rate(self, ls_i, ls_q, gidx, grid, gphase, addr, move_sh, bexp, log2n,
+                  log2g, gsp):
+        """Slope angle between the preamble and the stored pilots, moves removed."""
+        dr = (self.train_moves + move_sh) & M32
+        db = max(-15, min(15, self.train_bexp - bexp))
+        sel = np.nonzero((gphase == self.train_stagger) & (grid != 0))[0]
+        theta = np.array([(int(g) * dr) & M32 for g in grid[sel]], dtype=np.int64)
+        ph10 = ((theta + (1 << 21)) >> 22) & 1023
+        c, sn = sincos(ph10)
+        wi = self.ram[addr[sel]]
+        wq = self.ram_q[addr[sel]]
+        sh = 16 - db
+        ai = _sat((wi * c[:, None] - wq * sn[:, None] + (1 << (sh - 1))) >> sh, 16)
+        aq = _sat((wi * sn[:, None] + wq * c[:, None] + (1 << (sh - 1))) >> sh, 16)
+        li = ls_i[gidx[sel]]
+        lq = ls_q[gidx[sel]]
+        zi = (li * ai + lq * aq).sum(axis=1)
+        zq = (lq * ai - li * aq).sum(axis=1)
+        ti = _sat(zi >> ZT_SHIFT, 18)
+        tq = _sat(zq >> ZT_SHIFT, 18)
+        lag = 3 * gsp << max(0, log2n - log2g - 5)
+        pk = grid[sel]
+        pos = {int(kv): m for m, kv in enumerate(pk)}
+        sd_re = sd_im = 0
+        for m, kv in enumerate(pk):
+            prev = pos.get(int(kv) - lag)
+            if prev is None:
+                continue
+            sd_re += int(ti[m] * ti[prev] + tq[m] * tq[prev])
+            sd_im += int(tq[m] * ti[prev] - ti[m] * tq[prev])
+        _, ang_d, _ = angle_of(sd_re, sd_im)
+        e_r = ((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32
+        return _wrap(e_r, 32)
 
     # -------------------------------------------------------------------------
     @staticmethod
