@@ -179,7 +179,7 @@ tests as before.
    * - 11
      - chest
      - control
-     - chest/vz_chest_stats.v:267
+     - chest/vz_chest_stats.v:334
      - ``pc_count <= {(LAG_AW+1){1'b0}};``
      - ``pc_count <= {(LAG_AW+1){1'b1}};``
      - ``test-chest TB_RUNS=small``
@@ -187,7 +187,7 @@ tests as before.
    * - 12
      - chest
      - control
-     - chest/vz_chest_align.v:81
+     - chest/vz_chest_align.v:83
      - ``else if (wr_go) wr_pend <= 1'b0;``
      - ``else if (wr_go) wr_pend <= 1'b1;``
      - ``test-chest TB_RUNS=small``: assertion vz_chest_sva.sv:58

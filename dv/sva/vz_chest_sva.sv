@@ -2,32 +2,44 @@
 // vz_chest_sva.sv : bound checks for the channel estimator
 // =============================================================================
 
+`include "vz_ports.vh"
+
 module vz_chest_sva #(
   parameter NUM_ANT = 4
 ) (
-  input wire        clk,
-  input wire        rst_n,
-  input wire        fft_valid,
-  input wire        fft_sos,
-  input wire        fft_eos,
-  input wire [12:0] fft_sc,
-  input wire [1:0]  fft_ant,
-  input wire        in_symbol,
-  input wire [12:0] cnt_k,
-  input wire [1:0]  cnt_a,
-  input wire        setup_busy,
-  input wire        grid_adv,
-  input wire        fin_busy,
-  input wire        est_sos_p0,
-  input wire        word_wr,
-  input wire        wr_pend,
-  input wire [7:0]  itp_occ,
-  input wire [3:0]  itp_gq_occ,
-  input wire        ce_valid,
-  input wire        ce_sos,
-  input wire        ce_eos,
-  input wire [1:0]  ce_ant,
-  input wire        ce_snr_valid
+  input wire                    clk,
+  input wire                    rst_n,
+  input wire                    fft_valid,
+  input wire                    fft_sos,
+  input wire                    fft_eos,
+  input wire [12:0]             fft_sc,
+  input wire [1:0]              fft_ant,
+  input wire                    in_symbol,
+  input wire [12:0]             cnt_k,
+  input wire [1:0]              cnt_a,
+  input wire                    setup_busy,
+  input wire                    grid_adv,
+  input wire                    fin_busy,
+  input wire                    est_sos_p0,
+  input wire                    sym_train,
+  input wire [`VZ_SEQ_W-1:0]    sym_seq,
+  input wire                    sym_pre,
+  input wire                    ram_read,
+  input wire                    trk_seed,
+  input wire                    word_wr,
+  input wire                    wr_pend,
+  input wire [7:0]              itp_occ,
+  input wire [3:0]              itp_gq_occ,
+  input wire                    ce_valid,
+  input wire                    ce_sos,
+  input wire                    ce_eos,
+  input wire [1:0]              ce_ant,
+  input wire                    ce_snr_valid,
+  input wire [`VZ_SEQ_W-1:0]    ce_snr_seq,
+  // only the sequence number is checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [`VZ_DESC_W-1:0]   ce_desc
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam [7:0] FIFO_DEPTH = 32 * NUM_ANT;
@@ -70,6 +82,51 @@ module vz_chest_sva #(
   a_snr_single: assert property (@(posedge clk) disable iff (!rst_n)
     ce_snr_valid |=> !ce_snr_valid);
 
+  // a preamble reads the estimate RAM only to seed the slope rate
+  a_seed_read: assert property (@(posedge clk) disable iff (!rst_n)
+    (ram_read && sym_pre) |-> trk_seed);
+
+  // ---------------------------------------------------------------------------
+  // Tracking-only symbols leave no item and no report
+  // ---------------------------------------------------------------------------
+  // The symbol registers of the tracker hold the descriptor one cycle after
+  // the symbol start.
+  reg                  setup_q;
+  reg                  have_train;
+  reg  [`VZ_SEQ_W-1:0] train_seq;
+  reg  [15:0]          kept_in;
+  reg  [15:0]          sos_out;
+  reg  [15:0]          snr_out;
+  wire [`VZ_SEQ_W-1:0] ce_seq = ce_desc[`VZ_SEQ_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_q    <= 1'b0;
+      have_train <= 1'b0;
+      kept_in    <= 16'd0;
+      sos_out    <= 16'd0;
+      snr_out    <= 16'd0;
+    end else begin
+      setup_q <= est_sos_p0;
+      if (setup_q && sym_train) begin
+        have_train <= 1'b1;
+        train_seq  <= sym_seq;
+      end
+      if (setup_q && !sym_train) kept_in <= kept_in + 16'd1;
+      if (ce_valid && ce_sos) sos_out <= sos_out + 16'd1;
+      if (ce_snr_valid) snr_out <= snr_out + 16'd1;
+    end
+  end
+
+  a_train_no_item: assert property (@(posedge clk) disable iff (!rst_n)
+    (ce_valid && ce_sos && have_train) |-> (ce_seq != train_seq));
+  a_train_no_snr: assert property (@(posedge clk) disable iff (!rst_n)
+    (ce_snr_valid && have_train) |-> (ce_snr_seq != train_seq));
+  a_out_count: assert property (@(posedge clk) disable iff (!rst_n)
+    (ce_valid && ce_sos) |-> (sos_out < kept_in));
+  a_snr_count: assert property (@(posedge clk) disable iff (!rst_n)
+    ce_snr_valid |-> (snr_out < kept_in));
+
 endmodule
 
 bind vz_chest vz_chest_sva #(
@@ -89,6 +146,11 @@ bind vz_chest vz_chest_sva #(
   .grid_adv     (u_est.u_align.grid_adv),
   .fin_busy     (u_track.fin_busy),
   .est_sos_p0   (est_sos_p0),
+  .sym_train    (u_track.s_train),
+  .sym_seq      (u_track.s_seq),
+  .sym_pre      (u_est.sym_pre),
+  .ram_read     (u_est.u_align.rd_req),
+  .trk_seed     (trk_seed),
   .word_wr      (u_est.word_wr),
   .wr_pend      (u_est.u_align.wr_pend),
   .itp_occ      (itp_occ),
@@ -97,5 +159,7 @@ bind vz_chest vz_chest_sva #(
   .ce_sos       (ce_sos),
   .ce_eos       (ce_eos),
   .ce_ant       (ce_ant),
-  .ce_snr_valid (ce_snr_valid)
+  .ce_snr_valid (ce_snr_valid),
+  .ce_snr_seq   (ce_snr_seq),
+  .ce_desc      (ce_desc)
 );

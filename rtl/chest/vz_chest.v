@@ -64,6 +64,8 @@ module vz_chest #(
   wire [95:0]                trk_xinit;
   wire                       trk_xload;
   wire [31:0]                trk_slope;
+  wire                       trk_seed;
+  wire [1:0]                 trk_seed_stagger;
   wire                       trk_wload;
   wire [NUM_ANT*16-1:0]      trk_w_man;
   wire [NUM_ANT*6-1:0]       trk_w_exp;
@@ -92,6 +94,8 @@ module vz_chest #(
   wire                       est_stat_p7;
   wire                       est_odd_p7;
   wire                       est_dcmark_p7;
+  wire                       est_seed_p7;
+  wire                       est_lagmark_p7;
   wire [1:0]                 est_ant_p7;
   wire [15:0]                est_li_p7;
   wire [15:0]                est_lq_p7;
@@ -137,6 +141,8 @@ module vz_chest #(
     .trk_db          (trk_db),
     .trk_xinit       (trk_xinit),
     .trk_xload       (trk_xload),
+    .trk_seed        (trk_seed),
+    .trk_seed_stagger(trk_seed_stagger),
     .est_valid_p9    (est_valid_p9),
     .est_sos_p9      (est_sos_p9),
     .est_eos_p9      (est_eos_p9),
@@ -159,6 +165,8 @@ module vz_chest #(
     .est_stat_p7     (est_stat_p7),
     .est_odd_p7      (est_odd_p7),
     .est_dcmark_p7   (est_dcmark_p7),
+    .est_seed_p7     (est_seed_p7),
+    .est_lagmark_p7  (est_lagmark_p7),
     .est_ant_p7      (est_ant_p7),
     .est_li_p7       (est_li_p7),
     .est_lq_p7       (est_lq_p7),
@@ -184,6 +192,8 @@ module vz_chest #(
     .est_stat_p7   (est_stat_p7),
     .est_odd_p7    (est_odd_p7),
     .est_dcmark_p7 (est_dcmark_p7),
+    .est_seed_p7   (est_seed_p7),
+    .est_lagmark_p7(est_lagmark_p7),
     .est_ant_p7    (est_ant_p7),
     .est_li_p7     (est_li_p7),
     .est_lq_p7     (est_lq_p7),
@@ -221,6 +231,8 @@ module vz_chest #(
     .trk_xinit          (trk_xinit),
     .trk_xload          (trk_xload),
     .trk_slope          (trk_slope),
+    .trk_seed           (trk_seed),
+    .trk_seed_stagger   (trk_seed_stagger),
     .trk_wload          (trk_wload),
     .trk_w_man          (trk_w_man),
     .trk_w_exp          (trk_w_exp),

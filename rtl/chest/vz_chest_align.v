@@ -18,6 +18,7 @@ module vz_chest_align #(
   input  wire [1:0]                    phase_p1,
   input  wire                          grid_p1,
   input  wire                          k_zero_p1,
+  input  wire                          seed_p1,
   input  wire                          sym_pre,
   input  wire [1:0]                    sym_log2g,
 
@@ -52,7 +53,8 @@ module vz_chest_align #(
   // Estimate RAM
   // ===========================================================================
   reg                  wr_pend;
-  wire                 rd_req  = valid_p1 & grid_p1 & ~k_zero_p1 & (ant_p1 == 2'd0) & trk_est & ~sym_pre;
+  wire                 rd_req  = valid_p1 & grid_p1 & ~k_zero_p1 & (ant_p1 == 2'd0) & trk_est
+                                 & (~sym_pre | seed_p1);
   reg  [RAM_AW-1:0]    wr_addr;
   reg  [WORD_W-1:0]    wr_word;
   wire                 wr_go   = wr_pend & ~rd_req;

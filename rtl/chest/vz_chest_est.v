@@ -32,6 +32,8 @@ module vz_chest_est #(
   input  wire [14:0]                   trk_db,
   input  wire [95:0]                   trk_xinit,
   input  wire                          trk_xload,
+  input  wire                          trk_seed,
+  input  wire [1:0]                    trk_seed_stagger,
 
   // item stream after the update
   output reg                           est_valid_p9,
@@ -60,6 +62,8 @@ module vz_chest_est #(
   output reg                           est_stat_p7,
   output reg                           est_odd_p7,
   output reg                           est_dcmark_p7,
+  output reg                           est_seed_p7,
+  output reg                           est_lagmark_p7,
   output reg  [1:0]                    est_ant_p7,
   output reg  [15:0]                   est_li_p7,
   output reg  [15:0]                   est_lq_p7,
@@ -75,12 +79,14 @@ module vz_chest_est #(
   localparam RAM_AW   = LOG2_NMAX - 1;
   localparam WORD_W   = NUM_ANT * 32;
   localparam ANT_LAST = NUM_ANT - 1;
-  localparam SIDE_W   = 2 + SC_W + 2 + 3 + KIND_W + 8 + 64;
+  localparam SIDE_W   = 2 + SC_W + 2 + 3 + KIND_W + 9 + 64;
 
   // ===========================================================================
   // P0 and P1 : framing
   // ===========================================================================
   wire                   sym_pre;
+  wire                   sym_train;
+  wire                   sym_train_store;
   wire [1:0]             sym_stagger;
   wire [1:0]             sym_log2g;
   wire                   valid_p1;
@@ -105,46 +111,52 @@ module vz_chest_est #(
   wire [15:0]            ls_q_p1;
 
   vz_chest_frame #(
-    .NUM_ANT     (NUM_ANT)
+    .NUM_ANT         (NUM_ANT)
   ) u_frame (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fft_valid   (fft_valid),
-    .fft_sos     (fft_sos),
-    .fft_eos     (fft_eos),
-    .fft_i       (fft_i),
-    .fft_q       (fft_q),
-    .fft_desc    (fft_desc),
-    .est_sos_p0  (est_sos_p0),
-    .est_desc_p0 (est_desc_p0),
-    .sym_pre     (sym_pre),
-    .sym_stagger (sym_stagger),
-    .sym_log2g   (sym_log2g),
-    .valid_p1    (valid_p1),
-    .sos_p1      (sos_p1),
-    .eos_p1      (eos_p1),
-    .k_p1        (k_p1),
-    .ant_p1      (ant_p1),
-    .offset_p1   (offset_p1),
-    .phase_p1    (phase_p1),
-    .kind_p1     (kind_p1),
-    .grid_p1     (grid_p1),
-    .pilot_p1    (pilot_p1),
-    .odd_p1      (odd_p1),
-    .pop_p1      (pop_p1),
-    .end_p1      (end_p1),
-    .dc0_p1      (dc0_p1),
-    .dc1_p1      (dc1_p1),
-    .k_zero_p1   (k_zero_p1),
-    .ri_p1       (ri_p1),
-    .rq_p1       (rq_p1),
-    .ls_i_p1     (ls_i_p1),
-    .ls_q_p1     (ls_q_p1)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fft_valid       (fft_valid),
+    .fft_sos         (fft_sos),
+    .fft_eos         (fft_eos),
+    .fft_i           (fft_i),
+    .fft_q           (fft_q),
+    .fft_desc        (fft_desc),
+    .est_sos_p0      (est_sos_p0),
+    .est_desc_p0     (est_desc_p0),
+    .sym_pre         (sym_pre),
+    .sym_train       (sym_train),
+    .sym_train_store (sym_train_store),
+    .sym_stagger     (sym_stagger),
+    .sym_log2g       (sym_log2g),
+    .valid_p1        (valid_p1),
+    .sos_p1          (sos_p1),
+    .eos_p1          (eos_p1),
+    .k_p1            (k_p1),
+    .ant_p1          (ant_p1),
+    .offset_p1       (offset_p1),
+    .phase_p1        (phase_p1),
+    .kind_p1         (kind_p1),
+    .grid_p1         (grid_p1),
+    .pilot_p1        (pilot_p1),
+    .odd_p1          (odd_p1),
+    .pop_p1          (pop_p1),
+    .end_p1          (end_p1),
+    .dc0_p1          (dc0_p1),
+    .dc1_p1          (dc1_p1),
+    .k_zero_p1       (k_zero_p1),
+    .ri_p1           (ri_p1),
+    .rq_p1           (rq_p1),
+    .ls_i_p1         (ls_i_p1),
+    .ls_q_p1         (ls_q_p1)
   );
 
   // ===========================================================================
   // P2 to P7 : stored value aligned to this symbol
   // ===========================================================================
+  // A preamble reads the pilots a tracking-only symbol left at the grid
+  // points of that symbol's stagger phase
+  wire              seed_p1 = sym_pre & trk_seed & grid_p1 & ~k_zero_p1
+                              & (phase_p1 == trk_seed_stagger);
   wire [15:0]       aligned_i_p7;
   wire [15:0]       aligned_q_p7;
   wire              word_wr;
@@ -166,6 +178,7 @@ module vz_chest_est #(
     .phase_p1     (phase_p1),
     .grid_p1      (grid_p1),
     .k_zero_p1    (k_zero_p1),
+    .seed_p1      (seed_p1),
     .sym_pre      (sym_pre),
     .sym_log2g    (sym_log2g),
     .trk_est      (trk_est),
@@ -188,7 +201,7 @@ module vz_chest_est #(
   reg  [SIDE_W-1:0]      side [2:8];
   wire [SIDE_W-1:0]      side_p1 = {sos_p1, eos_p1, k_p1, ant_p1, offset_p1, kind_p1,
                                     grid_p1, pilot_p1, odd_p1, pop_p1, dc0_p1, dc1_p1,
-                                    k_zero_p1, end_p1, ri_p1, rq_p1, ls_i_p1, ls_q_p1};
+                                    k_zero_p1, end_p1, seed_p1, ri_p1, rq_p1, ls_i_p1, ls_q_p1};
   integer                st;
 
   always @(posedge clk or negedge rst_n) begin
@@ -220,6 +233,7 @@ module vz_chest_est #(
   wire                   dc1_p7;
   wire                   k_zero_p7;
   wire                   end_p7;
+  wire                   seed_p7;
   wire [15:0]            ri_p7;
   wire [15:0]            rq_p7;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -227,7 +241,7 @@ module vz_chest_est #(
   wire [15:0]            ls_q_p7;
 
   assign {sos_p7, eos_p7, k_p7, ant_p7, offset_p7, kind_p7, grid_p7, pilot_p7, odd_p7,
-          pop_p7, dc0_p7, dc1_p7, k_zero_p7, end_p7, ri_p7, rq_p7, ls_i_p7,
+          pop_p7, dc0_p7, dc1_p7, k_zero_p7, end_p7, seed_p7, ri_p7, rq_p7, ls_i_p7,
           ls_q_p7} = side[7];
 
   always @(posedge clk or negedge rst_n) begin
@@ -236,17 +250,21 @@ module vz_chest_est #(
   end
 
   always @(*) begin
-    est_sos_p7    = sos_p7;
-    est_end_p7    = end_p7;
-    est_pre_p7    = sym_pre;
-    est_stat_p7   = (pilot_p7 | (kind_p7 == KIND_PRE)) & trk_upd;
-    est_odd_p7    = odd_p7 & trk_upd;
-    est_dcmark_p7 = k_zero_p7 & (ant_p7 == 2'd0) & (sym_pre | (sym_stagger == 2'd0));
-    est_ant_p7    = ant_p7;
-    est_li_p7     = ls_i_p7;
-    est_lq_p7     = ls_q_p7;
-    est_hi_p7     = aligned_i_p7;
-    est_hq_p7     = aligned_q_p7;
+    est_sos_p7     = sos_p7;
+    est_end_p7     = end_p7;
+    est_pre_p7     = sym_pre;
+    est_stat_p7    = (pilot_p7 | (kind_p7 == KIND_PRE)) & trk_upd;
+    est_odd_p7     = odd_p7 & trk_upd;
+    est_dcmark_p7  = k_zero_p7 & (ant_p7 == 2'd0) & (sym_pre | (sym_stagger == 2'd0));
+    est_seed_p7    = seed_p7;
+    // the lag buffer skips subcarrier 0 where its grid phase is the pilot phase
+    est_lagmark_p7 = k_zero_p7 & (ant_p7 == 2'd0)
+                     & (sym_pre ? (trk_seed & (trk_seed_stagger == 2'd0)) : (sym_stagger == 2'd0));
+    est_ant_p7     = ant_p7;
+    est_li_p7      = ls_i_p7;
+    est_lq_p7      = ls_q_p7;
+    est_hi_p7      = aligned_i_p7;
+    est_hq_p7      = aligned_q_p7;
   end
 
   // ===========================================================================
@@ -288,6 +306,7 @@ module vz_chest_est #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   odd_p8;
   wire                   end_p8;
+  wire                   seed_p8;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0]            ri_p8;
   wire [15:0]            rq_p8;
@@ -295,7 +314,7 @@ module vz_chest_est #(
   wire [15:0]            ls_q_p8;
 
   assign {sos_p8, eos_p8, k_p8, ant_p8, offset_p8, kind_p8, grid_p8, pilot_p8, odd_p8,
-          pop_p8, dc0_p8, dc1_p8, k_zero_p8, end_p8, ri_p8, rq_p8, ls_i_p8,
+          pop_p8, dc0_p8, dc1_p8, k_zero_p8, end_p8, seed_p8, ri_p8, rq_p8, ls_i_p8,
           ls_q_p8} = side[8];
 
   function [15:0] sat16;
@@ -317,7 +336,10 @@ module vz_chest_est #(
   reg  [15:0]        grid_q;
 
   always @(*) begin
-    if (!trk_est) begin
+    if (sym_train) begin
+      grid_i = ls_i_p8;
+      grid_q = ls_q_p8;
+    end else if (!trk_est) begin
       grid_i = 16'd0;
       grid_q = 16'd0;
     end else if (sym_pre) begin
@@ -340,7 +362,8 @@ module vz_chest_est #(
 
   assign word_next = {grid_q, grid_i, word_shift[WORD_W-1:32]};
   assign word_grid = k_p8 >>> sym_log2g;
-  assign word_wr   = word_done & trk_est & ~k_zero_p8 & (sym_pre | (pilot_p8 & trk_upd));
+  assign word_wr   = word_done & ~k_zero_p8
+                     & ((trk_est & (sym_pre | (pilot_p8 & trk_upd))) | (sym_train_store & pilot_p8));
 
   always @(posedge clk) begin
     if (valid_p8 & grid_p8) word_shift <= word_next;
@@ -348,7 +371,7 @@ module vz_chest_est #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) est_gw_valid <= 1'b0;
-    else est_gw_valid <= word_done;
+    else est_gw_valid <= word_done & ~sym_train;
   end
 
   always @(posedge clk) begin
@@ -357,7 +380,7 @@ module vz_chest_est #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) est_valid_p9 <= 1'b0;
-    else est_valid_p9 <= valid_p8;
+    else est_valid_p9 <= valid_p8 & ~sym_train;
   end
 
   always @(posedge clk) begin

@@ -24,6 +24,8 @@ module vz_chest_frame #(
 
   // symbol state
   output reg                           sym_pre,
+  output reg                           sym_train,
+  output reg                           sym_train_store,
   output reg  [1:0]                    sym_stagger,
   output reg  [1:0]                    sym_log2g,
 
@@ -64,6 +66,8 @@ module vz_chest_frame #(
   wire [NCODE_W-1:0]  in_ncode = fft_desc[DESC_N_LSB+:NCODE_W];
   wire [DCODE_W-1:0]  in_dcode = fft_desc[DESC_D_LSB+:DCODE_W];
   wire [SYMIDX_W-1:0] in_sym   = fft_desc[DESC_SYM_LSB+:SYMIDX_W];
+  wire                in_train = fft_desc[DESC_FLAG_LSB+FLAG_TRAIN] & (in_sym != {SYMIDX_W{1'b0}});
+  wire                in_abort = fft_desc[DESC_FLAG_LSB+FLAG_ABORT];
 
   // (sym - 1) mod 3 without a divider
   function [1:0] stagger;
@@ -105,6 +109,8 @@ module vz_chest_frame #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_pre         <= 1'b0;
+      sym_train       <= 1'b0;
+      sym_train_store <= 1'b0;
       sym_stagger     <= 2'd0;
       sym_ncode       <= {NCODE_W{1'b0}};
       sym_log2g       <= 2'd1;
@@ -112,6 +118,8 @@ module vz_chest_frame #(
     end else if (fft_valid) begin
       if (fft_sos) begin
         sym_pre         <= cur_pre;
+        sym_train       <= in_train;
+        sym_train_store <= in_train & ~in_abort;
         sym_stagger     <= cur_stagger;
         sym_ncode       <= in_ncode;
         sym_log2g       <= in_dcode + 2'd1;

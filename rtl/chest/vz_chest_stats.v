@@ -26,6 +26,8 @@ module vz_chest_stats #(
   input  wire                     est_stat_p7,
   input  wire                     est_odd_p7,
   input  wire                     est_dcmark_p7,
+  input  wire                     est_seed_p7,
+  input  wire                     est_lagmark_p7,
   input  wire [1:0]               est_ant_p7,
   input  wire [15:0]              est_li_p7,
   input  wire [15:0]              est_lq_p7,
@@ -102,7 +104,8 @@ module vz_chest_stats #(
   reg               pre_t0;
   reg               stat_t0;
   reg               odd_t0;
-  reg               dcm_t0;
+  reg               seed_t0;
+  reg               mark_t0;
   reg  [1:0]        a_t0;
   reg  signed [15:0] li_t0;
   reg  signed [15:0] lq_t0;
@@ -110,6 +113,8 @@ module vz_chest_stats #(
   reg  signed [15:0] hq_t0;
   reg  signed [16:0] ei_t0;
   reg  signed [16:0] eq_t0;
+  reg  signed [15:0] si_t0;
+  reg  signed [15:0] sq_t0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) v_t0 <= 1'b0;
@@ -122,7 +127,8 @@ module vz_chest_stats #(
     pre_t0  <= est_pre_p7;
     stat_t0 <= est_stat_p7;
     odd_t0  <= est_odd_p7;
-    dcm_t0  <= est_dcmark_p7;
+    seed_t0 <= est_seed_p7;
+    mark_t0 <= est_lagmark_p7;
     a_t0    <= est_ant_p7;
     li_t0   <= est_li_p7;
     lq_t0   <= est_lq_p7;
@@ -130,6 +136,8 @@ module vz_chest_stats #(
     hq_t0   <= est_pre_p7 ? nb_q[est_ant_p7[ANT_AW-1:0]] : est_hq_p7;
     ei_t0   <= $signed({est_li_p7[15], est_li_p7}) - $signed({est_hi_p7[15], est_hi_p7});
     eq_t0   <= $signed({est_lq_p7[15], est_lq_p7}) - $signed({est_hq_p7[15], est_hq_p7});
+    si_t0   <= est_hi_p7;
+    sq_t0   <= est_hq_p7;
   end
 
   reg                v_t1;
@@ -138,7 +146,8 @@ module vz_chest_stats #(
   reg                pre_t1;
   reg                stat_t1;
   reg                odd_t1;
-  reg                dcm_t1;
+  reg                seed_t1;
+  reg                mark_t1;
   reg  [1:0]         a_t1;
   reg  signed [31:0] m_ih_t1;
   reg  signed [31:0] m_qh_t1;
@@ -148,6 +157,10 @@ module vz_chest_stats #(
   reg  signed [33:0] m_eq_t1;
   reg  signed [31:0] m_li_t1;
   reg  signed [31:0] m_lq_t1;
+  reg  signed [31:0] s_ih_t1;
+  reg  signed [31:0] s_qh_t1;
+  reg  signed [31:0] s_qi_t1;
+  reg  signed [31:0] s_iq_t1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) v_t1 <= 1'b0;
@@ -160,7 +173,8 @@ module vz_chest_stats #(
     pre_t1  <= pre_t0;
     stat_t1 <= stat_t0;
     odd_t1  <= odd_t0;
-    dcm_t1  <= dcm_t0;
+    seed_t1 <= seed_t0;
+    mark_t1 <= mark_t0;
     a_t1    <= a_t0;
     m_ih_t1 <= li_t0 * hi_t0;
     m_qh_t1 <= lq_t0 * hq_t0;
@@ -170,6 +184,10 @@ module vz_chest_stats #(
     m_eq_t1 <= eq_t0 * eq_t0;
     m_li_t1 <= li_t0 * li_t0;
     m_lq_t1 <= lq_t0 * lq_t0;
+    s_ih_t1 <= li_t0 * si_t0;
+    s_qh_t1 <= lq_t0 * sq_t0;
+    s_qi_t1 <= lq_t0 * si_t0;
+    s_iq_t1 <= li_t0 * sq_t0;
   end
 
   reg                v_t2;
@@ -178,12 +196,15 @@ module vz_chest_stats #(
   reg                pre_t2;
   reg                stat_t2;
   reg                odd_t2;
-  reg                dcm_t2;
+  reg                seed_t2;
+  reg                mark_t2;
   reg  [1:0]         a_t2;
   reg  signed [32:0] zi_t2;
   reg  signed [32:0] zq_t2;
   reg  [34:0]        e2_t2;
   reg  [32:0]        l2_t2;
+  reg  signed [32:0] si_t2;
+  reg  signed [32:0] sq_t2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) v_t2 <= 1'b0;
@@ -196,12 +217,15 @@ module vz_chest_stats #(
     pre_t2  <= pre_t1;
     stat_t2 <= stat_t1;
     odd_t2  <= odd_t1;
-    dcm_t2  <= dcm_t1;
+    seed_t2 <= seed_t1;
+    mark_t2 <= mark_t1;
     a_t2    <= a_t1;
     zi_t2   <= {m_ih_t1[31], m_ih_t1} + {m_qh_t1[31], m_qh_t1};
     zq_t2   <= {m_qi_t1[31], m_qi_t1} - {m_iq_t1[31], m_iq_t1};
     e2_t2   <= {1'b0, m_ei_t1[33:0]} + {1'b0, m_eq_t1[33:0]};
     l2_t2   <= {1'b0, m_li_t1[31:0]} + {1'b0, m_lq_t1[31:0]};
+    si_t2   <= {s_ih_t1[31], s_ih_t1} + {s_qh_t1[31], s_qh_t1};
+    sq_t2   <= {s_qi_t1[31], s_qi_t1} - {s_iq_t1[31], s_iq_t1};
   end
 
   // ===========================================================================
@@ -213,7 +237,10 @@ module vz_chest_stats #(
   reg  signed [34:0] zc_im;
   reg                z_done_t3;
   reg                zp_done_t3;
-  reg                dcm_t3;
+  reg                seed_done_t3;
+  reg  signed [34:0] zs_re;
+  reg  signed [34:0] zs_im;
+  reg                mark_t3;
   reg                eos_t3;
   reg  [11:0]        n_acc;
 
@@ -225,13 +252,15 @@ module vz_chest_stats #(
     if (!rst_n) begin
       z_done_t3 <= 1'b0;
       zp_done_t3 <= 1'b0;
-      dcm_t3    <= 1'b0;
+      seed_done_t3 <= 1'b0;
+      mark_t3    <= 1'b0;
       eos_t3    <= 1'b0;
       n_acc     <= 12'd0;
     end else begin
       z_done_t3 <= v_t2 & stat_t2 & ~pre_t2 & (a_t2 == ANT_LAST[1:0]);
       zp_done_t3 <= v_t2 & stat_t2 & pre_t2 & (a_t2 == ANT_LAST[1:0]);
-      dcm_t3    <= v_t2 & dcm_t2 & ~pre_t2;
+      seed_done_t3 <= v_t2 & seed_t2 & (a_t2 == ANT_LAST[1:0]);
+      mark_t3    <= v_t2 & mark_t2;
       eos_t3    <= v_t2 & end_t2;
       if (v_t2 & sos_t2) n_acc <= 12'd0;
       if (v_t2 & stat_t2 & (a_t2 == 2'd0)) n_acc <= (sos_t2 ? 12'd0 : n_acc) + 12'd1;
@@ -256,6 +285,15 @@ module vz_chest_stats #(
       end else begin
         zc_re <= zc_re + {{2{zi_t2[32]}}, zi_t2};
         zc_im <= zc_im + {{2{zq_t2[32]}}, zq_t2};
+      end
+    end
+    if (v_t2 & seed_t2) begin
+      if (a_t2 == 2'd0) begin
+        zs_re <= {{2{si_t2[32]}}, si_t2};
+        zs_im <= {{2{sq_t2[32]}}, sq_t2};
+      end else begin
+        zs_re <= zs_re + {{2{si_t2[32]}}, si_t2};
+        zs_im <= zs_im + {{2{sq_t2[32]}}, sq_t2};
       end
     end
   end
@@ -283,7 +321,8 @@ module vz_chest_stats #(
   reg  [36:0]        entry_t4;
   reg                sos_t3;
 
-  wire               push_t3 = z_done_t3 | dcm_t3;
+  wire               pair_t3 = z_done_t3 | seed_done_t3;
+  wire               push_t3 = pair_t3 | mark_t3;
   wire [LAG_AW-1:0]  rd_idx  = pc - lag_pilots;
   wire [36:0]        lag_q;
 
@@ -297,7 +336,7 @@ module vz_chest_stats #(
     end else begin
       sos_t3  <= v_t2 & sos_t2;
       push_t4 <= push_t3;
-      pair_t4 <= z_done_t3 & (pc_count >= {1'b0, lag_pilots});
+      pair_t4 <= pair_t3 & (pc_count >= {1'b0, lag_pilots});
       if (sos_t3) begin
         pc       <= {LAG_AW{1'b0}};
         pc_count <= {(LAG_AW+1){1'b0}};
@@ -316,7 +355,10 @@ module vz_chest_stats #(
       sp_re <= sp_re + {{13{zc_re[34]}}, zc_re};
       sp_im <= sp_im + {{13{zc_im[34]}}, zc_im};
     end
-    if (push_t3) entry_t4 <= {z_done_t3, sat18(zc_re), sat18(zc_im)};
+    if (push_t3) begin
+      if (seed_done_t3) entry_t4 <= {1'b1, sat18(zs_re), sat18(zs_im)};
+      else entry_t4 <= {z_done_t3, sat18(zc_re), sat18(zc_im)};
+    end
   end
 
   vz_ram_dp #(

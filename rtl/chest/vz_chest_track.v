@@ -30,6 +30,8 @@ module vz_chest_track #(
   output reg  [95:0]                 trk_xinit,
   output reg                         trk_xload,
   output reg  [31:0]                 trk_slope,
+  output wire                        trk_seed,
+  output wire [1:0]                  trk_seed_stagger,
 
   // per-symbol combiner weights
   output reg                         trk_wload,
@@ -79,6 +81,7 @@ module vz_chest_track #(
   wire [DESC_MOVE_W-1:0] d_move  = est_desc_p0[DESC_MOVE_LSB+:DESC_MOVE_W];
   wire [DESC_BEXP_W-1:0] d_bexp  = est_desc_p0[DESC_BEXP_LSB+:DESC_BEXP_W];
   wire                   d_abort = est_desc_p0[DESC_FLAG_LSB+FLAG_ABORT];
+  wire                   d_train = est_desc_p0[DESC_FLAG_LSB+FLAG_TRAIN];
   wire [SEQ_W-1:0]       d_seq   = est_desc_p0[DESC_SEQ_LSB+:SEQ_W];
 
   function [1:0] stagger;
@@ -172,6 +175,29 @@ module vz_chest_track #(
       else clamp15 = x[4:0];
     end
   endfunction
+
+  // ===========================================================================
+  // Slope-rate seed
+  // ===========================================================================
+  wire        s_train;
+  wire [31:0] seed_moves;
+  wire [5:0]  seed_bexp;
+  wire [1:0]  seed_shift;
+
+  vz_chest_seed u_seed (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .est_sos_p0   (est_sos_p0),
+    .est_desc_p0  (est_desc_p0),
+    .sos_stagger  (stagger(d_sym)),
+    .sos_move     (move_sh),
+    .sym_train    (s_train),
+    .seed         (trk_seed),
+    .seed_stagger (trk_seed_stagger),
+    .seed_moves   (seed_moves),
+    .seed_bexp    (seed_bexp),
+    .seed_shift   (seed_shift)
+  );
 
   // ===========================================================================
   // Finisher state
@@ -406,6 +432,9 @@ module vz_chest_track #(
             n_pre    <= d_ncode;
             d_pre    <= d_dcode;
           end
+        end else if (d_train) begin
+          trk_est <= 1'b0;
+          trk_upd <= 1'b0;
         end else begin
           trk_est <= have_pre & (d_ncode == n_pre) & (d_dcode == d_pre);
           trk_upd <= have_pre & (d_ncode == n_pre) & (d_dcode == d_pre) & ~d_abort;
@@ -422,6 +451,12 @@ module vz_chest_track #(
               trk_dr[i*32+:32]  <= r_pred - lab_r[i];
               trk_dp[i*32+:32]  <= p_pred - lab_p[i];
               trk_db[i*5+:5]    <= clamp15($signed({lab_b[i][5], lab_b[i]}) - $signed({s_bexp[5], s_bexp}));
+              // stored pilots seen from a preamble carry only the window moves
+              if (s_pre & trk_seed) begin
+                trk_dr[i*32+:32] <= seed_moves;
+                trk_dp[i*32+:32] <= 32'd0;
+                trk_db[i*5+:5]   <= clamp15($signed({seed_bexp[5], seed_bexp}) - $signed({s_bexp[5], s_bexp}));
+              end
             end
             if (trk_est & ~trk_upd & ~s_pre) begin
               r_post <= r_pred;
@@ -448,7 +483,7 @@ module vz_chest_track #(
               w_x[a] <= $signed({{4{g_exp[5]}}, g_exp, 10'd0}) - lam_c[a];
           end
           default: begin
-            trk_wload <= 1'b1;
+            trk_wload <= ~s_train;
             trk_g_exp <= (trk_est & w_ok & ~s_pre) ? g_exp : 6'd0;
             for (a = 0; a < NUM_ANT; a = a + 1) begin
               if (trk_est & w_ok & ~s_pre & en[a]) begin
@@ -478,7 +513,7 @@ module vz_chest_track #(
         if (trk_upd) begin
           fin_busy <= 1'b1;
           fin_step <= 6'd0;
-        end else begin
+        end else if (!s_train) begin
           ce_snr_valid <= 1'b1;
           ce_snr_seq   <= s_seq;
           ce_snr       <= 16'h8000;
@@ -567,6 +602,7 @@ module vz_chest_track #(
               // the preamble slope is half the angle of the two-apart pairs
               r_post <= e_p >>> 1;
               p_post <= 32'd0;
+              if (trk_seed) r_rate <= e_r >>> seed_shift;
               for (i = 0; i < 3; i = i + 1) begin
                 lab_r[i] <= e_p >>> 1;
                 lab_p[i] <= 32'd0;
