@@ -136,8 +136,12 @@ reported by ``make test`` without failing it.
        strongly dispersive channel keeps costs about four times the error of
        other spans there.
    * - Cold-start convergence under clock drift
-     - From a cold start with drift, the second-order trackers take about 13
-       symbols to settle. Until then band-edge EVM at N 4,096 is near -20 dB.
+     - The channel estimator seeds the slope rate from a tracking-only symbol
+       of the lock frame (``make test-chest``, ``drift_seed_from_lock``). When
+       no such symbol reaches it, or its distance to the next preamble is 3
+       or more than 4 symbols, the second-order trackers start from a zero
+       rate and take about 13 symbols to settle, with band-edge EVM at
+       N 4,096 near -20 dB meanwhile. The common-phase rate is never seeded.
    * - Output buffer does not repair a symbol without EOS
      - A symbol whose end never arrives is flagged by an assertion only. The
        units in front of the buffer always close a symbol.

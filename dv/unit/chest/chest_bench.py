@@ -94,7 +94,13 @@ def run_model(symbols, num_ant, log2_nmax, ant_en, tf_shift, floor, model=None):
 
 
 def compare(symbols, outs, seen, snr, num_ant, log):
-    """Bit-exact comparison; returns a list of mismatch strings."""
+    """Bit-exact comparison; returns a list of mismatch strings.
+
+    Tracking-only symbols leave neither items nor a report.
+    """
+    kept = [(sym, o) for sym, o in zip(symbols, outs) if not o.get("train")]
+    symbols = [sym for sym, _ in kept]
+    outs = [o for _, o in kept]
     errors = []
     if len(seen) != len(symbols):
         errors.append(f"symbol count {len(seen)} != {len(symbols)}")
@@ -148,7 +154,7 @@ def combine_model(symbols, outs, ant_en):
     """Model combiner output of every data symbol."""
     res = []
     for sym, o in zip(symbols, outs):
-        if sym["desc"]["sym"] == 0:
+        if sym["desc"]["sym"] == 0 or o.get("train"):
             continue
         idx, yi, yq, g = mrc.combine(o["kind"], o["h"], sym["r"], o["w_man"], o["w_exp"],
                                      ant_en)

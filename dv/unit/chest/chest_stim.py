@@ -46,8 +46,15 @@ class Stream:
         self.symbols = []
 
     def frame_symbols(self, count=None, drift=0.0, cpe=0.0, moves=None,
-                      bexp_bump=None, abort=None, noise_db=None):
-        """Append one frame: preamble then `count` data symbols."""
+                      bexp_bump=None, abort=None, noise_db=None, first=0, train=False,
+                      drift_preamble=False):
+        """Append one frame: preamble then `count` data symbols.
+
+        `first` drops the symbols before it (the part of a lock frame that has
+        passed), `train` marks the kept ones tracking-only, and
+        `drift_preamble` lets the drift advance at the preamble too, as it
+        does on air.
+        """
         cfg = self.cfg
         count = cfg.k if count is None else count
         n = cfg.n
@@ -62,6 +69,12 @@ class Stream:
         sigma = self.level * 10 ** (-snr / 20.0)
         for j in range(count + 1):
             move = 0
+            if j < first:
+                self.tau += drift if (j > 0 or drift_preamble) else 0.0
+                self.phase += cpe if j > 0 else 0.0
+                continue
+            if j == 0 and drift_preamble:
+                self.tau += drift
             if j > 0:
                 self.tau += drift
                 self.phase += cpe
@@ -101,6 +114,8 @@ class Stream:
             flags = 0
             if abort is not None and j in abort:
                 flags |= 1 << 2
+            if train:
+                flags |= 1 << 6
             desc = dict(seq=self.seq & 0xFFFF, frame=self.frame, sym=j, tag=0,
                         n_code=cfg.n_code, l_code=cfg.l_code, b_code=cfg.b_code,
                         d_code=cfg.d_code, m_code=cfg.m_code, k_code=cfg.k,

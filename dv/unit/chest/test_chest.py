@@ -13,6 +13,7 @@ from chest_bench import (combine_model, compare, evm_report, parse_output, run_m
                          write_stim)
 from chest_stim import Stream
 from vzmodel import chest
+from vzmodel import tx
 
 CLOCK = []
 
@@ -410,3 +411,114 @@ async def config_change(dut):
     assert outs[-2]["snr"] == -32768 and not np.any(outs[-2]["h"]), \
         "a data symbol of another N must carry no estimate"
     assert np.any(outs[-1]["h"]), "the estimate must survive a foreign symbol"
+
+
+def qam_decisions(symbol, items, num_ant, bits):
+    """Per-data-subcarrier MRC of the unit's own H with the FFT input, sliced.
+
+    Returns the count of wrong decisions and the worst per-axis error over the
+    half-distance between levels.
+    """
+    n = symbol["r"].shape[0]
+    arr = np.array(items, dtype=np.int64)
+    hi = np.array([v - 0x10000 if v & 0x8000 else v for v in arr[:, 6]]).reshape(n, num_ant)
+    hq = np.array([v - 0x10000 if v & 0x8000 else v for v in arr[:, 7]]).reshape(n, num_ant)
+    h = hi + 1j * hq
+    r = symbol["r"][:, :, 0] + 1j * symbol["r"][:, :, 1]
+    mask = symbol["data_mask"]
+    z = np.sum(np.conj(h[mask]) * r[mask], axis=1) / np.sum(np.abs(h[mask]) ** 2, axis=1)
+    levels = tx.pam_levels(bits)
+    half = (levels[1] - levels[0]) / 2.0
+
+    def slice_axis(v):
+        return levels[np.argmin(np.abs(v[:, None] - levels[None, :]), axis=1)]
+
+    dec = slice_axis(z.real) + 1j * slice_axis(z.imag)
+    x = symbol["x"][mask]
+    wrong = int(np.count_nonzero(dec != x))
+    worst = float(max(np.abs(z.real - x.real).max(), np.abs(z.imag - x.imag).max()) / half)
+    return wrong, worst
+
+
+@cocotb.test()
+async def drift_seed_from_lock(dut):
+    """5 ppm drift: one tracking-only symbol seeds the slope rate, 1024-QAM right from the first data symbol."""
+    num_ant, log2_nmax = params(dut)
+    sizes = [256] + ([4096] if log2_nmax >= 12 else [])
+    for n in sizes:
+        drift = 5e-6 * (n + n // 4)
+        st = Stream(num_ant=num_ant, n=n, d=6, bits=10, k=2, snr_db=300, seed=300 + n)
+        st.delays = np.array([0, 3])
+        rng = np.random.default_rng(400 + n)
+        phases = np.exp(2j * np.pi * rng.random((num_ant, 2)))
+        st.gains = phases * np.array([0.85, 0.5])[None, :]
+        st.frame_symbols(first=2, train=True, drift=drift, drift_preamble=True)
+        st.frame_symbols(drift=drift, drift_preamble=True)
+        st.frame_symbols(drift=drift, drift_preamble=True)
+        symbols = st.symbols
+        await start(dut)
+        _, (seen, snr, comb) = await play(dut, symbols)
+        outs, _ = run_model(symbols, num_ant, log2_nmax, (1 << num_ant) - 1, 1, 16)
+        errors = compare(symbols, outs, seen, snr, num_ant, dut._log.info)
+        assert not errors, f"N {n}: {len(errors)} mismatches, first: {errors[0]}"
+        check_combiner(symbols, outs, comb, (1 << num_ant) - 1, dut._log.info)
+        seed = outs[1].get("seed_rate")
+        ideal = drift / n * 2.0 ** 32
+        dut._log.info(f"N {n}: drift {drift:.4f} sample per symbol, seeded rate {seed} "
+                      f"against {ideal:.0f}")
+        assert seed is not None, f"N {n}: the preamble after the tracking-only symbol seeded nothing"
+
+        # seen holds the preamble and data symbols, the tracking-only one left nothing
+        rows = []
+        for sym, got in zip(symbols[1:], seen):
+            if sym["desc"]["sym"] == 0:
+                continue
+            wrong, worst = qam_decisions(sym, got["items"], num_ant, 10)
+            rows.append((sym["desc"]["frame"], sym["desc"]["sym"], wrong, worst))
+        dut._log.info(f"N {n}: (frame, symbol, wrong decisions, worst error / half-distance) "
+                      + " ".join(f"{f}.{j}:{w}:{e:.3f}" for f, j, w, e in rows))
+        for f, j, wrong, worst in rows:
+            assert wrong == 0, f"N {n}: frame {f} symbol {j}: {wrong} wrong 1024-QAM decisions"
+
+        # the same stream without the tracking-only symbol starts from a zero rate
+        outs0, _ = run_model(symbols[1:], num_ant, log2_nmax, (1 << num_ant) - 1, 1, 16)
+        first = symbols[2]
+        wrong0 = qam_decisions(first, [[0] * 6 + [int(v) & 0xFFFF for v in pair]
+                                       for pair in zip(outs0[1]["h"][:, :, 0].reshape(-1),
+                                                       outs0[1]["h"][:, :, 1].reshape(-1))],
+                               num_ant, 10)
+        dut._log.info(f"N {n}: without the tracking-only symbol the first data symbol has "
+                      f"{wrong0[0]} wrong decisions (worst {wrong0[1]:.3f})")
+
+
+@cocotb.test()
+async def drift_seed_variants(dut):
+    """Seed through a move and an aborted tracking-only symbol, and at stagger phase 0."""
+    num_ant, log2_nmax = params(dut)
+    n = 1024
+    drift = 5e-6 * (n + n // 4)
+    # K 4: symbol 3 kept, symbol 4 aborted with a window move, so the seed spans two symbols;
+    # K 1: symbol 1 of stagger phase 0 with another block exponent
+    for k, first, extra in ((4, 3, dict(abort={4: 1}, moves={4: 1})),
+                            (1, 1, dict(bexp_bump={1: 1}))):
+        st = Stream(num_ant=num_ant, n=n, d=12, bits=10, k=k, snr_db=300, seed=500 + k)
+        st.delays = np.array([0, 2])
+        rng = np.random.default_rng(600 + k)
+        st.gains = np.exp(2j * np.pi * rng.random((num_ant, 2))) * np.array([0.85, 0.5])[None, :]
+        st.frame_symbols(first=first, train=True, drift=drift, drift_preamble=True, **extra)
+        st.frame_symbols(drift=drift, drift_preamble=True)
+        symbols = st.symbols
+        outs, _ = await run_exact(dut, symbols, label=f"seed K={k}")
+        pre = next(m for m, o in enumerate(outs) if not o.get("train"))
+        seed = outs[pre].get("seed_rate")
+        ideal = drift / n * 2.0 ** 32
+        dut._log.info(f"K {k}: seeded rate {seed} against {ideal:.0f}")
+        assert seed is not None and abs(seed - ideal) < 0.05 * ideal, f"K {k}: seed {seed}"
+        wrong = []
+        for sym, o in zip(symbols[pre + 1:], outs[pre + 1:]):
+            items = [[0] * 6 + [int(a) & 0xFFFF, int(b) & 0xFFFF]
+                     for a, b in zip(o["h"][:, :, 0].reshape(-1), o["h"][:, :, 1].reshape(-1))]
+            wrong.append(qam_decisions(sym, items, num_ant, 10))
+        dut._log.info(f"K {k}: (wrong decisions, worst error / half-distance) per data symbol "
+                      + " ".join(f"{w}:{e:.3f}" for w, e in wrong))
+        assert all(w == 0 for w, _ in wrong), f"K {k}: wrong 1024-QAM decisions"
