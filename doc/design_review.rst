@@ -151,8 +151,9 @@ Each held for the plan and was settled in the specification.
      - medium-high
      - Phase and slope trackers are second order. The change per symbol is
        estimated and the predicted change is added to the next symbol's
-       alignment.
-     - chest ``clock_drift_second_order``
+       alignment. The first slope rate is measured between a tracking-only
+       symbol of the lock frame and the next preamble.
+     - chest ``clock_drift_second_order``, ``drift_seed_from_lock``
    * - SR4
      - N 1,024, delay spread 128, backoff 32, L shortened from 256 to 144.
        The window lands 16 samples inside the ISI, and the ISI rule and the
