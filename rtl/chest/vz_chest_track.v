@@ -464,13 +464,9 @@ module vz_chest_track #(
             end
           end
           4'd3: begin
-            for (i = 0; i < 3; i = i + 1)
-              x13[i] <= $signed(trk_dr[i*32+:32] << 3) + $signed(trk_dr[i*32+:32] << 2);
             trk_slope <= (trk_est & ~s_pre) ? r_pred : 32'd0;
           end
           4'd4: begin
-            for (i = 0; i < 3; i = i + 1)
-              x13[i] <= x13[i] + $signed(trk_dr[i*32+:32]);
             lam_floor <= $signed(l2_out);
             for (a = 0; a < NUM_ANT; a = a + 1)
               lam_c[a] <= (lam[a] > $signed(l2_out)) ? lam[a] : $signed(l2_out);
@@ -533,17 +529,11 @@ module vz_chest_track #(
             sh_sp  <= norm_shift(sts_sp_re, sts_sp_im);
             sh_sd  <= norm_shift(sts_sd_re, sts_sd_im);
           end
-          6'd1: begin
-            nx_re   <= $signed(sts_sp_re) >>> sh_sp;
-            nx_im   <= $signed(sts_sp_im) >>> sh_sp;
-          end
           6'd2: begin
             zero_sp       <= (nx_re == 48'd0) & (nx_im == 48'd0);
             cord_in_valid <= 1'b1;
             cord_in_x     <= nx_re[23:0];
             cord_in_y     <= nx_im[23:0];
-            nx_re         <= $signed(sts_sd_re) >>> sh_sd;
-            nx_im         <= $signed(sts_sd_im) >>> sh_sd;
           end
           6'd3: begin
             zero_sd       <= (nx_re == 48'd0) & (nx_im == 48'd0);
@@ -569,35 +559,26 @@ module vz_chest_track #(
             e_p     <= {{8{ang_sp[23]}}, ang_sp} << 8;
             er_hi   <= $signed({{3{ang_sd[23]}}, ang_sd[23:12]}) * 39'sd21846;
             er_lo   <= $signed({3'd0, ang_sd[11:0]}) * 39'sd21846;
-            c_acc   <= $signed({12'd0, l2v[2*NUM_ANT]})
-                       + (s_pre ? 32'sd0 : $signed({12'd0, l2v[2*NUM_ANT+1]}));
-            s_acc   <= s_pre ? $signed({12'd0, l2v[2*NUM_ANT+3]})
-                             : $signed({12'd0, l2v[NL]}) + $signed({16'd0, sh_sp, 10'd0});
             snr_sat <= (sum_e == 48'd0);
             for (a = 0; a < NUM_ANT; a = a + 1)
               t_part[a] <= $signed({2'b00, l2v[NUM_ANT+a]}) - $signed({2'b00, l2v[2*NUM_ANT]});
           end
           6'd35: begin
             e_r   <= er_sum[31:0];
-            c_acc <= c_acc - (s_pre ? 32'sd0 : 32'sd16384);
-            s_acc <= s_acc - (s_pre ? 32'sd0 : LOG2_K);
           end
           6'd36: begin
             for (a = 0; a < NUM_ANT; a = a + 1)
               lmeas[a] <= $signed({2'b00, l2v[a]}) - c_acc[21:0];
-            s_acc <= s_acc + (s_pre ? 32'sd0 : $signed({12'd0, l2v[2*NUM_ANT+1]}));
           end
           6'd37: begin
             for (a = 0; a < NUM_ANT; a = a + 1)
               l_diff[a] <= lmeas[a] - $signed({{2{lam[a][19]}}, lam[a]});
-            s_acc <= s_acc - (s_pre ? 32'sd0 : 32'sd16384);
           end
           6'd38: begin
             for (a = 0; a < NUM_ANT; a = a + 1) begin
               if (s_pre) lam[a] <= lmeas[a][19:0];
               else lam[a] <= lam_next[a];
             end
-            s_acc <= s_acc - $signed({12'd0, l2v[2*NUM_ANT+2]});
             if (s_pre) begin
               // the preamble slope is half the angle of the two-apart pairs
               r_post <= e_p >>> 1;
@@ -625,7 +606,6 @@ module vz_chest_track #(
               lab_p[s_s] <= p_post;
               if (reg_ce_tf_shift == 3'd0) lab_v[s_s] <= 17'd65536;
               else lab_v[s_s] <= v_keep + v_add;
-              if (zero_sp) s_acc <= -32'sd1073741824;
             end
             for (a = 0; a < NUM_ANT; a = a + 1)
               t_val[a] <= t_part[a]
@@ -666,6 +646,45 @@ module vz_chest_track #(
         end
       end
       if (sts_done) cord_cnt <= 2'd0;
+    end
+  end
+
+  // ===========================================================================
+  // Working sums written at several steps
+  // ===========================================================================
+  // Each takes one enable and a select of its steps, because a priority chain
+  // of assignments leaves an undefined default in the synthesis reference.
+  wire x13_en  = ~est_sos_p0 & ((su_step == 4'd3) | (su_step == 4'd4));
+  wire nx_en   = fin_busy & ((fin_step == 6'd1) | (fin_step == 6'd2));
+  wire c_acc_en = fin_busy & ((fin_step == 6'd34) | (fin_step == 6'd35));
+  wire s_acc_en = fin_busy & (((fin_step >= 6'd34) & (fin_step <= 6'd38))
+                              | ((fin_step == 6'd39) & ~s_pre & zero_sp));
+  integer xi;
+
+  always @(posedge clk) begin
+    if (x13_en) begin
+      for (xi = 0; xi < 3; xi = xi + 1)
+        x13[xi] <= (su_step == 4'd3)
+                   ? $signed(trk_dr[xi*32+:32] << 3) + $signed(trk_dr[xi*32+:32] << 2)
+                   : x13[xi] + $signed(trk_dr[xi*32+:32]);
+    end
+    if (nx_en) begin
+      nx_re <= (fin_step == 6'd1) ? ($signed(sts_sp_re) >>> sh_sp) : ($signed(sts_sd_re) >>> sh_sd);
+      nx_im <= (fin_step == 6'd1) ? ($signed(sts_sp_im) >>> sh_sp) : ($signed(sts_sd_im) >>> sh_sd);
+    end
+    if (c_acc_en) begin
+      c_acc <= (fin_step == 6'd34)
+               ? $signed({12'd0, l2v[2*NUM_ANT]}) + (s_pre ? 32'sd0 : $signed({12'd0, l2v[2*NUM_ANT+1]}))
+               : c_acc - (s_pre ? 32'sd0 : 32'sd16384);
+    end
+    if (s_acc_en) begin
+      s_acc <= (fin_step == 6'd34) ? (s_pre ? $signed({12'd0, l2v[2*NUM_ANT+3]})
+                                            : $signed({12'd0, l2v[NL]}) + $signed({16'd0, sh_sp, 10'd0}))
+             : (fin_step == 6'd35) ? s_acc - (s_pre ? 32'sd0 : LOG2_K)
+             : (fin_step == 6'd36) ? s_acc + (s_pre ? 32'sd0 : $signed({12'd0, l2v[2*NUM_ANT+1]}))
+             : (fin_step == 6'd37) ? s_acc - (s_pre ? 32'sd0 : 32'sd16384)
+             : (fin_step == 6'd38) ? s_acc - $signed({12'd0, l2v[2*NUM_ANT+2]})
+             : -32'sd1073741824;
     end
   end
 
