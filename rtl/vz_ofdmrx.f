@@ -66,6 +66,7 @@ fft/vz_fft_twiddle_rom.v
 // chest
 chest/vz_chest.v
 chest/vz_chest_align.v
+chest/vz_chest_angle.v
 chest/vz_chest_est.v
 chest/vz_chest_exprom.v
 chest/vz_chest_frame.v

@@ -207,14 +207,11 @@ module vz_chest_track #(
   reg  [19:0]        l2v      [0:NL];
   reg  [47:0]        sum_e;
   reg  [47:0]        sum_a;
-  reg  [5:0]         sh_sp;
-  reg  [5:0]         sh_sd;
-  reg                zero_sp;
-  reg                zero_sd;
-  reg  [23:0]        mag_sp;
-  reg  signed [23:0] ang_sp;
-  reg  signed [23:0] ang_sd;
-  reg  [1:0]         cord_cnt;
+  wire [5:0]         sh_sp;
+  wire               zero_sp;
+  wire [23:0]        mag_sp;
+  wire signed [23:0] ang_sp;
+  wire signed [23:0] ang_sd;
   reg  signed [31:0] e_p;
   reg  signed [31:0] e_r;
   reg  signed [38:0] er_hi;
@@ -256,50 +253,21 @@ module vz_chest_track #(
   reg  [16:0]        v_add;
   reg  [16:0]        v_old;
 
-  // leading-bit normalization of a complex sum
-  function [5:0] norm_shift;
-    input [47:0] re;
-    input [47:0] im;
-    reg   [47:0] ones;
-    reg   [5:0]  bl;
-    integer      b;
-    begin
-      ones = (re ^ {48{re[47]}}) | (im ^ {48{im[47]}});
-      bl   = 6'd0;
-      for (b = 0; b < 48; b = b + 1)
-        if (ones[b]) bl = b[5:0] + 6'd1;
-      norm_shift = (bl > 6'd21) ? (bl - 6'd21) : 6'd0;
-    end
-  endfunction
-
-  reg  [47:0] nx_re;
-  reg  [47:0] nx_im;
-  reg         cord_in_valid;
-  reg  [23:0] cord_in_x;
-  reg  [23:0] cord_in_y;
-  wire        cord_out_valid;
-  wire [23:0] cord_out_x;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [23:0] cord_out_y;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [23:0] cord_out_angle;
-
-  vz_cordic #(
-    .IN_W      (24),
-    .ANGLE_W   (24),
-    .STAGES    (22)
-  ) u_cordic (
+  vz_chest_angle u_angle (
     .clk       (clk),
     .rst_n     (rst_n),
-    .in_valid  (cord_in_valid),
-    .in_rotate (1'b0),
-    .in_x      (cord_in_x),
-    .in_y      (cord_in_y),
-    .in_angle  (24'd0),
-    .out_valid (cord_out_valid),
-    .out_x     (cord_out_x),
-    .out_y     (cord_out_y),
-    .out_angle (cord_out_angle)
+    .sts_done  (sts_done),
+    .fin_busy  (fin_busy),
+    .fin_step  (fin_step),
+    .sts_sp_re (sts_sp_re),
+    .sts_sp_im (sts_sp_im),
+    .sts_sd_re (sts_sd_re),
+    .sts_sd_im (sts_sd_im),
+    .sh_sp     (sh_sp),
+    .zero_sp   (zero_sp),
+    .mag_sp    (mag_sp),
+    .ang_sp    (ang_sp),
+    .ang_sd    (ang_sd)
   );
 
   // An antenna index past NUM_ANT selects zero rather than past the word end
@@ -389,8 +357,6 @@ module vz_chest_track #(
       bexp_ref     <= 6'd0;
       w_ok         <= 1'b0;
       g_exp        <= 6'sd0;
-      cord_in_valid <= 1'b0;
-      cord_cnt     <= 2'd0;
       for (i = 0; i < 3; i = i + 1) begin
         lab_r[i] <= 32'd0;
         lab_p[i] <= 32'd0;
@@ -402,7 +368,6 @@ module vz_chest_track #(
       trk_xload     <= 1'b0;
       trk_wload     <= 1'b0;
       ce_snr_valid  <= 1'b0;
-      cord_in_valid <= 1'b0;
 
       // -----------------------------------------------------------------------
       // symbol setup
@@ -526,20 +491,6 @@ module vz_chest_track #(
             sum_a  <= 48'd0;
             v_old  <= (s_s == 2'd1) ? lab_v[1] : ((s_s == 2'd2) ? lab_v[2] : lab_v[0]);
             n_en   <= en_count;
-            sh_sp  <= norm_shift(sts_sp_re, sts_sp_im);
-            sh_sd  <= norm_shift(sts_sd_re, sts_sd_im);
-          end
-          6'd2: begin
-            zero_sp       <= (nx_re == 48'd0) & (nx_im == 48'd0);
-            cord_in_valid <= 1'b1;
-            cord_in_x     <= nx_re[23:0];
-            cord_in_y     <= nx_im[23:0];
-          end
-          6'd3: begin
-            zero_sd       <= (nx_re == 48'd0) & (nx_im == 48'd0);
-            cord_in_valid <= 1'b1;
-            cord_in_x     <= nx_re[23:0];
-            cord_in_y     <= nx_im[23:0];
           end
           default: ;
         endcase
@@ -634,18 +585,6 @@ module vz_chest_track #(
           default: ;
         endcase
       end
-
-      // CORDIC results in issue order
-      if (cord_out_valid) begin
-        cord_cnt <= cord_cnt + 2'd1;
-        if (cord_cnt == 2'd0) begin
-          mag_sp <= zero_sp ? 24'd0 : cord_out_x;
-          ang_sp <= zero_sp ? 24'sd0 : $signed(cord_out_angle);
-        end else begin
-          ang_sd <= zero_sd ? 24'sd0 : $signed(cord_out_angle);
-        end
-      end
-      if (sts_done) cord_cnt <= 2'd0;
     end
   end
 
@@ -654,8 +593,7 @@ module vz_chest_track #(
   // ===========================================================================
   // Each takes one enable and a select of its steps, because a priority chain
   // of assignments leaves an undefined default in the synthesis reference.
-  wire x13_en  = ~est_sos_p0 & ((su_step == 4'd3) | (su_step == 4'd4));
-  wire nx_en   = fin_busy & ((fin_step == 6'd1) | (fin_step == 6'd2));
+  wire x13_en   = ~est_sos_p0 & ((su_step == 4'd3) | (su_step == 4'd4));
   wire c_acc_en = fin_busy & ((fin_step == 6'd34) | (fin_step == 6'd35));
   wire s_acc_en = fin_busy & (((fin_step >= 6'd34) & (fin_step <= 6'd38))
                               | ((fin_step == 6'd39) & ~s_pre & zero_sp));
@@ -667,10 +605,6 @@ module vz_chest_track #(
         x13[xi] <= (su_step == 4'd3)
                    ? $signed(trk_dr[xi*32+:32] << 3) + $signed(trk_dr[xi*32+:32] << 2)
                    : x13[xi] + $signed(trk_dr[xi*32+:32]);
-    end
-    if (nx_en) begin
-      nx_re <= (fin_step == 6'd1) ? ($signed(sts_sp_re) >>> sh_sp) : ($signed(sts_sd_re) >>> sh_sd);
-      nx_im <= (fin_step == 6'd1) ? ($signed(sts_sp_im) >>> sh_sp) : ($signed(sts_sd_im) >>> sh_sd);
     end
     if (c_acc_en) begin
       c_acc <= (fin_step == 6'd34)
