@@ -45,7 +45,8 @@ Join
 Every window report half is pushed into the early-half FIFO with the CFO.
 Its depth is ceil((2·2^LOG2_NMAX + 64) / 263) + 1, which is 33 in the large
 build and 17 in the small one. Each ``fft_sos`` pushes its sequence number
-and saturation flag into an eight-entry FIFO. An SNR is held in one register
+and saturation flag into an eight-entry FIFO, except that of a tracking-only
+symbol, which is never demodulated. An SNR is held in one register
 until its symbol reaches the head of the early-half FIFO. All sequence
 comparisons take the difference modulo 2^16 as a signed number.
 

@@ -64,7 +64,7 @@ bind vz_report vz_report_sva u_vz_report_sva (
   .reg_srst_req  (reg_srst_req),
   .win_rpt_valid (win_rpt_valid),
   .early_full    (early_full),
-  .fft_start     (fft_valid & fft_sos),
+  .fft_start     (fft_valid & fft_sos & ~fft_desc[DESC_FLAG_LSB + FLAG_TRAIN]),
   .sat_full      (sat_full),
   .running       (running),
   .beat          (beat)

@@ -126,7 +126,7 @@ module vz_report #(
   ) u_sat (
     .clk     (clk),
     .rst_n   (rst_n),
-    .wr_en   (fft_valid & fft_sos & running & ~sat_full),
+    .wr_en   (fft_valid & fft_sos & running & ~sat_full & ~fft_desc[DESC_FLAG_LSB + FLAG_TRAIN]),
     .wr_data ({fft_desc[DESC_FLAG_LSB + FLAG_FFT_SAT], fft_desc[DESC_SEQ_LSB +: SEQ_W]}),
     .full    (sat_full),
     .rd_en   (sat_pop),
