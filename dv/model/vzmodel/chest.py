@@ -483,7 +483,7 @@ class Chest:
         gidx = grid[sel] + n // 2
         self.ram[addr[sel]] = ls_i[gidx]
         self.ram_q[addr[sel]] = ls_q[gidx]
-        dist = (desc["k_code"] + 1 - j) & 0xFF
+        dist = (desc["k"] + 1 - j) & 0xFF
         self.train_valid = dist in (1, 2, 4)
         self.train_shift = {1: 0, 2: 1, 4: 2}.get(dist, 0)
         self.train_stagger = s

@@ -118,7 +118,7 @@ class Stream:
                 flags |= 1 << 6
             desc = dict(seq=self.seq & 0xFFFF, frame=self.frame, sym=j, tag=0,
                         n_code=cfg.n_code, l_code=cfg.l_code, b_code=cfg.b_code,
-                        d_code=cfg.d_code, m_code=cfg.m_code, k_code=cfg.k,
+                        d_code=cfg.d_code, m_code=cfg.m_code, k=cfg.k,
                         move=move, bexp=bexp - BEXP_FIELD_OFFSET, flags=flags)
             self.symbols.append(dict(desc=desc, r=r, x=x, used=used, data_mask=dat,
                                      h_true=h_base * rot[None, :] * self.level
@@ -145,5 +145,5 @@ def pack_desc(desc, layout):
 
 DESC_LAYOUT = dict(seq=(0, 16), frame=(16, 16), sym=(32, 8), tag=(40, 4),
                    n_code=(44, 3), l_code=(47, 8), b_code=(55, 2),
-                   d_code=(57, 2), m_code=(59, 3), k_code=(62, 8),
+                   d_code=(57, 2), m_code=(59, 3), k=(62, 8),
                    move=(70, 8), flags=(78, 8), bexp=(86, 6))
