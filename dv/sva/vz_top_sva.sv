@@ -55,6 +55,7 @@ module vz_top_sva #(
   wire [SEQ_W-1:0]          seq  [0:BUSES-1];
   wire [TAG_W-1:0]          tag  [0:BUSES-1];
   wire [BUSES-1:0]          data_symbol;
+  wire                      fft_train = fft_desc[DESC_FLAG_LSB + FLAG_TRAIN];
 
   assign hit       = {dm_sos, mrc_sos, ce_sos, fft_sos, win_sos};
   assign desc[WIN] = win_desc;
@@ -150,6 +151,9 @@ module vz_top_sva #(
   // the successor among data symbols.
   reg  [SEQ_W-1:0]      next_seq  [0:BUSES-1][0:DEPTH-1];
   reg  [SEQ_W-1:0]      next_data [0:DEPTH-1];
+  reg  [SEQ_W-1:0]      next_kept [0:DEPTH-1];
+  reg  [LOG2_DEPTH-1:0] last_kept;
+  reg                   have_kept;
   reg  [SEQ_W-1:0]      last_seq  [0:BUSES-1];
   reg  [3:0]            bus_epoch [0:BUSES-1];
   reg  [BUSES-1:0]      have_last;
@@ -163,6 +167,7 @@ module vz_top_sva #(
     if (!rst_n) begin
       have_last <= {BUSES{1'b0}};
       have_data <= 1'b0;
+      have_kept <= 1'b0;
     end else begin
       for (i = 0; i < BUSES; i = i + 1) begin
         if (hit[i]) begin
@@ -173,6 +178,14 @@ module vz_top_sva #(
           bus_epoch[i] <= issued_epoch[seq[i][LOG2_DEPTH-1:0]];
           have_last[i] <= 1'b1;
         end
+      end
+      // the channel estimator keeps no tracking-only symbol
+      if (hit[FFT] && !fft_train) begin
+        if (have_kept) begin
+          next_kept[last_kept] <= seq[FFT];
+        end
+        last_kept <= seq[FFT][LOG2_DEPTH-1:0];
+        have_kept <= 1'b1;
       end
       if (hit[CE] && data_symbol[CE]) begin
         if (have_data) begin
@@ -209,8 +222,8 @@ module vz_top_sva #(
   assign follow_ok[WIN] = 1'b1;
   assign follow_ok[FFT] = fresh[FFT] || !have_last[WIN]
                           || (next_seq[WIN][last_seq[FFT][LOG2_DEPTH-1:0]] == seq[FFT]);
-  assign follow_ok[CE]  = fresh[CE] || !have_last[FFT]
-                          || (next_seq[FFT][last_seq[CE][LOG2_DEPTH-1:0]] == seq[CE]);
+  assign follow_ok[CE]  = fresh[CE] || !have_kept
+                          || (next_kept[last_seq[CE][LOG2_DEPTH-1:0]] == seq[CE]);
   assign follow_ok[MRC] = fresh[MRC] || !have_data
                           || (next_data[last_seq[MRC][LOG2_DEPTH-1:0]] == seq[MRC]);
   assign follow_ok[DM]  = fresh[DM] || !have_last[MRC]
