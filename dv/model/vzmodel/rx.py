@@ -51,7 +51,7 @@ class Symbol:
 
     @property
     def is_data(self):
-        return self.desc["sym"] != 0
+        return self.desc["sym"] != 0 and not (self.desc["flags"] >> chest.FLAG_TRAIN) & 1
 
 
 class Chain:
@@ -82,6 +82,8 @@ class Chain:
         estimate = self.estimator.symbol(ce_desc, received, s.ant_en, s.tf_shift,
                                          s.noise_floor)
         out = Symbol(ce_desc, spectrum["bexp"], spectrum["sat"], estimate["snr"])
+        if estimate.get("train"):
+            return out
         out.weights = np.array([m * 2.0 ** -e for m, e in
                                 zip(estimate["w_man"], estimate["w_exp"])])
         if desc["sym"] == 0:

@@ -9,6 +9,9 @@ import numpy as np
 from .tx import (constellation, data_mask, pam_levels, pilot_mask,
                  preamble_mask, reference_values, subcarriers, time_scale)
 
+# descriptor flag of a tracking-only symbol
+FLAG_TRAIN = 6
+
 # -----------------------------------------------------------------------------
 # Max-log soft bits
 # -----------------------------------------------------------------------------
@@ -288,6 +291,9 @@ class WindowReceiver:
             spectra = np.fft.fftshift(np.fft.fft(rows[keep], axis=1), axes=1)
             if desc["sym"] == 0:
                 self.grid.preamble(cfg, spectra)
+                continue
+            # a tracking-only window only seeds the design's slope rate
+            if (desc.get("flags", 0) >> FLAG_TRAIN) & 1:
                 continue
             if self.grid.grid is None or self.grid.cfg.n != cfg.n or self.grid.cfg.d != cfg.d:
                 continue
