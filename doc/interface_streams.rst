@@ -53,7 +53,7 @@ Bits         Content
 43:40        configuration tag
 51:44        descriptor flags, FLAG_FFT_SAT from the FFT
 52           SNR present
-53           demodulated (the symbol was windowed)
+53           demodulated (windowed and not tracking-only)
 63:54        zero
 ===========  ==========================================================
 

@@ -380,12 +380,18 @@ def check_reports(report, beats, windows, label="", complete=True):
         if r is None:
             missing += 1
             continue
-        same = (r["demod"] == 1 and r["frame"] == desc["frame"] and r["sym"] == desc["sym"]
+        # a tracking-only window is reported as not demodulated, without SNR
+        train = (desc["flags"] >> HDL["FLAG_TRAIN"]) & 1
+        same = (r["demod"] == 1 - train and r["frame"] == desc["frame"] and r["sym"] == desc["sym"]
                 and r["tag"] == desc["tag"] and r["move"] == desc["move"]
                 and (r["n_code"], r["l_code"], r["b_code"], r["d_code"], r["m_code"])
                 == (desc["n_code"], desc["l_code"], desc["b_code"], desc["d_code"],
                     desc["m_code"]))
-        expect = model.get(desc["seq"])
+        expect = None if train else model.get(desc["seq"])
+        if train:
+            loose = (1 << HDL["FLAG_NOISI"]) | (1 << HDL["FLAG_ABORT"])
+            same = (same and r["snr_present"] == 0
+                    and (r["flags"] | loose) == ((desc["flags"] & ~(1 << HDL["FLAG_FFT_SAT"])) | loose))
         if expect is not None:
             # FLAG_NOISI of a report comes from the symbol's own estimate and
             # FLAG_ABORT also marks an estimate that never arrived, which only

@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 D_SEQ, D_FRAME, D_SYM, D_TAG, D_N, D_L, D_B, D_D, D_M, D_K, D_MOVE, D_FLAG = (
     0, 16, 32, 40, 44, 47, 55, 57, 59, 62, 70, 78)
 FLAG_FFT_SAT = 1
+FLAG_TRAIN = 6
 EARLY_DEPTH = {11: 17, 12: 33}
 OUT_DEPTH = 8
 
@@ -32,7 +33,10 @@ class Half:
                           d=rng.randrange(3), m=rng.randrange(5))
         self.k = rng.getrandbits(8)
         self.move = rng.getrandbits(8)
+        # a tracking-only symbol is never demodulated
         self.flags = rng.getrandbits(8) & ~(1 << FLAG_FFT_SAT) & 0xFF
+        if demod:
+            self.flags &= ~(1 << FLAG_TRAIN)
         self.timing = rng.getrandbits(16)
         self.spread = rng.getrandbits(16)
         self.cfo = rng.getrandbits(32)
