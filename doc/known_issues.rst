@@ -27,53 +27,54 @@ reported by ``make test`` without failing it.
        ``target_figures_realizations`` (64 symbols each) are below 95 % too.
        Seeds 1 to 8 give 68.9, 98.4, 77.0, 91.8, 88.5, 75.4, 67.2 and 75.4 %.
        The comparison of ISI-end rules on 100 model realizations is given in
-       the correlator specification (``make study-sbc``).
+       the correlator specification (``make study-sbc``). The first position
+       above the threshold, the rule before, gave 86.2 % on the target run
+       but a lower mean over those realizations (74.4 % against 76.5 %).
    * - Worked case at 15 dB
      - At 30 dB, as in ``sbc/worked_case``, every estimate gives the ISI end
        of 128. At 15 dB the position before the step sometimes reaches the
        guard level, its sum with the confirmed position then stays below the
        threshold, and 7 of 81 model estimates give 136 (``make study-sbc``).
        The first position above the threshold gives 128 in all 81.
-   * - First-estimate placement at low prefix margin (``top/acquisition_from_search``)
-     - At N 1,024 and 20 dB the single-symbol first estimate, on the half-subblock
-       grid, can leave windows 4 samples inside the ISI when the backoff is only
-       B/2. At N 256, L 8 and 5 dB the prefix correlation (about 0.58 squared)
-       stays below the default threshold of 0.75, five frames are skipped and
-       only frame 1 is windowed, so no demodulated symbol carries FLAG_NOISI.
-   * - Frames skipped after lock at small K (``top/frame_skip_every_n``,
-       ``top/evm_n4096``)
-     - The first estimate after lock arrives after window control has
-       scheduled the next frame. At every N two frames are skipped with K 2
-       and three with K 1, and the largest-N throughput, drift and 1024-QAM
-       runs (K 2 or 3) are skipped one frame too many, so their windows carry
-       the wrong frame labels. The EVM of ``evm_n4096`` (-49.2 dB) meets the
-       -42 dB target in the same run.
-   * - Reported delay spread below zero (``top/enabled_antennas``,
-       ``top/soft_reset_mid_packet``, ``top/hard_reset_mid_traffic``,
-       ``top/drift_schedule_moves`` and others)
-     - The spread is formed as isi - end + L, which is negative when the
-       above-threshold run is longer than L (a subblock straddling the prefix
-       end still passes). Reports of -4 to -168 samples were seen, most in
-       the silence after the frames. At 30 dB on a channel with D_ref 88
-       (``top/delay_spread_high_snr``) a positive prefix-end error gives 80,
-       below D_ref.
-   * - Frequency interpolation across the window's phase ramp
-       (``top/evm_n256``, ``top/qam1024_two_path_backoff``,
-       ``top/chain_one_antenna_noiseless``, ``top/reconfiguration_run``,
-       ``model/test_chain_evm_against_float[256]``)
-     - The channel estimator interpolates on values that still carry the
-       linear phase of the window position, which scales the mid-span estimate
-       by cos(π·m·G/N) for a window m samples ahead of the first path. The
-       float chain removes the timing slope, so against it EVM at N 256 is
-       -13.3 dB (small) and -16.2 dB (large), about 10,000 of 23,920
-       1024-QAM decisions are wrong at backoff 2B, and the noiseless 40-frame
-       reconfiguration run has 2,526 of 290,856 wrong decisions.
-   * - Decisions under 5 ppm sampling offset from lock
-       (``top/drift_converged_from_lock``)
-     - On a noiseless channel with 1024-QAM at N 256 about 3,540 of 45,780
-       decisions are wrong from the first demodulated symbol on. The float
-       chain on the same windows misses about 200 of them, although it is
-       exact on windows cut from the channel output without the front end.
+   * - Two frames skipped after lock with K = 1 (``top/frame_skip_every_n``)
+     - The first region is the only data symbol of the lock frame, and its
+       estimate arrives about 2B + N/16 groups after the next preamble's
+       prefix start, after that preamble has been issued. The next frame is
+       therefore not demodulated either, and the test fails on its count of
+       skipped frames at every N with K = 1. With K = 2 and more exactly one
+       frame is skipped. Demodulating the next frame would need its preamble
+       windowed from the acquisition timing alone.
+   * - Noiseless runs whose channel the float chain does not decode exactly
+       (``top/qam1024_two_path_backoff``, ``top/drift_converged_from_lock``
+       at N 256, ``top/throughput_decoder_stalls`` at N 4,096)
+     - Linear interpolation between grid points D/3 apart cannot follow these
+       channels closely enough for 1024-QAM, so the float chain on the same
+       windows is not exact either. At N 256 and D 24 with backoff 2B it
+       misses 231 of 23,920 decisions and the design 221 (small build), at
+       N 4,096 3 and 5 of 127,580, and the combined EVM against the float
+       chain is -52.1 dB. The drift run at N 256 gives 41 and 42 of 45,780, the
+       throughput run at N 4,096 216 and 308 of 191,360 with 9 soft bits at
+       zero. Each of these tests expects exact decisions on a noiseless
+       channel and fails. The other noiseless runs on such a channel
+       (``chain_one_antenna_noiseless``, 440 float errors of 48,816) are held
+       to the float chain's count plus 0.5 %.
+   * - Slope-rate seed not used at the top level
+       (``top/drift_converged_from_lock`` at N 4,096)
+     - The channel estimator measures the slope rate from a tracking-only
+       symbol of the lock frame (``make test-chest``, ``drift_seed_from_lock``,
+       all 1024-QAM decisions right at 5 ppm), but window control does not
+       window the lock frame's data symbols yet. A version that did so raised
+       report and window-count mismatches in the top-level checks and an EVM
+       failure at N 4,096 that were not resolved, so it was not taken. From
+       the first demodulated symbol at N 4,096, K 2 and 5 ppm, 5,868 of
+       183,060 decisions are wrong.
+   * - Delay spread below D_ref at high SNR (``top/delay_spread_high_snr``)
+     - At 30 dB with equal paths at 0 and 87 (D_ref 88), 3 of 27 reports give
+       80 on both builds. The spread is the ISI end measured from the
+       schedule, moved by the prefix-end error only when the schedule is
+       late. When the schedule is late and a subblock straddling the prefix
+       end still passes, the prefix end is found on time and the lateness is
+       not added back.
    * - First windows after lock past the prefix end on a very late first
        estimate
      - From lock to the first tracking decision the window is held up to
@@ -82,12 +83,6 @@ reported by ``make test`` without failing it.
        backoff) still puts these windows past the prefix end until tracking
        pulls the schedule back. The largest error measured at the default
        threshold is 12 samples with B 16 (N 1,024, L 256, 20 dB).
-   * - Two frames skipped after lock with K = 1
-     - The first region is the only data symbol of the lock frame, and its
-       estimate arrives about 2B + N/16 groups after the next preamble's
-       prefix start, after that preamble has been issued. The next frame is
-       therefore not demodulated either. Demodulating it would need its
-       preamble windowed from the acquisition timing alone.
    * - Preamble issued late after a large early lock step
      - When the lock step lands on a preamble and moves it more than about
        ISSUE_LEAD - 2B groups earlier, the preamble is issued at its
@@ -157,6 +152,15 @@ reported by ``make test`` without failing it.
        finish in 18 minutes, so the test has not run to its end on the
        netlist (``doc/gate_level.rst``). Reset from X passes.
    * - Cover points not hit
-     - The cover points listed in ``doc/coverage.rst`` (section Results) were
-       measured by ``make coverage`` and not hit by any unit or top-level
-       test. The causes have not been analysed.
+     - Five of the 39 cover points were not hit by any unit or top-level test
+       in ``make coverage``: an output-buffer drop (``c_ob_drop``), a measured
+       delay spread equal to L (``c_spread_eq_l``), the first window after
+       lock (``c_lock_first``), a window completed after loss of lock
+       (``c_abort``) and FFT saturation (``c_fft_sat``). ``c_lock_first`` and
+       ``c_abort`` are written on ``win_sos``, where neither flag can be set:
+       the first region belongs to the lock frame, which is not windowed, and
+       FLAG_ABORT is set from the first zero group of a window on. They should
+       move to where the flags occur. The other three cases are tested in the
+       unit tests of the output buffer (``overload_drops_whole_symbols``),
+       correlator (``spread_off_grid_and_full``) and FFT
+       (``saturation_count``), but no top-level test reaches them.
