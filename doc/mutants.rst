@@ -82,7 +82,15 @@ assertion that stopped the simulator.
 Rows 1 to 4 were redrawn on the same text after the acquisition and the input
 stage were split into submodules, and rows 1 to 5 were run again
 (``python3 dv/mutants/run.py --units acq,input``). Each was killed by the same
-tests as before.
+tests as before. Rows 22 and 23 follow their lines into ``vz_regs_cfg`` and
+row 12 into ``vz_chest_align``, which were split from ``vz_regs`` and
+``vz_chest_est``. Row 6 follows its line through the renaming of the window
+control's registers. Row 21 left the table because the report port's
+close-out no longer assigns the abort bit on a line of its own, and row 31 was
+drawn in its place from the report unit's datapath lines
+(``dv/mutants/draw.py --kind datapath``). Rows 6 to 8, 20 and 31 were run
+again (``python3 dv/mutants/run.py --units report,win``): rows 6, 7, 20 and 31
+were killed and row 8 was proved equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -139,9 +147,9 @@ tests as before.
    * - 6
      - win
      - control
-     - win/vz_win_est.v:324
-     - ``first_case_q <= r_first_q && !step_done;``
-     - ``first_case_q <= r_first_q || !step_done;``
+     - win/vz_win_est.v:382
+     - ``first_step_q <= held_first_q && !step_done;``
+     - ``first_step_q <= held_first_q || !step_done;``
      - ``test-win TB_RUNS=small``
      - killed
    * - 7
@@ -155,7 +163,7 @@ tests as before.
    * - 8
      - win
      - datapath
-     - win/vz_win_est.v:222
+     - win/vz_win_est.v:293
      - ``fill_q         <= 1'b0;``
      - ``fill_q         <= 1'b1;``
      - ``test-win TB_RUNS=small``
@@ -256,14 +264,6 @@ tests as before.
      - ``end else if ((emit | emit_snr) | (running & snr_stale)) begin``
      - ``test-report TB_RUNS=small``: reports_without_snr
      - killed
-   * - 21
-     - report
-     - datapath
-     - report/vz_report.v:319
-     - ``rp_tuser[RPU_ABORT_BIT] <= 1'b1;``
-     - ``rp_tuser[RPU_ABORT_BIT] <= 1'b0;``
-     - ``test-report TB_RUNS=small``: soft_reset_close_out
-     - killed
    * - 22
      - regs
      - control
@@ -335,6 +335,14 @@ tests as before.
      - ``assign mag_any = mag_a | mag_b | mag_c | mag_d;``
      - ``assign mag_any = mag_a & mag_b | mag_c | mag_d;``
      - ``test-sbc TB_RUNS=small``
+     - killed
+   * - 31
+     - report
+     - datapath
+     - report/vz_report.v:287
+     - ``pkt_open  <= 1'b0;``
+     - ``pkt_open  <= 1'b1;``
+     - ``test-report TB_RUNS=small``
      - killed
 
 Survivors

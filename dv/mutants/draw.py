@@ -94,6 +94,8 @@ def main():
     parser.add_argument("--unit", action="append", required=True,
                         help="unit|glob|test|count, e.g. fft|rtl/fft/vz_*.v|test-fft|3")
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--kind", choices=("control", "datapath"),
+                        help="draw only this class, to replace a row of that class")
     args = parser.parse_args()
 
     existing = []
@@ -116,9 +118,11 @@ def main():
         control = shuffled(pool["control"], f"{args.seed}-{unit}-control")
         datapath = shuffled(pool["datapath"], f"{args.seed}-{unit}-datapath")
         want_control = (count + 1) // 2
+        if args.kind:
+            want_control = count if args.kind == "control" else 0
         picks = [("control", item) for item in control[:want_control]]
         picks += [("datapath", item) for item in datapath[:count - len(picks)]]
-        if len(picks) < count:
+        if len(picks) < count and args.kind != "datapath":
             picks += [("control", item) for item in control[want_control:want_control + count - len(picks)]]
         for kind, (rel, number, name, old, new) in picks:
             rows.append({"id": next_id, "unit": unit, "class": kind, "file": rel,
