@@ -106,14 +106,10 @@ reported by ``make test`` without failing it.
        delays the estimate by about half the delay spread. A noiseless
        N 4,096 run measured an error of 161, inside the N/16 widening of the
        first region but outside that bound.
-   * - Equivalence with X freedom in some units
-     - Reads past the end of arrays in ``vz_chest`` part-selects and the
-       ``vz_demap`` LLR table, and X constants in the references of several
-       units, let the routed netlist take any value where the RTL gives X
-       (``make pnr``).
-   * - Thin hold margin in ``vz_sbc``
-     - +0.5 ps at the fast corner into a history RAM macro data pin
-       (``make pnr``), below the 10 ps margin that hold repair aims at.
+   * - Hold margins below 10 ps
+     - Eight units end between +7.6 ps (vz_demap) and +9.3 ps of hold slack
+       at the fast corner (``make pnr``), below the 10 ps margin that hold
+       repair aims at. Every hold check passes.
    * - Hold uncertainty 20 ps
      - Hold uses a smaller uncertainty than setup because jitter does not act
        on a hold check. With 50 ps the hold repair of ``vz_report`` ran out of
@@ -145,12 +141,15 @@ reported by ``make test`` without failing it.
        slower than Verilator, past the time budget of a landing. Unit tests
        run on both.
    * - One-frame test not passed on the synthesized small build
-     - On the event simulator the netlist's rp_tvalid and sb_tvalid become
-       unknown from cycle 680 of ``gate_one_frame``, after configuration and
-       enable, and stay unknown (``make gate-top-event``). The simulator ran
-       1.6 cycles a second, and the Verilator build of the netlist did not
-       finish in 18 minutes, so the test has not run to its end on the
-       netlist (``doc/gate_level.rst``). Reset from X passes.
+     - On the event simulator the netlist's rp_tvalid becomes unknown at
+       1,770.7 ns of ``gate_one_frame`` (cycle 680, after configuration and
+       enable, before any input), and sb_tvalid later; both stay unknown. This
+       was seen on the netlist of the current RTL as well as on an earlier
+       one (``make gate-top-event``), and the cause has not been found. The
+       simulator runs about 1.6 cycles a second on the whole netlist, and the
+       Verilator build of the netlist did not finish in 18 minutes, so the
+       test has not run to its end (``doc/gate_level.rst``). Reset from X
+       passes.
    * - Cover points not hit
      - Five of the 39 cover points were not hit by any unit or top-level test
        in ``make coverage``: an output-buffer drop (``c_ob_drop``), a measured

@@ -89,16 +89,16 @@ run under Verilator.
 | Window in the ISI-free region (N 1,024, L 256, B 16, 15-path channel, 15 dB, 256 symbols) | ≥ 99 % | 100 % | `make test-sbcwin` (`window_and_spread_figures`) |
 | Delay spread in [reference, reference + B] after four-symbol averaging | ≥ 95 % | 83.8 % (missed) | `make test-sbc` (`target_figures`) |
 | Worked case of the reference paper (delay spread 128) | ISI region of 8 subblocks | 8 subblocks | `make test-sbc` (`worked_case`) |
-| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -13.3 dB small, -16.2 dB large (missed: the channel estimator interpolates across the window's phase ramp, which the float chain removes) | `make test-top` (`evm_n256`) |
-| Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.0 dB (test fails on a frame-skip count) | `make test-top` (`evm_n4096`) |
-| Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds: no symbol lost, duplicated or mislabelled, lock kept; the test fails on 9 negative delay spreads in 201 reports and 2,526 of 290,856 wrong decisions at 256- and 1024-QAM | `make test-top` (`reconfiguration_run`) |
-| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); at the largest N two frames are skipped after lock, so only three symbols were delivered | `make test-top` (`throughput_decoder_stalls`) |
+| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -54.5 dB small, -54.4 dB large | `make test-top` (`evm_n256`) |
+| Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.6 dB, one skipped frame after lock | `make test-top` (`evm_n4096`) |
+| Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel (float chain exact) | `make test-top` (`reconfiguration_run`) |
+| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); the large-build test fails on 308 wrong decisions at N 4,096, where the float chain also misses 216 (known issue) | `make test-top` (`throughput_decoder_stalls`) |
 | Acquisition from search at every N, L 8 and N/4, 5, 15 and 30 dB | frames 1 to 3 demodulated after the lock frame | 5 of 24 cases pass on the small build and 4 of 30 on the large (frames skipped after lock, windows outside the ISI-free region, no demodulation at 5 dB with L 8) | `make test-top-long` (`acquisition_from_search`) |
-| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +128 ps, worst hold +0.5 ps | `make pnr` |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +106.3 ps, worst hold +7.6 ps; every unit proved equal to its RTL without X freedom | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +28 ps, 244,289 cells | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 94.4 % lines, 95.9 % branches, 31 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | 7 of 7 known in reset and 16 cycles after | `make gate-top-reset` |
-| Synthesized small build, one frame at N 256 | top-level test passes | not passed: TVALID unknown from cycle 680 on the event simulator, Verilator build not finished | `make gate-top-frame`, `make gate-top-event` |
+| Synthesized small build, one frame at N 256 | top-level test passes | not passed: rp_tvalid unknown from cycle 680 on the event simulator, Verilator build not finished | `make gate-top-frame`, `make gate-top-event` |
 
 The known issues, including the missed delay-spread target and the failing
 top-level tests, are listed in `doc/known_issues.rst`. Layout figures per
