@@ -128,28 +128,27 @@ unit testbench (every parameter set) and the top-level selection of both
 builds as ``make test`` ran it with coverage, then merged and judged by
 ``make coverage-report``. Every unit's tests passed, with
 ``sbc/target_figures`` reported as its listed known issue, and the top-level
-runs failed only tests listed in ``dv/known_failures.txt`` (three runs).
-The table gives the figures.
+runs failed only tests listed in ``dv/known_failures.txt``. The figures were
+taken by the CI sequence (``.ci/run``) on a fresh clone of the final design
+state. The table gives them.
 
 ==========================================  =============================
 Figure                                      Value
 ==========================================  =============================
-Line coverage (``--filter-type line``)      94.4 % (6,280 of 6,652)
-Branch coverage (``--filter-type branch``)  95.9 % (8,723 of 9,094)
-Design points kept, excluded                15,746, 31 by 9 rows
-Cover points hit                            31 of 39
-Unit testbenches alone                      93.7 % lines, 95.4 % branches
+Line coverage (``--filter-type line``)      95.0 % (6,485 of 6,825)
+Branch coverage (``--filter-type branch``)  96.2 % (9,565 of 9,938)
+Design points kept, excluded                16,763, 31 by 9 rows
+Cover points hit                            34 of 39
 ==========================================  =============================
 
 Both figures are above 90 %, so the target passes. The cover points below
-were measured and not hit. The cause of each miss has not been analysed.
+were measured and not hit. ``c_lock_first`` and ``c_abort`` are sampled at
+``win_sos``, where their flags cannot be set (the known-issues list gives
+why). The other three events are reached only in unit tests.
 
 =================  ===========================================================
 Cover point        Event not seen
 =================  ===========================================================
-c_n_2048           region at N 2,048
-c_b_32             region with B 32
-c_change_b         B changed at a frame boundary
 c_ob_drop          output-buffer drop
 c_spread_eq_l      measured delay spread equal to L
 c_lock_first       first window after lock (FLAG_LOCK_FIRST)
@@ -157,9 +156,10 @@ c_abort            window completed after loss of lock (FLAG_ABORT)
 c_fft_sat          FFT saturation flag on a symbol
 =================  ===========================================================
 
-The times of the runs behind these figures are given in the table below.
-They were taken on the shared eight-core machine at a load average of 10 to
-19, so they are upper bounds.
+The times of earlier runs, taken on the shared eight-core machine at a load
+average of 10 to 19, are given in the table below. In the CI sequence the
+coverage step, which runs the unit testbenches again under Verilator and
+merges them with the top-level data of ``make test``, took 491 s.
 
 ==============================================  ============================
 Run                                             Wall time

@@ -96,7 +96,7 @@ run under Verilator.
 | Acquisition from search at every N, L 8 and N/4, 5, 15 and 30 dB | frames 1 to 3 demodulated after the lock frame | 5 of 24 cases pass on the small build and 4 of 30 on the large (frames skipped after lock, windows outside the ISI-free region, no demodulation at 5 dB with L 8) | `make test-top-long` (`acquisition_from_search`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +106.3 ps, worst hold +7.6 ps; every unit proved equal to its RTL without X freedom | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +28 ps, 244,289 cells | `make synth` |
-| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 94.4 % lines, 95.9 % branches, 31 of 39 cover points hit | `make test`, then `make coverage` |
+| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.0 % lines, 96.2 % branches, 34 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | 7 of 7 known in reset and 16 cycles after | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | not passed: rp_tvalid unknown from cycle 680 on the event simulator, Verilator build not finished | `make gate-top-frame`, `make gate-top-event` |
 
