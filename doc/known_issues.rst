@@ -75,6 +75,13 @@ reported by ``make test`` without failing it.
        late. When the schedule is late and a subblock straddling the prefix
        end still passes, the prefix end is found on time and the lateness is
        not added back.
+   * - Acquisition at every N in the long selection (``make test-top-long``)
+     - ``acquisition_from_search`` in its long form passes 15 of 24 cases on
+       the small build and 20 of 30 on the large. Every failing case has
+       windows that start 9 to 140 samples before the prefix start, in
+       tracking after the first frames (every case of N 256, L 64 and
+       N 512, L 128, and single cases at L 8 and at 15 dB). The cause has not
+       been found. The short form in ``make test`` passes on both builds.
    * - First windows after lock past the prefix end on a very late first
        estimate
      - From lock to the first tracking decision the window is held up to
