@@ -90,7 +90,13 @@ close-out no longer assigns the abort bit on a line of its own, and row 31 was
 drawn in its place from the report unit's datapath lines
 (``dv/mutants/draw.py --kind datapath``). Rows 6 to 8, 20 and 31 were run
 again (``python3 dv/mutants/run.py --units report,win``): rows 6, 7, 20 and 31
-were killed and row 8 was proved equivalent.
+were killed and row 8 was proved equivalent. The other rows were run again
+on the final design (``python3 dv/mutants/run.py --units`` with the remaining
+eleven units, four at a time, on a loaded machine): every row was killed or
+waived as before, except that the proofs of rows 18 and 25 ran past the
+default limit of 600 s. Run alone (``run.py --prove``), row 18 was proved
+equivalent in 10 minutes and row 25 in 6.4 minutes, so the CI sequence gives
+each proof 30 minutes.
 
 .. list-table::
    :header-rows: 1
