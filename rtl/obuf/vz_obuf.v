@@ -178,8 +178,10 @@ module vz_obuf #(
         keep       <= fits;
         beat_limit <= need_beats_a;
       end
-      if (refuse | admit)
-        drop_pend <= refuse;
+      if (refuse)
+        drop_pend <= 1'b1;
+      else if (admit)
+        drop_pend <= 1'b0;
       if (take) begin
         beat_cnt  <= in_sos_a ? 12'd1 : beat_cnt + 12'd1;
         half_full <= ~half_full & ~in_eos_a;
@@ -301,36 +303,15 @@ module vz_obuf #(
   wire              out_free;
   wire              xfer;
   wire              load;
-  wire              close;
   reg               pkt_open;
-  reg [SB_USER_W-1:0] beat_user;
-  reg [SB_USER_W-1:0] close_user;
   reg [SEQ_W-1:0]   last_seq;
   reg [TAG_W-1:0]   last_tag;
 
   assign xfer     = sb_tvalid & sb_tready;
   assign out_free = ~sb_tvalid | sb_tready;
   assign load     = out_free & (q_count != 3'd0) & (state == ST_RUN) & ~reg_srst_req;
-  assign close    = (state == ST_DRAIN) & ~sb_tvalid & pkt_open;
   assign q_pop    = load;
   assign hdr_pop  = load & q_head[BT_LAST];
-
-  // beat fields, and the close-out beat of a cut symbol
-  always @(*) begin
-    beat_user                          = {SB_USER_W{1'b0}};
-    beat_user[SBU_SEQ_LSB +: SEQ_W]    = hdr_head[0 +: SEQ_W];
-    beat_user[SBU_SC_LSB +: SC_W]      = q_head[BT_SC +: SC_W];
-    beat_user[SBU_CSI_LSB +: CSI_W]    = q_head[BT_CSI +: CSI_W];
-    beat_user[SBU_TAG_LSB +: TAG_W]    = hdr_head[SEQ_W +: TAG_W];
-    beat_user[SBU_DROP_BIT]            = hdr_head[HDR_W-1];
-    beat_user[SBU_SYMMODE_BIT]         = q_head[BT_DATA + SBD_MODE_BIT];
-    beat_user[SBU_FIRST_BIT]           = q_head[BT_FIRST];
-
-    close_user                         = {SB_USER_W{1'b0}};
-    close_user[SBU_SEQ_LSB +: SEQ_W]   = last_seq;
-    close_user[SBU_TAG_LSB +: TAG_W]   = last_tag;
-    close_user[SBU_ABORT_BIT]          = 1'b1;
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,10 +343,12 @@ module vz_obuf #(
         end
       endcase
 
-      // load and close never meet, so one select serves every field
-      if (load | close) begin
+      if (load) begin
         sb_tvalid <= 1'b1;
-        sb_tlast  <= close | q_head[BT_LAST];
+        sb_tlast  <= q_head[BT_LAST];
+      end else if ((state == ST_DRAIN) & ~sb_tvalid & pkt_open) begin
+        sb_tvalid <= 1'b1;
+        sb_tlast  <= 1'b1;
       end else if (xfer) begin
         sb_tvalid <= 1'b0;
       end
@@ -373,14 +356,24 @@ module vz_obuf #(
   end
 
   always @(posedge clk) begin
-    if (load | close) begin
-      sb_tdata <= close ? {SB_DATA_W{1'b0}} : q_head[BT_DATA +: SB_DATA_W];
-      sb_tuser <= close ? close_user : beat_user;
-    end
-
     if (load) begin
-      last_seq <= hdr_head[0 +: SEQ_W];
-      last_tag <= hdr_head[SEQ_W +: TAG_W];
+      sb_tdata                               <= q_head[BT_DATA +: SB_DATA_W];
+      sb_tuser                               <= {SB_USER_W{1'b0}};
+      sb_tuser[SBU_SEQ_LSB +: SEQ_W]         <= hdr_head[0 +: SEQ_W];
+      sb_tuser[SBU_SC_LSB +: SC_W]           <= q_head[BT_SC +: SC_W];
+      sb_tuser[SBU_CSI_LSB +: CSI_W]         <= q_head[BT_CSI +: CSI_W];
+      sb_tuser[SBU_TAG_LSB +: TAG_W]         <= hdr_head[SEQ_W +: TAG_W];
+      sb_tuser[SBU_DROP_BIT]                 <= hdr_head[HDR_W-1];
+      sb_tuser[SBU_SYMMODE_BIT]              <= q_head[BT_DATA + SBD_MODE_BIT];
+      sb_tuser[SBU_FIRST_BIT]                <= q_head[BT_FIRST];
+      last_seq                               <= hdr_head[0 +: SEQ_W];
+      last_tag                               <= hdr_head[SEQ_W +: TAG_W];
+    end else if ((state == ST_DRAIN) & ~sb_tvalid & pkt_open) begin
+      sb_tdata                               <= {SB_DATA_W{1'b0}};
+      sb_tuser                               <= {SB_USER_W{1'b0}};
+      sb_tuser[SBU_SEQ_LSB +: SEQ_W]         <= last_seq;
+      sb_tuser[SBU_TAG_LSB +: TAG_W]         <= last_tag;
+      sb_tuser[SBU_ABORT_BIT]                <= 1'b1;
     end
   end
 
