@@ -340,18 +340,35 @@ def decode_report(beats):
         reserved=field_of(b0, 54, 10) | field_of(b1, 56, 8) | field_of(b2, 50, 14))
 
 
-def check_spreads(report, decoded, label=""):
-    """Every report's delay spread lies in [0, L] of its own L code.
+def check_spreads(report, decoded, windows=(), label=""):
+    """Every report's delay spread against the rule of window control.
 
-    The spread is d = min(L, max(0, isi - min(e, 0))) with isi the ISI end
-    and e the prefix-end error. The report carries neither, so only the
-    range is checked here.
+    d = min(L, max(0, isi - min(e, 0))) lies in [0, L] of the report's own L
+    code. A report whose estimate never arrived (FLAG_ABORT) carries 0, and
+    one whose own estimate found no ISI-free region carries L. FLAG_NOISI of a
+    window placed in the no-ISI state is already in its descriptor, so only a
+    flag that the descriptor lacks is the estimate's. The ISI end and the
+    prefix-end error are not reported, so the rule between them is checked
+    against known channels only.
     """
+    noisi = 1 << HDL["FLAG_NOISI"]
+    abort = 1 << HDL["FLAG_ABORT"]
+    placed = {d["seq"]: d["flags"] & noisi for d, _ in windows}
     bad = [(r["seq"], r["spread"], 8 * r["l_code"]) for r in decoded
            if not 0 <= r["spread"] <= 8 * r["l_code"]]
     report.check(not bad, f"{label}{len(bad)} of {len(decoded)} reports carry a delay spread "
                           f"outside [0, L], first (seq, spread, L) {bad[:3]}")
-    return not bad
+    aborted = [(r["seq"], r["spread"]) for r in decoded if r["flags"] & abort and r["spread"]]
+    report.check(not aborted, f"{label}{len(aborted)} reports without an estimate carry a "
+                              f"delay spread, first (seq, spread) {aborted[:3]}")
+    own = [r for r in decoded
+           if r["flags"] & noisi and not r["flags"] & abort and placed.get(r["seq"]) == 0]
+    short = [(r["seq"], r["spread"], 8 * r["l_code"]) for r in own
+             if r["spread"] != 8 * r["l_code"]]
+    report.check(not short, f"{label}{len(short)} of {len(own)} reports without an ISI-free "
+                            f"region carry a spread other than L, first (seq, spread, L) "
+                            f"{short[:3]}")
+    return not (bad or aborted or short)
 
 
 def check_reports(report, beats, windows, label="", complete=True):
@@ -415,7 +432,7 @@ def check_reports(report, beats, windows, label="", complete=True):
     report.check(missing == 0 or not complete, f"{label}{missing} windowed symbols without a report")
     report.check(wrong == 0, f"{label}{wrong} reports differ from their window descriptors")
     report.check(snr_wrong == 0, f"{label}{snr_wrong} report SNRs differ from the model")
-    check_spreads(report, decoded, label)
+    check_spreads(report, decoded, windows, label)
     windowed = {d["seq"] for d, _ in windows}
     report.check(all(r["snr_present"] == 0 and r["snr"] == 0 for r in decoded
                      if r["seq"] not in windowed),

@@ -42,6 +42,7 @@ async def gate_one_frame(dut):
     demodulated = [r for r in records if r["demod"]]
     if not report.check(bool(demodulated), "no demodulated report"):
         report.done()
+    scenario.check_spreads(report, records)
     first = demodulated[0]
     report.check(first["sym"] == 0, "the first demodulated report is not of a preamble")
     base = first["frame"] - 1

@@ -765,7 +765,7 @@ async def hard_reset_mid_traffic(dut):
     cfg, stimulus = reset_stimulus(harness, 41)
     await setup(harness, cfg, ant_en)
     cycles = scenario.player_files(stimulus)
-    harness.new_epoch()
+    first_epoch = harness.new_epoch()
     dut.capture_windows.value = 1
     await harness.play(cycles)
     first_cycle = int(dut.cycle.value)
@@ -845,6 +845,13 @@ async def hard_reset_mid_traffic(dut):
 
     settings = await setup(harness, cfg, ant_en)
     await check_after_reset(report, harness, stimulus, settings, "after reset: ")
+
+    # Reports sent before the first reset
+    packets, _ = split_symbols(harness.reports(first_epoch))
+    whole = [scenario.decode_report(p.beats) for p in packets
+             if len(p.beats) == 3 and not any(b.user & 1 for b in p.beats)]
+    report.check(bool(whole), "no report before the first reset")
+    scenario.check_spreads(report, whole, harness.windows(first_epoch)[0], "before reset: ")
     report.done()
 
 

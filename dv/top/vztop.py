@@ -400,13 +400,14 @@ class Harness:
     def soft_bits(self):
         return read_capture(pathlib.Path(os.getcwd()) / "sb_capture.txt", self.epoch)
 
-    def reports(self):
-        return read_capture(pathlib.Path(os.getcwd()) / "rp_capture.txt", self.epoch)
+    def reports(self, epoch=None):
+        return read_capture(pathlib.Path(os.getcwd()) / "rp_capture.txt",
+                            self.epoch if epoch is None else epoch)
 
-    def windows(self):
+    def windows(self, epoch=None):
         """Complete windows of the epoch and the windows cut short."""
-        return read_windows(pathlib.Path(os.getcwd()) / "win_capture.txt", self.epoch,
-                            self.num_ant)
+        return read_windows(pathlib.Path(os.getcwd()) / "win_capture.txt",
+                            self.epoch if epoch is None else epoch, self.num_ant)
 
     def ready(self, port, mode=0, chance=0, stall_len=0, stall_period=1, seed=1,
               stall_at_last=False):
