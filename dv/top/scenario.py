@@ -90,6 +90,27 @@ def player_files(stimulus, directory="."):
     return write_player(stimulus.strobes, directory)
 
 
+def overdrive(stimulus, symbols, gain):
+    """Front-end overload: the samples of the given symbols scaled by gain and
+    clipped to 16 bits, on every antenna."""
+    assert stimulus.drift == 0.0, "overdrive needs the transmitted sample grid"
+    frames = stimulus.strobes.frames
+    for sym in symbols:
+        first = 4 * int(frames[stimulus.lead + sym.start])
+        last = 4 * int(frames[stimulus.lead + sym.end])
+        for part in (stimulus.strobes.i, stimulus.strobes.q):
+            part[first:last] = np.clip(part[first:last] * gain, -(1 << 15), (1 << 15) - 1)
+
+
+def clipped_samples(stimulus):
+    """Strobed samples per antenna whose I or Q is at either end of the range."""
+    strobes = stimulus.strobes
+    edge = ((strobes.i == (1 << 15) - 1) | (strobes.i == -(1 << 15))
+            | (strobes.q == (1 << 15) - 1) | (strobes.q == -(1 << 15)))
+    return [int(np.count_nonzero(edge[:, a] & strobes.valid[:, a]))
+            for a in range(strobes.valid.shape[1])]
+
+
 # -----------------------------------------------------------------------------
 # Checks
 # -----------------------------------------------------------------------------

@@ -317,6 +317,78 @@ async def hard_decisions_all_modulations(dut):
 
 
 # -----------------------------------------------------------------------------
+# FFT saturation
+# -----------------------------------------------------------------------------
+
+# 30 dB above the nominal level, so nearly every sample of an overdriven
+# symbol is clipped at the front end and the FFT saturates on all of them.
+OVERDRIVE_GAIN = 32
+
+
+@cocotb.test()
+async def chain_fft_saturation(dut):
+    """Data symbols of one frame overdriven: FFT_SAT counted and reported, framing kept."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    cfg = Config(n=256, l=32, b=16, d=12, bits=2, k=6)
+    num_ant = harness.num_ant
+    ant_en = (1 << num_ant) - 1
+    rng = np.random.default_rng(131)
+    stimulus = scenario.build([cfg] * 4, num_ant, list(range(num_ant)),
+                              paths=scenario.flat_gains(rng, num_ant), seed=131)
+    loud = [s for s in stimulus.frame_symbols(2) if s.index > 0]
+    scenario.overdrive(stimulus, loud, OVERDRIVE_GAIN)
+    clipped = scenario.clipped_samples(stimulus)
+    settings = await setup(harness, cfg, ant_en, dc_shift=DC_SHIFT_STRICT)
+    stats = await play(harness, stimulus)
+    windows, delivered, tail = collect(harness, report)
+    report.check(not tail.beats, f"{len(tail.beats)} beats after the last TLAST")
+    check_stats(report, stats)
+    report.check(stats["PRE_MISS"] == 0, f"{stats['PRE_MISS']} preambles missed while locked")
+    scenario.compare_chain(report, windows, delivered, settings)
+    decoded = scenario.check_reports(report, harness.reports(), windows)
+    await check_counts(report, harness, windows, delivered)
+
+    # Saturated symbols against the model
+    if not report.check(bool(windows), "no window"):
+        report.done()
+    base = windows[0][0]["frame"] - 1
+    label_of = {d["seq"]: ((d["frame"] - base) & 0xFFFF, d["sym"]) for d, _ in windows}
+    saturated = {m.seq for m in report.model_symbols if m.sat}
+    loud_keys = {(s.frame, s.index) for s in loud}
+    report.note(f"{len(saturated)} of {len(windows)} windows saturate in the model, "
+                f"{len(loud)} symbols overdriven")
+    report.check(bool(saturated), "no window saturates the FFT model, so the test is void")
+    report.check({label_of[seq] for seq in saturated} <= loud_keys,
+                 "a symbol that was not overdriven saturated")
+    peak = max((np.abs(x).max() for d, x in windows if label_of[d["seq"]] not in loud_keys),
+               default=0)
+    report.check(peak <= 32760, f"a clean window holds a sample of magnitude {peak:.0f}")
+    count = await harness.statistic("FFT_SAT")
+    report.check(count == len(saturated),
+                 f"FFT_SAT counts {count} symbols, the model saturates {len(saturated)}")
+    flagged = [r for r in decoded if (r["flags"] >> HDL["FLAG_FFT_SAT"]) & 1]
+    report.check(len(flagged) == len(saturated),
+                 f"{len(flagged)} reports carry FLAG_FFT_SAT for {len(saturated)} saturated symbols")
+
+    # Clip counters
+    for antenna in range(num_ant):
+        got = await harness.read("STAT_CLIP", antenna)
+        report.check(got == clipped[antenna],
+                     f"STAT_CLIP({antenna}) {got}, {clipped[antenna]} samples clipped")
+    events = await harness.statistic("CLIP")
+    report.check(max(clipped) <= events <= sum(clipped),
+                 f"CLIP counts {events} cycles for {clipped} clipped samples")
+
+    # Framing and the clean frames' decisions
+    check_windows_in_isi_free(report, stimulus, windows, base, 0)
+    clean = [out for out in delivered if label_of.get(out.seq, (None,))[0] != 2]
+    hold_to_float(report, stimulus, windows, clean, ant_en, noiseless=True, at_most=0.0,
+                  check_zeros=True)
+    report.done()
+
+
+# -----------------------------------------------------------------------------
 # Acquisition
 # -----------------------------------------------------------------------------
 
