@@ -1125,6 +1125,110 @@ async def throughput_decoder_stalls(dut):
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
 
+def buffer_words(nmax):
+    """Output-buffer capacity in two-beat words: the largest symbol of the build
+    (D 24, stagger phase 0) plus 512 beats, plus 8 words of padding."""
+    largest = tx.data_count(Config(n=nmax, l=8, d=24), 1)
+    return -(-(largest + 512) // 2) + 8
+
+
+async def stall_after_symbol(harness, limit):
+    """Holds TREADY low from the cycle after the first symbol's TLAST is taken."""
+    dut = harness.dut
+    for _ in range(0, limit, 256):
+        if int(dut.sb_count.value):
+            break
+        await ClockCycles(dut.clk, 256)
+    else:
+        return False
+    for _ in range(limit):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.sb_tvalid.value) and int(dut.sb_tready.value) and int(dut.sb_tlast.value):
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            dut.sb_ready_low.value = 1
+            return True
+    return False
+
+
+@cocotb.test()
+async def throughput_output_drop(dut):
+    """Decoder stalled past the buffer depth: whole symbols dropped, counted and flagged."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    cfg = Config(n=256, l=32, b=16, d=24, bits=2, k=16)
+    num_ant = harness.num_ant
+    ant_en = (1 << num_ant) - 1
+    rng = np.random.default_rng(141)
+    stimulus = scenario.build([cfg] * 4, num_ant, list(range(num_ant)),
+                              paths=scenario.flat_gains(rng, num_ant), seed=141)
+    settings = await setup(harness, cfg, ant_en, dc_shift=DC_SHIFT_STRICT)
+
+    # Every data symbol of this configuration takes 100 words, so the buffer,
+    # empty when the stall starts, admits exactly capacity // 100 of them.
+    words = {-(-tx.data_count(cfg, j) // 2) for j in range(1, cfg.k + 1)}
+    assert len(words) == 1, f"symbols of {sorted(words)} words"
+    words = words.pop()
+    capacity = buffer_words(1 << harness.log2_nmax)
+    admitted = capacity // words
+    stall = 4 * cfg.symbol_len * (admitted + 6)
+
+    cycles = scenario.player_files(stimulus)
+    harness.new_epoch()
+    dut.capture_windows.value = 1
+    await harness.play(cycles)
+    assert await stall_after_symbol(harness, 400000), "no symbol reached the soft-bit port"
+    await ClockCycles(dut.clk, stall)
+    await FallingEdge(dut.clk)
+    dut.sb_ready_low.value = 0
+    report.note(f"TREADY held low for {stall} cycles, buffer of {capacity} words, "
+                f"{words} words a symbol")
+
+    end = frames_end(stimulus)
+    while int(dut.player_position.value) < end and int(dut.player_busy.value):
+        await ClockCycles(dut.clk, 2048)
+    stats = {e: await harness.statistic(e) for e in ("OVF", "OB_DROP", "LOCK_ACQ", "LOCK_LOST",
+                                                     "FRAME_SKIP", "PRE_MISS", "RP_DROP")}
+    stats["STATUS"] = await harness.read("STATUS")
+    report.note(f"statistics at the end of the frames: {stats}")
+    report.check(stats["OVF"] == 0, f"{stats['OVF']} input overflows")
+    report.check(stats["LOCK_ACQ"] == 1 and stats["LOCK_LOST"] == 0,
+                 f"lock acquired {stats['LOCK_ACQ']} and lost {stats['LOCK_LOST']} times")
+    report.check(stats["FRAME_SKIP"] == 1, f"{stats['FRAME_SKIP']} frames skipped")
+    report.check(stats["PRE_MISS"] == 0, f"{stats['PRE_MISS']} preambles missed while locked")
+    report.check(stats["RP_DROP"] == 0, f"{stats['RP_DROP']} reports dropped")
+    report.check(Harness.field(stats["STATUS"], "STATUS", "LOCK") == 1,
+                 "the receiver is not locked at the end of the frames")
+
+    windows, delivered, tail = await finish_and_collect(harness, stimulus, report)
+    report.check(not tail.beats, f"{len(tail.beats)} beats after the last TLAST")
+    report.check(not any(u["abort"] for out in delivered for u in out.users),
+                 "a delivered symbol carries the abort flag")
+    expected = scenario.compare_chain(report, windows, delivered, settings)
+    scenario.check_reports(report, harness.reports(), windows)
+    await check_counts(report, harness, windows, delivered)
+
+    # One run of drops, right after the symbols the buffer could hold
+    order = [e.seq for e in expected]
+    kept = [order.index(out.seq) for out in delivered if out.seq in order]
+    lost = sorted(set(range(len(order))) - set(kept))
+    drops = await harness.statistic("OB_DROP")
+    report.note(f"{len(order)} data symbols windowed, {len(delivered)} delivered, positions "
+                f"{lost[:1]} to {lost[-1:]} lost, OB_DROP {drops}")
+    report.check(drops > 0, "the stall dropped no symbol")
+    report.check(len(lost) == drops, f"{len(lost)} symbols missing for OB_DROP {drops}")
+    report.check(lost == list(range(1 + admitted, 1 + admitted + len(lost))),
+                 f"dropped positions {lost[:3]}..., expected a run from {1 + admitted} "
+                 f"after {admitted} symbols buffered")
+    flagged = [order.index(out.seq) for out in delivered if out.users[0]["drop"]]
+    report.check(flagged == ([lost[-1] + 1] if lost else []),
+                 f"drop flag on positions {flagged}, expected only on the first after the run")
+    hold_to_float(report, stimulus, windows, delivered, ant_en, noiseless=True, at_most=0.0,
+                  check_zeros=True)
+    report.done()
+
+
 # -----------------------------------------------------------------------------
 # Commit against the application point
 # -----------------------------------------------------------------------------
