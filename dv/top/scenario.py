@@ -52,12 +52,13 @@ class Stimulus:
 
 
 def build(configs, num_ant, connected, paths=None, snr=None, cfo=0.0, drift=0.0,
-          lead=None, tail=None, skew=None, gap_prob=0.0, seed=1):
+          lead=None, tail=None, skew=None, gap_prob=0.0, seed=1, switches=()):
     """Frames through the channel and the front-end strobes.
 
     connected lists the antennas that receive a signal; the others get no
     strobe. The lead-in before the first preamble is noise at the link's
-    level (or silence on a noiseless link).
+    level (or silence on a noiseless link). switches holds (sample, paths)
+    pairs: from that transmitted sample on, the link has the new paths.
     """
     samples, symbols = Transmitter(seed).frames(configs)
     lead = 2 * configs[0].n + 600 if lead is None else lead
@@ -69,6 +70,12 @@ def build(configs, num_ant, connected, paths=None, snr=None, cfo=0.0, drift=0.0,
         paths = [channel.flat() for _ in connected]
     padded = channel.pad(samples, lead, tail)
     rows = channel.Link(paths, snr_db=snr, cfo=cfo, drift=drift, seed=seed).apply(padded)
+    for sample, new_paths in switches:
+        # the same seed gives the same noise, so only the channel changes
+        later = channel.Link(new_paths, snr_db=snr, cfo=cfo, drift=drift,
+                             seed=seed).apply(padded)
+        first = int((lead + sample) / (1 + drift))
+        rows[:, first:] = later[:, first:]
     # the tail is silent, noise included, so that loss of power ends the lock
     quiet = int((lead + samples.size) / (1 + drift)) + 160
     rows[:, quiet:] = 0

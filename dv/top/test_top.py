@@ -1491,6 +1491,114 @@ async def delay_spread_high_snr(dut):
     report.done()
 
 
+def echo_paths(rng, count, main_delay, echo_delay):
+    """A main path and an echo 3 dB weaker, per antenna."""
+    out = []
+    for _ in range(count):
+        main = np.exp(2j * np.pi * rng.uniform())
+        echo = np.sqrt(0.5) * np.exp(2j * np.pi * rng.uniform())
+        out.append(channel.Multipath(np.array([main_delay, echo_delay]), np.array([main, echo])))
+    return out
+
+
+@cocotb.test()
+async def delay_spread_at_prefix_end(dut):
+    """ISI end inside, past and, after a delay step, at the prefix end: spread L where due."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    cfg = Config(n=256, l=64, b=8, d=12, bits=2, k=8)
+    num_ant = harness.num_ant
+    ant_en = (1 << num_ant) - 1
+    echo, late, step = 40, 80, 28
+    average = HDL["RV_SBC_AVG"]
+
+    # Frames 0 to 2: echo at 40, inside the prefix. Frames 3 and 4: echo at
+    # 80, past the prefix end, so no subblock is ISI-free. Frames 5 to 7: the
+    # first channel delayed by 28, so the schedule is 28 samples early and
+    # the ISI end it measures lies past the prefix end.
+    configs = [cfg] * 8
+    rng = np.random.default_rng(151)
+    first = echo_paths(rng, num_ant, 0, echo)
+    beyond = [channel.Multipath(np.array([0, late]), p.taps) for p in first]
+    delayed = [channel.Multipath(p.delays + step, p.taps) for p in first]
+    stimulus = scenario.build(configs, num_ant, list(range(num_ant)), paths=first, seed=151,
+                              switches=[(3 * cfg.frame_len, beyond),
+                                        (5 * cfg.frame_len, delayed)])
+    settings = await setup(harness, cfg, ant_en)
+    stats = await play(harness, stimulus)
+    windows, delivered, tail = collect(harness, report)
+    report.check(not tail.beats, f"{len(tail.beats)} beats after the last TLAST")
+    check_stats(report, stats)
+    report.note(f"{stats['PRE_MISS']} preambles missed while locked")
+    scenario.compare_chain(report, windows, delivered, settings)
+    decoded = scenario.check_reports(report, harness.reports(), windows)
+    await check_counts(report, harness, windows, delivered)
+    base = hold_to_float(report, stimulus, windows, delivered, ant_en)
+    if base is None:
+        report.done()
+
+    # Schedule error of each windowed symbol: true prefix start minus the
+    # scheduled one, from the reported window timing and the window found
+    # in the received signal.
+    order = {(s.frame, s.index): n for n, s in enumerate(stimulus.symbols)}
+    switch_b = order[(3, 0)]
+    switch_c = order[(5, 0)]
+    timing = {r["seq"]: r["timing"] for r in decoded}
+    early = {}
+    for desc, offset in scenario.window_offsets(stimulus, windows, base):
+        if desc["seq"] in timing:
+            delay = step if (desc["frame"] - base) & 0xFFFF >= 5 else 0
+            early[desc["seq"]] = timing[desc["seq"]] - cfg.l - offset + delay
+
+    # FLAG_NOISI of a window placed in the no-ISI state comes with its
+    # descriptor, so only a flag that the descriptor lacks is the estimate's
+    noisi = 1 << HDL["FLAG_NOISI"]
+    placed = {d["seq"]: d["flags"] & noisi for d, _ in windows}
+    own = {r["seq"]: r["flags"] & noisi and not placed.get(r["seq"]) for r in decoded}
+    inside, beyond_l, at_end, measured_l = [], [], [], []
+    for r in decoded:
+        frame = (r["frame"] - base) & 0xFFFF
+        position = order.get((frame, r["sym"]))
+        if position is None or r["flags"] & (1 << HDL["FLAG_ABORT"]):
+            continue
+        # the correlator averages the last M symbols, so the M - 1 after a
+        # change see both channels
+        if frame == 2 and r["seq"] in early:
+            inside.append(r)
+        elif switch_b + average - 1 <= position < switch_c:
+            beyond_l.append(r)
+        elif position >= switch_c + average - 1 and r["seq"] in early:
+            # a subblock with half its samples in the ISI can still pass
+            if early[r["seq"]] + echo >= cfg.l + cfg.b // 2:
+                at_end.append(r)
+        if r["demod"] and not r["flags"] & noisi and r["spread"] == cfg.l:
+            measured_l.append(r)
+
+    bad = [(r["seq"], r["spread"], r["flags"]) for r in inside
+           if own[r["seq"]]
+           or not early[r["seq"]] + echo - cfg.b <= r["spread"]
+           <= early[r["seq"]] + echo + cfg.b]
+    report.check(bool(inside) and not bad,
+                 f"echo at {echo}: {len(bad)} of {len(inside)} reports flagged or with a spread "
+                 f"off the ISI end, first (seq, spread, flags) {bad[:3]}")
+    bad = [(r["seq"], r["spread"], r["flags"]) for r in beyond_l
+           if not r["flags"] & noisi or r["spread"] != cfg.l]
+    report.check(bool(beyond_l) and not bad,
+                 f"echo at {late}: {len(bad)} of {len(beyond_l)} reports without FLAG_NOISI "
+                 f"and spread L, first (seq, spread, flags) {bad[:3]}")
+    bad = [(r["seq"], r["spread"], r["flags"], early[r["seq"]]) for r in at_end
+           if own[r["seq"]] or r["spread"] != cfg.l]
+    report.check(bool(at_end) and not bad,
+                 f"schedule {step} early: {len(bad)} of {len(at_end)} reports with the ISI end "
+                 f"at or past the prefix end flagged or below L, first (seq, spread, flags, "
+                 f"early) {bad[:3]}")
+    report.note(f"{len(inside)}, {len(beyond_l)} and {len(at_end)} reports judged, "
+                f"{len(measured_l)} measured spreads equal to L; schedule early by "
+                f"{sorted(set(early.values()))}")
+    report.check(bool(measured_l), "no report measures a spread equal to L")
+    report.done()
+
+
 # -----------------------------------------------------------------------------
 # Signal loss
 # -----------------------------------------------------------------------------
