@@ -120,6 +120,23 @@ c_spread_eq_l       measured delay spread equal to L, with an ISI-free region
                     reported
 ==================  =========================================================
 
+Three of these points are reached only by a top-level test written for
+them. The table names the test and how it reaches the point.
+
+==================  ==============================  ==============================
+Cover point         Test                            Stimulus
+==================  ==============================  ==============================
+c_ob_drop           ``throughput_output_drop``      TREADY held low past the
+                                                    depth of the output buffer
+c_spread_eq_l       ``delay_spread_at_prefix_end``  channel delayed by 28 samples
+                                                    at L 64, so the ISI end
+                                                    measured from the schedule
+                                                    lies past the prefix end
+c_fft_sat           ``chain_fft_saturation``        data symbols 30 dB above the
+                                                    nominal level, clipped at
+                                                    the front end
+==================  ==============================  ==============================
+
 Results
 =======
 
@@ -144,7 +161,8 @@ Cover points hit                            34 of 39
 Both figures are above 90 %, so the target passes. The cover points below
 were measured and not hit. ``c_lock_first`` and ``c_abort`` are sampled at
 ``win_sos``, where their flags cannot be set (the known-issues list gives
-why). The other three events are reached only in unit tests.
+why). The other three events were reached only in unit tests when these
+figures were taken.
 
 =================  ===========================================================
 Cover point        Event not seen
@@ -155,6 +173,26 @@ c_lock_first       first window after lock (FLAG_LOCK_FIRST)
 c_abort            window completed after loss of lock (FLAG_ABORT)
 c_fft_sat          FFT saturation flag on a symbol
 =================  ===========================================================
+
+The tests of section 3 that reach ``c_ob_drop``, ``c_spread_eq_l`` and
+``c_fft_sat`` were added after that run. ``make coverage`` has not been run
+again since. The whole top-level selection with them was run by ``make -j2
+test-top`` on both builds with coverage, and the six data files of
+``build/test/top`` were merged and judged by ``dv/bin/coverage_check.py``
+without the unit testbenches. The table gives the result.
+
+==========================================  =============================
+Figure (top-level selection alone)          Value
+==========================================  =============================
+Line coverage                               96.5 % (2,873 of 2,978)
+Branch coverage                             96.8 % (4,050 of 4,184)
+Cover points hit                            37 of 39
+c_ob_drop, c_spread_eq_l, c_fft_sat         hit 10, 8 and 12 times
+==========================================  =============================
+
+The three counts equal the events of the three tests on both builds (5
+dropped symbols, 4 measured spreads equal to L and 6 saturated symbols in
+each). ``c_lock_first`` and ``c_abort`` are still missed.
 
 The times of earlier runs, taken on the shared eight-core machine at a load
 average of 10 to 19, are given in the table below. In the CI sequence the
