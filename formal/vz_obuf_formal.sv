@@ -446,6 +446,13 @@ module vz_obuf_formal #(
       end
     end
   end
+
+  // admission stage of the buffer, for the invariants
+  wire             adm_sos   = u_dut.in_sos_a;
+  wire             adm_drop  = u_dut.drop_pend;
+  wire [1:0]       adm_state = u_dut.state;
+  wire [1:0]       adm_seq   = u_dut.in_seq_a[1:0];
+  wire [TAG_W-1:0] adm_tag   = u_dut.in_tag_a;
 `endif
 
   // ---------------------------------------------------------------------------
@@ -506,6 +513,22 @@ module vz_obuf_formal #(
 
       // one header leaves per packet
       a_hdr_owed: assert (hdr_owed == {1'b0, sb_tvalid && sb_tlast});
+
+      // Invariants that make the header claims inductive. The SOS reaches the
+      // admission stage one cycle after the input and its drop pulse one
+      // cycle later, both inside the four-cycle beat gap.
+      i_hdr_run: assert (adm_state == 2'd0);
+      i_hdr_fate: assert (fate_open == (adm_sos || ob_drop));
+      if (adm_sos) begin
+        i_hdr_sos_gap: assert (in_gap == 2'd0 && sos_seen && !ob_drop);
+        i_hdr_sos_drop: assert (adm_drop == prev_dropped);
+      end else begin
+        i_hdr_drop: assert (adm_drop == (cur_dropped || ob_drop));
+      end
+      if (ob_drop) begin
+        i_hdr_drop_gap: assert (in_gap == 2'd1 && sos_seen);
+      end
+      i_hdr_fields: assert (adm_seq == sos_seq[1:0] && adm_tag == sos_tag);
 
 `ifdef VZ_FORMAL_BEATS
       // every beat shows the header of its packet

@@ -178,10 +178,8 @@ module vz_obuf #(
         keep       <= fits;
         beat_limit <= need_beats_a;
       end
-      if (refuse)
-        drop_pend <= 1'b1;
-      else if (admit)
-        drop_pend <= 1'b0;
+      if (in_sos_a & running)
+        drop_pend <= ~fits;
       if (take) begin
         beat_cnt  <= in_sos_a ? 12'd1 : beat_cnt + 12'd1;
         half_full <= ~half_full & ~in_eos_a;
@@ -303,6 +301,7 @@ module vz_obuf #(
   wire              out_free;
   wire              xfer;
   wire              load;
+  wire              close;
   reg               pkt_open;
   reg [SEQ_W-1:0]   last_seq;
   reg [TAG_W-1:0]   last_tag;
@@ -310,6 +309,7 @@ module vz_obuf #(
   assign xfer     = sb_tvalid & sb_tready;
   assign out_free = ~sb_tvalid | sb_tready;
   assign load     = out_free & (q_count != 3'd0) & (state == ST_RUN) & ~reg_srst_req;
+  assign close    = (state == ST_DRAIN) & ~sb_tvalid & pkt_open;
   assign q_pop    = load;
   assign hdr_pop  = load & q_head[BT_LAST];
 
@@ -343,12 +343,9 @@ module vz_obuf #(
         end
       endcase
 
-      if (load) begin
+      if (load | close) begin
         sb_tvalid <= 1'b1;
-        sb_tlast  <= q_head[BT_LAST];
-      end else if ((state == ST_DRAIN) & ~sb_tvalid & pkt_open) begin
-        sb_tvalid <= 1'b1;
-        sb_tlast  <= 1'b1;
+        sb_tlast  <= close | q_head[BT_LAST];
       end else if (xfer) begin
         sb_tvalid <= 1'b0;
       end
@@ -356,24 +353,21 @@ module vz_obuf #(
   end
 
   always @(posedge clk) begin
+    if (load | close) begin
+      sb_tdata                         <= close ? {SB_DATA_W{1'b0}} : q_head[BT_DATA +: SB_DATA_W];
+      sb_tuser                         <= {SB_USER_W{1'b0}};
+      sb_tuser[SBU_SEQ_LSB +: SEQ_W]   <= close ? last_seq : hdr_head[0 +: SEQ_W];
+      sb_tuser[SBU_TAG_LSB +: TAG_W]   <= close ? last_tag : hdr_head[SEQ_W +: TAG_W];
+      sb_tuser[SBU_SC_LSB +: SC_W]     <= close ? {SC_W{1'b0}} : q_head[BT_SC +: SC_W];
+      sb_tuser[SBU_CSI_LSB +: CSI_W]   <= close ? {CSI_W{1'b0}} : q_head[BT_CSI +: CSI_W];
+      sb_tuser[SBU_DROP_BIT]           <= ~close & hdr_head[HDR_W-1];
+      sb_tuser[SBU_SYMMODE_BIT]        <= ~close & q_head[BT_DATA + SBD_MODE_BIT];
+      sb_tuser[SBU_FIRST_BIT]          <= ~close & q_head[BT_FIRST];
+      sb_tuser[SBU_ABORT_BIT]          <= close;
+    end
     if (load) begin
-      sb_tdata                               <= q_head[BT_DATA +: SB_DATA_W];
-      sb_tuser                               <= {SB_USER_W{1'b0}};
-      sb_tuser[SBU_SEQ_LSB +: SEQ_W]         <= hdr_head[0 +: SEQ_W];
-      sb_tuser[SBU_SC_LSB +: SC_W]           <= q_head[BT_SC +: SC_W];
-      sb_tuser[SBU_CSI_LSB +: CSI_W]         <= q_head[BT_CSI +: CSI_W];
-      sb_tuser[SBU_TAG_LSB +: TAG_W]         <= hdr_head[SEQ_W +: TAG_W];
-      sb_tuser[SBU_DROP_BIT]                 <= hdr_head[HDR_W-1];
-      sb_tuser[SBU_SYMMODE_BIT]              <= q_head[BT_DATA + SBD_MODE_BIT];
-      sb_tuser[SBU_FIRST_BIT]                <= q_head[BT_FIRST];
-      last_seq                               <= hdr_head[0 +: SEQ_W];
-      last_tag                               <= hdr_head[SEQ_W +: TAG_W];
-    end else if ((state == ST_DRAIN) & ~sb_tvalid & pkt_open) begin
-      sb_tdata                               <= {SB_DATA_W{1'b0}};
-      sb_tuser                               <= {SB_USER_W{1'b0}};
-      sb_tuser[SBU_SEQ_LSB +: SEQ_W]         <= last_seq;
-      sb_tuser[SBU_TAG_LSB +: TAG_W]         <= last_tag;
-      sb_tuser[SBU_ABORT_BIT]                <= 1'b1;
+      last_seq <= hdr_head[0 +: SEQ_W];
+      last_tag <= hdr_head[SEQ_W +: TAG_W];
     end
   end
 
