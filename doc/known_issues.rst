@@ -101,13 +101,15 @@ reported by ``make test`` without failing it.
        case is reachable from N 1,024 on and the second only with short
        prefixes at N 2,048 and 4,096. Neither was seen in a test.
    * - Output buffer proof bounded at beat level
-     - Symbol admission, drop outcome and header order are proved without a
-       bound, but the claims that each symbol leaves complete with TLAST on its
-       last beat are bounded (``make formal``). With formal symbol lengths of
-       two to four beats the bound of 24 cycles covers two whole symbols of
-       two beats. It reaches no drop and no whole symbol of the product's
-       lengths, and induction did not close without invariants on all 364
-       buffer words.
+     - Symbol admission, drop outcome, header order and that a refused symbol
+       takes no buffer word are proved without a bound, but the claims that
+       each symbol leaves complete with TLAST on its last beat are bounded
+       (``make formal``). With formal symbol lengths of two to four beats the
+       bound of 24 cycles covers two whole symbols of two beats, and on a
+       three-word buffer the bound of 25 cycles covers a drop and two whole
+       symbols. Neither reaches the port behaviour after a drop or a whole
+       symbol of the product's lengths, and induction did not close without
+       invariants on every buffer word.
    * - Acquisition bound measured in AWGN only
      - The timing error bound N/32 + 8 was measured without multipath, which
        delays the estimate by about half the delay spread. A noiseless

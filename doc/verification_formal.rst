@@ -37,13 +37,17 @@ obuf_port         LOG2_NMAX 8       unbounded    AXI4-Stream hold and stability,
 obuf_hdr          LOG2_NMAX 8       unbounded    one outcome per symbol (header or drop)
                                                  before the next SOS, the header carries the
                                                  symbol's seq, tag and drop flag, no header
-                                                 overflow, one header pop per packet
+                                                 overflow, one header pop per packet, no
+                                                 buffer word for a refused symbol
 obuf_symbols      LOG2_NMAX 8       26           symbol and tag order, tags stepping by at
                                                  most one without a drop, first flag, TLAST at
                                                  the exact count, beat order within a symbol,
                                                  beats show their packet's header
 obuf_whole        LOG2_NMAX 8,      24           the order and beat claims of obuf_symbols
                   2 to 4 beats                   over two whole symbols (cover at cycle 21)
+obuf_drop         LOG2_NMAX 8,      25           the same claims over a drop and two whole
+                  3 words,                       symbols (covers at cycles 21 and 23)
+                  2 to 4 beats
 report_order      LOG2_NMAX 8       unbounded    reports leave in the order of their window
                                                  halves, each once, three beats with TLAST
                                                  on the third, a lost report signalled
@@ -67,11 +71,19 @@ each beat showing its packet's header) are bounded. At the product's symbol
 lengths the bound covers only the first beats of the first symbol, so
 ``obuf_whole`` replaces the length table by one of two to four beats and
 keeps the rest of the buffer as built. Its bound of 24 cycles covers two whole
-symbols of two beats but not a drop. The report joiner is proved without bound
-by k-induction with invariants on the FIFO contents. The FFT descriptor path
-is proved without bound by k-induction at 256 points, with the butterfly
-stages replaced by a control delay and windows allowed back to back. A cover
-at four points shows two whole symbols leaving the same harness.
+symbols of two beats but not a drop, which needs six symbols waiting.
+``obuf_drop`` also shrinks the buffer to three words through the parameter
+``BUF_WORDS``, which gives a header FIFO of two entries by the product's
+formula, and its bound of 25 cycles covers a drop and two whole symbols but
+not the port after the drop. No beat-level claim is proved without a bound. The header-order proof carries
+invariants on the admission stage. Without them PDR did not close once the
+admission and output registers were written without an x default.
+
+The report joiner is proved without bound by k-induction with invariants on
+the FIFO contents. The FFT descriptor path is proved without bound by
+k-induction at 256 points, with the butterfly stages replaced by a control
+delay and windows allowed back to back. A cover at four points shows two
+whole symbols leaving the same harness.
 
 The same properties run as concurrent assertions in every unit test of the
 buffer, the report assembler and the FFT, on the event simulator and on

@@ -4,8 +4,8 @@
 # =============================================================================
 
 """Each fault is applied to a copy in the build folder, never to rtl/. The
-proof must end in FAIL; PASS, UNKNOWN, ERROR or a fault whose text is no
-longer in the source is reported and makes the script exit 1."""
+proof must end in FAIL; PASS, UNKNOWN, ERROR, a time-out or a fault whose
+text is no longer in the source is reported and makes the script exit 1."""
 
 import argparse
 import pathlib
@@ -86,9 +86,12 @@ def run_fault(root, build, fault):
     job = work / "fault.sby"
     job.write_text(config)
 
-    subprocess.run(["sby", "-f", "--prefix", str(work / "run"), str(job), task],
-                   cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                   timeout=600, check=False)
+    try:
+        subprocess.run(["sby", "-f", "--prefix", str(work / "run"), str(job), task],
+                       cwd=root, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                       timeout=600, check=False)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
     status = work / ("run_%s" % task) / "status"
     if not status.exists():
         return "ERROR"

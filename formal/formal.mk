@@ -10,7 +10,8 @@ FORMAL_BUILD   := build/formal
 FORMAL_TIMEOUT ?= 420
 FORMAL_MAKE    := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 FORMAL_PROOFS  := obuf_port obuf_hdr obuf_symbols obuf_whole obuf_whole_cover \
-                  fifo fifo6 fifo_ram report_order report_fields fft_order fft_cover
+                  obuf_drop obuf_drop_cover fifo fifo6 fifo_ram report_order \
+                  report_fields fft_order fft_cover
 
 # proof: sby file, task and work folder
 FORMAL_SBY_obuf_port         := formal/obuf.sby port
@@ -18,6 +19,8 @@ FORMAL_SBY_obuf_hdr          := formal/obuf.sby hdr
 FORMAL_SBY_obuf_symbols      := formal/obuf.sby symbols
 FORMAL_SBY_obuf_whole        := formal/obuf.sby whole
 FORMAL_SBY_obuf_whole_cover  := formal/obuf.sby whole_cover
+FORMAL_SBY_obuf_drop         := formal/obuf.sby drop
+FORMAL_SBY_obuf_drop_cover   := formal/obuf.sby drop_cover
 FORMAL_SBY_fifo              := formal/fifo.sby flops
 FORMAL_SBY_fifo6             := formal/fifo.sby flops6
 FORMAL_SBY_fifo_ram          := formal/fifo.sby ram
@@ -31,6 +34,8 @@ FORMAL_DIR_obuf_hdr          := $(FORMAL_BUILD)/obuf_hdr
 FORMAL_DIR_obuf_symbols      := $(FORMAL_BUILD)/obuf_symbols
 FORMAL_DIR_obuf_whole        := $(FORMAL_BUILD)/obuf_whole
 FORMAL_DIR_obuf_whole_cover  := $(FORMAL_BUILD)/obuf_whole_cover
+FORMAL_DIR_obuf_drop         := $(FORMAL_BUILD)/obuf_drop
+FORMAL_DIR_obuf_drop_cover   := $(FORMAL_BUILD)/obuf_drop_cover
 FORMAL_DIR_fifo              := $(FORMAL_BUILD)/fifo_flops
 FORMAL_DIR_fifo6             := $(FORMAL_BUILD)/fifo_flops6
 FORMAL_DIR_fifo_ram          := $(FORMAL_BUILD)/fifo_ram

@@ -8,6 +8,8 @@ hdr
 symbols
 whole
 whole_cover
+drop
+drop_cover
 
 [options]
 port: mode prove
@@ -18,6 +20,10 @@ whole: mode bmc
 whole: depth 24
 whole_cover: mode cover
 whole_cover: depth 24
+drop: mode bmc
+drop: depth 25
+drop_cover: mode cover
+drop_cover: depth 24
 
 [engines]
 port: abc pdr
@@ -25,6 +31,8 @@ hdr: abc pdr
 symbols: abc bmc3
 whole: abc bmc3
 whole_cover: smtbmc yices
+drop: abc bmc3
+drop_cover: smtbmc yices
 
 [script]
 port: read_slang -I rtl/include -D VZ_FORMAL_PORT -D VZ_FORMAL_ALL_BITS -D VZ_FORMAL_FREE_RAM --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
@@ -32,6 +40,8 @@ hdr: read_slang -I rtl/include -D VZ_FORMAL_HDR -D VZ_FORMAL_FREE_RAM --top vz_o
 symbols: read_slang -I rtl/include -D VZ_FORMAL_PORT -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
 whole: read_slang -I rtl/include -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT -D VZ_FORMAL_RAM_ROWS=16 --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
 whole_cover: read_slang -I rtl/include -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT -D VZ_FORMAL_RAM_ROWS=16 --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
+drop: read_slang -I rtl/include -G BUF_WORDS=3 -D VZ_FORMAL_DROP -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
+drop_cover: read_slang -I rtl/include -G BUF_WORDS=3 -D VZ_FORMAL_DROP -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
 prep -top vz_obuf_formal
 flatten
 memory_map

@@ -5,7 +5,8 @@
 `include "vz_ports.vh"
 
 module vz_obuf_formal #(
-  parameter LOG2_NMAX = 8
+  parameter LOG2_NMAX = 8,
+  parameter BUF_WORDS = 0
 ) (
   input wire                      clk,
   input wire                      rst_n,
@@ -42,7 +43,8 @@ module vz_obuf_formal #(
   wire                     ob_quiet;
 
   vz_obuf #(
-    .LOG2_NMAX    (LOG2_NMAX)
+    .LOG2_NMAX    (LOG2_NMAX),
+    .BUF_WORDS    (BUF_WORDS)
   ) u_dut (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -321,20 +323,30 @@ module vz_obuf_formal #(
   end
 
 `ifdef VZ_FORMAL_SHORT
-  // whole symbols delivered since reset, for the depth cover
+  // whole symbols delivered and drops since reset, for the depth covers
   reg [2:0] out_symbols;
+  reg       drop_seen;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
+    if (!rst_n) begin
       out_symbols <= 3'd0;
-    else if (out_take && sb_tlast && out_symbols != 3'd7)
-      out_symbols <= out_symbols + 3'd1;
+      drop_seen   <= 1'b0;
+    end else begin
+      if (out_take && sb_tlast && out_symbols != 3'd7)
+        out_symbols <= out_symbols + 3'd1;
+      if (ob_drop)
+        drop_seen <= 1'b1;
+    end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       c_one_symbol: cover (out_symbols == 3'd1);
       c_two_symbols: cover (out_symbols == 3'd2);
+`ifdef VZ_FORMAL_DROP
+      c_drop: cover (drop_seen);
+      c_drop_two_symbols: cover (drop_seen && out_symbols == 3'd2);
+`endif
     end
   end
 `endif
@@ -453,6 +465,8 @@ module vz_obuf_formal #(
   wire [1:0]       adm_state = u_dut.state;
   wire [1:0]       adm_seq   = u_dut.in_seq_a[1:0];
   wire [TAG_W-1:0] adm_tag   = u_dut.in_tag_a;
+  wire             adm_keep  = u_dut.keep;
+  wire             ram_write = u_dut.wr_en;
 `endif
 
   // ---------------------------------------------------------------------------
@@ -514,6 +528,11 @@ module vz_obuf_formal #(
       // one header leaves per packet
       a_hdr_owed: assert (hdr_owed == {1'b0, sb_tvalid && sb_tlast});
 
+      // a refused symbol takes no buffer word
+      if (cur_dropped || ob_drop) begin
+        a_hdr_unstored: assert (!ram_write);
+      end
+
       // Invariants that make the header claims inductive. The SOS reaches the
       // admission stage one cycle after the input and its drop pulse one
       // cycle later, both inside the four-cycle beat gap.
@@ -529,6 +548,9 @@ module vz_obuf_formal #(
         i_hdr_drop_gap: assert (in_gap == 2'd1 && sos_seen);
       end
       i_hdr_fields: assert (adm_seq == sos_seq[1:0] && adm_tag == sos_tag);
+      if (cur_dropped || ob_drop) begin
+        i_hdr_refused: assert (!adm_keep);
+      end
 
 `ifdef VZ_FORMAL_BEATS
       // every beat shows the header of its packet

@@ -55,6 +55,10 @@ small    11           1,596 beats      1,062           14
 Sequence number, tag and drop flag are kept once per symbol in a header FIFO
 of (2·words)/173 + 2 entries.
 
+A nonzero parameter ``BUF_WORDS`` sets the number of words instead, and the
+header FIFO follows it by the same formula. Both builds leave it at 0. The
+proofs of the buffer set it to three words.
+
 The RAM takes at most one access per cycle. A word is written in the cycle
 in which its second beat (or the last beat of an odd symbol) has passed the
 two input registers, and that write always wins. Reads use the other cycles:

@@ -16,6 +16,7 @@ module vz_obuf_sva #(
   input wire [47:0]         sb_tuser,
   input wire                sb_tlast,
   input wire                ob_quiet,
+  input wire                ob_drop,
   input wire                reg_srst_req,
   input wire [WCOUNT_W-1:0] used_words,
   input wire [2:0]          q_count,
@@ -65,6 +66,21 @@ module vz_obuf_sva #(
   a_sos_closed: assert property (@(posedge clk) disable iff (!rst_n)
     in_sos_a |-> !half_full);
 
+  // a refused symbol takes no word, from its drop pulse to the next SOS
+  reg refused;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      refused <= 1'b0;
+    else if (in_sos_a)
+      refused <= 1'b0;
+    else if (ob_drop)
+      refused <= 1'b1;
+  end
+
+  a_refused_unstored: assert property (@(posedge clk) disable iff (!rst_n)
+    (ob_drop || (refused && !in_sos_a)) |-> !wr_en);
+
 endmodule
 
 bind vz_obuf vz_obuf_sva #(
@@ -81,6 +97,7 @@ bind vz_obuf vz_obuf_sva #(
   .sb_tuser     (sb_tuser),
   .sb_tlast     (sb_tlast),
   .ob_quiet     (ob_quiet),
+  .ob_drop      (ob_drop),
   .reg_srst_req (reg_srst_req),
   .used_words   (used_words),
   .q_count      (q_count),

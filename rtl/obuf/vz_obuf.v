@@ -5,7 +5,9 @@
 `include "vz_ports.vh"
 
 module vz_obuf #(
-  parameter LOG2_NMAX = 12
+  parameter LOG2_NMAX = 12,
+  // Buffer size in words where nonzero, for proofs of the buffer logic
+  parameter BUF_WORDS = 0
 ) (
   input  wire                      clk,
   input  wire                      rst_n,
@@ -53,7 +55,7 @@ module vz_obuf #(
                          (LOG2_NMAX == 9)  ? 400  : 200;
   // Largest symbol plus 512 beats, in two-beat words, with a few words for the
   // padding of odd-length symbols inside the slack
-  localparam WORDS     = (SYM_MAX + 1) / 2 + 256 + 8;
+  localparam WORDS     = (BUF_WORDS != 0) ? BUF_WORDS : (SYM_MAX + 1) / 2 + 256 + 8;
   localparam WADDR_W   = $clog2(WORDS);
   localparam WCOUNT_W  = $clog2(WORDS + 1);
   localparam SYM_MIN   = 173;
