@@ -115,14 +115,6 @@ reported by ``make test`` without failing it.
        delays the estimate by about half the delay spread. A noiseless
        N 4,096 run measured an error of 161, inside the N/16 widening of the
        first region but outside that bound.
-   * - Output buffer proved with X freedom (``make pnr``)
-     - The load and close-out branches of the output register never meet, so
-       the synthesis reference holds an x default for sb_tdata, sb_tuser,
-       sb_tlast and drop_pend, and the equivalence proof lets the routed
-       netlist take any value there. The other thirteen units are proved
-       without X freedom. Writing the branches as one select removed the x
-       but kept the header-order proof of the output buffer (``make formal``)
-       from closing within ten minutes, where it takes three seconds now.
    * - Hold margins below 10 ps
      - Eight units end between +7.6 ps (vz_demap) and +9.3 ps of hold slack
        at the fast corner (``make pnr``), below the 10 ps margin that hold
