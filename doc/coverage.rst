@@ -118,6 +118,10 @@ c_move_span         window move at a data symbol of stagger phase 1 or 2,
 c_spread_off_b      measured delay spread that is not a multiple of B
 c_spread_eq_l       measured delay spread equal to L, with an ISI-free region
                     reported
+c_lock_first        region descriptor with FLAG_LOCK_FIRST, the first region
+                    after lock, which is not windowed
+c_abort             valid push of the windowed stream with FLAG_ABORT, from
+                    the first zero group of a window cut by loss of lock
 ==================  =========================================================
 
 Three of these points are reached only by a top-level test written for
@@ -159,18 +163,18 @@ Cover points hit                            34 of 39
 ==========================================  =============================
 
 Both figures are above 90 %, so the target passes. The cover points below
-were measured and not hit. ``c_lock_first`` and ``c_abort`` are sampled at
-``win_sos``, where their flags cannot be set (the known-issues list gives
-why). The other three events were reached only in unit tests when these
-figures were taken.
+were measured and not hit. ``c_lock_first`` and ``c_abort`` were then sampled
+at ``win_sos``, where their flags cannot be set. They are now sampled where
+the flags occur (table above). The other three events are reached only in
+unit tests.
 
 =================  ===========================================================
 Cover point        Event not seen
 =================  ===========================================================
 c_ob_drop          output-buffer drop
 c_spread_eq_l      measured delay spread equal to L
-c_lock_first       first window after lock (FLAG_LOCK_FIRST)
-c_abort            window completed after loss of lock (FLAG_ABORT)
+c_lock_first       first window after lock, sampled at ``win_sos``
+c_abort            window completed after loss of lock, sampled at ``win_sos``
 c_fft_sat          FFT saturation flag on a symbol
 =================  ===========================================================
 
@@ -193,6 +197,13 @@ c_ob_drop, c_spread_eq_l, c_fft_sat         hit 10, 8 and 12 times
 The three counts equal the events of the three tests on both builds (5
 dropped symbols, 4 measured spreads equal to L and 6 saturated symbols in
 each). ``c_lock_first`` and ``c_abort`` are still missed.
+
+With the two points moved, the small-build channel run of the top-level
+selection under coverage (``make -f dv/unit.mk UNIT=top SIM=verilator
+COVERAGE=1 TB_RUNS=small_channel``, then ``make coverage-report
+COVERAGE_UNITS=top``) hit ``c_lock_first`` 15 times and ``c_abort`` in 9,301
+cycles. That run alone hits 18 of the 39 points. The full ``make coverage``
+has not been run again since the move.
 
 The times of earlier runs, taken on the shared eight-core machine at a load
 average of 10 to 19, are given in the table below. In the CI sequence the

@@ -160,15 +160,14 @@ reported by ``make test`` without failing it.
        test has not run to its end (``doc/gate_level.rst``). Reset from X
        passes.
    * - Cover points not hit
-     - Five of the 39 cover points were not hit by any unit or top-level test
-       in ``make coverage``: an output-buffer drop (``c_ob_drop``), a measured
-       delay spread equal to L (``c_spread_eq_l``), the first window after
-       lock (``c_lock_first``), a window completed after loss of lock
-       (``c_abort``) and FFT saturation (``c_fft_sat``). ``c_lock_first`` and
-       ``c_abort`` are written on ``win_sos``, where neither flag can be set:
-       the first region belongs to the lock frame, which is not windowed, and
-       FLAG_ABORT is set from the first zero group of a window on. They should
-       move to where the flags occur. The other three cases are tested in the
-       unit tests of the output buffer (``overload_drops_whole_symbols``),
+     - Five of the 39 cover points were not hit by any unit or top-level
+       test in the last ``make coverage``. Three of them, an output-buffer
+       drop (``c_ob_drop``), a measured delay spread equal to L
+       (``c_spread_eq_l``) and FFT saturation (``c_fft_sat``), are tested in
+       the unit tests of the output buffer (``overload_drops_whole_symbols``),
        correlator (``spread_off_grid_and_full``) and FFT
-       (``saturation_count``), but no top-level test reaches them.
+       (``saturation_count``), but no top-level test reaches them. The other
+       two, ``c_lock_first`` and ``c_abort``, were sampled at ``win_sos``,
+       where neither flag can be set. They are now sampled where their flags
+       occur and were hit in the top-level channel run of the small build
+       (``doc/coverage.rst``). ``make coverage`` has not been run since.

@@ -13,6 +13,7 @@ module vz_cover_sva (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [`VZ_DESC_W-1:0]     rgn_desc,
   input wire                      win_sos,
+  input wire                      win_beat,
   input wire [`VZ_DESC_W-1:0]     win_desc,
   input wire                      rpt_valid,
   input wire [`VZ_DESC_W-1:0]     rpt_desc,
@@ -80,6 +81,14 @@ module vz_cover_sva (
   wire                   win_phase = (win_sym != 0) && (((win_sym - 1) % 3) != 0);
 
   // ---------------------------------------------------------------------------
+  // Lock and abort flags
+  // ---------------------------------------------------------------------------
+  // The first region after lock is never windowed and FLAG_ABORT rises
+  // partway through a window, so neither flag is sampled at win_sos.
+  wire [DESC_FLAG_W-1:0] rgn_flags = rgn_desc[DESC_FLAG_LSB +: DESC_FLAG_W];
+  wire [DESC_FLAG_W-1:0] win_flags = win_desc[DESC_FLAG_LSB +: DESC_FLAG_W];
+
+  // ---------------------------------------------------------------------------
   // Delay spread of the report
   // ---------------------------------------------------------------------------
   wire [DESC_FLAG_W-1:0] rpt_flags   = rpt_desc[DESC_FLAG_LSB +: DESC_FLAG_W];
@@ -137,6 +146,8 @@ module vz_cover_sva (
   c_srst_packet:  cover property (@(posedge clk) srst_req && !srst_last && sb_open);
   c_lock_lost:    cover property (@(posedge clk) lock_lost);
   c_move_span:    cover property (@(posedge clk) win_sos && win_phase && (win_move != 0));
+  c_lock_first:   cover property (@(posedge clk) rgn_valid && rgn_flags[FLAG_LOCK_FIRST]);
+  c_abort:        cover property (@(posedge clk) win_beat && win_flags[FLAG_ABORT]);
   c_spread_off_b: cover property (@(posedge clk) rpt_measured && ((rpt_spread & rpt_b_mask) != 0));
   c_spread_eq_l:  cover property (@(posedge clk) rpt_measured && (rpt_spread == rpt_l_samples));
 
@@ -148,6 +159,7 @@ bind vz_ofdmrx vz_cover_sva u_vz_cover_sva (
   .rgn_valid  (win_rgn_valid),
   .rgn_desc   (win_rgn_desc),
   .win_sos    (win_push && win_valid && win_sos),
+  .win_beat   (win_push && win_valid),
   .win_desc   (win_desc),
   .rpt_valid  (win_rpt_valid),
   .rpt_desc   (win_rpt_desc),

@@ -274,10 +274,8 @@ module vz_top_sva #(
   c_cfg_late:   cover property (@(posedge clk) rgn_valid && rgn_flags[FLAG_LATE]);
   c_n_change:   cover property (@(posedge clk) rgn_n_change);
   c_l_only:     cover property (@(posedge clk) rgn_l_only);
-  c_lock_first: cover property (@(posedge clk) win_sos && win_flags[FLAG_LOCK_FIRST]);
   c_move_up:    cover property (@(posedge clk) win_sos && !win_move[DESC_MOVE_W-1] && (win_move != 0));
   c_move_down:  cover property (@(posedge clk) win_sos && win_move[DESC_MOVE_W-1]);
-  c_abort:      cover property (@(posedge clk) win_sos && win_flags[FLAG_ABORT]);
   c_noisi:      cover property (@(posedge clk) win_sos && win_flags[FLAG_NOISI]);
   c_fft_sat:    cover property (@(posedge clk) fft_sos && fft_flags[FLAG_FFT_SAT]);
   c_soft_reset: cover property (@(posedge clk) soft_reset_write);
