@@ -17,7 +17,10 @@ and position sequencer (``vz_sbc_rgn``), the correlator banks
 evaluator (``vz_sbc_eval``). ``vz_sbc_norm`` is the shared mantissa and
 exponent normalizer. The evaluator places ``vz_sbc_confirm``, which forms and
 tests the guarded three-position sums, and ``vz_sbc_floor``, which holds the
-energy sums and the floor test of the CFO estimate.
+energy sums and the floor test of the CFO estimate. The threshold test is
+written once, in ``vz_sbc_thresh``, which the evaluator places for the
+averaged sums and ``vz_sbc_confirm`` for the guarded sums. It has the same
+latency of six cycles in both.
 
 Ports
 -----

@@ -32,10 +32,6 @@ module vz_sbc_confirm (
   localparam SUM_W = 44;
   localparam PAIR_W = SUM_W + 1;
   localparam GUARD_W = SUM_W + 2;
-  localparam MAN_W = 16;
-  localparam EXP_W = 5;
-  localparam NUM_W = 32;
-  localparam DEN_W = 30;
   localparam SIDE_W = 3 + OFFSET_W;
 
   function [PAIR_W-1:0] to_pair;
@@ -135,145 +131,51 @@ module vz_sbc_confirm (
   end
 
   // ===========================================================================
-  // Normalization
+  // G1 to G4: threshold test of the guarded sum
   // ===========================================================================
-  wire              n_valid;
-  wire [ MAN_W-1:0] n_cr;
-  wire [ MAN_W-1:0] n_ci;
-  wire [ MAN_W-1:0] n_p1;
-  wire [ MAN_W-1:0] n_p2;
-  reg  [SIDE_W-1:0] n_side_early;
-  reg  [SIDE_W-1:0] n_side;
+  wire              t4_valid;
+  wire [SIDE_W-1:0] t4_side;
+  wire              t4_above;
 
-  vz_sbc_norm #(
-      .IN_W (GUARD_W),
-      .OUT_W(MAN_W),
-      .EXP_W(EXP_W)
-  ) u_norm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (g0_valid),
-      .in_a     (g0_cr),
-      .in_b     (g0_ci),
-      .in_c     (g0_p1),
-      .in_d     (g0_p2),
-      .out_valid(n_valid),
-      .out_a    (n_cr),
-      .out_b    (n_ci),
-      .out_c    (n_p1),
-      .out_d    (n_p2),
+  vz_sbc_thresh #(
+      .IN_W  (GUARD_W),
+      .SIDE_W(SIDE_W)
+  ) u_thresh (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (g0_valid),
+      .in_cr      (g0_cr),
+      .in_ci      (g0_ci),
+      .in_p1      (g0_p1),
+      .in_p2      (g0_p2),
+      .in_side    (g0_side),
+      .ctx_thresh (ctx_thresh),
       /* verilator lint_off PINCONNECTEMPTY */
-      .out_exp  ()
+      .t2_num     (),
+      .t2_den     (),
+      .t3_num     (),
+      .t3_den     (),
+      .t4_num     (),
+      .t4_den_zero(),
       /* verilator lint_on PINCONNECTEMPTY */
+      .t4_valid   (t4_valid),
+      .t4_side    (t4_side),
+      .t4_above   (t4_above)
   );
-
-  always @(posedge clk) begin
-    n_side_early <= g0_side;
-    n_side       <= n_side_early;
-  end
-
-  // ===========================================================================
-  // G1: squares and energy product
-  // ===========================================================================
-  reg                      g1_valid;
-  reg        [ SIDE_W-1:0] g1_side;
-  reg signed [2*MAN_W-1:0] g1_crcr;
-  reg signed [2*MAN_W-1:0] g1_cici;
-  // the top two bits of P1·P2 are always zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [2*MAN_W-1:0] g1_p1p2;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) g1_valid <= 1'b0;
-    else g1_valid <= n_valid;
-  end
-
-  always @(posedge clk) begin
-    g1_side <= n_side;
-    g1_crcr <= $signed(n_cr) * $signed(n_cr);
-    g1_cici <= $signed(n_ci) * $signed(n_ci);
-    g1_p1p2 <= $signed(n_p1) * $signed(n_p2);
-  end
-
-  // ===========================================================================
-  // G2: numerator and denominator
-  // ===========================================================================
-  reg              g2_valid;
-  reg [SIDE_W-1:0] g2_side;
-  reg [ NUM_W-1:0] g2_num;
-  reg [ DEN_W-1:0] g2_den;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) g2_valid <= 1'b0;
-    else g2_valid <= g1_valid;
-  end
-
-  always @(posedge clk) begin
-    g2_side <= g1_side;
-    g2_num  <= g1_crcr + g1_cici;
-    g2_den  <= g1_p1p2[DEN_W-1:0];
-  end
-
-  // ===========================================================================
-  // G3: threshold products
-  // ===========================================================================
-  reg               g3_valid;
-  reg [ SIDE_W-1:0] g3_side;
-  reg [  NUM_W-1:0] g3_num;
-  reg               g3_den_zero;
-  reg [  DEN_W-1:0] g3_thr_hi;
-  reg [2*MAN_W-1:0] g3_thr_lo;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) g3_valid <= 1'b0;
-    else g3_valid <= g2_valid;
-  end
-
-  always @(posedge clk) begin
-    g3_side     <= g2_side;
-    g3_num      <= g2_num;
-    g3_den_zero <= (g2_den == {DEN_W{1'b0}});
-    g3_thr_hi   <= ctx_thresh * g2_den[DEN_W-1:MAN_W];
-    g3_thr_lo   <= ctx_thresh * g2_den[MAN_W-1:0];
-  end
-
-  // ===========================================================================
-  // G4: threshold sum
-  // ===========================================================================
-  reg              g4_valid;
-  reg [SIDE_W-1:0] g4_side;
-  reg [ NUM_W-1:0] g4_num;
-  reg              g4_den_zero;
-  reg [ NUM_W-1:0] g4_thr;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) g4_valid <= 1'b0;
-    else g4_valid <= g3_valid;
-  end
-
-  always @(posedge clk) begin
-    g4_side <= g3_side;
-    g4_num <= g3_num;
-    g4_den_zero <= g3_den_zero;
-    g4_thr      <= {{(NUM_W-DEN_W){1'b0}}, g3_thr_hi} +
-                   {{(NUM_W-MAN_W){1'b0}}, g3_thr_lo[2*MAN_W-1:MAN_W]} +
-                   {{(NUM_W-1){1'b0}}, (g3_thr_lo[MAN_W-1:0] != {MAN_W{1'b0}})};
-  end
 
   // ===========================================================================
   // G5: threshold test
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) confirm_valid <= 1'b0;
-    else confirm_valid <= g4_valid;
+    else confirm_valid <= t4_valid;
   end
 
   always @(posedge clk) begin
-    confirm_first <= g4_side[SIDE_W-1];
-    confirm_last  <= g4_side[SIDE_W-2];
-    confirm_pass  <= g4_side[SIDE_W-3] && !g4_den_zero && (g4_num >= g4_thr);
-    confirm_off   <= g4_side[OFFSET_W-1:0];
+    confirm_first <= t4_side[SIDE_W-1];
+    confirm_last  <= t4_side[SIDE_W-2];
+    confirm_pass  <= t4_side[SIDE_W-3] && t4_above;
+    confirm_off   <= t4_side[OFFSET_W-1:0];
   end
 
 endmodule

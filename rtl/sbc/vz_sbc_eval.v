@@ -54,7 +54,6 @@ module vz_sbc_eval #(
 
   localparam SUM_W = 44;
   localparam MAN_W = 16;
-  localparam EXP_W = 5;
   localparam NUM_W = 32;
   localparam DEN_W = 30;
   localparam BLEN_W = 6;
@@ -67,92 +66,49 @@ module vz_sbc_eval #(
   localparam SIDE_W = 2 + OFFSET_W + 7 * SUM_W;
 
   // ---------------------------------------------------------------------------
-  // Normalization of the averaged triple
+  // Stages 1 to 4: threshold test of the averaged triple
   // ---------------------------------------------------------------------------
-  wire              n_valid;
-  wire [ MAN_W-1:0] n_cr;
-  wire [ MAN_W-1:0] n_ci;
-  wire [ MAN_W-1:0] n_p1;
-  wire [ MAN_W-1:0] n_p2;
-  reg  [SIDE_W-1:0] n_side_early;
-  reg  [SIDE_W-1:0] n_side;
+  wire [ NUM_W-1:0] t2_num;
+  wire [ DEN_W-1:0] t2_den;
+  wire [ NUM_W-1:0] t3_num;
+  wire [ DEN_W-1:0] t3_den;
+  wire              e4_valid;
+  wire [SIDE_W-1:0] e4_side;
+  wire [ NUM_W-1:0] e4_num;
+  wire              e4_den_zero;
+  wire              e4_above;
+  wire [SIDE_W-1:0] side_in;
 
-  vz_sbc_norm #(
-      .IN_W (SUM_W),
-      .OUT_W(MAN_W),
-      .EXP_W(EXP_W)
-  ) u_norm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (sum_valid),
-      .in_a     (sum_cr),
-      .in_b     (sum_ci),
-      .in_c     (sum_p1),
-      .in_d     (sum_p2),
-      .out_valid(n_valid),
-      .out_a    (n_cr),
-      .out_b    (n_ci),
-      .out_c    (n_p1),
-      .out_d    (n_p2),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .out_exp  ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  assign side_in = {
+    sum_first, sum_last, sum_off, sum_p1, sum_ci, sum_cr, sum_p2, cur_p2, cur_ci, cur_cr
+  };
+
+  vz_sbc_thresh #(
+      .IN_W  (SUM_W),
+      .SIDE_W(SIDE_W)
+  ) u_thresh (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (sum_valid),
+      .in_cr      (sum_cr),
+      .in_ci      (sum_ci),
+      .in_p1      (sum_p1),
+      .in_p2      (sum_p2),
+      .in_side    (side_in),
+      .ctx_thresh (ctx_thresh),
+      .t2_num     (t2_num),
+      .t2_den     (t2_den),
+      .t3_num     (t3_num),
+      .t3_den     (t3_den),
+      .t4_valid   (e4_valid),
+      .t4_side    (e4_side),
+      .t4_num     (e4_num),
+      .t4_den_zero(e4_den_zero),
+      .t4_above   (e4_above)
   );
 
-  always @(posedge clk) begin
-    n_side_early <= {
-      sum_first, sum_last, sum_off, sum_p1, sum_ci, sum_cr, sum_p2, cur_p2, cur_ci, cur_cr
-    };
-    n_side <= n_side_early;
-  end
-
   // ---------------------------------------------------------------------------
-  // Stage 1: squares and energy product
-  // ---------------------------------------------------------------------------
-  reg                      e1_valid;
-  reg        [ SIDE_W-1:0] e1_side;
-  reg signed [2*MAN_W-1:0] e1_crcr;
-  reg signed [2*MAN_W-1:0] e1_cici;
-  // the top two bits of P1·P2 are always zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [2*MAN_W-1:0] e1_p1p2;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) e1_valid <= 1'b0;
-    else e1_valid <= n_valid;
-  end
-
-  always @(posedge clk) begin
-    e1_side <= n_side;
-    e1_crcr <= $signed(n_cr) * $signed(n_cr);
-    e1_cici <= $signed(n_ci) * $signed(n_ci);
-    e1_p1p2 <= $signed(n_p1) * $signed(n_p2);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 2: numerator and denominator
-  // ---------------------------------------------------------------------------
-  // Energies are sums of squares, so the product is never negative and below
-  // 2^30; the top bits are dropped.
-  reg              e2_valid;
-  reg [SIDE_W-1:0] e2_side;
-  reg [ NUM_W-1:0] e2_num;
-  reg [ DEN_W-1:0] e2_den;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) e2_valid <= 1'b0;
-    else e2_valid <= e1_valid;
-  end
-
-  always @(posedge clk) begin
-    e2_side <= e1_side;
-    e2_num  <= e1_crcr + e1_cici;
-    e2_den  <= e1_p1p2[DEN_W-1:0];
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 3: threshold products and bit lengths
+  // Stage 3: guard products and bit lengths
   // ---------------------------------------------------------------------------
   function [BLEN_W-1:0] bit_length;
     input [NUM_W-1:0] value;
@@ -163,51 +119,29 @@ module vz_sbc_eval #(
     end
   endfunction
 
-  reg               e3_valid;
-  reg [ SIDE_W-1:0] e3_side;
-  reg [  NUM_W-1:0] e3_num;
-  reg [  DEN_W-1:0] e3_den;
-  reg [  DEN_W-1:0] e3_thr_hi;
-  reg [2*MAN_W-1:0] e3_thr_lo;
-  reg [  DEN_W-1:0] e3_guard_hi;
-  reg [2*MAN_W-1:0] e3_guard_lo;
-  reg [ BLEN_W-1:0] e3_num_len;
-  reg [ BLEN_W-1:0] e3_den_len;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) e3_valid <= 1'b0;
-    else e3_valid <= e2_valid;
-  end
+  reg  [  DEN_W-1:0] e3_guard_hi;
+  reg  [2*MAN_W-1:0] e3_guard_lo;
+  reg  [ BLEN_W-1:0] e3_num_len;
+  reg  [ BLEN_W-1:0] e3_den_len;
 
   // The guard level 2·T2 - 2^16 is negative below T2 = 2^15, where every
   // position with den > 0 meets it, so it is clamped to zero there.
-  wire [MAN_W-1:0] guard_thresh;
+  wire [  MAN_W-1:0] guard_thresh;
 
   assign guard_thresh = ctx_thresh[MAN_W-1] ? {ctx_thresh[MAN_W-2:0], 1'b0} : {MAN_W{1'b0}};
 
   always @(posedge clk) begin
-    e3_side     <= e2_side;
-    e3_num      <= e2_num;
-    e3_den      <= e2_den;
-    e3_thr_hi   <= ctx_thresh * e2_den[DEN_W-1:MAN_W];
-    e3_thr_lo   <= ctx_thresh * e2_den[MAN_W-1:0];
-    e3_guard_hi <= guard_thresh * e2_den[DEN_W-1:MAN_W];
-    e3_guard_lo <= guard_thresh * e2_den[MAN_W-1:0];
-    e3_num_len  <= bit_length(e2_num);
-    e3_den_len  <= bit_length({{(NUM_W - DEN_W) {1'b0}}, e2_den});
+    e3_guard_hi <= guard_thresh * t2_den[DEN_W-1:MAN_W];
+    e3_guard_lo <= guard_thresh * t2_den[MAN_W-1:0];
+    e3_num_len  <= bit_length(t2_num);
+    e3_den_len  <= bit_length({{(NUM_W - DEN_W) {1'b0}}, t2_den});
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: threshold and leading-one mantissas
+  // Stage 4: guard sum and leading-one mantissas
   // ---------------------------------------------------------------------------
-  // num·2^16 >= thr_hi·2^16 + thr_lo is tested as num >= thr_hi + thr_lo[31:16]
-  // plus one when thr_lo has low bits set, which keeps the adder narrow.
-  reg               e4_valid;
-  reg  [SIDE_W-1:0] e4_side;
-  reg  [ NUM_W-1:0] e4_num;
-  reg  [ NUM_W-1:0] e4_thr;
+  // The guard sum is formed as the threshold sum is, low product bits rounded up.
   reg  [ NUM_W-1:0] e4_guard;
-  reg               e4_den_zero;
   reg               e4_zero;
   reg  [ MAN_W-1:0] e4_num_man;
   reg  [ MAN_W-1:0] e4_den_man;
@@ -220,25 +154,14 @@ module vz_sbc_eval #(
   wire [ NUM_W-1:0] den_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign num_shift = e3_num << (NUM_W[BLEN_W-1:0] - e3_num_len);
-  assign den_shift = {{(NUM_W - DEN_W) {1'b0}}, e3_den} << (NUM_W[BLEN_W-1:0] - e3_den_len);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) e4_valid <= 1'b0;
-    else e4_valid <= e3_valid;
-  end
+  assign num_shift = t3_num << (NUM_W[BLEN_W-1:0] - e3_num_len);
+  assign den_shift = {{(NUM_W - DEN_W) {1'b0}}, t3_den} << (NUM_W[BLEN_W-1:0] - e3_den_len);
 
   always @(posedge clk) begin
-    e4_side <= e3_side;
-    e4_num <= e3_num;
-    e4_thr      <= {{(NUM_W-DEN_W){1'b0}}, e3_thr_hi} +
-                   {{(NUM_W-MAN_W){1'b0}}, e3_thr_lo[2*MAN_W-1:MAN_W]} +
-                   {{(NUM_W-1){1'b0}}, (e3_thr_lo[MAN_W-1:0] != {MAN_W{1'b0}})};
     e4_guard    <= {{(NUM_W-DEN_W){1'b0}}, e3_guard_hi} +
                    {{(NUM_W-MAN_W){1'b0}}, e3_guard_lo[2*MAN_W-1:MAN_W]} +
                    {{(NUM_W-1){1'b0}}, (e3_guard_lo[MAN_W-1:0] != {MAN_W{1'b0}})};
-    e4_den_zero <= (e3_den == {DEN_W{1'b0}});
-    e4_zero <= (e3_den == {DEN_W{1'b0}}) || (e3_num == {NUM_W{1'b0}});
+    e4_zero <= (t3_den == {DEN_W{1'b0}}) || (t3_num == {NUM_W{1'b0}});
     e4_num_man <= num_shift[NUM_W-1-:MAN_W];
     e4_den_man <= den_shift[NUM_W-1-:MAN_W];
     e4_num_len <= e3_num_len;
@@ -275,7 +198,7 @@ module vz_sbc_eval #(
 
   always @(posedge clk) begin
     e5_side <= e4_side;
-    e5_above <= !e4_den_zero && (e4_num >= e4_thr);
+    e5_above <= e4_above;
     e5_near <= !e4_den_zero && (e4_num >= e4_guard);
     e5_zero <= e4_zero;
     e5_cross_cur <= e4_num_man * best_den_man;
