@@ -142,3 +142,26 @@ bind vz_sbc_eval vz_sbc_eval_sva u_vz_sbc_eval_sva (
   .cordic_valid  (cordic_valid),
   .res_pending   (res_pending)
 );
+
+module vz_sbc_thresh_sva (
+  input wire clk,
+  input wire rst_n,
+  input wire in_valid,
+  input wire t4_valid
+);
+
+  // both users rely on the six-cycle latency of the threshold test
+  a_thresh_latency: assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid |-> ##6 t4_valid);
+
+  a_thresh_source: assert property (@(posedge clk) disable iff (!rst_n)
+    t4_valid |-> $past(in_valid, 6));
+
+endmodule
+
+bind vz_sbc_thresh vz_sbc_thresh_sva u_vz_sbc_thresh_sva (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .in_valid (in_valid),
+  .t4_valid (t4_valid)
+);
