@@ -31,9 +31,17 @@ module vz_fft_delay_rf #(
   input  wire [DATA_W-1:0] wr_im
 );
 
-  localparam DEPTH  = NUM_ANT << LOG2_DELAY;
-  localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam WORD_W = 2 * DATA_W + 6;
+  localparam DEPTH      = NUM_ANT << LOG2_DELAY;
+  localparam ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  // line word fields
+  localparam WORD_IM    = 0;
+  localparam WORD_RE    = WORD_IM + DATA_W;
+  localparam WORD_SAT   = WORD_RE + DATA_W;
+  localparam WORD_NCODE = WORD_SAT + 1;
+  localparam WORD_SOS   = WORD_NCODE + 3;
+  localparam WORD_VALID = WORD_SOS + 1;
+  localparam WORD_W     = WORD_VALID + 1;
 
   reg  [ADDR_W-1:0] rd_ptr;
   reg  [ADDR_W-1:0] wr_ptr;
@@ -80,11 +88,11 @@ module vz_fft_delay_rf #(
   );
 
   // read fields
-  assign rd_valid = live_q & rd_word[WORD_W-1];
-  assign rd_sos   = live_q & rd_word[WORD_W-2];
-  assign rd_ncode = rd_word[WORD_W-3 -: 3];
-  assign rd_sat   = rd_word[2*DATA_W];
-  assign rd_re    = rd_word[2*DATA_W-1 -: DATA_W];
-  assign rd_im    = rd_word[DATA_W-1:0];
+  assign rd_valid = live_q & rd_word[WORD_VALID];
+  assign rd_sos   = live_q & rd_word[WORD_SOS];
+  assign rd_ncode = rd_word[WORD_NCODE +: 3];
+  assign rd_sat   = rd_word[WORD_SAT];
+  assign rd_re    = rd_word[WORD_RE +: DATA_W];
+  assign rd_im    = rd_word[WORD_IM +: DATA_W];
 
 endmodule

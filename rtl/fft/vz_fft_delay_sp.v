@@ -33,12 +33,23 @@ module vz_fft_delay_sp #(
   input  wire [DATA_W-1:0] wr_im
 );
 
-  localparam DEPTH  = 1 << LOG2_DELAY;
-  localparam ADDR_W = LOG2_DELAY;
-  localparam ITEM_W = 2 * DATA_W + 1;
-  localparam META_W = 5;
-  localparam WORD_W = META_W + NUM_ANT * ITEM_W;
-  localparam IDX_W  = (NUM_ANT > 2) ? 2 : 1;
+  localparam DEPTH      = 1 << LOG2_DELAY;
+  localparam ADDR_W     = LOG2_DELAY;
+  localparam IDX_W      = (NUM_ANT > 2) ? 2 : 1;
+
+  // item fields, one item per antenna
+  localparam ITEM_IM    = 0;
+  localparam ITEM_RE    = ITEM_IM + DATA_W;
+  localparam ITEM_SAT   = ITEM_RE + DATA_W;
+  localparam ITEM_W     = ITEM_SAT + 1;
+
+  // group fields above the items
+  localparam META_NCODE = 0;
+  localparam META_SOS   = META_NCODE + 3;
+  localparam META_VALID = META_SOS + 1;
+  localparam META_W     = META_VALID + 1;
+
+  localparam WORD_W     = META_W + NUM_ANT * ITEM_W;
 
   reg  [ADDR_W-1:0] rd_ptr;
   reg  [ADDR_W-1:0] wr_ptr;
@@ -52,6 +63,7 @@ module vz_fft_delay_sp #(
   wire [WORD_W-1:0] rd_word;
   wire              rd_group;
   wire [ITEM_W-1:0] rd_item;
+  wire [META_W-1:0] rd_meta;
 
   // One read per group at its first item and one write per group three
   // cycles after its last write-back item. Groups are at least four cycles
@@ -114,11 +126,12 @@ module vz_fft_delay_sp #(
 
   // read fields
   assign rd_item  = rd_word[slot_q[IDX_W-1:0]*ITEM_W +: ITEM_W];
-  assign rd_valid = live_q & rd_word[WORD_W-1];
-  assign rd_sos   = live_q & rd_word[WORD_W-2] & (slot_q == 2'd0);
-  assign rd_ncode = rd_word[WORD_W-3 -: 3];
-  assign rd_sat   = rd_item[ITEM_W-1];
-  assign rd_re    = rd_item[2*DATA_W-1 -: DATA_W];
-  assign rd_im    = rd_item[DATA_W-1:0];
+  assign rd_meta  = rd_word[WORD_W-1 -: META_W];
+  assign rd_valid = live_q & rd_meta[META_VALID];
+  assign rd_sos   = live_q & rd_meta[META_SOS] & (slot_q == 2'd0);
+  assign rd_ncode = rd_meta[META_NCODE +: 3];
+  assign rd_sat   = rd_item[ITEM_SAT];
+  assign rd_re    = rd_item[ITEM_RE +: DATA_W];
+  assign rd_im    = rd_item[ITEM_IM +: DATA_W];
 
 endmodule

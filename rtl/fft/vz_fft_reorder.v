@@ -331,11 +331,26 @@ module vz_fft_reorder #(
 
   always @(*) begin
     case (ncode_r1)
-      NCODE_256: begin rev_n = rev_full >> (LOG2_NMAX - 8);  half_n = 128;  end
-      NCODE_512: begin rev_n = rev_full >> (LOG2_NMAX - 9);  half_n = 256;  end
-      NCODE_1K:  begin rev_n = rev_full >> (LOG2_NMAX - 10); half_n = 512;  end
-      NCODE_2K:  begin rev_n = rev_full >> (LOG2_NMAX - 11); half_n = 1024; end
-      default:   begin rev_n = rev_full;                       half_n = NMAX[LOG2_NMAX:1]; end
+      NCODE_256: begin
+        rev_n  = rev_full >> (LOG2_NMAX - 8);
+        half_n = 128;
+      end
+      NCODE_512: begin
+        rev_n  = rev_full >> (LOG2_NMAX - 9);
+        half_n = 256;
+      end
+      NCODE_1K: begin
+        rev_n  = rev_full >> (LOG2_NMAX - 10);
+        half_n = 512;
+      end
+      NCODE_2K: begin
+        rev_n  = rev_full >> (LOG2_NMAX - 11);
+        half_n = 1024;
+      end
+      default: begin
+        rev_n  = rev_full;
+        half_n = NMAX[LOG2_NMAX:1];
+      end
     endcase
   end
 
@@ -377,14 +392,17 @@ module vz_fft_reorder #(
     off_r2   <= {1'b0, rev_n ^ {{(LOG2_NMAX-1){1'b0}}, 1'b1}};
     first_r2 <= first_r1;
     sc_r2    <= {{(SC_W-LOG2_NMAX){1'b0}}, j_r1} - {{(SC_W-LOG2_NMAX){1'b0}}, half_n};
-    shift_r2 <= 5'd17 - blen_r1;
+    shift_r2 <= MAG_W[SHIFT_W-1:0] - blen_r1;
   end
 
   // symbol descriptor with exponent and saturation flag
+  // The N code is log2(N) - LOG2_NMIN, so bexp = log2(N) + b - MAG_W.
+  localparam BEXP_BIAS = MAG_W - LOG2_NMIN;
+
   wire [DESC_BEXP_W-1:0] bexp_r1;
 
   assign bexp_r1 = {{(DESC_BEXP_W-NCODE_W){1'b0}}, ncode_r1} +
-                   {{(DESC_BEXP_W-BLEN_W){1'b0}}, blen} - 6'd9;
+                   {{(DESC_BEXP_W-BLEN_W){1'b0}}, blen} - BEXP_BIAS[DESC_BEXP_W-1:0];
 
   always @(posedge clk) begin
     if (sos_r1) begin

@@ -38,7 +38,14 @@ module vz_fft_twiddle #(
   localparam ACC_W   = PROD_W + 1;
   localparam RND_W   = ACC_W - TW_FRAC;
   localparam DELAY   = 5;
-  localparam CTRL_W  = 8;
+
+  // control word beside the data delay
+  localparam CTRL_NCODE = 0;
+  localparam CTRL_SOS   = CTRL_NCODE + 3;
+  localparam CTRL_VALID = CTRL_SOS + 1;
+  localparam CTRL_SLOT  = CTRL_VALID + 1;
+  localparam CTRL_TOK   = CTRL_SLOT + 2;
+  localparam CTRL_W     = CTRL_TOK + 1;
 
   localparam [9:0] OCTANT  = 10'd512;
 
@@ -175,10 +182,22 @@ module vz_fft_twiddle #(
 
   always @(posedge clk) begin
     case (quad_t4)
-      2'd0:    begin w_re_t5 <= cos_t4;  w_im_t5 <= -sin_t4; end
-      2'd1:    begin w_re_t5 <= -sin_t4; w_im_t5 <= -cos_t4; end
-      2'd2:    begin w_re_t5 <= -cos_t4; w_im_t5 <= sin_t4;  end
-      default: begin w_re_t5 <= sin_t4;  w_im_t5 <= cos_t4;  end
+      2'd0: begin
+        w_re_t5 <= cos_t4;
+        w_im_t5 <= -sin_t4;
+      end
+      2'd1: begin
+        w_re_t5 <= -sin_t4;
+        w_im_t5 <= -cos_t4;
+      end
+      2'd2: begin
+        w_re_t5 <= -cos_t4;
+        w_im_t5 <= sin_t4;
+      end
+      default: begin
+        w_re_t5 <= sin_t4;
+        w_im_t5 <= cos_t4;
+      end
     endcase
   end
 
@@ -239,15 +258,15 @@ module vz_fft_twiddle #(
       out_valid <= 1'b0;
       out_sos   <= 1'b0;
     end else begin
-      out_tok   <= ctrl_d[DELAY+1][7];
-      out_slot  <= ctrl_d[DELAY+1][6:5];
-      out_valid <= ctrl_d[DELAY+1][4];
-      out_sos   <= ctrl_d[DELAY+1][3];
+      out_tok   <= ctrl_d[DELAY+1][CTRL_TOK];
+      out_slot  <= ctrl_d[DELAY+1][CTRL_SLOT +: 2];
+      out_valid <= ctrl_d[DELAY+1][CTRL_VALID];
+      out_sos   <= ctrl_d[DELAY+1][CTRL_SOS];
     end
   end
 
   always @(posedge clk) begin
-    out_ncode <= ctrl_d[DELAY+1][2:0];
+    out_ncode <= ctrl_d[DELAY+1][CTRL_NCODE +: 3];
     out_sat   <= sat_d[DELAY+1] | re_ovf | im_ovf;
     out_re    <= re_sat;
     out_im    <= im_sat;
