@@ -90,6 +90,9 @@ The latency is STAGES + 2 cycles, from the clock edge that samples in_valid to
 the edge after which out_valid is high (18 cycles with 16 stages). Only the
 valid pipeline is reset. A reset drops every item in flight, and an item
 presented in the first cycle after the reset ends is processed normally.
+The bound checker ``vz_cordic_sva`` asserts this latency on every instance
+and that out_valid stays low until the first item can have crossed the
+pipeline.
 
 Accuracy
 --------

@@ -12,6 +12,7 @@ TB_FILES          := rtl/common/vz_cordic.v \
                      rtl/input/vz_input_power.v \
                      rtl/input/vz_input_derot.v \
                      rtl/input/vz_input.v \
+                     dv/sva/vz_cordic_sva.sv \
                      dv/sva/vz_input_sva.sv \
                      dv/unit/input/tb_input.sv
 TB_PARAMS_small   := NUM_ANT=2 LOG2_NMAX=11
