@@ -57,6 +57,8 @@ module vz_input #(
   localparam WIN_W = 15;
   localparam ANGLE_W = 16;
 
+  localparam [SLOT_W-1:0] SLOT_LAST = {SLOT_W{1'b1}};
+
   integer               a;
 
   // ===========================================================================
@@ -197,7 +199,7 @@ module vz_input #(
       phase_q    <= {NCO_W{1'b0}};
       win_cnt_q  <= {WIN_W{1'b0}};
       win_len_q  <= 4'd0;
-    end else if (slot_q == 2'd3) begin
+    end else if (slot_q == SLOT_LAST) begin
       hold_valid <= release_grp;
       if (release_grp) begin
         time_q    <= time_q + 1'b1;
