@@ -145,6 +145,15 @@ reported by ``make test`` without failing it.
    * - Output buffer does not repair a symbol without EOS
      - A symbol whose end never arrives is flagged by an assertion only. The
        units in front of the buffer always close a symbol.
+   * - Read flags of the RAM wrappers not reset
+     - Where ``vz_ram_sp`` and ``vz_ram_dp`` map to macros, the flag of a
+       read in the previous cycle (``read_q``) selects rd_data between the
+       macro output and the held word, and it has no reset because the
+       wrappers have no reset input. rd_data is therefore unknown from reset
+       to the first read. The FFT delay lines, the FFT reorder block and
+       ``vz_fifo`` use rd_data only under a reset flag of their own
+       (``live_q``, ``og_req``, ``rd_pend``). The other users were not
+       checked for it. A reset input would change every instance.
    * - Top-level selection runs under Verilator
      - The event simulator runs the top-level selection about five times
        slower than Verilator, past the time budget of a landing. Unit tests
