@@ -111,6 +111,11 @@ integrator is held at zero and samples pass unchanged. k is read when the
 sample is processed (cycle c + 3 + a). A disabled antenna's slot carries
 y = 0 and its integrators keep their value.
 
+The step of item 2 is shifted in S1 and held in a register of S2, and A
+takes the sum at the end of S2. The next sample of the same antenna reads A
+four cycles after the last one and therefore uses the updated value. When k
+is 0 in that cycle, the step is discarded and A is cleared.
+
 Clipping
 --------
 

@@ -94,7 +94,7 @@ module vz_input_dc #(
   end
 
   // ===========================================================================
-  // S2: integrator update and saturation
+  // S2: integrator step and saturation
   // ===========================================================================
   reg                        s2_valid;
   reg         [  SLOT_W-1:0] s2_slot;
@@ -104,6 +104,9 @@ module vz_input_dc #(
   reg                        s2_first;
   reg                        s2_last;
   reg         [         3:0] s2_len;
+  reg                        s2_step_valid;
+  reg signed  [    DC_W-1:0] s2_step_i;
+  reg signed  [    DC_W-1:0] s2_step_q;
   wire signed [    DC_W-1:0] dc_step_i;
   wire signed [    DC_W-1:0] dc_step_q;
   wire                       dc_on;
@@ -127,33 +130,49 @@ module vz_input_dc #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (a = 0; a < NUM_ANT; a = a + 1) begin
-        dc_acc_i[a] <= {DC_W{1'b0}};
-        dc_acc_q[a] <= {DC_W{1'b0}};
-      end
-      s2_valid <= 1'b0;
+      s2_valid      <= 1'b0;
+      s2_step_valid <= 1'b0;
     end else begin
-      s2_valid <= s1_valid;
-      for (a = 0; a < NUM_ANT; a = a + 1) begin
-        if (!dc_on) begin
-          dc_acc_i[a] <= {DC_W{1'b0}};
-          dc_acc_q[a] <= {DC_W{1'b0}};
-        end else if (s1_valid && s1_en && s1_slot == a[SLOT_W-1:0]) begin
-          dc_acc_i[a] <= dc_acc_i[a] + dc_step_i;
-          dc_acc_q[a] <= dc_acc_q[a] + dc_step_q;
-        end
-      end
+      s2_valid      <= s1_valid;
+      s2_step_valid <= s1_valid & s1_en & dc_on;
     end
   end
 
   always @(posedge clk) begin
-    s2_slot  <= s1_slot;
-    s2_i     <= sat_diff(s1_i);
-    s2_q     <= sat_diff(s1_q);
-    s2_angle <= s1_angle;
-    s2_first <= s1_first;
-    s2_last  <= s1_last;
-    s2_len   <= s1_len;
+    s2_slot   <= s1_slot;
+    s2_i      <= sat_diff(s1_i);
+    s2_q      <= sat_diff(s1_q);
+    s2_angle  <= s1_angle;
+    s2_first  <= s1_first;
+    s2_last   <= s1_last;
+    s2_len    <= s1_len;
+    s2_step_i <= dc_step_i;
+    s2_step_q <= dc_step_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Integrator update
+  // ---------------------------------------------------------------------------
+  // The step is added at the end of S2, a cycle after the shift, to keep the
+  // shift and the 34-bit add in separate stages. An antenna's next sample
+  // reads its integrator four cycles after its last one and sees the sum.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (a = 0; a < NUM_ANT; a = a + 1) begin
+        dc_acc_i[a] <= {DC_W{1'b0}};
+        dc_acc_q[a] <= {DC_W{1'b0}};
+      end
+    end else begin
+      for (a = 0; a < NUM_ANT; a = a + 1) begin
+        if (!dc_on) begin
+          dc_acc_i[a] <= {DC_W{1'b0}};
+          dc_acc_q[a] <= {DC_W{1'b0}};
+        end else if (s2_step_valid && s2_slot == a[SLOT_W-1:0]) begin
+          dc_acc_i[a] <= dc_acc_i[a] + s2_step_i;
+          dc_acc_q[a] <= dc_acc_q[a] + s2_step_q;
+        end
+      end
+    end
   end
 
   assign out_valid = s2_valid;
