@@ -108,8 +108,9 @@ N·2^-k/(2π) subcarrier spacings, so the reset value k = 14 keeps it below
 0.04 of a spacing at N = 4,096, where k = 10 would put it at 0.64, close
 enough to subcarrier ±1 to bend the channel seen there. While k is 0 every
 integrator is held at zero and samples pass unchanged. k is read when the
-sample is processed (cycle c + 3 + a). A disabled antenna's slot carries
-y = 0 and its integrators keep their value.
+sample is processed (cycle c + 3 + a), and a sample processed with k = 0
+passes unchanged even when k was not 0 one or two cycles before. A disabled
+antenna's slot carries y = 0 and its integrators keep their value.
 
 The step of item 2 is shifted in S1 and held in a register of S2, and A
 takes the sum at the end of S2. The next sample of the same antenna reads A

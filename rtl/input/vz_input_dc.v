@@ -44,26 +44,28 @@ module vz_input_dc #(
   localparam [SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   localparam [SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
-  integer                   a;
+  integer                    a;
 
   // ===========================================================================
   // S1: DC estimate subtraction
   // ===========================================================================
-  reg signed  [   DC_W-1:0] dc_acc_i [0:NUM_ANT-1];
-  reg signed  [   DC_W-1:0] dc_acc_q [0:NUM_ANT-1];
-  reg                       s1_valid;
-  reg         [ SLOT_W-1:0] s1_slot;
-  reg                       s1_en;
-  reg signed  [ DIFF_W-1:0] s1_i;
-  reg signed  [ DIFF_W-1:0] s1_q;
-  reg         [ANGLE_W-1:0] s1_angle;
-  reg                       s1_first;
-  reg                       s1_last;
-  reg         [        3:0] s1_len;
-  reg         [NUM_ANT-1:0] clip_q;
-  wire signed [ DIFF_W-1:0] dc_est_i;
-  wire signed [ DIFF_W-1:0] dc_est_q;
-  wire                      in_clip;
+  reg signed  [    DC_W-1:0] dc_acc_i [0:NUM_ANT-1];
+  reg signed  [    DC_W-1:0] dc_acc_q [0:NUM_ANT-1];
+  reg                        s1_valid;
+  reg         [  SLOT_W-1:0] s1_slot;
+  reg                        s1_en;
+  reg signed  [  DIFF_W-1:0] s1_i;
+  reg signed  [  DIFF_W-1:0] s1_q;
+  reg         [SAMPLE_W-1:0] s1_raw_i;
+  reg         [SAMPLE_W-1:0] s1_raw_q;
+  reg         [ ANGLE_W-1:0] s1_angle;
+  reg                        s1_first;
+  reg                        s1_last;
+  reg         [         3:0] s1_len;
+  reg         [ NUM_ANT-1:0] clip_q;
+  wire signed [  DIFF_W-1:0] dc_est_i;
+  wire signed [  DIFF_W-1:0] dc_est_q;
+  wire                       in_clip;
 
   // integrator value with DC_FRAC fraction bits, floored
   assign dc_est_i = dc_acc_i[in_slot[ANT_W-1:0]][DC_W-1-:DIFF_W];
@@ -87,6 +89,8 @@ module vz_input_dc #(
     s1_en    <= in_en;
     s1_i     <= in_en ? $signed({{2{in_i[SAMPLE_W-1]}}, in_i}) - dc_est_i : {DIFF_W{1'b0}};
     s1_q     <= in_en ? $signed({{2{in_q[SAMPLE_W-1]}}, in_q}) - dc_est_q : {DIFF_W{1'b0}};
+    s1_raw_i <= in_en ? in_i : {SAMPLE_W{1'b0}};
+    s1_raw_q <= in_en ? in_q : {SAMPLE_W{1'b0}};
     s1_angle <= in_angle;
     s1_first <= in_first;
     s1_last  <= in_last;
@@ -138,10 +142,12 @@ module vz_input_dc #(
     end
   end
 
+  // The integrator is read a cycle before k, so a sample that meets k = 0
+  // here is passed raw instead of with the estimate it was given.
   always @(posedge clk) begin
     s2_slot   <= s1_slot;
-    s2_i      <= sat_diff(s1_i);
-    s2_q      <= sat_diff(s1_q);
+    s2_i      <= dc_on ? sat_diff(s1_i) : s1_raw_i;
+    s2_q      <= dc_on ? sat_diff(s1_q) : s1_raw_q;
     s2_angle  <= s1_angle;
     s2_first  <= s1_first;
     s2_last   <= s1_last;

@@ -204,6 +204,32 @@ async def dc_power_clip_lop(dut):
 
 
 @cocotb.test()
+async def dc_shift_rewritten(dut):
+    """DC removal against the model while reg_dc_shift is rewritten in
+    mid-traffic, to zero and back, at random phases of the antenna slots."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(11)
+    n = 24000
+    stim = base_stim(n, ants, rng, dc_shift=6, amp=2000)
+    for a in range(ants):
+        strobe(stim, a, 8, n, a % 4)
+        stim.i[:, a] += 2500 * (a + 1)
+        stim.q[:, a] -= 1200 * (a + 1)
+    stim.i[:, :] = np.clip(stim.i, -32768, 32767)
+    stim.q[:, :] = np.clip(stim.q, -32768, 32767)
+    # a new shift every 40 to 400 cycles, zero among the values
+    k = 0
+    while k < n:
+        stop = min(n, k + int(rng.integers(40, 400)))
+        stim.dc_shift[k:stop] = int(rng.choice([0, 1, 3, 6, 10, 15]))
+        k = stop
+    exp, groups = im.model(stim, ants)
+    rows = await play(dut, stim)
+    assert compare(rows, exp, stim, ants, "dc_shift") > 1000
+
+
+@cocotb.test()
 async def nco_increment_timing(dut):
     """The increment changes only at a symbol boundary while locked, the
     estimate loop and gating follow the model, the phase stays continuous."""
