@@ -154,6 +154,14 @@ reported by ``make test`` without failing it.
        ``vz_fifo`` use rd_data only under a reset flag of their own
        (``live_q``, ``og_req``, ``rd_pend``). The other users were not
        checked for it. A reset input would change every instance.
+   * - DC shift held at zero for fewer than four cycles
+     - The design clears every DC integrator in each cycle in which
+       ``reg_dc_shift`` is 0, while the input model clears an antenna's
+       integrator only when the shift is 0 in the cycle of that antenna's
+       sample. The input specification does not say which applies to the
+       other antennas, and the two disagree when the shift is 0 for one to
+       three cycles. ``dc_shift_rewritten`` holds every value for 40 cycles
+       or more and does not reach this case.
    * - Top-level selection runs under Verilator
      - The event simulator runs the top-level selection about five times
        slower than Verilator, past the time budget of a landing. Unit tests
