@@ -5,9 +5,9 @@ Channel Estimator
 aligned channel estimate per item. Estimates live on the grid of spacing
 G = D/3 in one RAM word per grid point that holds every antenna. A preamble
 writes every grid point, and each data symbol updates the grid points of its
-own pilots with a recursive time filter. Frequency interpolation is linear
-between neighbouring grid points, so the output runs one and a half grid
-spans behind the input. A stored estimate is aligned to the current symbol on
+own pilots with a recursive time filter. Frequency interpolation is cubic
+over the two nearest grid points on either side, so the output runs about
+three grid spans behind the input. A stored estimate is aligned to the current symbol on
 its read path: it is rotated by the phase ramp and the common phase that have
 built up since it was written, and shifted by the change of block exponent.
 The RAM is never swept. Second-order trackers predict the phase and timing
@@ -21,7 +21,7 @@ split into ``vz_chest_est`` (pilot update and item output), which holds
 sums), ``vz_chest_track`` (trackers, noise, weights, SNR), which holds
 ``vz_chest_seed`` (slope-rate seed) and ``vz_chest_angle`` (normalization
 and CORDIC of the pilot sums), ``vz_chest_interp`` (grid-span delay,
-interpolation) and three generated constant tables.
+interpolation) and four generated constant tables.
 
 Ports
 -----
@@ -119,41 +119,69 @@ Frequency Interpolation
 -----------------------
 
 Every item is interpolated in a frame from which the timing slope R of its
-symbol has been removed. The grid values are turned back by g·R, interpolated
-linearly and turned forward by k·R, so a pure delay, the window backoff
+symbol has been removed. Each grid value is turned back by g·R,
+interpolated and turned forward by k·R, so a pure delay, the window backoff
 included, is interpolated exactly. R is Rpred of a data symbol with a valid
 estimate. A preamble uses R = 0, because its own slope R0 is known only after
 its last item and its estimates carry no data. Symbols without a valid
 estimate also use R = 0, and their h is 0 in any case.
 
-An item at k lies between the left grid point gL and the right grid point
-gR = gL + S at the offset f = k - gL. Normally gL = k - (k mod G) and S = G.
-Subcarrier 0 has no stored value, so an item with 0 < \|k\| < G uses gL = -G
-and S = 2G. The values v(gL) and v(gR) are the aligned (and for pilots
-updated) grid values of the current symbol. Both ends are turned to the phase
-of k and weighted:
+The rule is 4-point Lagrange interpolation from the two nearest grid points
+below k and the two nearest above it. Subcarrier 0 is not a grid point for
+this purpose, because it has no stored value. At a band edge, where one side
+has a single grid point, the other side gives three. An item at k has the
+left grid point gL = k - f with f = k mod G, and its four grid points
+g(i) = gL + G·e(i) follow from the stencil of the item. The table gives the
+offsets e(i) of each stencil.
 
-- θa = f·R and θb = (S - f)·R (modulo 2^32) give the 10-bit phases φa and
-  φb, rounded and looked up as for Alignment (ca, sa and cb, sb),
-- a = v(gL)·exp(+jφa) with ai = (ca·vi - sa·vq + 2^15) >> 16 and
-  aq = (sa·vi + ca·vq + 2^15) >> 16,
-- b = v(gR)·exp(-jφb) with bi = (cb·vi + sb·vq + 2^15) >> 16 and
-  bq = (cb·vq - sb·vi + 2^15) >> 16,
-- h = sat16(((S - f)·a + f·b + S/2) >> log2 S) per component.
+============  ==========================  ==============  ==========
+Stencil       Items                       e(0) to e(3)    Max \|Π\|
+============  ==========================  ==============  ==========
+0 (inner)     every other item            -1, 0, 1, 2     0.56
+1 (low edge)  gL = -Ku                    0, 1, 2, 3      1.00
+2 (high edge) gL >= Ku - G                -2, -1, 0, 1    1.00
+3             gL = -2G                    -1, 0, 1, 3     0.94
+4             gL = -G                     -1, 0, 2, 3     4.00
+5             gL = 0                      -2, -1, 1, 2    4.00
+6             gL = G                      -2, 0, 1, 2     0.94
+============  ==========================  ==============  ==========
 
-a and b take 18 bits and need no saturation. The right end is turned
-back by the phase of the non-negative product (S - f)·R, so both phases
-are formed and rounded the same way.
+The weight of grid point i is the Lagrange weight
+L(i) = Π(j≠i) (f/G - e(j)) / (e(i) - e(j)). The weights come from a
+constant table of 18-bit values with 2^16 = 1.0, indexed by
+stencil·32 + (log2 G - 1)·8 + f. Each weight is rounded to the nearest
+integer, and the largest weight of a row takes the residue, so every row
+sums to exactly 2^16. An item on a grid point (f = 0) therefore gets its
+value unchanged, and a flat frame is reproduced exactly. The largest sum of
+the magnitudes of a row is 1.67 (stencils 4 and 5).
 
-Guard items carry h = 0. An item on a grid point (f = 0) gets v(gL)
-unchanged. Against the same formula with exact phases and no rounding, h is
-off by at most (π/1024 + 2^-16)·V + 1.5 LSB, with V the larger of
-\|v(gL)\| and \|v(gR)\|. The first term comes from the 10-bit table phases
-and the table rounding, the second from the roundings of a, b and h.
+The values v(g) are the aligned (and for pilots updated) grid values of the
+current symbol. Each is turned to the phase of k with m(i) = k - g(i):
 
-Items are held until the item (2G+1)·NUM_ANT places later has entered, which
-makes v(gR) available. After the last item of a symbol the held items drain
-at one per cycle. The output follows the item that releases it by 21 cycles.
+- θ = \|m\|·R (modulo 2^32), rounded to the 10-bit phase φ and looked up as
+  for Alignment (c, s), with s negated for m < 0,
+- ai = (c·vi - s·vq + 2^15) >> 16 and aq = (s·vi + c·vq + 2^15) >> 16,
+- h = sat16((Σ L(i)·a(i) + 2^15) >> 16) per component.
+
+\|m\| is at most 24, and a takes 18 bits without saturation. A tap of
+weight 0 beyond the high band edge (item Ku) reads a stale word and
+contributes nothing. Guard items carry h = 0.
+
+Two bounds hold. Against Σ L(i)·v(g(i))·exp(j·m(i)·R) with exact weights and
+phases, h is off by at most Σ \|L(i)\|·(π/1024 + 2^-16)·\|v(g(i))\|
++ 2^-14·V + 2 LSB, with V the largest \|v(g(i))\|. The terms come from the
+table phases, the weight rounding and the roundings of a and h. Against the
+channel itself, exact grid values give an interpolation error of at most
+max\|Π\|·G^4·M4/24, with Π the product Π(f/G - e(i)) of the table above and
+M4 the largest fourth derivative over k of the channel in the frame of R.
+For paths of gains c(p) at delays τ(p) and the slope's delay τR, M4 is at most
+Σ \|c(p)\|·(2π\|τ(p) - τR\|/N)^4. Next to subcarrier 0 (stencils 4 and 5)
+the bound is about seven times that of an inner span.
+
+Items are held until the item (3G+1)·NUM_ANT places later has entered, which
+makes v(gL + 3G) available. After the last item of a symbol the held items
+drain at one per cycle. The output follows the item that releases it by 23
+cycles.
 
 Phase and Slope Trackers
 ------------------------
@@ -334,7 +362,11 @@ dc_slope_pure_delay         1024-QAM, pure delay plus backoff at D = 6, 12, 24 w
 pure_delay_interpolation    noiseless pure delay with the window m samples early at N 256 D 24
                             m 8 and at the largest N, D 24 (m 32 at N 4,096, m 16 at N 2,048),
                             every estimate within the bound of Frequency Interpolation plus
-                            the errors of its two grid values and of R
+                            the weighted errors of its four grid values and of R
+cubic_stencils_every_g      noiseless 3-sample echo 6 to 10 dB down, N 256, backoff 32, D 6,
+                            12 and 24, every estimate within the same bound, and the worst
+                            error next to subcarrier 0, at the band edges and elsewhere at
+                            most -40 dB of \|H\|
 common_phase_drift          0.03 rad per symbol of common phase, EVM after convergence
 clock_drift_second_order    5 ppm at the largest N, EVM printed, first-order model compared
 drift_seed_from_lock        noiseless two-path channel, 5 ppm, K 2, one tracking-only symbol, then

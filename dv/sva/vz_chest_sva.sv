@@ -30,6 +30,11 @@ module vz_chest_sva #(
   input wire                    wr_pend,
   input wire [7:0]              itp_occ,
   input wire [3:0]              itp_gq_occ,
+  input wire                    itp_pop,
+  input wire                    itp_tap_valid,
+  input wire [2:0]              itp_tap_need,
+  input wire [2:0]              itp_gq_wp,
+  input wire [2:0]              itp_gq_rp,
   input wire                    ce_valid,
   input wire                    ce_sos,
   input wire                    ce_eos,
@@ -77,6 +82,24 @@ module vz_chest_sva #(
     itp_gq_occ <= 4'd7);
   a_gq_drained: assert property (@(posedge clk) disable iff (!rst_n)
     (ce_valid && ce_eos) |-> (itp_gq_occ == 4'd0));
+
+  // every released item leaves the interpolator 13 cycles later, and no other
+  a_itp_pop_nonempty: assert property (@(posedge clk) disable iff (!rst_n)
+    itp_pop |-> (itp_occ != 8'd0));
+  a_itp_latency: assert property (@(posedge clk) disable iff (!rst_n)
+    itp_pop |-> ##13 ce_valid);
+  a_itp_no_extra: assert property (@(posedge clk) disable iff (!rst_n)
+    ce_valid |-> $past(itp_pop, 13));
+
+  // the grid words of all four taps were in the queue when the item read them
+  reg  [2:0] gq_wp_q;
+
+  always @(posedge clk) gq_wp_q <= itp_gq_wp;
+
+  wire [2:0] gq_ahead = gq_wp_q - itp_gq_rp;
+
+  a_itp_taps_written: assert property (@(posedge clk) disable iff (!rst_n)
+    itp_tap_valid |-> (gq_ahead >= itp_tap_need));
 
   // no SNR report while the next one is being formed
   a_snr_single: assert property (@(posedge clk) disable iff (!rst_n)
@@ -155,6 +178,12 @@ bind vz_chest vz_chest_sva #(
   .wr_pend      (u_est.u_align.wr_pend),
   .itp_occ      (itp_occ),
   .itp_gq_occ   (itp_gq_occ),
+  .itp_pop      (u_interp.pop),
+  .itp_tap_valid (u_interp.v_q1 && (u_interp.kind_q1 != 2'd0)),
+  .itp_tap_need (((u_interp.stencil_q1 == 3'd2) && (u_interp.f_q1 == 3'd0))
+                 ? 3'd1 : (u_interp.words_q1[2:0] - 3'd1)),
+  .itp_gq_wp    (u_interp.gq_wp),
+  .itp_gq_rp    (u_interp.gq_rp),
   .ce_valid     (ce_valid),
   .ce_sos       (ce_sos),
   .ce_eos       (ce_eos),

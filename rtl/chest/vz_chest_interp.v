@@ -1,5 +1,5 @@
 // =============================================================================
-// vz_chest_interp.v : grid-span delay and frequency interpolation
+// vz_chest_interp.v : grid-span delay and cubic frequency interpolation
 // =============================================================================
 
 `include "vz_ports.vh"
@@ -79,6 +79,7 @@ module vz_chest_interp #(
   reg  [5:0]               pend_g_exp;
   reg  [31:0]              pend_slope;
   reg  [31:0]              pend_slope3;
+  reg  [31:0]              pend_slope5;
 
   always @(posedge clk) begin
     if (est_sos_p0) pend_desc <= est_desc_p0;
@@ -88,6 +89,7 @@ module vz_chest_interp #(
       pend_g_exp <= trk_g_exp;
       pend_slope  <= trk_slope;
       pend_slope3 <= trk_slope + {trk_slope[30:0], 1'b0};
+      pend_slope5 <= trk_slope + {trk_slope[29:0], 2'b00};
     end
   end
 
@@ -99,7 +101,7 @@ module vz_chest_interp #(
   reg  [FIFO_AW:0]   occ;
   reg  [3:0]         eos_cnt;
   reg  [1:0]         th_lg;
-  wire [FIFO_AW:0]   thresh = ((({{(FIFO_AW-3){1'b0}}, 4'd2} << th_lg)) + 1'b1) << NA_SHIFT;
+  wire [FIFO_AW:0]   thresh = ((({{(FIFO_AW-3){1'b0}}, 4'd3} << th_lg)) + 1'b1) << NA_SHIFT;
   wire               pop    = (occ != 0) & ((occ >= thresh) | (eos_cnt != 4'd0));
   wire [ENTRY_W-1:0] wr_entry = {est_sos_p9, est_eos_p9, est_kind_p9, est_f_p9, est_ant_p9,
                                  est_lg_p9, est_pop_p9, est_dc0_p9, est_dc1_p9, est_k_p9,
@@ -154,6 +156,7 @@ module vz_chest_interp #(
   reg  [2:0]        gq_wp;
   reg  [2:0]        gq_rp;
   reg  [WORD_W-1:0] prev;
+  reg  [WORD_W-1:0] prev2;
 
   always @(posedge clk) begin
     if (est_gw_valid) gq[gq_wp] <= est_gw_data;
@@ -176,13 +179,22 @@ module vz_chest_interp #(
   wire [15:0]            rq_q0   = rd_entry[16+:16];
   wire [15:0]            ri_q0   = rd_entry[0+:16];
 
-  wire                   gpop    = v_q0 & pop_q0;
-  wire [2:0]             rp_eff  = gq_rp + {2'b00, gpop};
-  wire [WORD_W-1:0]      w0      = gq[rp_eff];
-  wire [WORD_W-1:0]      w1      = gq[rp_eff+3'd1];
-  wire [WORD_W-1:0]      w2      = gq[rp_eff+3'd2];
-  wire [WORD_W-1:0]      wp_prev = gpop ? gq[gq_rp] : prev;
-  wire [ANT_W-1:0]       ant_q0  = a_q0[ANT_W-1:0];
+  wire                   gpop     = v_q0 & pop_q0;
+  wire [2:0]             rp_eff   = gq_rp + {2'b00, gpop};
+  wire [WORD_W-1:0]      w0       = gq[rp_eff];
+  wire [WORD_W-1:0]      w1       = gq[rp_eff+3'd1];
+  wire [WORD_W-1:0]      w2       = gq[rp_eff+3'd2];
+  wire [WORD_W-1:0]      w3       = gq[rp_eff+3'd3];
+  wire [WORD_W-1:0]      wm1      = gpop ? gq[gq_rp] : prev;
+  wire [WORD_W-1:0]      wm2      = gpop ? prev : prev2;
+  wire [ANT_W-1:0]       ant_q0   = a_q0[ANT_W-1:0];
+
+  // grid index of the band edge, Ku/G = 13·2^(n_code + 3 - log2 G)
+  wire [NCODE_W-1:0]     ncode_q0  = pend_desc[DESC_N_LSB+:NCODE_W];
+  wire [3:0]             edge_sh   = {1'b0, ncode_q0} + 4'd3 - {2'b00, lg_q0};
+  wire [SC_W-1:0]        edge_q0   = {{(SC_W-4){1'b0}}, 4'd13} << edge_sh;
+  reg  [SC_W-1:0]        edge_low;
+  reg  [SC_W-1:0]        edge_high;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,13 +209,20 @@ module vz_chest_interp #(
   end
 
   always @(posedge clk) begin
-    if (gpop) prev <= gq[gq_rp];
+    if (gpop) begin
+      prev  <= gq[gq_rp];
+      prev2 <= prev;
+    end
+    if (v_q0 & sos_q0) begin
+      edge_low  <= -edge_q0;
+      edge_high <= edge_q0 - 1'b1;
+    end
   end
 
   assign itp_gq_occ = {1'b0, gq_wp - gq_rp};
 
   // ===========================================================================
-  // Q1 : values of this antenna
+  // Q1 : grid values of this antenna, gL - 2G to gL + 3G
   // ===========================================================================
   reg                    v_q1;
   reg                    sos_q1;
@@ -217,14 +236,7 @@ module vz_chest_interp #(
   reg  [SC_W-1:0]        k_q1;
   reg  [15:0]            ri_q1;
   reg  [15:0]            rq_q1;
-  reg  signed [15:0]     x0i_q1;
-  reg  signed [15:0]     x0q_q1;
-  reg  signed [15:0]     x1i_q1;
-  reg  signed [15:0]     x1q_q1;
-  reg  signed [15:0]     x2i_q1;
-  reg  signed [15:0]     x2q_q1;
-  reg  signed [15:0]     xpi_q1;
-  reg  signed [15:0]     xpq_q1;
+  reg  [191:0]           x_q1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) v_q1 <= 1'b0;
@@ -243,119 +255,109 @@ module vz_chest_interp #(
     k_q1    <= k_q0;
     ri_q1   <= ri_q0;
     rq_q1   <= rq_q0;
-    x0i_q1  <= w0[ant_q0*32+:16];
-    x0q_q1  <= w0[ant_q0*32+16+:16];
-    x1i_q1  <= w1[ant_q0*32+:16];
-    x1q_q1  <= w1[ant_q0*32+16+:16];
-    x2i_q1  <= w2[ant_q0*32+:16];
-    x2q_q1  <= w2[ant_q0*32+16+:16];
-    xpi_q1  <= wp_prev[ant_q0*32+:16];
-    xpq_q1  <= wp_prev[ant_q0*32+16+:16];
+    x_q1    <= {w3[ant_q0*32+:32], w2[ant_q0*32+:32], w1[ant_q0*32+:32],
+                w0[ant_q0*32+:32], wm1[ant_q0*32+:32], wm2[ant_q0*32+:32]};
   end
 
   // ===========================================================================
-  // Slope of the symbol at Q1
+  // T1 : stencil, tap values and tap offsets
   // ===========================================================================
-  reg  [31:0]            slope;
-  reg  [31:0]            slope3;
+  localparam [2:0] ST_INNER = 3'd0;
+  localparam [2:0] ST_LOW   = 3'd1;
+  localparam [2:0] ST_HIGH  = 3'd2;
+  localparam [2:0] ST_DC_A  = 3'd3;
+  localparam [2:0] ST_DC_B  = 3'd4;
+  localparam [2:0] ST_DC_C  = 3'd5;
+  localparam [2:0] ST_DC_D  = 3'd6;
 
-  always @(posedge clk) begin
-    if (v_q0 & sos_q0) begin
-      slope  <= pend_slope;
-      slope3 <= pend_slope3;
-    end
+  wire signed [SC_W-1:0] kg_q1     = $signed(k_q1) >>> lg_q1;
+  reg  [2:0]             stencil_q1;
+
+  always @(*) begin
+    if (dc1_q1) stencil_q1 = ST_DC_B;
+    else if (dc0_q1) stencil_q1 = ST_DC_C;
+    else if (kg_q1 == -2) stencil_q1 = ST_DC_A;
+    else if (kg_q1 == 1) stencil_q1 = ST_DC_D;
+    else if (kg_q1 == $signed(edge_low)) stencil_q1 = ST_LOW;
+    else if (kg_q1 >= $signed(edge_high)) stencil_q1 = ST_HIGH;
+    else stencil_q1 = ST_INNER;
   end
 
-  // ===========================================================================
-  // T1 : span ends and phase terms
-  // ===========================================================================
-  // Items next to subcarrier 0 span -G to +G. The offset within that span
-  // is f + G above subcarrier 0, and G is a power of two above f.
-  wire                   near_q1   = dc0_q1 | dc1_q1;
-  wire [3:0]             gsp_q1    = 4'd1 << lg_q1;
-  wire [3:0]             off_q1    = {1'b0, f_q1} | (dc0_q1 ? gsp_q1 : 4'd0);
-  wire [2:0]             lgs_q1    = {1'b0, lg_q1} + {2'b00, near_q1};
-  wire [4:0]             span_q1   = 5'd1 << lgs_q1;
-  // the right-end phase is unused at offset 0, where S - f would need a fifth bit
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [4:0]             rest_q1   = span_q1 - {1'b0, off_q1};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [31:0] slope_times;
-    input [1:0]  m;
-    input [31:0] r;
-    input [31:0] r3;
+  // tap words, 0 to 5 for gL - 2G to gL + 3G
+  function [11:0] tap_words;
+    input [2:0] stencil;
     begin
-      case (m)
-        2'd0:    slope_times = 32'd0;
-        2'd1:    slope_times = r;
-        2'd2:    slope_times = {r[30:0], 1'b0};
-        default: slope_times = r3;
+      case (stencil)
+        ST_LOW:  tap_words = {3'd2, 3'd3, 3'd4, 3'd5};
+        ST_HIGH: tap_words = {3'd0, 3'd1, 3'd2, 3'd3};
+        ST_DC_A: tap_words = {3'd1, 3'd2, 3'd3, 3'd5};
+        ST_DC_B: tap_words = {3'd1, 3'd2, 3'd4, 3'd5};
+        ST_DC_C: tap_words = {3'd0, 3'd1, 3'd3, 3'd4};
+        ST_DC_D: tap_words = {3'd0, 3'd2, 3'd3, 3'd4};
+        default: tap_words = {3'd1, 3'd2, 3'd3, 3'd4};
       endcase
     end
   endfunction
 
-  localparam SB_W = 2 + KIND_W + 2 + 3 + 4 + SC_W + 32;
+  wire [11:0]            words_q1  = tap_words(stencil_q1);
+
+  function [31:0] tap_value;
+    input [191:0] values;
+    input [2:0]   word;
+    begin
+      case (word)
+        3'd0:    tap_value = values[0+:32];
+        3'd1:    tap_value = values[32+:32];
+        3'd2:    tap_value = values[64+:32];
+        3'd3:    tap_value = values[96+:32];
+        3'd4:    tap_value = values[128+:32];
+        default: tap_value = values[160+:32];
+      endcase
+    end
+  endfunction
+
+  localparam SB_W = 2 + KIND_W + 2 + SC_W + 32;
 
   reg  [SB_W-1:0]        sb_t1;
-  reg  signed [15:0]     left_i_t1;
-  reg  signed [15:0]     left_q_t1;
-  reg  signed [15:0]     right_i_t1;
-  reg  signed [15:0]     right_q_t1;
-  reg  [31:0]            pa_lo_t1;
-  reg  [31:0]            pa_hi_t1;
-  reg  [31:0]            pb_lo_t1;
-  reg  [31:0]            pb_hi_t1;
+  reg  [7:0]             wa_t1;
 
   always @(posedge clk) begin
-    sb_t1      <= {sos_q1, eos_q1, kind_q1, a_q1, lgs_q1, off_q1, k_q1, ri_q1, rq_q1};
-    left_i_t1  <= dc0_q1 ? xpi_q1 : x0i_q1;
-    left_q_t1  <= dc0_q1 ? xpq_q1 : x0q_q1;
-    right_i_t1 <= dc1_q1 ? x2i_q1 : x1i_q1;
-    right_q_t1 <= dc1_q1 ? x2q_q1 : x1q_q1;
-    pa_lo_t1   <= slope_times(off_q1[1:0], slope, slope3);
-    pa_hi_t1   <= slope_times(off_q1[3:2], slope, slope3) << 2;
-    pb_lo_t1   <= slope_times(rest_q1[1:0], slope, slope3);
-    pb_hi_t1   <= slope_times(rest_q1[3:2], slope, slope3) << 2;
+    sb_t1 <= {sos_q1, eos_q1, kind_q1, a_q1, k_q1, ri_q1, rq_q1};
+    wa_t1 <= {stencil_q1, lg_q1 - 2'd1, f_q1};
   end
 
   // ===========================================================================
-  // T2 : phases f·R and (S - f)·R
+  // Slope of the symbol at T1
   // ===========================================================================
-  reg  [SB_W-1:0]        sb_t2;
-  reg  signed [15:0]     left_i_t2;
-  reg  signed [15:0]     left_q_t2;
-  reg  signed [15:0]     right_i_t2;
-  reg  signed [15:0]     right_q_t2;
-  reg  [31:0]            tha_t2;
-  reg  [31:0]            thb_t2;
+  reg  [31:0]            slope;
+  reg  [31:0]            slope3;
+  reg  [31:0]            slope5;
 
   always @(posedge clk) begin
-    sb_t2      <= sb_t1;
-    left_i_t2  <= left_i_t1;
-    left_q_t2  <= left_q_t1;
-    right_i_t2 <= right_i_t1;
-    right_q_t2 <= right_q_t1;
-    tha_t2     <= pa_lo_t1 + pa_hi_t1;
-    thb_t2     <= pb_lo_t1 + pb_hi_t1;
+    if (v_q1 & sos_q1) begin
+      slope  <= pend_slope;
+      slope3 <= pend_slope3;
+      slope5 <= pend_slope5;
+    end
   end
 
-  // ===========================================================================
-  // T3 : table values
-  // ===========================================================================
-  // eleven bits of each phase form the rounded table index
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0]            tha_w     = tha_t2;
-  wire [31:0]            thb_w     = thb_t2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [9:0]             pha_sin   = tha_w[31:22] + {9'd0, tha_w[21]};
-  wire [9:0]             phb_sin   = thb_w[31:22] + {9'd0, thb_w[21]};
-  wire [9:0]             pha_cos   = pha_sin + 10'd256;
-  wire [9:0]             phb_cos   = phb_sin + 10'd256;
-  wire [16:0]            mag_sa;
-  wire [16:0]            mag_ca;
-  wire [16:0]            mag_sb;
-  wire [16:0]            mag_cb;
+  function [31:0] slope_times;
+    input [2:0]  m;
+    input [31:0] r;
+    input [31:0] r3;
+    input [31:0] r5;
+    begin
+      case (m)
+        3'd0:    slope_times = 32'd0;
+        3'd1:    slope_times = r;
+        3'd2:    slope_times = {r[30:0], 1'b0};
+        3'd3:    slope_times = r3;
+        3'd4:    slope_times = {r[29:0], 2'b00};
+        3'd5:    slope_times = r5;
+        default: slope_times = {r3[30:0], 1'b0};
+      endcase
+    end
+  endfunction
 
   function [8:0] fold;
     input [8:0] ph;
@@ -372,172 +374,217 @@ module vz_chest_interp #(
     end
   endfunction
 
-  vz_chest_sinrom u_sin_a (
-    .addr (fold(pha_sin[8:0])),
-    .data (mag_sa)
-  );
-
-  vz_chest_sinrom u_cos_a (
-    .addr (fold(pha_cos[8:0])),
-    .data (mag_ca)
-  );
-
-  vz_chest_sinrom u_sin_b (
-    .addr (fold(phb_sin[8:0])),
-    .data (mag_sb)
-  );
-
-  vz_chest_sinrom u_cos_b (
-    .addr (fold(phb_cos[8:0])),
-    .data (mag_cb)
-  );
-
+  // ===========================================================================
+  // Weights and side band
+  // ===========================================================================
+  reg  [SB_W-1:0]        sb_t2;
   reg  [SB_W-1:0]        sb_t3;
-  reg  signed [15:0]     left_i_t3;
-  reg  signed [15:0]     left_q_t3;
-  reg  signed [15:0]     right_i_t3;
-  reg  signed [15:0]     right_q_t3;
-  reg  signed [17:0]     cos_a_t3;
-  reg  signed [17:0]     sin_a_t3;
-  reg  signed [17:0]     cos_b_t3;
-  reg  signed [17:0]     sin_b_t3;
-
-  always @(posedge clk) begin
-    sb_t3      <= sb_t2;
-    left_i_t3  <= left_i_t2;
-    left_q_t3  <= left_q_t2;
-    right_i_t3 <= right_i_t2;
-    right_q_t3 <= right_q_t2;
-    cos_a_t3   <= signed_mag(mag_ca, pha_cos[9]);
-    sin_a_t3   <= signed_mag(mag_sa, pha_sin[9]);
-    cos_b_t3   <= signed_mag(mag_cb, phb_cos[9]);
-    sin_b_t3   <= signed_mag(mag_sb, phb_sin[9]);
-  end
-
-  // ===========================================================================
-  // T4 to T6 : left end turned by +f·R, right end by -(S - f)·R
-  // ===========================================================================
   reg  [SB_W-1:0]        sb_t4;
-  reg  signed [33:0]     m_ca_li_t4;
-  reg  signed [33:0]     m_sa_lq_t4;
-  reg  signed [33:0]     m_sa_li_t4;
-  reg  signed [33:0]     m_ca_lq_t4;
-  reg  signed [33:0]     m_cb_ri_t4;
-  reg  signed [33:0]     m_sb_rq_t4;
-  reg  signed [33:0]     m_sb_ri_t4;
-  reg  signed [33:0]     m_cb_rq_t4;
-
-  always @(posedge clk) begin
-    sb_t4      <= sb_t3;
-    m_ca_li_t4 <= cos_a_t3 * left_i_t3;
-    m_sa_lq_t4 <= sin_a_t3 * left_q_t3;
-    m_sa_li_t4 <= sin_a_t3 * left_i_t3;
-    m_ca_lq_t4 <= cos_a_t3 * left_q_t3;
-    m_cb_ri_t4 <= cos_b_t3 * right_i_t3;
-    m_sb_rq_t4 <= sin_b_t3 * right_q_t3;
-    m_sb_ri_t4 <= sin_b_t3 * right_i_t3;
-    m_cb_rq_t4 <= cos_b_t3 * right_q_t3;
-  end
-
   reg  [SB_W-1:0]        sb_t5;
-  reg  signed [34:0]     ai_t5;
-  reg  signed [34:0]     aq_t5;
-  reg  signed [34:0]     bi_t5;
-  reg  signed [34:0]     bq_t5;
-
-  always @(posedge clk) begin
-    sb_t5 <= sb_t4;
-    ai_t5 <= {m_ca_li_t4[33], m_ca_li_t4} - {m_sa_lq_t4[33], m_sa_lq_t4};
-    aq_t5 <= {m_sa_li_t4[33], m_sa_li_t4} + {m_ca_lq_t4[33], m_ca_lq_t4};
-    bi_t5 <= {m_cb_ri_t4[33], m_cb_ri_t4} + {m_sb_rq_t4[33], m_sb_rq_t4};
-    bq_t5 <= {m_cb_rq_t4[33], m_cb_rq_t4} - {m_sb_ri_t4[33], m_sb_ri_t4};
-  end
-
-  // a turned 16-bit value stays below 2^16 in magnitude, so 18 bits hold it
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [34:0]     ai_rnd    = (ai_t5 + 35'sd32768) >>> 16;
-  wire signed [34:0]     aq_rnd    = (aq_t5 + 35'sd32768) >>> 16;
-  wire signed [34:0]     bi_rnd    = (bi_t5 + 35'sd32768) >>> 16;
-  wire signed [34:0]     bq_rnd    = (bq_t5 + 35'sd32768) >>> 16;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   reg  [SB_W-1:0]        sb_t6;
-  reg  signed [17:0]     ai_t6;
-  reg  signed [17:0]     aq_t6;
-  reg  signed [17:0]     bi_t6;
-  reg  signed [17:0]     bq_t6;
-
-  always @(posedge clk) begin
-    sb_t6 <= sb_t5;
-    ai_t6 <= ai_rnd[17:0];
-    aq_t6 <= aq_rnd[17:0];
-    bi_t6 <= bi_rnd[17:0];
-    bq_t6 <= bq_rnd[17:0];
-  end
-
-  // ===========================================================================
-  // T7 and T8 : weighted sum
-  // ===========================================================================
-  wire [2:0]             lgs_t6    = sb_t6[SC_W+36+:3];
-  wire [3:0]             off_t6    = sb_t6[SC_W+32+:4];
-  wire [4:0]             left_weight_t6 = (5'd1 << lgs_t6) - {1'b0, off_t6};
-
   reg  [SB_W-1:0]        sb_t7;
-  reg  signed [23:0]     pli_t7;
-  reg  signed [23:0]     plq_t7;
-  reg  signed [23:0]     pri_t7;
-  reg  signed [23:0]     prq_t7;
-
-  always @(posedge clk) begin
-    sb_t7  <= sb_t6;
-    pli_t7 <= ai_t6 * $signed({1'b0, left_weight_t6});
-    plq_t7 <= aq_t6 * $signed({1'b0, left_weight_t6});
-    pri_t7 <= bi_t6 * $signed({2'b00, off_t6});
-    prq_t7 <= bq_t6 * $signed({2'b00, off_t6});
-  end
-
   reg  [SB_W-1:0]        sb_t8;
-  reg  signed [24:0]     sum_i_t8;
-  reg  signed [24:0]     sum_q_t8;
+  reg  [7:0]             wa_t2;
+  reg  [7:0]             wa_t3;
+  reg  [7:0]             wa_t4;
+  reg  [7:0]             wa_t5;
+  reg  [7:0]             wa_t6;
+  wire [71:0]            weights_t6;
 
   always @(posedge clk) begin
-    sb_t8    <= sb_t7;
-    sum_i_t8 <= {pli_t7[23], pli_t7} + {pri_t7[23], pri_t7};
-    sum_q_t8 <= {plq_t7[23], plq_t7} + {prq_t7[23], prq_t7};
+    sb_t2 <= sb_t1;
+    sb_t3 <= sb_t2;
+    sb_t4 <= sb_t3;
+    sb_t5 <= sb_t4;
+    sb_t6 <= sb_t5;
+    sb_t7 <= sb_t6;
+    sb_t8 <= sb_t7;
+    wa_t2 <= wa_t1;
+    wa_t3 <= wa_t2;
+    wa_t4 <= wa_t3;
+    wa_t5 <= wa_t4;
+    wa_t6 <= wa_t5;
   end
 
-  reg  [7:0]             v_t;
+  vz_chest_wtrom u_weights (
+    .addr (wa_t6),
+    .data (weights_t6)
+  );
+
+  // ===========================================================================
+  // T1 to T8 : each tap turned to the phase of the item and weighted
+  // ===========================================================================
+  // A tap right of the item (m = k - g below 0) is turned by -|m|·R, so
+  // every phase is formed from a non-negative product as in the alignment.
+  genvar tp;
+  generate
+    for (tp = 0; tp < 4; tp = tp + 1) begin : g_tap
+      wire [2:0]         word_q1 = words_q1[9-3*tp+:3];
+      reg  [31:0]        value_t1;
+      reg  signed [5:0]  m_t1;
+
+      always @(posedge clk) begin
+        value_t1 <= tap_value(x_q1, word_q1);
+        m_t1     <= $signed({3'b000, f_q1}) - ($signed({3'b000, word_q1} - 6'sd2) <<< lg_q1);
+      end
+
+      // an offset lies within ±24, so five bits hold its magnitude
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [5:0]         mag_t1  = m_t1[5] ? -m_t1 : m_t1;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg  [31:0]        value_t2;
+      reg                neg_t2;
+      reg  [31:0]        lo_t2;
+      reg  [31:0]        hi_t2;
+
+      always @(posedge clk) begin
+        value_t2 <= value_t1;
+        neg_t2   <= m_t1[5];
+        lo_t2    <= slope_times({1'b0, mag_t1[1:0]}, slope, slope3, slope5);
+        hi_t2    <= slope_times(mag_t1[4:2], slope, slope3, slope5) << 2;
+      end
+
+      // eleven bits of the phase form the rounded table index
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0]        th_t2   = lo_t2 + hi_t2;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg  [31:0]        value_t3;
+      reg                neg_t3;
+      reg  [10:0]        th_t3;
+
+      always @(posedge clk) begin
+        value_t3 <= value_t2;
+        neg_t3   <= neg_t2;
+        th_t3    <= th_t2[31:21];
+      end
+
+      wire [9:0]         ph_sin  = th_t3[10:1] + {9'd0, th_t3[0]};
+      wire [9:0]         ph_cos  = ph_sin + 10'd256;
+      wire [16:0]        mag_sin;
+      wire [16:0]        mag_cos;
+
+      vz_chest_sinrom u_sin (
+        .addr (fold(ph_sin[8:0])),
+        .data (mag_sin)
+      );
+
+      vz_chest_sinrom u_cos (
+        .addr (fold(ph_cos[8:0])),
+        .data (mag_cos)
+      );
+
+      reg  [31:0]        value_t4;
+      reg  signed [17:0] cos_t4;
+      reg  signed [17:0] sin_t4;
+
+      always @(posedge clk) begin
+        value_t4 <= value_t3;
+        cos_t4   <= signed_mag(mag_cos, ph_cos[9]);
+        sin_t4   <= signed_mag(mag_sin, ph_sin[9] ^ neg_t3);
+      end
+
+      reg  signed [33:0] ci_t5;
+      reg  signed [33:0] sq_t5;
+      reg  signed [33:0] si_t5;
+      reg  signed [33:0] cq_t5;
+
+      always @(posedge clk) begin
+        ci_t5 <= cos_t4 * $signed(value_t4[15:0]);
+        sq_t5 <= sin_t4 * $signed(value_t4[31:16]);
+        si_t5 <= sin_t4 * $signed(value_t4[15:0]);
+        cq_t5 <= cos_t4 * $signed(value_t4[31:16]);
+      end
+
+      reg  signed [34:0] re_t6;
+      reg  signed [34:0] im_t6;
+
+      always @(posedge clk) begin
+        re_t6 <= {ci_t5[33], ci_t5} - {sq_t5[33], sq_t5};
+        im_t6 <= {si_t5[33], si_t5} + {cq_t5[33], cq_t5};
+      end
+
+      // a turned 16-bit value stays below 2^16 in magnitude, so 18 bits hold it
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [34:0] re_rnd  = (re_t6 + 35'sd32768) >>> 16;
+      wire signed [34:0] im_rnd  = (im_t6 + 35'sd32768) >>> 16;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg  signed [17:0] ai_t7;
+      reg  signed [17:0] aq_t7;
+      reg  signed [17:0] wt_t7;
+
+      always @(posedge clk) begin
+        ai_t7 <= re_rnd[17:0];
+        aq_t7 <= im_rnd[17:0];
+        wt_t7 <= $signed(weights_t6[54-18*tp+:18]);
+      end
+
+      reg  signed [35:0] pi_t8;
+      reg  signed [35:0] pq_t8;
+
+      always @(posedge clk) begin
+        pi_t8 <= wt_t7 * ai_t7;
+        pq_t8 <= wt_t7 * aq_t7;
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // T9 and T10 : sum of the weighted taps
+  // ===========================================================================
+  reg  [SB_W-1:0]        sb_t9;
+  reg  signed [36:0]     si_lo_t9;
+  reg  signed [36:0]     si_hi_t9;
+  reg  signed [36:0]     sq_lo_t9;
+  reg  signed [36:0]     sq_hi_t9;
+
+  always @(posedge clk) begin
+    sb_t9    <= sb_t8;
+    si_lo_t9 <= {g_tap[0].pi_t8[35], g_tap[0].pi_t8} + {g_tap[1].pi_t8[35], g_tap[1].pi_t8};
+    si_hi_t9 <= {g_tap[2].pi_t8[35], g_tap[2].pi_t8} + {g_tap[3].pi_t8[35], g_tap[3].pi_t8};
+    sq_lo_t9 <= {g_tap[0].pq_t8[35], g_tap[0].pq_t8} + {g_tap[1].pq_t8[35], g_tap[1].pq_t8};
+    sq_hi_t9 <= {g_tap[2].pq_t8[35], g_tap[2].pq_t8} + {g_tap[3].pq_t8[35], g_tap[3].pq_t8};
+  end
+
+  reg  [SB_W-1:0]        sb_t10;
+  reg  signed [37:0]     sum_i_t10;
+  reg  signed [37:0]     sum_q_t10;
+
+  always @(posedge clk) begin
+    sb_t10    <= sb_t9;
+    sum_i_t10 <= {si_lo_t9[36], si_lo_t9} + {si_hi_t9[36], si_hi_t9};
+    sum_q_t10 <= {sq_lo_t9[36], sq_lo_t9} + {sq_hi_t9[36], sq_hi_t9};
+  end
+
+  reg  [9:0]             v_t;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) v_t <= 8'd0;
-    else v_t <= {v_t[6:0], v_q1};
+    if (!rst_n) v_t <= 10'd0;
+    else v_t <= {v_t[8:0], v_q1};
   end
 
   // ===========================================================================
   // Output
   // ===========================================================================
   function [15:0] sat16;
-    input signed [24:0] x;
+    input signed [37:0] x;
     begin
-      if (x > 25'sd32767) sat16 = 16'h7FFF;
-      else if (x < -25'sd32768) sat16 = 16'h8000;
+      if (x > 38'sd32767) sat16 = 16'h7FFF;
+      else if (x < -38'sd32768) sat16 = 16'h8000;
       else sat16 = x[15:0];
     end
   endfunction
 
-  wire                   v_t8      = v_t[7];
-  wire                   sos_t8    = sb_t8[SB_W-1];
-  wire                   eos_t8    = sb_t8[SB_W-2];
-  wire [KIND_W-1:0]      kind_t8   = sb_t8[SB_W-3-:KIND_W];
-  wire [1:0]             a_t8      = sb_t8[SB_W-3-KIND_W-:2];
-  wire [2:0]             lgs_t8    = sb_t8[SC_W+36+:3];
-  wire [SC_W-1:0]        k_t8      = sb_t8[32+:SC_W];
-  wire [15:0]            ri_t8     = sb_t8[16+:16];
-  wire [15:0]            rq_t8     = sb_t8[0+:16];
-  wire signed [24:0]     half_t8   = $signed({20'd0, 5'd1 << lgs_t8}) >>> 1;
-  wire signed [24:0]     int_i     = (sum_i_t8 + half_t8) >>> lgs_t8;
-  wire signed [24:0]     int_q     = (sum_q_t8 + half_t8) >>> lgs_t8;
-  wire                   zero_h    = (kind_t8 == KIND_GUARD);
+  wire                   v_t10     = v_t[9];
+  wire                   sos_t10   = sb_t10[SB_W-1];
+  wire                   eos_t10   = sb_t10[SB_W-2];
+  wire [KIND_W-1:0]      kind_t10  = sb_t10[SB_W-3-:KIND_W];
+  wire [1:0]             a_t10     = sb_t10[SB_W-3-KIND_W-:2];
+  wire [SC_W-1:0]        k_t10     = sb_t10[32+:SC_W];
+  wire [15:0]            ri_t10    = sb_t10[16+:16];
+  wire [15:0]            rq_t10    = sb_t10[0+:16];
+  wire signed [37:0]     int_i     = (sum_i_t10 + 38'sd32768) >>> 16;
+  wire signed [37:0]     int_q     = (sum_q_t10 + 38'sd32768) >>> 16;
+  wire                   zero_h    = (kind_t10 == KIND_GUARD);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -545,21 +592,21 @@ module vz_chest_interp #(
       ce_sos   <= 1'b0;
       ce_eos   <= 1'b0;
     end else begin
-      ce_valid <= v_t8;
-      ce_sos   <= v_t8 & sos_t8;
-      ce_eos   <= v_t8 & eos_t8;
+      ce_valid <= v_t10;
+      ce_sos   <= v_t10 & sos_t10;
+      ce_eos   <= v_t10 & eos_t10;
     end
   end
 
   always @(posedge clk) begin
-    ce_sc   <= k_t8;
-    ce_ant  <= a_t8;
-    ce_kind <= kind_t8;
-    ce_r_i  <= ri_t8;
-    ce_r_q  <= rq_t8;
+    ce_sc   <= k_t10;
+    ce_ant  <= a_t10;
+    ce_kind <= kind_t10;
+    ce_r_i  <= ri_t10;
+    ce_r_q  <= rq_t10;
     ce_h_i  <= zero_h ? 16'd0 : sat16(int_i);
     ce_h_q  <= zero_h ? 16'd0 : sat16(int_q);
-    if (v_t8 & sos_t8) begin
+    if (v_t10 & sos_t10) begin
       ce_desc  <= pend_desc;
       ce_w_man <= pend_w_man;
       ce_w_exp <= pend_w_exp;

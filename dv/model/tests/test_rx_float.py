@@ -98,3 +98,15 @@ def test_two_path_1024qam_inside_prefix():
     out, _ = run_chain([cfg], [path], backoff=32)
     for res in out:
         assert np.array_equal(res.bits, res.tx.bits)
+
+
+@pytest.mark.parametrize("d", tx.D_VALUES)
+def test_cubic_polynomial_reproduced(d):
+    n = 256
+    gsp = d // 3
+    ku = 13 * n // 32
+    grid_k = np.array([g for g in range(-ku, ku + 1, gsp) if g != 0])
+    k = np.arange(-ku, ku + 1)
+    poly = np.poly1d([1e-5 + 2e-5j, -3e-4, 0.02j, 0.7])
+    out = rx_float.interpolate_grid(k, grid_k, poly(grid_k)[None, :], 0.0)
+    assert np.allclose(out[0], poly(k), rtol=0, atol=1e-9)

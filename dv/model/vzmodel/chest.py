@@ -57,7 +57,54 @@ def exp_table():
     return np.round(32768.0 * 2.0 ** (j / 64.0)).astype(np.int64)
 
 
+# Grid points of the four taps in steps of G from the left grid point gL:
+# inside the band, at its low and high edge, and for gL = -2G, -G, 0 and G,
+# where subcarrier 0 has no value
+STENCILS = ((-1, 0, 1, 2),
+            (0, 1, 2, 3),
+            (-2, -1, 0, 1),
+            (-1, 0, 1, 3),
+            (-1, 0, 2, 3),
+            (-2, -1, 1, 2),
+            (-2, 0, 1, 2))
+WEIGHT_ONE = 1 << 16
+
+
+def stencil_kind(left, last):
+    """Stencil of the items whose left grid point is left*G, band edge last*G."""
+    left = np.asarray(left, dtype=np.int64)
+    kind = np.where(left == -last, 1, np.where(left >= last - 1, 2, 0))
+    near = (left >= -2) & (left <= 1)
+    return np.where(near, left + 5, kind)
+
+
+def weight_table():
+    """Lagrange weights (256, 4), index kind·32 + (log2 G - 1)·8 + f, 2^16 = 1.0.
+
+    Each row is rounded and its largest weight takes the rounding residue,
+    so that every row sums to exactly 2^16.
+    """
+    table = np.zeros((256, 4), dtype=np.int64)
+    for kind, nodes in enumerate(STENCILS):
+        for lg in (1, 2, 3):
+            g = 1 << lg
+            for f in range(g):
+                x = f / g
+                w = []
+                for i, xi in enumerate(nodes):
+                    p = 1.0
+                    for j, xj in enumerate(nodes):
+                        if j != i:
+                            p *= (x - xj) / (xi - xj)
+                    w.append(p)
+                row = np.round(np.array(w) * WEIGHT_ONE).astype(np.int64)
+                row[np.argmax(np.abs(row))] += WEIGHT_ONE - row.sum()
+                table[(kind << 5) | ((lg - 1) << 3) | f] = row
+    return table
+
+
 SIN_T = sine_table()
+WEIGHT_T = weight_table()
 LOG_T = log_table()
 EXP_T = exp_table()
 
@@ -354,28 +401,30 @@ class Chest:
         r_itp = 0 if pre else r_pred
         ui = np.nonzero(kind != KIND_GUARD)[0]
         kv = k[ui]
-        near = np.abs(kv) < gsp
-        left = np.where(near, -gsp, kv - (kv & (gsp - 1)))
-        span = np.where(near, 2 * gsp, gsp)
-        lg_span = np.where(near, log2g + 1, log2g)
-        f = kv - left
-        il = (left + ku) >> log2g
-        ir = np.minimum(il + (span >> log2g), len(grid) - 1)
-        th_a = (f * r_itp) & M32
-        th_b = ((span - f) * r_itp) & M32
-        ca, sa = sincos(((th_a + (1 << 21)) >> 22) & 1023)
-        cb, sb = sincos(((th_b + (1 << 21)) >> 22) & 1023)
-        ca, sa, cb, sb = (x[:, None] for x in (ca, sa, cb, sb))
-        ai = (ca * vi[il] - sa * vq[il] + (1 << 15)) >> 16
-        aq = (sa * vi[il] + ca * vq[il] + (1 << 15)) >> 16
-        bi = (cb * vi[ir] + sb * vq[ir] + (1 << 15)) >> 16
-        bq = (cb * vq[ir] - sb * vi[ir] + (1 << 15)) >> 16
-        wl = (span - f)[:, None]
-        wr = f[:, None]
-        rnd = (span >> 1)[:, None]
-        sh = lg_span[:, None]
-        h[ui, :, 0] = _sat((wl * ai + wr * bi + rnd) >> sh, 16)
-        h[ui, :, 1] = _sat((wl * aq + wr * bq + rnd) >> sh, 16)
+        f = kv & (gsp - 1)
+        left = kv - f
+        kind_i = stencil_kind(left >> log2g, ku >> log2g)
+        rel = np.array(STENCILS)[kind_i]
+        il = ((left + ku) >> log2g)[:, None] + rel
+        il = np.clip(il, 0, len(grid) - 1)
+        wt = WEIGHT_T[(kind_i << 5) | ((log2g - 1) << 3) | f]
+        m = f[:, None] - (rel << log2g)
+        theta = (np.abs(m) * r_itp) & M32
+        c, sn = sincos(((theta + (1 << 21)) >> 22) & 1023)
+        sn = np.where(m < 0, -sn, sn)
+        acc_i = np.zeros((ui.size, na), dtype=np.int64)
+        acc_q = np.zeros((ui.size, na), dtype=np.int64)
+        for tap in range(4):
+            ct = c[:, tap, None]
+            st = sn[:, tap, None]
+            ti = vi[il[:, tap]]
+            tq = vq[il[:, tap]]
+            ai = (ct * ti - st * tq + (1 << 15)) >> 16
+            aq = (st * ti + ct * tq + (1 << 15)) >> 16
+            acc_i += wt[:, tap, None] * ai
+            acc_q += wt[:, tap, None] * aq
+        h[ui, :, 0] = _sat((acc_i + (1 << 15)) >> 16, 16)
+        h[ui, :, 1] = _sat((acc_q + (1 << 15)) >> 16, 16)
         out["r_itp"] = r_itp
         out["h"] = h
         out["grid_i"], out["grid_q"] = vi, vq

@@ -71,16 +71,27 @@ def preamble_slope(k, ls):
 
 
 def interpolate_grid(k, grid_k, values, slope):
-    """Linear interpolation in the frame of the timing slope.
+    """Cubic Lagrange interpolation in the frame of the timing slope.
 
-    Grid values are rotated by -g·slope, interpolated and rotated back by
-    +k·slope, so that a pure delay is interpolated exactly.
+    Grid values are rotated by -g·slope, interpolated from the two nearest
+    grid points on either side of k (three on one side at a band edge) and
+    rotated back by +k·slope, so that a pure delay is interpolated exactly.
+    grid_k is sorted and holds no value at subcarrier 0.
     """
     flat = values * np.exp(-1j * slope * grid_k)[None, :]
     out = np.zeros((values.shape[0], k.size), dtype=complex)
-    for a in range(values.shape[0]):
-        out[a] = (np.interp(k, grid_k, flat[a].real)
-                  + 1j * np.interp(k, grid_k, flat[a].imag))
+    inside = (k >= grid_k[0]) & (k <= grid_k[-1])
+    kv = k[inside].astype(float)
+    right = np.searchsorted(grid_k, kv)
+    first = np.clip(right - 2, 0, grid_k.size - 4)
+    index = first[:, None] + np.arange(4)[None, :]
+    nodes = grid_k[index].astype(float)
+    weight = np.ones(nodes.shape)
+    for i in range(4):
+        for j in range(4):
+            if i != j:
+                weight[:, i] *= (kv - nodes[:, j]) / (nodes[:, i] - nodes[:, j])
+    out[:, inside] = np.einsum("amt,mt->am", flat[:, index], weight)
     return out * np.exp(1j * slope * k)[None, :]
 
 

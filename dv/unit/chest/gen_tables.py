@@ -32,9 +32,12 @@ endmodule
 """
 
 
-def write(name, title, values, addr_w, data_w, default):
-    rows = "\n".join(f"      {addr_w}'d{i:<4d}: data = {data_w}'d{int(v)};"
-                     for i, v in enumerate(values))
+def write(name, title, values, addr_w, data_w, default, radix="d"):
+    digits = (data_w + 3) // 4
+    rows = "\n".join(f"      {addr_w}'d{i:<4d}: data = {data_w}'h{int(v):0{digits}X};"
+                     if radix == "h" else f"      {addr_w}'d{i:<4d}: data = {data_w}'d{int(v)};"
+                     for i, v in (values.items() if isinstance(values, dict)
+                                  else enumerate(values)))
     text = TEMPLATE.format(name=name, title=title, aw=addr_w - 1, dw=data_w - 1,
                            dwp1=data_w, rows=rows, default=default)
     (ROOT / "rtl" / "chest" / f"{name}.v").write_text(text)
@@ -44,6 +47,20 @@ def main():
     write("vz_chest_sinrom", "quarter-wave sine table", chest.SIN_T, 9, 17, 0)
     write("vz_chest_logrom", "log2 fraction table", chest.LOG_T, 6, 10, 0)
     write("vz_chest_exprom", "exp2 fraction table", chest.EXP_T, 6, 16, 0)
+    # Four 18-bit two's complement weights a row, the leftmost tap highest.
+    # Only addresses the interpolator forms are listed: f below G, and no
+    # item at subcarrier 0.
+    rows = {}
+    for kind in range(len(chest.STENCILS)):
+        for lg in (1, 2, 3):
+            for f in range(1 << lg):
+                if kind == 5 and f == 0:
+                    continue
+                index = (kind << 5) | ((lg - 1) << 3) | f
+                rows[index] = sum((int(w) & 0x3FFFF) << (18 * (3 - t))
+                                  for t, w in enumerate(chest.WEIGHT_T[index]))
+    write("vz_chest_wtrom", "interpolation weights, written by gen_tables.py", rows, 8, 72,
+          0, radix="h")
 
 
 if __name__ == "__main__":

@@ -17,6 +17,9 @@ from vzmodel import tx
 
 CLOCK = []
 
+# Worst estimate error on a noiseless 3-sample echo 6 to 10 dB down at N 256
+STENCIL_LIMIT_DB = -40.0
+
 
 def params(dut):
     return int(dut.NUM_ANT.value), int(dut.LOG2_NMAX.value)
@@ -241,34 +244,41 @@ def interpolation_errors(sym, out, n, d):
     """Error of every interpolated estimate against the exact channel, and its bound.
 
     The bound is that of the interpolation arithmetic, applied to the grid
-    values the estimate was formed from: the weighted error of the two grid
-    values, the table phases and roundings, and the exact-phase interpolation
-    of the true channel under the symbol's slope R.
+    values the estimate was formed from: the weighted error of the four grid
+    values, the table phases, weights and roundings, and the exact-phase
+    interpolation of the true channel under the symbol's slope R.
     """
     gsp = d // 3
+    log2g = gsp.bit_length() - 1
     ku = 13 * n // 32
     k = np.arange(-n // 2, n // 2)
     sel = np.nonzero(out["kind"] != chest.KIND_GUARD)[0]
     kv = k[sel]
-    near = np.abs(kv) < gsp
-    left = np.where(near, -gsp, kv - np.mod(kv, gsp))
-    span = np.where(near, 2 * gsp, gsp)
-    f = (kv - left)[:, None]
-    span = span[:, None]
-    right = left + span[:, 0]
+    f = kv & (gsp - 1)
+    left = kv - f
+    rel = np.array(chest.STENCILS)[chest.stencil_kind(left >> log2g, ku >> log2g)]
+    nodes = left[:, None] + rel * gsp
+    # exact Lagrange weights; taps beyond the band edge have weight 0
+    weight = np.ones(nodes.shape)
+    for i in range(4):
+        for j in range(4):
+            if i != j:
+                weight[:, i] *= (kv - nodes[:, j]) / (nodes[:, i] - nodes[:, j])
+    inside = np.abs(nodes) <= ku
+    nodes = np.where(inside, nodes, 0)
     grid = out["grid_i"] + 1j * out["grid_q"]
-    il = (left + ku) // gsp
-    ir = np.minimum((right + ku) // gsp, len(grid) - 1)
     ht = sym["h_true"].T
-    h_left, h_right, h_exact = ht[left + n // 2], ht[right + n // 2], ht[kv + n // 2]
     slope = ((out["r_itp"] + 2 ** 31) % 2 ** 32 - 2 ** 31) * 2 * np.pi / 2 ** 32
-    ideal = ((span - f) * h_left * np.exp(1j * f * slope)
-             + f * h_right * np.exp(-1j * (span - f) * slope)) / span
-    v_left, v_right = grid[il], grid[ir]
-    grid_err = ((span - f) * np.abs(v_left - h_left) + f * np.abs(v_right - h_right)) / span
-    mag = np.maximum(np.abs(v_left), np.abs(v_right))
-    bound = (grid_err + (np.pi / 1024 + 2.0 ** -16) * mag + 1.5
-             + np.abs(ideal - h_exact))
+    turn = np.exp(1j * (kv[:, None] - nodes) * slope)[:, :, None]
+    h_nodes = ht[nodes + n // 2]
+    v_nodes = grid[(nodes + ku) // gsp]
+    w = weight[:, :, None]
+    ideal = np.sum(w * h_nodes * turn, axis=1)
+    grid_err = np.sum(np.abs(w) * np.abs(v_nodes - h_nodes), axis=1)
+    arith = np.sum(np.abs(w) * (np.pi / 1024 + 2.0 ** -16) * np.abs(v_nodes), axis=1)
+    mag = np.abs(v_nodes).max(axis=1)
+    h_exact = ht[kv + n // 2]
+    bound = grid_err + arith + 2.0 ** -14 * mag + 2.0 + np.abs(ideal - h_exact)
     h = out["h"][sel, :, 0] + 1j * out["h"][sel, :, 1]
     err = np.abs(h - h_exact)
     return err, bound, np.abs(h_exact), grid_err
@@ -303,6 +313,49 @@ async def pure_delay_interpolation(dut):
         dut._log.info(f"N={n} m={delay + backoff}: worst estimate error "
                       f"{20 * np.log10(worst_rel):.1f} dB of |H|, {worst_ratio:.2f} of its "
                       f"bound, grid values off by up to {worst_grid:.2f} LSB")
+
+
+@cocotb.test()
+async def cubic_stencils_every_g(dut):
+    """Two-path channel at every G: estimates within their bound next to 0 and at the edges."""
+    num_ant, _ = params(dut)
+    n = 256
+    ku = 13 * n // 32
+    k = np.arange(-n // 2, n // 2)
+    rows = []
+    for d in (6, 12, 24):
+        gsp = d // 3
+        st = Stream(num_ant=num_ant, n=n, d=d, bits=10, k=4, snr_db=300, seed=500 + d,
+                    backoff=32)
+        rng = np.random.default_rng(600 + d)
+        main = rng.uniform(0.7, 1.0, (num_ant, 1))
+        echo = main * rng.uniform(0.3, 0.5, (num_ant, 1))
+        st.delays = np.array([0, 3])
+        st.gains = np.hstack([main, echo]) * np.exp(2j * np.pi * rng.random((num_ant, 2)))
+        st.frame_symbols()
+        outs, _ = await run_exact(dut, st.symbols, label=f"stencils D={d}")
+        worst = {"zero": 0.0, "edge": 0.0, "inner": 0.0}
+        for sym, out in zip(st.symbols[1:], outs[1:]):
+            err, bound, mag, _ = interpolation_errors(sym, out, n, d)
+            bad = np.argwhere(err > bound)
+            assert not len(bad), (f"D={d} symbol {sym['desc']['sym']}: {len(bad)} estimates "
+                                  f"outside the bound, first error {err[tuple(bad[0])]:.2f} "
+                                  f"LSB, bound {bound[tuple(bad[0])]:.2f} LSB")
+            kv = k[out["kind"] != chest.KIND_GUARD]
+            rel = (err / mag).max(axis=1)
+            region = {"zero": np.abs(kv) < 2 * gsp, "edge": np.abs(kv) > ku - gsp}
+            region["inner"] = ~region["zero"] & ~region["edge"]
+            for name, pick in region.items():
+                worst[name] = max(worst[name], float(rel[pick].max()))
+        dut._log.info(f"D={d}: worst estimate error next to subcarrier 0 "
+                      f"{20 * np.log10(worst['zero']):.1f} dB of |H|, at the band edges "
+                      f"{20 * np.log10(worst['edge']):.1f} dB, elsewhere "
+                      f"{20 * np.log10(worst['inner']):.1f} dB")
+        rows.append((d, worst))
+    for d, worst in rows:
+        for name, value in worst.items():
+            assert 20 * np.log10(value) <= STENCIL_LIMIT_DB, \
+                f"D={d}: estimate error {name} {20 * np.log10(value):.1f} dB of |H|"
 
 
 @cocotb.test()
