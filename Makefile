@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-sbc test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-sbc study-chest test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -67,6 +67,10 @@ $(addprefix test-,$(UNITS)): test-%:
 # ISI-end rules of the correlator on 100 channel realizations (model only)
 study-sbc:
 	$(PYTHON) dv/unit/sbc/isi_rule_study.py
+
+# Linear and cubic frequency interpolation on the two-path test channel (model only)
+study-chest:
+	$(PYTHON) dv/unit/chest/interp_study.py
 
 # Acquisition at every N and SNR on both builds, outside the CI selection
 test-top-long:

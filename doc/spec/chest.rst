@@ -134,17 +134,17 @@ left grid point gL = k - f with f = k mod G, and its four grid points
 g(i) = gL + G·e(i) follow from the stencil of the item. The table gives the
 offsets e(i) of each stencil.
 
-============  ==========================  ==============  ==========
-Stencil       Items                       e(0) to e(3)    Max \|Π\|
-============  ==========================  ==============  ==========
-0 (inner)     every other item            -1, 0, 1, 2     0.56
-1 (low edge)  gL = -Ku                    0, 1, 2, 3      1.00
-2 (high edge) gL >= Ku - G                -2, -1, 0, 1    1.00
-3             gL = -2G                    -1, 0, 1, 3     0.94
-4             gL = -G                     -1, 0, 2, 3     4.00
-5             gL = 0                      -2, -1, 1, 2    4.00
-6             gL = G                      -2, 0, 1, 2     0.94
-============  ==========================  ==============  ==========
+=============  ==========================  ==============  ==========
+Stencil        Items                       e(0) to e(3)    Max \|Π\|
+=============  ==========================  ==============  ==========
+0 (inner)      every other item            -1, 0, 1, 2     0.56
+1 (low edge)   gL = -Ku                    0, 1, 2, 3      1.00
+2 (high edge)  gL >= Ku - G                -2, -1, 0, 1    1.00
+3              gL = -2G                    -1, 0, 1, 3     0.94
+4              gL = -G                     -1, 0, 2, 3     4.00
+5              gL = 0                      -2, -1, 1, 2    4.00
+6              gL = G                      -2, 0, 1, 2     0.94
+=============  ==========================  ==============  ==========
 
 The weight of grid point i is the Lagrange weight
 L(i) = Π(j≠i) (f/G - e(j)) / (e(i) - e(j)). The weights come from a
@@ -177,6 +177,18 @@ M4 the largest fourth derivative over k of the channel in the frame of R.
 For paths of gains c(p) at delays τ(p) and the slope's delay τR, M4 is at most
 Σ \|c(p)\|·(2π\|τ(p) - τR\|/N)^4. Next to subcarrier 0 (stencils 4 and 5)
 the bound is about seven times that of an inner span.
+
+The table compares the two rules on the channel of
+``top/qam1024_two_path_backoff`` at N 256, D 24 and backoff 32 with exact
+grid values, as the worst error in dB of the peak response
+(``make study-chest``, two antennas).
+
+=============  ======================  ==========  =========
+Rule           Next to 0 (\|k\| < 2G)  Band edges  Elsewhere
+=============  ======================  ==========  =========
+linear         -27.4                   -38.9       -38.7
+cubic          -48.2                   -59.9       -64.8
+=============  ======================  ==========  =========
 
 Items are held until the item (3G+1)·NUM_ANT places later has entered, which
 makes v(gL + 3G) available. After the last item of a symbol the held items
