@@ -176,8 +176,8 @@ Findings from the Top-Level Tests
 
 The correlator's target run and the top-level tests found the cases below
 after the units had passed their own tests. TR2, TR4, TR5 and TR6 were fixed
-in the specification and the RTL. TR1 was changed in both, and its target is
-still missed. TR3 is open, although its test passes.
+in the specification and the RTL. TR1 and TR7 were changed in both, and their
+targets are still missed. TR3 is open, although its test passes.
 
 .. list-table::
    :header-rows: 1
@@ -261,3 +261,17 @@ still missed. TR3 is open, although its test passes.
      - The offset does not move back in a symbol whose schedule moves back,
        so window starts within a frame stay at least N + L - 1 groups apart.
      - top ``throughput_decoder_stalls``
+   * - TR7
+     - N 256, D 24, backoff 2B, 1024-QAM, noiseless two-path channel
+       (``qam1024_two_path_backoff``). Linear interpolation over spans of G,
+       and of 2G across subcarrier 0, left an estimate error of -27 dB of the
+       peak response next to subcarrier 0 and -39 dB elsewhere
+       (``make study-chest``), and the decisions were not exact.
+     - medium
+     - Cubic Lagrange interpolation from the two nearest grid points on
+       either side in the frame of the timing slope, with one-sided stencils
+       at the band edges and stencils that leave out subcarrier 0. The test
+       still fails, mainly because the common-phase tracker starts the first
+       demodulated frame from a zero rate (known issue).
+     - chest ``cubic_stencils_every_g`` and ``pure_delay_interpolation``,
+       top ``qam1024_two_path_backoff``

@@ -44,20 +44,42 @@ reported by ``make test`` without failing it.
        skipped frames at every N with K = 1. With K = 2 and more exactly one
        frame is skipped. Demodulating the next frame would need its preamble
        windowed from the acquisition timing alone.
-   * - Noiseless runs whose channel the float chain does not decode exactly
+   * - Noiseless 1024-QAM runs not decoded exactly after lock
        (``top/qam1024_two_path_backoff``, ``top/drift_converged_from_lock``
        at N 256, ``top/throughput_decoder_stalls`` at N 4,096)
-     - Linear interpolation between grid points D/3 apart cannot follow these
-       channels closely enough for 1024-QAM, so the float chain on the same
-       windows is not exact either. At N 256 and D 24 with backoff 2B it
-       misses 231 of 23,920 decisions and the design 221 (small build), at
-       N 4,096 3 and 5 of 127,580, and the combined EVM against the float
-       chain is -52.1 dB. The drift run at N 256 gives 41 and 42 of 45,780, the
-       throughput run at N 4,096 216 and 308 of 191,360 with 9 soft bits at
-       zero. Each of these tests expects exact decisions on a noiseless
-       channel and fails. The other noiseless runs on such a channel
-       (``chain_one_antenna_noiseless``, 440 float errors of 48,816) are held
-       to the float chain's count plus 0.5 %.
+     - Frequency interpolation is cubic, and the float chain on the same
+       windows is still not exact, for two causes outside the interpolation.
+       In the first demodulated frame the common phase of the windows keeps
+       turning from symbol to symbol, because the input stage is still
+       removing part of the acquisition's CFO error. The common-phase tracker
+       starts that frame from a zero rate, so the grid values of the other
+       stagger phases lag behind the pilots of the symbol, and the next frame
+       is exact. At N 4,096 the wrong decisions lie at subcarriers ±1, which
+       the DC removal (``reg_dc_shift`` 14) turns against the neighbouring
+       grid points. The table gives the wrong decisions of the float chain
+       and of the design (``make test-top``).
+
+       =============================  ======  ============  ============
+       Test                           N       Small         Large
+       =============================  ======  ============  ============
+       qam1024_two_path_backoff       256     179 / 187     11 / 11
+       qam1024_two_path_backoff       4,096                 3 / 4
+       drift_converged_from_lock      256     55 / 53       57 / 56
+       throughput_decoder_stalls      4,096                 278 / 372
+       =============================  ======  ============  ============
+
+       The qam1024 runs have 23,920 decisions at N 256 and 127,580 at
+       N 4,096, the drift run 45,780 and the throughput run 191,360. The
+       combined EVM against the float chain is -51.4 dB (small) and -52.7
+       and -47.2 dB (large). With linear interpolation the drift run gave
+       41 and 42 on the small build and the throughput run 216 and 308. The
+       cubic weights can enlarge the lag of stale grid values next to fresh
+       pilots by up to an eighth in an inner span, which may explain the
+       rise, but that was not isolated. Each of these tests expects exact
+       decisions on a noiseless channel and fails. The other noiseless runs
+       on such a channel (``chain_one_antenna_noiseless``, 102 float errors
+       of 48,816 on both builds, 440 with linear interpolation) are held to
+       the float chain's count plus 0.5 %.
    * - Slope-rate seed not used at the top level
        (``top/drift_converged_from_lock`` at N 4,096)
      - The channel estimator measures the slope rate from a tracking-only
@@ -66,7 +88,7 @@ reported by ``make test`` without failing it.
        window the lock frame's data symbols yet. A version that did so raised
        report and window-count mismatches in the top-level checks and an EVM
        failure at N 4,096 that were not resolved, so it was not taken. From
-       the first demodulated symbol at N 4,096, K 2 and 5 ppm, 5,868 of
+       the first demodulated symbol at N 4,096, K 2 and 5 ppm, 5,904 of
        183,060 decisions are wrong.
    * - Delay spread below D_ref at high SNR (``top/delay_spread_high_snr``)
      - At 30 dB with equal paths at 0 and 87 (D_ref 88), 3 of 27 reports give
@@ -131,10 +153,16 @@ reported by ``make test`` without failing it.
        change of N, L or B, where the channel estimator restarts from the
        preamble.
    * - Channel estimate next to subcarrier 0 on dispersive channels
-     - Interpolation removes only the mean-delay slope. The items within G of
-       subcarrier 0 are interpolated over 2G, so the curvature that a
-       strongly dispersive channel keeps costs about four times the error of
-       other spans there.
+       (``chest/cubic_stencils_every_g`` on the large build)
+     - Interpolation removes only the mean-delay slope. The stencils of the
+       items within G of subcarrier 0 reach across the missing value at 0,
+       and their error bound is about seven times that of an inner span. With
+       the noiseless 3-sample echo of the test at D 24 the worst estimate
+       there is -44.2 dB of \|H\| on the small build and -39.97 dB on the
+       large (antenna 1 in a fade at k = 1), against the test's limit of
+       -40 dB and -49.1 to -51.4 dB elsewhere (``make test-chest``). Four
+       taps cannot do better there, because any 4-point rule exact for
+       cubics over those grid points is this one.
    * - Cold-start convergence under clock drift
      - The channel estimator seeds the slope rate from a tracking-only symbol
        of the lock frame (``make test-chest``, ``drift_seed_from_lock``). When
