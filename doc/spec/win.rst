@@ -63,6 +63,8 @@ ISSUE_LEAD        72     descriptor issued this far before the prefix start
 APP_LEAD          80     application point before the preamble prefix start
 FIRST_MARGIN      8      a first region is strobed at least this far before
                          its start group plus N
+TRAIN_MARGIN      4      a tracking-only window starts at least this far
+                         after the time base at its issue
 widening          N/16   first region widening on each side (N >> ACQ_ERR_SHIFT)
 ================  =====  ===================================================
 
@@ -280,7 +282,8 @@ Demodulation
 The decision is taken per frame at the issue of its preamble. A frame is
 demodulated when the step has been taken by then, the step of the preamble
 itself included. Every symbol of a demodulated frame is windowed, and no
-symbol of another frame is. Demodulation therefore starts at a preamble.
+symbol of another frame is, except the tracking-only symbols below.
+Demodulation therefore starts at a preamble.
 
 Window control pulses ``win_frame_start`` with ``win_frame_demod`` at the
 issue of each preamble. A frame whose preamble the schedule skipped (the lock
@@ -289,6 +292,23 @@ with ``win_frame_demod`` low when the schedule enters it. The sequencer
 counts every frame reported without demodulation as skipped. With K of 2 or
 more, only the lock frame is skipped. With K = 1 the first estimate arrives
 after the next preamble is issued, so two frames are skipped.
+
+Tracking-Only Symbols
+---------------------
+
+Every data symbol of the lock frame is windowed when its window start lies at
+least TRAIN_MARGIN groups after the time base at its issue. The channel
+estimator uses these windows to measure the rate of the timing slope between
+them and the first demodulated preamble, and emits nothing for them. The
+descriptor carries ``FLAG_TRAIN``, the move field is formed as for any other
+symbol, and the window is forwarded like any other, so it adds no FFT stall.
+The report half carries ``FLAG_TRAIN`` and ``win_rpt_demod`` low, and the lock
+frame still counts as the skipped frame.
+
+Note that the symbol after the last tracking-only window usually takes the
+lock step. A step back of more than L - 1 samples brings its window start
+closer than N + L - 1 groups to that window, below the FFT's spacing rule at
+N 256, and a step back of more than L makes the two windows overlap.
 
 FFT Forwarding
 --------------
@@ -333,7 +353,7 @@ win_rpt_desc      the issued descriptor, with FLAG_NOISI when the symbol's own
                   estimate has no ISI-free region, or FLAG_ABORT (see below)
 win_rpt_timing    w, the window start relative to the scheduled prefix start
 win_rpt_spread    d, or L when the estimate has no ISI-free region
-win_rpt_demod     the symbol was windowed
+win_rpt_demod     the symbol was windowed for demodulation (low for FLAG_TRAIN)
 ================  ================================================================
 
 A report follows its estimate by nine cycles. When ``seq_lock`` falls, every

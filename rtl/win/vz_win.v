@@ -120,6 +120,7 @@ module vz_win #(
   wire [`VZ_DESC_W-1:0] iss_desc;
   wire [OFFSET_W-1:0] iss_w;
   wire                iss_demod;
+  wire                iss_window;
   wire                iss_first;
   wire [1:0]          iss_mv;
   wire [TIME_W-1:0]   iss_wstart;
@@ -172,6 +173,7 @@ module vz_win #(
     .iss_desc        (iss_desc),
     .iss_w           (iss_w),
     .iss_demod       (iss_demod),
+    .iss_window      (iss_window),
     .iss_first       (iss_first),
     .iss_mv          (iss_mv),
     .iss_wstart      (iss_wstart),
@@ -250,7 +252,7 @@ module vz_win #(
     .in_td_q         (in_td_q),
     .in_td_time      (in_td_time),
     .seq_lock        (seq_lock),
-    .ld_valid        (iss_valid & iss_demod),
+    .ld_valid        (iss_valid & iss_window),
     .ld_start        (iss_wstart),
     .ld_len          (iss_len),
     .ld_desc         (iss_desc),

@@ -56,6 +56,7 @@ module vz_win_sched #(
   output reg  [`VZ_DESC_W-1:0]       iss_desc,
   output reg  [`VZ_OFFSET_W-1:0]     iss_w,
   output reg                         iss_demod,
+  output reg                         iss_window,
   output reg                         iss_first,
   output reg  [1:0]                  iss_mv,
   output reg  [`VZ_TIME_W-1:0]       iss_wstart,
@@ -89,6 +90,7 @@ module vz_win_sched #(
   // ===========================================================================
   localparam ISSUE_LEAD   = 72;
   localparam FIRST_MARGIN = 8;
+  localparam TRAIN_MARGIN = 4;
   localparam SYM_W        = 14;
   localparam NLEN_W       = LOG2_NMAX + 1;
   localparam OFS_W        = `VZ_OFFSET_W;
@@ -141,6 +143,7 @@ module vz_win_sched #(
   reg                 frame_demod_q;
   reg                 frame_reshape_q;
   reg                 frame_report_q;
+  reg                 frame_lock_q;
   reg                 apply_seen_q;
   reg                 late_seen_q;
   reg  [1:0]          go_delay_q;
@@ -204,6 +207,7 @@ module vz_win_sched #(
   reg  [OFS_W-1:0]    offset_step_q;
   reg  [OFS_W-1:0]    sched_move_sum_q;
   reg  [OFS_W-1:0]    move_sum_q;
+  reg                 train_q;
 
   // ===========================================================================
   // Frame configuration fields
@@ -263,6 +267,8 @@ module vz_win_sched #(
   wire [OFS_W-1:0] target_minus_offset = target_q - offset_prev_q;
   wire [OFS_W-1:0] l_minus_target      = frame_l_ext - target_raw_q;
 
+  wire [TIME_W-1:0] start_lead = win_start_q - now_q - TRAIN_MARGIN[TIME_W-1:0];
+
   wire                   move_high  = !move_sum_q[OFS_W-1] && (|move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
   wire                   move_low   = move_sum_q[OFS_W-1] && !(&move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
   wire [DESC_MOVE_W-1:0] move_field = move_high ? {1'b0, {(DESC_MOVE_W-1){1'b1}}} :
@@ -283,6 +289,7 @@ module vz_win_sched #(
     desc_now[DESC_FLAG_LSB + FLAG_LATE]       = preamble_now && frame_late_q;
     desc_now[DESC_FLAG_LSB + FLAG_CFG_NEW]    = preamble_now && frame_cfg_new_q;
     desc_now[DESC_FLAG_LSB + FLAG_LOCK_FIRST] = first_rgn_q;
+    desc_now[DESC_FLAG_LSB + FLAG_TRAIN]      = train_q;
   end
 
   assign win_frame_pre = sched_q;
@@ -339,6 +346,7 @@ module vz_win_sched #(
       frame_reshape_q <= 1'b0;
       frame_demod_q   <= 1'b0;
       frame_report_q  <= 1'b0;
+      frame_lock_q    <= 1'b0;
       win_frame_demod <= 1'b0;
       scan_q          <= 1'b0;
       need_first_q    <= 1'b0;
@@ -368,6 +376,7 @@ module vz_win_sched #(
         frame_cfg_new_q <= frame_take && apply_seen_q;
         frame_late_q    <= frame_take && late_seen_q;
         frame_reshape_q <= frame_take && act_reshape;
+        frame_lock_q    <= lock_start;
       end
 
       if (lock_start || frame_take || demod_decide)
@@ -469,12 +478,14 @@ module vz_win_sched #(
       offset_step_q    <= {OFS_W{1'b0}};
       sched_move_sum_q <= {OFS_W{1'b0}};
       move_sum_q       <= {OFS_W{1'b0}};
+      train_q          <= 1'b0;
       epoch_m          <= 5'd1;
       iss_valid        <= 1'b0;
       iss_seq          <= {SEQ_W{1'b0}};
       iss_desc         <= {DESC_W{1'b0}};
       iss_w            <= {OFS_W{1'b0}};
       iss_demod        <= 1'b0;
+      iss_window       <= 1'b0;
       iss_first        <= 1'b0;
       iss_mv           <= 2'b00;
       iss_wstart       <= {TIME_W{1'b0}};
@@ -676,9 +687,12 @@ module vz_win_sched #(
             state_q          <= ST_MOVE_SUM;
           end
 
+          // Data symbols of the lock frame are windowed for the channel
+          // estimator alone, when their window start is still ahead.
           ST_MOVE_SUM: begin
             move_sum_q <= sched_move_sum_q + offset_step_q;
             bnd_time   <= win_start_q + {{(TIME_W-13){1'b0}}, frame_n};
+            train_q    <= frame_lock_q && !preamble_now && !start_lead[TIME_W-1];
             state_q    <= ST_STROBE;
           end
 
@@ -692,6 +706,7 @@ module vz_win_sched #(
             iss_desc      <= desc_now;
             iss_w         <= offset_q;
             iss_demod     <= frame_demod_q;
+            iss_window    <= frame_demod_q || train_q;
             iss_first     <= first_rgn_q;
             iss_mv        <= sched_move_q;
             iss_wstart    <= win_start_q;

@@ -34,6 +34,7 @@ FOUND_LAG = N + L + 8    # report of a preamble after its true prefix start
 LEAD = 400
 T0 = 0xFFFB_0000         # the time base wraps during the run
 FLAG_ABORT = 2
+FLAG_TRAIN = 6
 ST_ISSUE_FIRST = 8       # first issue state of the schedule (rtl/win/vz_win_sched.v)
 
 
@@ -117,8 +118,18 @@ async def finish(dut, st):
     await with_timeout(RisingEdge(dut.done), 4 * 2 * (groups + 400) + 10000, "ns")
     await ClockCycles(dut.clk, 2)
     folder = pathlib.Path.cwd()
-    return {name: read_rows(folder, f"sbcwin_{name}.txt")
-            for name in ("ev", "rgn", "est", "win", "rpt")}
+    rec = {name: read_rows(folder, f"sbcwin_{name}.txt")
+           for name in ("ev", "rgn", "est", "win", "rpt")}
+    # tracking-only windows of the lock frame are not demodulated
+    train = [w for w in rec["win"] if (int(w[8], 16) >> FLAG_TRAIN) & 1]
+    rec["win"] = [w for w in rec["win"] if not (int(w[8], 16) >> FLAG_TRAIN) & 1]
+    rpt_by_seq = {int(r[1]): r for r in rec["rpt"]}
+    for w in train:
+        r = rpt_by_seq.get(int(w[1]))
+        assert r is None or (int(r[6]) == 0 and (int(r[7], 16) >> FLAG_TRAIN) & 1), \
+            f"tracking-only window {w[1]} reported as demodulated"
+    rec["train"] = train
+    return rec
 
 
 def check_estimates(dut, st, rec, avg_of=None):

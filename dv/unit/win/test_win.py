@@ -233,6 +233,32 @@ async def first_window_margin(dut):
 
 
 # =============================================================================
+# Tracking-only windows of the lock frame
+# =============================================================================
+@cocotb.test()
+async def lock_frame_training(dut):
+    """Data symbols of the lock frame whose window start is still ahead at the
+    issue are windowed with FLAG_TRAIN and reported without demodulation; the
+    lock frame is still the one skipped frame."""
+    env = Env(dut, "lock_frame_training")
+    await env.start(BASE, backoff=8, hyst=2, avg=2)
+    syms, ch, _ = await tracked_run(env, BASE, {}, 4, err=+7, avg=2)
+    lock_frame = syms[0].frame
+    train = [s for s in syms if s.train]
+    assert train and all(s.frame == lock_frame and s.idx != 0 for s in train)
+    assert all(s.flags & (1 << wm.FLAG_TRAIN) for s in train)
+    assert len(train) >= BASE.K - 1, f"only {len(train)} tracking-only symbols"
+    windowed = {wm.desc_unpack(w["desc"])["seq"] for w in env.windows}
+    assert {s.seq for s in train} <= windowed, "tracking-only symbol not windowed"
+    reps = {wm.desc_unpack(r["desc"])["seq"]: r for r in env.log_reports()}
+    for s in train:
+        r = reps[s.seq]
+        assert r["demod"] == 0 and wm.desc_unpack(r["desc"])["flags"] & (1 << wm.FLAG_TRAIN)
+    assert len(env.log_events("skip")) == 1, "more than the lock frame skipped"
+    assert not any(s.train for s in syms if s.frame != lock_frame)
+
+
+# =============================================================================
 # No ISI-free region while tracking
 # =============================================================================
 @cocotb.test()

@@ -20,12 +20,13 @@ DESC_FIELDS = [("seq", SEQ_W), ("frame", FRAME_W), ("sym", SYMIDX_W), ("tag", TA
                ("n", NCODE_W), ("l", LCODE_W), ("b", BCODE_W), ("d", DCODE_W),
                ("m", MCODE_W), ("k", KDATA_W), ("move", MOVE_W), ("flags", FLAG_W),
                ("bexp", BEXP_W)]
-FLAG_NOISI, FLAG_FFT_SAT, FLAG_ABORT, FLAG_LATE, FLAG_CFG_NEW, FLAG_LOCK_FIRST = range(6)
+FLAG_NOISI, FLAG_FFT_SAT, FLAG_ABORT, FLAG_LATE, FLAG_CFG_NEW, FLAG_LOCK_FIRST, FLAG_TRAIN = range(7)
 FLAG_LSB = sum(w for name, w in DESC_FIELDS[:11])
 
 ISSUE_LEAD = 72
 APP_LEAD = 80
 FIRST_MARGIN = 8
+TRAIN_MARGIN = 4
 ACQ_ERR_SHIFT = 4
 TIME_MOD = 1 << 32
 
@@ -121,6 +122,11 @@ class Sym:
     move: int
     flags: int
     demod: bool
+    train: bool = False
+
+    @property
+    def windowed(self):
+        return self.demod or self.train
 
     def desc(self):
         c = self.cfg
@@ -178,6 +184,7 @@ class WinModel:
         self.lock_first = True
         self.step = None            # (value, min seq, spread, no-ISI)
         self.report_frame = False
+        self.lock_frame = True
         self.step_done = False
         self.margin = True
         self.slots = {}
@@ -200,6 +207,7 @@ class WinModel:
             self.fchg = (ncfg.n, ncfg.l, ncfg.b) != (c.n, c.l, c.b)
             self.cfg = ncfg
             self.fdemod = False
+            self.lock_frame = False
             # a frame entered while scanning loses its preamble and is
             # reported at once, otherwise at its preamble's issue
             self.report_frame = not self.scan
@@ -211,7 +219,7 @@ class WinModel:
     # -------------------------------------------------------------------------
     # issue of the next tracked symbol
     # -------------------------------------------------------------------------
-    def issue(self):
+    def issue(self, now=None):
         while True:
             c = self.cfg
             widen = c.N >> ACQ_ERR_SHIFT
@@ -284,11 +292,18 @@ class WinModel:
             flags |= 1 << FLAG_CFG_NEW
         if first:
             flags |= 1 << FLAG_LOCK_FIRST
+        # data symbols of the lock frame are windowed for the channel
+        # estimator when their window start is still ahead at the issue
+        wstart = (self.sched + w) % TIME_MOD
+        train = (self.lock_frame and self.idx != 0 and now is not None
+                 and sdiff(wstart, now) >= TRAIN_MARGIN)
+        if train:
+            flags |= 1 << FLAG_TRAIN
         sym = Sym(seq=q, frame=self.fnum, idx=self.idx, tag=self.tag, cfg=c,
                   sched=self.sched, rgn_start=(self.sched - 2 * c.B - ext) % TIME_MOD,
                   rgn_end=(self.sched + c.L + 2 * c.B + ext) % TIME_MOD, first=first,
-                  w=w, wstart=(self.sched + w) % TIME_MOD, move=move, flags=flags,
-                  demod=self.fdemod)
+                  w=w, wstart=wstart, move=move, flags=flags,
+                  demod=self.fdemod, train=train)
         self.syms[q] = sym
         self.mv_hist[q] = smv
         self.w_prev = w

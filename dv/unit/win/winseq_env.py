@@ -349,7 +349,7 @@ class Env:
         delivered = {e["args"][0] for e in self.log_events("est") if e["cycle"] >= lock_ev["cycle"]}
         expected = []
         for n, r in enumerate(regions):
-            sym = model.issue()
+            sym = model.issue(r["now"])
             expected.append(sym)
             d = wm.desc_unpack(r["desc"])
             exp = wm.desc_unpack(sym.desc())
@@ -383,9 +383,10 @@ class Env:
             assert 0 <= sdiff(g, w) <= 4, f"symbol bound at {g}, window end {w}"
 
     def check_windows(self, expected):
-        """Every demodulated symbol has exactly one window, in order, starting
-        at the model's window start with the model's descriptor."""
-        demod = [x for x in expected if x.demod]
+        """Every demodulated or tracking-only symbol has exactly one window, in
+        order, starting at the model's window start with the model's
+        descriptor."""
+        demod = [x for x in expected if x.windowed]
         wins = [w for w in self.windows if wm.desc_unpack(w["desc"])["seq"] in
                 {x.seq for x in expected}]
         by_seq = {wm.desc_unpack(w["desc"])["seq"]: w for w in wins}
@@ -398,5 +399,5 @@ class Env:
             assert w["desc"] == x.desc(), f"window {x.seq} descriptor"
             assert w["i"] == x.wstart & 0xFFFF, \
                 f"window {x.seq} starts at {w['i']:#x}, model {x.wstart & 0xFFFF:#x}"
-        assert not set(by_seq) - {x.seq for x in demod}, "window for a symbol not demodulated"
+        assert not set(by_seq) - {x.seq for x in demod}, "window for a symbol not windowed"
         return len(by_seq)
