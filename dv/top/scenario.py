@@ -234,6 +234,15 @@ def compare_chain(report, windows, delivered, settings, label="", complete=True)
     return expected
 
 
+def is_train(desc):
+    return (desc["flags"] >> HDL["FLAG_TRAIN"]) & 1
+
+
+def demodulated(windows):
+    """Windows without the tracking-only symbols of a lock frame."""
+    return [(d, x) for d, x in windows if not is_train(d)]
+
+
 def frame_offset(windows):
     """DUT frame number of transmitted frame 1 (the first demodulated frame)."""
     return windows[0][0]["frame"] if windows else None
@@ -241,6 +250,7 @@ def frame_offset(windows):
 
 def find_first_frame(stimulus, windows, delivered, bits_of):
     """Transmitted frame of the first window, from the first delivered symbol."""
+    windows = demodulated(windows)
     if not windows or not delivered:
         return 1
     first = windows[0][0]
@@ -270,8 +280,9 @@ def check_against_tx(report, stimulus, windows, delivered, bits_of, label="",
 
     A wrong sign counts as an error. A zero soft bit carries no decision; it
     fails the test where check_zeros is set (by default when no error is
-    allowed).
+    allowed). Tracking-only windows carry no decision and are left out.
     """
+    windows = demodulated(windows)
     if not report.check(bool(windows), f"{label}no window reached the FFT"):
         return
     if first_frame is None:
@@ -331,12 +342,15 @@ def check_against_tx(report, stimulus, windows, delivered, bits_of, label="",
 
 
 def window_offsets(stimulus, windows, base):
-    """Window start minus body start of every window, found by correlation."""
+    """Window start minus body start of every demodulated window.
+
+    Tracking-only windows are placed before the lock step and are left out.
+    """
     row = stimulus.rows[0]
     antenna = stimulus.connected[0]
     tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
     offsets = []
-    for desc, samples in windows:
+    for desc, samples in demodulated(windows):
         sym = tx_by_key.get(((desc["frame"] - base) & 0xFFFF, desc["sym"]))
         if sym is None:
             continue
@@ -426,7 +440,7 @@ def check_reports(report, beats, windows, label="", complete=True):
             missing += 1
             continue
         # a tracking-only window is reported as not demodulated, without SNR
-        train = (desc["flags"] >> HDL["FLAG_TRAIN"]) & 1
+        train = is_train(desc)
         same = (r["demod"] == 1 - train and r["frame"] == desc["frame"] and r["sym"] == desc["sym"]
                 and r["tag"] == desc["tag"] and r["move"] == desc["move"]
                 and (r["n_code"], r["l_code"], r["b_code"], r["d_code"], r["m_code"])

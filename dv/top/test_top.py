@@ -138,7 +138,7 @@ async def check_counts(report, harness, windows, delivered):
     sym_in = await harness.statistic("SYM_IN")
     sym_out = await harness.statistic("SYM_OUT")
     drops = await harness.statistic("OB_DROP")
-    data_in = sum(1 for d, _ in windows if d["sym"])
+    data_in = sum(1 for d, _ in scenario.demodulated(windows) if d["sym"])
     report.check(sym_in == len(windows), f"SYM_IN {sym_in} for {len(windows)} windows")
     report.check(sym_out == len(delivered), f"SYM_OUT {sym_out} for {len(delivered)} symbols out")
     report.check(sym_out == data_in - drops,
@@ -209,7 +209,7 @@ def hold_to_float(report, stimulus, windows, delivered, ant_en, label="", noisel
     if first_frame is None:
         first_frame = scenario.find_first_frame(stimulus, windows, delivered,
                                                 scenario.llr_values)
-    base = windows[0][0]["frame"] - first_frame
+    base = scenario.demodulated(windows)[0][0]["frame"] - first_frame
     weights = {m.seq: m.weights for m in report.model_symbols}
     wrong, total = float_errors(windows, stimulus, base, ant_en, weights)
     report.note(f"{label}float chain on the same windows: {wrong} of {total} decisions wrong")
@@ -415,15 +415,16 @@ async def acquisition_case(dut, cfg, snr, seed, cfo_spacings=0.3, expect_noisi=F
     scenario.compare_chain(report, windows, delivered, settings, label)
     decoded = scenario.check_reports(report, harness.reports(), windows, label)
     await check_counts(report, harness, windows, delivered)
-    if not report.check(bool(windows), f"{label}no window"):
+    demod = scenario.demodulated(windows)
+    if not report.check(bool(demod), f"{label}no window"):
         return report.failures
-    base = windows[0][0]["frame"] - 1
-    report.check(windows[0][0]["sym"] == 0, f"{label}first window is not a preamble")
-    frames = sorted({(d["frame"] - base) & 0xFFFF for d, _ in windows} & {0, 1, 2, 3})
+    base = demod[0][0]["frame"] - 1
+    report.check(demod[0][0]["sym"] == 0, f"{label}first window is not a preamble")
+    frames = sorted({(d["frame"] - base) & 0xFFFF for d, _ in demod} & {0, 1, 2, 3})
     report.check(frames == [1, 2, 3], f"{label}windowed frames {frames}, expected 1 to 3")
     isi_end = max(p.max_delay for p in paths)
     check_windows_in_isi_free(report, stimulus, windows, base, isi_end)
-    check_first_window(report, decoded, windows, cfg, isi_end, label)
+    check_first_window(report, decoded, demod, cfg, isi_end, label)
     await check_noisi(report, harness, decoded, windows, base, expect_noisi, label)
     hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
                   at_most=0.02 if snr >= 20 else None)
@@ -508,7 +509,8 @@ async def acquisition_from_search(dut):
 
 def check_evm(report, stimulus, windows, delivered, ant_en, label=""):
     """Combined-constellation EVM of symbol-mode output against the float chain."""
-    base = windows[0][0]["frame"] - 1 if windows else 0
+    demod = scenario.demodulated(windows)
+    base = demod[0][0]["frame"] - 1 if demod else 0
     # The float chain combines with the estimator's own weights, so the figure
     # measures the arithmetic, not the noise estimates.
     weights = {m.seq: m.weights for m in report.model_symbols}
@@ -648,9 +650,10 @@ async def frame_skip_every_n(dut):
             check_stats(report, stats, frame_skip=1)
             scenario.compare_chain(report, windows, delivered, settings, label)
             scenario.check_reports(report, harness.reports(), windows, label)
-            if windows:
-                base = windows[0][0]["frame"] - 1
-                frames = sorted({(d["frame"] - base) & 0xFFFF for d, _ in windows} & {0, 1, 2, 3})
+            demod = scenario.demodulated(windows)
+            if demod:
+                base = demod[0][0]["frame"] - 1
+                frames = sorted({(d["frame"] - base) & 0xFFFF for d, _ in demod} & {0, 1, 2, 3})
                 report.check(frames == [1, 2, 3], f"{label}windowed frames {frames}, "
                                                   "expected 1 to 3")
             hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
@@ -1050,7 +1053,7 @@ async def reconfiguration_run(dut):
 
     # one tag per frame, a new one at every change
     tags = {}
-    for desc, _ in windows:
+    for desc, _ in scenario.demodulated(windows):
         frame = (desc["frame"] - base) & 0xFFFF
         if frame < frames:
             tags.setdefault(frame, set()).add(desc["tag"])
@@ -1058,7 +1061,7 @@ async def reconfiguration_run(dut):
     ordered = [next(iter(tags[f])) for f in sorted(tags)]
     report.check(all(a != b for a, b in zip(ordered, ordered[1:])),
                  "a configuration change kept the previous tag")
-    data_windows = sum(1 for d, _ in windows if d["sym"])
+    data_windows = sum(1 for d, _ in scenario.demodulated(windows) if d["sym"])
     report.check(len(delivered) == data_windows,
                  f"{len(delivered)} symbols out for {data_windows} data windows")
     want = sum(c.k for c in configs[1:])
@@ -1334,7 +1337,7 @@ async def commit_race(dut):
     base = frame0
     expected_mod = cfg.m_code
     per_frame = {}
-    for desc, _ in windows:
+    for desc, _ in scenario.demodulated(windows):
         per_frame.setdefault((desc["frame"] - base) & 0xFFFF, set()).add(
             (desc["m_code"], desc["tag"]))
     for f in sorted(per_frame):
@@ -1368,9 +1371,9 @@ async def drift_schedule_moves(dut):
     check_stats(report, stats)
     scenario.compare_chain(report, windows, delivered, settings)
     scenario.check_reports(report, harness.reports(), windows)
-    if not report.check(bool(windows), "no window"):
+    if not report.check(bool(scenario.demodulated(windows)), "no window"):
         report.done()
-    base = windows[0][0]["frame"] - 1
+    base = scenario.demodulated(windows)[0][0]["frame"] - 1
     check_windows_in_isi_free(report, stimulus, windows, base, max(p.max_delay for p in paths))
     moves = {d["seq"]: d["move"] for d, _ in windows}
     report.check(any(moves.values()), "no schedule move under sampling drift")
@@ -1607,9 +1610,9 @@ async def delay_spread_at_prefix_end(dut):
 def split_runs(windows):
     """Windows grouped into lock periods.
 
-    Seqs count issued regions and run on across a loss of lock, and the
-    symbols of a lock frame are issued but not windowed, so a lock period ends
-    where consecutive windows are not consecutive seqs.
+    Seqs count issued regions and run on across a loss of lock, and a lock
+    frame's symbols are windowed only as far as they are tracking-only, so a
+    lock period ends where consecutive windows are not consecutive seqs.
     """
     runs = []
     for desc, samples in windows:
@@ -1653,7 +1656,7 @@ async def signal_loss_reacquisition(dut):
         # Symbols windowed after the input stopped carry no signal, so the
         # first period is judged up to the silence only.
         first_run, second_run = runs
-        base = first_run[0][0]["frame"] - 1
+        base = scenario.demodulated(first_run)[0][0]["frame"] - 1
         ends = {(s.frame, s.index): stimulus.lead + s.end for s in stimulus.symbols}
         before = [(d, x) for d, x in first_run
                   if ends.get(((d["frame"] - base) & 0xFFFF, d["sym"]), 0) <= silence // 4]
@@ -1664,7 +1667,8 @@ async def signal_loss_reacquisition(dut):
             run_base = hold_to_float(report, stimulus, run, out, (1 << num_ant) - 1,
                                      first_frame=first_frame, at_most=0.01)
             if run_base is not None:
-                frames_seen.append(sorted({(d["frame"] - run_base) & 0xFFFF for d, _ in run}
+                frames_seen.append(sorted({(d["frame"] - run_base) & 0xFFFF
+                                           for d, _ in scenario.demodulated(run)}
                                           & set(range(frames))))
         report.note(f"demodulated frames per lock period: {frames_seen}")
         if len(frames_seen) == 2:
