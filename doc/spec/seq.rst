@@ -116,7 +116,7 @@ the issue of its preamble, or when its schedule enters a frame whose preamble
 it skips. ``seq_demod`` follows ``win_frame_demod`` at every
 ``win_frame_start`` while tracking and is low otherwise. ``seq_frame_skip``
 pulses for every frame start without demodulation while tracking, so exactly
-one frame is counted after a lock when K is at least 2.
+one frame is counted after a lock.
 
 Application Point
 -----------------

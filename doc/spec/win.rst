@@ -65,6 +65,7 @@ FIRST_MARGIN      8      a first region is strobed at least this far before
                          its start group plus N
 TRAIN_MARGIN      4      a tracking-only window starts at least this far
                          after the time base at its issue
+STEP_MAX          120    largest part of the lock step taken by one symbol
 widening          N/16   first region widening on each side (N >> ACQ_ERR_SHIFT)
 ================  =====  ===================================================
 
@@ -86,8 +87,10 @@ latest group's time base. Skipped symbols are not tracked.
 The correlator correlates a region with start s while the groups from s + N
 on pass its taps, so a first region may be strobed after its start. With the
 preamble reported at the end of its prefix plateau, the first region is
-therefore the first data symbol of the lock frame, and its estimate arrives
-before the preamble of the next frame is issued whenever K is at least 2.
+therefore the first data symbol of the lock frame. With K of 2 or more its
+estimate arrives before the preamble of the next frame is issued. With K = 1
+it arrives after that issue but before the issue of the next data symbol (see
+Demodulation).
 
 Each symbol is issued when the time base reaches S - ISSUE_LEAD, or
 S - ISSUE_LEAD - N/16 for a first region. At the issue the cursor moves by
@@ -158,10 +161,16 @@ S(s+2) - ISSUE_LEAD). A bound assertion checks this. Decisions from the estimate
 from symbol s + 2, whatever the arrival time, so the outcome does not depend on
 the correlator's latency.
 
-**First estimate.** The estimate of a first region moves the schedule in one
-step e. The step is applied to the first symbol (preamble or data) with
-sequence number s + 2 or later, before its issue time is computed. Because
-the schedule moves by the whole of e, the stored spread becomes the ISI end
+**First estimate.** The estimate of a first region moves the schedule by its
+prefix-end error e, the step. The step is applied to the first symbol
+(preamble or data) with sequence number s + 2 or later, before its issue time
+is computed. A step larger than STEP_MAX either way is split: that symbol
+takes STEP_MAX with the sign of e, and each following symbol takes the rest
+in the same way until it is used up. Every part is then carried exactly in a
+move field, which the channel estimator needs for its alignment and for the
+slope-rate seed (at N 4,096 the acquisition timing error can exceed 127
+samples). Each symbol that takes a part counts as taking the step below.
+Because the schedule moves by the whole of e, the stored spread becomes the ISI end
 measured from the stepped schedule, min(L, max(0, i - e)), and the no-ISI
 state takes ``sbc_est_noisi`` of the estimate. A first estimate without an
 ISI-free position therefore steps from the timing maximum, and demodulation
@@ -273,42 +282,63 @@ q plus w(q) - w(q-1), saturated to -128 to +127. It is 0 for the first symbol
 after lock. Within a frame it is at most one sample for the schedule plus one
 for the offset, and never below -1, because the offset does not move back in
 a symbol whose schedule moves back. Window starts within a frame are
-therefore at least N + L - 1 groups apart, as the FFT requires. At a frame with a new N, L or B it carries the whole offset
-change (saturated), and the channel estimator reinitializes from that preamble.
+therefore at least N + L - 1 groups apart, as the FFT requires. The data
+symbol that takes the step after an early preamble is the exception, and it is
+windowed only under the bounds given in Demodulation. At a frame with a new
+N, L or B the field carries the whole offset change (saturated), and the
+channel estimator reinitializes from that preamble.
 
 Demodulation
 ------------
 
 The decision is taken per frame at the issue of its preamble. A frame is
 demodulated when the step has been taken by then, the step of the preamble
-itself included. Every symbol of a demodulated frame is windowed, and no
-symbol of another frame is, except the tracking-only symbols below.
-Demodulation therefore starts at a preamble.
+itself included, or when the preamble is the symbol issued right after the
+first region. In the second case the step is taken by the preamble's first
+data symbol at the latest, because the first estimate arrives at least 12
+cycles before the issue of symbol s + 2. The preamble is then windowed from
+the schedule as the acquisition timing left it, and its data symbols carry the
+step in their move field. This case arises with K = 1, and with larger K when
+the first region is the last data symbol of the lock frame.
+
+Each data symbol of a demodulated frame is checked again at its issue. It is
+windowed when the step has been taken and its move before saturation lies in
+[-(L - 1), 127]. The upper bound keeps the move exact for the channel
+estimator, which rotates the preamble's estimates by it. The lower bound keeps
+the window starts at least N + L - 1 groups apart. A data symbol that fails
+the check is not windowed, and neither is the rest of its frame, so the
+estimator never sees a move that it cannot follow. Only the first data symbol
+after an early preamble can fail it. No symbol of a frame that is not
+demodulated is windowed, except the tracking-only symbols below, so
+demodulation always starts at a preamble.
 
 Window control pulses ``win_frame_start`` with ``win_frame_demod`` at the
 issue of each preamble. A frame whose preamble the schedule skipped (the lock
 frame, and a frame entered before the first region is issued) is reported
 with ``win_frame_demod`` low when the schedule enters it. The sequencer
-counts every frame reported without demodulation as skipped. With K of 2 or
-more, only the lock frame is skipped. With K = 1 the first estimate arrives
-after the next preamble is issued, so two frames are skipped.
+counts every frame reported without demodulation as skipped, so with every K
+only the lock frame is skipped. A frame whose first data symbol fails the
+check above is counted as demodulated.
 
 Tracking-Only Symbols
 ---------------------
 
-Every data symbol of the lock frame is windowed when its window start lies at
-least TRAIN_MARGIN groups after the time base at its issue. The channel
-estimator uses these windows to measure the rate of the timing slope between
-them and the first demodulated preamble, and emits nothing for them. The
-descriptor carries ``FLAG_TRAIN``, the move field is formed as for any other
-symbol, and the window is forwarded like any other, so it adds no FFT stall.
-The report half carries ``FLAG_TRAIN`` and ``win_rpt_demod`` low, and the lock
-frame still counts as the skipped frame.
+A data symbol of the lock frame is windowed for tracking alone when its
+window start lies at least TRAIN_MARGIN groups after the time base at its
+issue, and when it is the first region or L > N/16 + 2B. The symbol after a
+tracking-only window can take the lock step. While the acquisition error
+lies within the first region's widening, the step moves that symbol back by
+less than N/16 + 2B, and the prefix condition then keeps its window at least
+N + 8 groups after the tracking-only one (both sides are multiples of 8).
+The first region itself is never followed by the step.
 
-Note that the symbol after the last tracking-only window usually takes the
-lock step. A step back of more than L - 1 samples brings its window start
-closer than N + L - 1 groups to that window, below the FFT's spacing rule at
-N 256, and a step back of more than L makes the two windows overlap.
+The channel estimator uses these windows to measure the rate of the timing
+slope between them and the first demodulated preamble, and emits nothing for
+them. The descriptor carries ``FLAG_TRAIN``, the move field is formed as for
+any other symbol, and the window is forwarded like any other, so it adds no
+FFT stall. The report half carries ``FLAG_TRAIN`` and ``win_rpt_demod`` low,
+and the lock frame still counts as the skipped frame. ``SYM_IN`` counts
+these windows, ``SYM_OUT`` does not.
 
 FFT Forwarding
 --------------

@@ -42,6 +42,10 @@ module vz_win_sva #(
   input wire              iss_valid,
   input wire [SEQ_W-1:0]  iss_seq,
   input wire              iss_demod,
+  input wire              iss_window,
+  input wire [TIME_W-1:0] iss_wstart,
+  input wire [12:0]       iss_len,
+  input wire              step_done,
   input wire [DESC_W-1:0] iss_desc
 );
 
@@ -56,6 +60,9 @@ module vz_win_sva #(
   reg [TAG_W-1:0]  tag_q [0:3];
   reg              pre_demod_q;
   reg [15:0]       pre_frame_q;
+  reg [TIME_W-1:0] last_wstart_q;
+  reg [12:0]       last_len_q;
+  reg              have_win_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,6 +75,9 @@ module vz_win_sva #(
       pre_demod_q <= 0;
       pre_frame_q <= 0;
       have_rpt_q <= 0;
+      last_wstart_q <= 0;
+      last_len_q <= 0;
+      have_win_q <= 0;
     end else begin
       if (in_td_valid && in_td_slot == 2'd0)
         now_q <= in_td_time;
@@ -82,9 +92,15 @@ module vz_win_sva #(
         pre_demod_q <= iss_demod;
         pre_frame_q <= iss_desc[FRM_LSB +: 16];
       end
+      if (iss_valid && iss_window) begin
+        last_wstart_q <= iss_wstart;
+        last_len_q    <= iss_len;
+        have_win_q    <= 1'b1;
+      end
       if (!seq_lock) begin
         have_rgn_q  <= 1'b0;
         pre_demod_q <= 1'b0;
+        have_win_q  <= 1'b0;
       end
       if (win_rpt_valid) begin
         last_rpt_q <= win_rpt_desc[SEQ_W-1:0];
@@ -101,6 +117,7 @@ module vz_win_sva #(
   wire [TIME_W-1:0] pre_start = win_rgn_sched - win_rgn_start;
   wire [TIME_W-1:0] post_end  = win_rgn_end - win_rgn_sched;
   wire [SEQ_W-1:0]  est_age   = next_seq - sbc_est_seq;
+  wire [TIME_W-1:0] win_gap   = iss_wstart - last_wstart_q;
 
   // Regions are ordered and never overlap. The correlator takes a region up
   // to its start group plus N, but the tap lag switches at the start, so a
@@ -128,6 +145,15 @@ module vz_win_sva #(
   a_demod_from_preamble: assert property (@(posedge clk) disable iff (!rst_n)
     iss_valid && iss_demod && iss_desc[SYM_LSB +: 8] != 8'd0 |->
       pre_demod_q && pre_frame_q == iss_desc[FRM_LSB +: 16]);
+
+  // a data symbol is demodulated only after the lock step
+  a_demod_after_step: assert property (@(posedge clk) disable iff (!rst_n)
+    iss_valid && iss_demod && iss_desc[SYM_LSB +: 8] != 8'd0 |-> step_done);
+
+  // windows never overlap and keep the FFT's shortest spacing of 263 groups
+  a_win_apart: assert property (@(posedge clk) disable iff (!rst_n)
+    iss_valid && iss_window && have_win_q |->
+      !win_gap[TIME_W-1] && win_gap >= {19'd0, last_len_q} && win_gap >= 263);
 
   // no open record overwritten
   a_rec_free: assert property (@(posedge clk) disable iff (!rst_n)
@@ -183,5 +209,9 @@ bind vz_win vz_win_sva #(
   .iss_valid     (iss_valid),
   .iss_seq       (iss_seq),
   .iss_demod     (iss_demod),
+  .iss_window    (iss_window),
+  .iss_wstart    (iss_wstart),
+  .iss_len       (iss_len),
+  .step_done     (u_sched.step_done),
   .iss_desc      (iss_desc)
 );

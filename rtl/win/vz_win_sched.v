@@ -91,6 +91,7 @@ module vz_win_sched #(
   localparam ISSUE_LEAD   = 72;
   localparam FIRST_MARGIN = 8;
   localparam TRAIN_MARGIN = 4;
+  localparam STEP_MAX     = 120;
   localparam SYM_W        = 14;
   localparam NLEN_W       = LOG2_NMAX + 1;
   localparam OFS_W        = `VZ_OFFSET_W;
@@ -144,6 +145,7 @@ module vz_win_sched #(
   reg                 frame_reshape_q;
   reg                 frame_report_q;
   reg                 frame_lock_q;
+  reg                 after_first_q;
   reg                 apply_seen_q;
   reg                 late_seen_q;
   reg  [1:0]          go_delay_q;
@@ -156,6 +158,7 @@ module vz_win_sched #(
   reg  [11:0]         l_plus_2b_q;
   reg  [9:0]          first_lead_q;
   reg  [12:0]         skip_offset_q;
+  reg                 train_room_q;
 
   // issue and skip times
   reg  [TIME_W-1:0]   issue_time_q;
@@ -175,6 +178,10 @@ module vz_win_sched #(
   reg                 step_noisi_q;
   reg                 step_hit_q;
   reg  [OFS_W-1:0]    step_move_q;
+  reg  [OFS_W-1:0]    step_part_q;
+  reg  [OFS_W-1:0]    step_rest_q;
+  reg                 step_last_q;
+  reg                 step_ready_q;
 
   // decisions, one slot per sequence parity
   reg  [1:0]          slot_valid_q;
@@ -253,7 +260,7 @@ module vz_win_sched #(
   wire             epoch_now     = step_hit_q || cfg_epoch || lock_first_q;
   wire [SEQ_W-1:0] step_distance = seq_q - step_min_q;
   wire             first_now     = need_first_q && !preamble_now;
-  wire             step_eligible = step_pend_q && !step_distance[SEQ_W-1];
+  wire             step_eligible = step_pend_q && step_ready_q && !step_distance[SEQ_W-1];
   wire             slot_used     = slot_ok && slot_upd_q[slot_now];
   wire             margin_now    = margin_q && !slot_used;
 
@@ -267,13 +274,20 @@ module vz_win_sched #(
   wire [OFS_W-1:0] target_minus_offset = target_q - offset_prev_q;
   wire [OFS_W-1:0] l_minus_target      = frame_l_ext - target_raw_q;
 
-  wire [TIME_W-1:0] start_lead = win_start_q - now_q - TRAIN_MARGIN[TIME_W-1:0];
+  wire [TIME_W-1:0] start_lead  = win_start_q - now_q - TRAIN_MARGIN[TIME_W-1:0];
+  wire [OFS_W-1:0]  move_room   = move_sum_q + frame_l_ext - 1'b1;
 
   wire                   move_high  = !move_sum_q[OFS_W-1] && (|move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
   wire                   move_low   = move_sum_q[OFS_W-1] && !(&move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
   wire [DESC_MOVE_W-1:0] move_field = move_high ? {1'b0, {(DESC_MOVE_W-1){1'b1}}} :
                                       move_low  ? {1'b1, {(DESC_MOVE_W-1){1'b0}}} :
                                       move_sum_q[DESC_MOVE_W-1:0];
+
+  // A data symbol is windowed only after the lock step and with a move that
+  // the channel estimator can follow and that keeps the FFT spacing.
+  wire data_window = (step_done || step_hit_q) && !move_high && !move_low &&
+                     !move_room[OFS_W-1];
+  wire demod_now   = frame_demod_q && (preamble_now || data_window);
 
   // descriptor of the symbol being issued
   reg [DESC_W-1:0] desc_now;
@@ -329,6 +343,7 @@ module vz_win_sched #(
   wire at_strobe     = in_run && (state_q == ST_STROBE);
   wire at_epoch_m    = in_run && (state_q == ST_EPOCH_M);
   wire strobe_report = at_strobe && preamble_now && frame_report_q;
+  wire demod_refuse  = at_strobe && frame_demod_q && !demod_now;
   wire first_clear   = at_decide && first_now;
   wire demod_decide  = at_decide && preamble_now;
   wire done_set      = at_decide && step_hit_q;
@@ -347,6 +362,7 @@ module vz_win_sched #(
       frame_demod_q   <= 1'b0;
       frame_report_q  <= 1'b0;
       frame_lock_q    <= 1'b0;
+      after_first_q   <= 1'b0;
       win_frame_demod <= 1'b0;
       scan_q          <= 1'b0;
       need_first_q    <= 1'b0;
@@ -363,7 +379,7 @@ module vz_win_sched #(
       // comparison rather than in the issue pipeline.
       if (lock_start || step_take || at_advance || at_move)
         sched_q <= lock_start ? found_pre_q :
-                   step_take  ? sched_q + {{(TIME_W-OFS_W){step_val_q[OFS_W-1]}}, step_val_q} :
+                   step_take  ? sched_q + {{(TIME_W-OFS_W){step_part_q[OFS_W-1]}}, step_part_q} :
                    at_advance ? sched_q + {{(TIME_W-SYM_W){1'b0}}, sym_len_q} :
                                 sched_q + {{(TIME_W-2){sched_move_q[1]}}, sched_move_q};
 
@@ -379,8 +395,13 @@ module vz_win_sched #(
         frame_lock_q    <= lock_start;
       end
 
-      if (lock_start || frame_take || demod_decide)
-        frame_demod_q <= demod_decide && (step_done || step_hit_q);
+      // The preamble right after the first region is windowed from the
+      // acquisition timing, because the step arrives before its data symbols.
+      if (lock_start || frame_take || demod_decide || demod_refuse)
+        frame_demod_q <= demod_decide && (step_done || step_hit_q || after_first_q);
+
+      if (unlock || lock_start || at_strobe)
+        after_first_q <= at_strobe && first_rgn_q;
 
       if (lock_start || frame_take || strobe_report)
         frame_report_q <= frame_take && !scan_q;
@@ -405,7 +426,7 @@ module vz_win_sched #(
         step_done <= done_set;
 
       if (lock_start || step_take || at_strobe)
-        step_move_q <= step_take ? step_val_q : {OFS_W{1'b0}};
+        step_move_q <= step_take ? step_part_q : {OFS_W{1'b0}};
 
       // The lock step overrides a decision for the same symbol.
       if (lock_start || spread_take) begin
@@ -420,6 +441,33 @@ module vz_win_sched #(
 
       if (epoch_decide || epoch_strobe)
         epoch_seq <= epoch_decide ? seq_q : iss_seq;
+    end
+  end
+
+  // ===========================================================================
+  // Lock step parts
+  // ===========================================================================
+  // A step beyond STEP_MAX is taken in parts on consecutive symbols, so that
+  // every move field stays exact for the channel estimator. The part is
+  // registered, so a step is not taken in the cycle after step_val_q changed.
+  wire [OFS_W-1:0] step_max_pos  = STEP_MAX[OFS_W-1:0];
+  wire [OFS_W-1:0] step_max_neg  = {OFS_W{1'b0}} - STEP_MAX[OFS_W-1:0];
+  wire [OFS_W-1:0] step_over_pos = step_max_pos - step_val_q;
+  wire [OFS_W-1:0] step_over_neg = step_val_q - step_max_neg;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_part_q  <= {OFS_W{1'b0}};
+      step_rest_q  <= {OFS_W{1'b0}};
+      step_last_q  <= 1'b0;
+      step_ready_q <= 1'b0;
+    end else begin
+      step_part_q  <= step_over_pos[OFS_W-1] ? step_max_pos :
+                      step_over_neg[OFS_W-1] ? step_max_neg : step_val_q;
+      step_rest_q  <= step_over_pos[OFS_W-1] ? step_val_q - step_max_pos :
+                      step_over_neg[OFS_W-1] ? step_val_q - step_max_neg : {OFS_W{1'b0}};
+      step_last_q  <= !step_over_pos[OFS_W-1] && !step_over_neg[OFS_W-1];
+      step_ready_q <= !step_wr && !step_take;
     end
   end
 
@@ -443,6 +491,7 @@ module vz_win_sched #(
       l_plus_2b_q      <= 12'd0;
       first_lead_q     <= 10'd0;
       skip_offset_q    <= 13'd0;
+      train_room_q     <= 1'b0;
       issue_time_q     <= {TIME_W{1'b0}};
       skip_time_q      <= {TIME_W{1'b0}};
       compare_wait_q   <= 2'd0;
@@ -574,6 +623,7 @@ module vz_win_sched #(
             l_plus_2b_q   <= {1'b0, frame_l} + {5'd0, two_b_q};
             first_lead_q  <= {1'b0, widen_q} + ISSUE_LEAD[9:0];
             skip_offset_q <= frame_n - {4'd0, widen_q} - {6'd0, two_b_q} - FIRST_MARGIN[12:0];
+            train_room_q  <= ({2'd0, widen_q} + {4'd0, two_b_q}) < frame_l;
             state_q       <= ST_TIMES;
           end
 
@@ -589,7 +639,9 @@ module vz_win_sched #(
           ST_COMPARE: begin
             if (compare_wait_q == 2'd0) begin
               if (step_eligible) begin
-                step_pend_q <= 1'b0;
+                step_pend_q <= !step_last_q;
+                step_val_q  <= step_rest_q;
+                step_min_q  <= seq_q + 1'b1;
                 state_q     <= ST_TIMES;
               end else if (scan_q && (preamble_now || skip_due_q)) begin
                 state_q <= ST_ADVANCE;
@@ -688,11 +740,14 @@ module vz_win_sched #(
           end
 
           // Data symbols of the lock frame are windowed for the channel
-          // estimator alone, when their window start is still ahead.
+          // estimator alone when their window start is still ahead. Past the
+          // first region the next symbol can take the step, which may move it
+          // back by up to the widening plus 2B, so a longer prefix is needed.
           ST_MOVE_SUM: begin
             move_sum_q <= sched_move_sum_q + offset_step_q;
             bnd_time   <= win_start_q + {{(TIME_W-13){1'b0}}, frame_n};
-            train_q    <= frame_lock_q && !preamble_now && !start_lead[TIME_W-1];
+            train_q    <= frame_lock_q && !preamble_now && !start_lead[TIME_W-1] &&
+                          (first_rgn_q || train_room_q);
             state_q    <= ST_STROBE;
           end
 
@@ -705,8 +760,8 @@ module vz_win_sched #(
             iss_seq       <= seq_q;
             iss_desc      <= desc_now;
             iss_w         <= offset_q;
-            iss_demod     <= frame_demod_q;
-            iss_window    <= frame_demod_q || train_q;
+            iss_demod     <= demod_now;
+            iss_window    <= demod_now || train_q;
             iss_first     <= first_rgn_q;
             iss_mv        <= sched_move_q;
             iss_wstart    <= win_start_q;

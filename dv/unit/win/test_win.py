@@ -238,24 +238,83 @@ async def first_window_margin(dut):
 @cocotb.test()
 async def lock_frame_training(dut):
     """Data symbols of the lock frame whose window start is still ahead at the
-    issue are windowed with FLAG_TRAIN and reported without demodulation; the
-    lock frame is still the one skipped frame."""
-    env = Env(dut, "lock_frame_training")
-    await env.start(BASE, backoff=8, hyst=2, avg=2)
-    syms, ch, _ = await tracked_run(env, BASE, {}, 4, err=+7, avg=2)
-    lock_frame = syms[0].frame
-    train = [s for s in syms if s.train]
-    assert train and all(s.frame == lock_frame and s.idx != 0 for s in train)
-    assert all(s.flags & (1 << wm.FLAG_TRAIN) for s in train)
-    assert len(train) >= BASE.K - 1, f"only {len(train)} tracking-only symbols"
-    windowed = {wm.desc_unpack(w["desc"])["seq"] for w in env.windows}
-    assert {s.seq for s in train} <= windowed, "tracking-only symbol not windowed"
-    reps = {wm.desc_unpack(r["desc"])["seq"]: r for r in env.log_reports()}
-    for s in train:
-        r = reps[s.seq]
-        assert r["demod"] == 0 and wm.desc_unpack(r["desc"])["flags"] & (1 << wm.FLAG_TRAIN)
-    assert len(env.log_events("skip")) == 1, "more than the lock frame skipped"
-    assert not any(s.train for s in syms if s.frame != lock_frame)
+    issue are windowed with FLAG_TRAIN and reported without demodulation. With
+    L 64 every such symbol trains. With L 32 only the first region may, because
+    the step may move the next window back by up to N/16 + 2B, and its window
+    has passed when the preamble is found this late, so none trains."""
+    for cfg, label in ((Cfg(n=0, l=8, b=1, d=1, m=1, k=4), "L64"), (BASE, "L32")):
+        env = Env(dut, f"lock_frame_training_{label}")
+        await env.start(cfg, backoff=8, hyst=2, avg=2)
+        syms, ch, _ = await tracked_run(env, cfg, {}, 4, err=+7, avg=2)
+        lock_frame = syms[0].frame
+        train = [s for s in syms if s.train]
+        if label == "L32":
+            assert not train, f"{label}: tracking-only {train}"
+            continue
+        assert train and all(s.frame == lock_frame and s.idx != 0 for s in train)
+        assert all(s.flags & (1 << wm.FLAG_TRAIN) for s in train)
+        assert len(train) >= cfg.K - 1, f"{label}: only {len(train)} tracking-only symbols"
+        windowed = {wm.desc_unpack(w["desc"])["seq"] for w in env.windows}
+        assert {s.seq for s in train} <= windowed, "tracking-only symbol not windowed"
+        reps = {wm.desc_unpack(r["desc"])["seq"]: r for r in env.log_reports()}
+        for s in train:
+            r = reps[s.seq]
+            assert r["demod"] == 0 and wm.desc_unpack(r["desc"])["flags"] & (1 << wm.FLAG_TRAIN)
+        assert len(env.log_events("skip")) == 1, "more than the lock frame skipped"
+        assert not any(s.train for s in syms if s.frame != lock_frame)
+
+
+# =============================================================================
+# Lock step beyond the move field
+# =============================================================================
+@cocotb.test()
+async def large_lock_step(dut):
+    """N 2,048: a first prefix-end error of 140 samples either way is taken as
+    120 and then 20 on the next symbol, so no move field saturates."""
+    cfg = Cfg(n=3, l=32, b=1, d=1, m=1, k=2)
+    for err in (+140, -140):
+        env = Env(dut, f"large_lock_step_{'late' if err > 0 else 'early'}")
+        await env.start(cfg, backoff=8, hyst=2, avg=2)
+        syms, ch, _ = await tracked_run(env, cfg, {}, 3, err=err, avg=2)
+        big = [s for s in syms if abs(s.move) > 2]
+        assert len(big) == 2 and big[1].seq == big[0].seq + 1, f"step parts {big}"
+        assert abs(big[0].move) in range(118, 123) and abs(big[1].move) in range(18, 23), \
+            f"step parts {[s.move for s in big]}"
+        assert all(-128 < s.move < 127 for s in syms)
+        assert any(s.demod for s in syms)
+
+
+# =============================================================================
+# One data symbol per frame
+# =============================================================================
+@cocotb.test()
+async def single_symbol_frames(dut):
+    """K = 1: the preamble after the first region is windowed before the step
+    and its data symbol takes the step, so only the lock frame is skipped. A
+    step back of more than L - 1 would bring that data symbol too close to
+    the preamble window, so the frame is then not demodulated past its
+    preamble."""
+    short = Cfg(n=0, l=4, b=1, d=1, m=1, k=1)
+    for err, label in ((-9, "early"), (+5, "late"), (+40, "far")):
+        env = Env(dut, f"single_symbol_frames_{label}")
+        await env.start(short, backoff=8, hyst=2, avg=2)
+        syms, ch, _ = await tracked_run(env, short, {}, 6, err=err, avg=2)
+        lock_frame = syms[0].frame
+        assert syms[0].first and syms[0].idx == 1 and syms[0].frame == lock_frame
+        nxt = [s for s in syms if s.frame == (lock_frame + 1) % (1 << 16)]
+        assert [s.idx for s in nxt] == [0, 1], f"{label}: next frame {nxt}"
+        windowed = {wm.desc_unpack(w["desc"])["seq"] for w in env.windows}
+        assert nxt[0].demod and nxt[0].seq in windowed, f"{label}: next preamble not windowed"
+        if label == "far":
+            assert not nxt[1].demod and nxt[1].seq not in windowed, \
+                f"{label}: data symbol windowed after a step of {err} back"
+        else:
+            assert nxt[1].demod and nxt[1].seq in windowed, f"{label}: next data symbol"
+            assert nxt[1].move == sdiff(nxt[1].wstart, nxt[0].wstart) - short.N - short.L
+            assert_isi_free(ch, [s for s in syms if s.seq != nxt[0].seq], 12)
+        assert len(env.log_events("skip")) == 1, f"{label}: more than the lock frame skipped"
+        later = [s for s in syms if sdiff(s.frame, nxt[0].frame, 16) > 0]
+        assert later and all(s.demod for s in later), f"{label}: later frames not demodulated"
 
 
 # =============================================================================
@@ -464,8 +523,11 @@ async def lock_scan_crossing(dut):
     assert syms[0].first and syms[0].idx == 1 and syms[0].frame == lock["args"][0] + 1
     go = env.log_events("go")
     assert go and go[0]["cycle"] - lock["cycle"] < 64, "passed application point not taken at once"
-    assert [s for s in syms if s.demod][0].idx == 0
-    assert_isi_free(ch, syms, 12)
+    # the preamble after the first region is windowed from the acquisition
+    # timing, 9 samples early here, so it is left out of the ISI check
+    early = [s for s in syms if s.demod][0]
+    assert early.idx == 0 and early.seq == syms[0].seq + 1
+    assert_isi_free(ch, [s for s in syms if s.seq != early.seq], 12)
 
 
 # =============================================================================

@@ -27,6 +27,7 @@ ISSUE_LEAD = 72
 APP_LEAD = 80
 FIRST_MARGIN = 8
 TRAIN_MARGIN = 4
+STEP_MAX = 120
 ACQ_ERR_SHIFT = 4
 TIME_MOD = 1 << 32
 
@@ -185,6 +186,7 @@ class WinModel:
         self.step = None            # (value, min seq, spread, no-ISI)
         self.report_frame = False
         self.lock_frame = True
+        self.after_first = False
         self.step_done = False
         self.margin = True
         self.slots = {}
@@ -234,10 +236,14 @@ class WinModel:
         smove_acc = 0
         step_hit = False
         if self.step and sdiff(q, self.step[1], 16) >= 0:
-            smove_acc = self.step[0]
+            # at most STEP_MAX per symbol, so that the move field stays exact
+            value = self.step[0]
+            smove_acc = max(-STEP_MAX, min(STEP_MAX, value))
             self.sched = (self.sched + smove_acc) % TIME_MOD
             spread_step, noisi_step = self.step[2], self.step[3]
             self.step = None
+            if smove_acc != value:
+                self.step = (value - smove_acc, (q + 1) % (1 << SEQ_W), spread_step, noisi_step)
             step_hit = True
         backoff, _, avg = self.regs(q)
         m_eff = min(max(avg, 1), 16)
@@ -254,7 +260,9 @@ class WinModel:
         if step_hit:
             self.spread, self.noisi, self.step_done = spread_step, noisi_step, True
         if self.idx == 0:
-            self.fdemod = self.step_done
+            # the preamble right after the first region is windowed before
+            # the step, which its data symbols take
+            self.fdemod = self.step_done or self.after_first
             if self.report_frame:
                 self.frame_starts.append((self.fnum, self.fdemod, self.sched))
                 self.report_frame = False
@@ -282,7 +290,14 @@ class WinModel:
         else:
             w = self.w_prev + (1 if wt > self.w_prev else -1)
         ext = widen if first else 0
-        move = 0 if self.lock_first else sat(smove_acc + smv + w - self.w_prev, MOVE_W)
+        raw_move = smove_acc + smv + w - self.w_prev
+        move = 0 if self.lock_first else sat(raw_move, MOVE_W)
+        # a data symbol is windowed after the step with a move that fits the
+        # field and keeps the window spacing, otherwise its frame stops here
+        if self.fdemod and self.idx != 0:
+            fits = -(1 << (MOVE_W - 1)) <= raw_move < (1 << (MOVE_W - 1))
+            if not (self.step_done and fits and raw_move >= -(c.L - 1)):
+                self.fdemod = False
         flags = 0
         if self.noisi:
             flags |= 1 << FLAG_NOISI
@@ -296,7 +311,8 @@ class WinModel:
         # estimator when their window start is still ahead at the issue
         wstart = (self.sched + w) % TIME_MOD
         train = (self.lock_frame and self.idx != 0 and now is not None
-                 and sdiff(wstart, now) >= TRAIN_MARGIN)
+                 and sdiff(wstart, now) >= TRAIN_MARGIN
+                 and (first or widen + 2 * c.B < c.L))
         if train:
             flags |= 1 << FLAG_TRAIN
         sym = Sym(seq=q, frame=self.fnum, idx=self.idx, tag=self.tag, cfg=c,
@@ -307,6 +323,7 @@ class WinModel:
         self.syms[q] = sym
         self.mv_hist[q] = smv
         self.w_prev = w
+        self.after_first = first
         self.seq = (q + 1) % (1 << SEQ_W)
         self.scan = False
         self.lock_first = False
