@@ -248,8 +248,8 @@ targets are still missed. TR3 is open, although its test passes.
      - A first region may be strobed after its start while its start plus N
        has not reached the correlator taps, so it is the first data symbol of
        the lock frame. The step may land on a preamble, and each frame is
-       decided at its preamble's issue. With K = 1 two frames are still
-       skipped (a known issue).
+       decided at its preamble's issue. With K = 1 two frames were still
+       skipped (TR8).
      - win ``track_basic`` and ``lock_scan_crossing``, top ``evm_n4096``
    * - TR6
      - N 256, L 8, flat channel. With the spread measured from the schedule
@@ -275,3 +275,37 @@ targets are still missed. TR3 is open, although its test passes.
        demodulated frame from a zero rate (known issue).
      - chest ``cubic_stencils_every_g`` and ``pure_delay_interpolation``,
        top ``qam1024_two_path_backoff``
+   * - TR8
+     - N 4,096, L 512, K 2, noiseless (``evm_n4096``, and
+       ``drift_converged_from_lock`` at 5 ppm). The acquisition timing was
+       more than 127 samples early, and the lock step landed on the preamble
+       after a tracking-only window. Its move field saturated at 127, so the
+       channel estimator seeded the slope rate from a wrong move and the
+       combined EVM against the float chain was +4.9 dB.
+     - high
+     - A step beyond 120 samples either way is taken in parts of at most 120
+       on consecutive symbols, so every move field is exact.
+     - win ``large_lock_step``, top ``evm_n4096`` and ``drift_converged_from_lock``
+   * - TR9
+     - K = 1. The first estimate arrives after the next preamble is issued,
+       so that frame was skipped too and two frames were skipped after every
+       lock (``frame_skip_every_n``).
+     - medium
+     - The preamble issued right after the first region is windowed from the
+       acquisition timing and its data symbol takes the step. A data symbol
+       is windowed only after the step and with a move in [-(L - 1), 127],
+       otherwise the rest of its frame is not windowed.
+     - win ``single_symbol_frames`` and ``lock_scan_crossing``, top ``frame_skip_every_n``
+   * - TR10
+     - N 256, L 32, K 4, tracking-only windows on every data symbol of the
+       lock frame whose window is still ahead. A lock step back of more than
+       L - 1 on the symbol after such a window brings the two window starts
+       closer than N + L - 1 groups, and one of more than L makes them
+       overlap. Found by reasoning on the acquisition bound.
+     - medium
+     - Past the first region a tracking-only window is issued only when
+       L > N/16 + 2B, which covers a step back within the first region's
+       widening plus 2B. The bound
+       checker asserts that windows never overlap and start at least 263
+       groups apart (``a_win_apart``).
+     - win ``lock_frame_training``

@@ -36,14 +36,6 @@ reported by ``make test`` without failing it.
        guard level, its sum with the confirmed position then stays below the
        threshold, and 7 of 81 model estimates give 136 (``make study-sbc``).
        The first position above the threshold gives 128 in all 81.
-   * - Two frames skipped after lock with K = 1 (``top/frame_skip_every_n``)
-     - The first region is the only data symbol of the lock frame, and its
-       estimate arrives about 2B + N/16 groups after the next preamble's
-       prefix start, after that preamble has been issued. The next frame is
-       therefore not demodulated either, and the test fails on its count of
-       skipped frames at every N with K = 1. With K = 2 and more exactly one
-       frame is skipped. Demodulating the next frame would need its preamble
-       windowed from the acquisition timing alone.
    * - Noiseless 1024-QAM runs not decoded exactly after lock
        (``top/qam1024_two_path_backoff``, ``top/drift_converged_from_lock``
        at N 256, ``top/throughput_decoder_stalls`` at N 4,096)
@@ -80,16 +72,22 @@ reported by ``make test`` without failing it.
        on such a channel (``chain_one_antenna_noiseless``, 102 float errors
        of 48,816 on both builds, 440 with linear interpolation) are held to
        the float chain's count plus 0.5 %.
-   * - Slope-rate seed not used at the top level
-       (``top/drift_converged_from_lock`` at N 4,096)
-     - The channel estimator measures the slope rate from a tracking-only
-       symbol of the lock frame (``make test-chest``, ``drift_seed_from_lock``,
-       all 1024-QAM decisions right at 5 ppm), but window control does not
-       window the lock frame's data symbols yet. A version that did so raised
-       report and window-count mismatches in the top-level checks and an EVM
-       failure at N 4,096 that were not resolved, so it was not taken. From
-       the first demodulated symbol at N 4,096, K 2 and 5 ppm, 5,904 of
-       183,060 decisions are wrong.
+   * - Drift from lock at N 4,096 (``top/drift_converged_from_lock``)
+     - In this test the lock frame's second data symbol is windowed for
+       tracking, and the channel estimator seeds its slope rate from it (25,392 against about
+       24,160 for 5 ppm, in units of 2^-32 turn per subcarrier). From the
+       first demodulated symbol at N 4,096, K 2 and 5 ppm, 1,531 of 183,060
+       decisions are wrong and 18 soft bits are zero on the large build
+       (``make test-top``), against 5,829 for the float chain and 5,868 for
+       the design without the seed. The errors fall from 192 and 1,106 in the
+       first frame to 6 and 26 in the third. The chain model, run on the
+       windows that test captured, gives 1,541 to 1,579 errors with the seed
+       set to 23,000, 24,160 or 26,500, and 5,910 without the seed, so the
+       remaining errors do not come from the slope rate. At the end of the
+       frames the NCO increment is 2,378 (about 0.016 rad per symbol) on this
+       channel without carrier offset. The common phase then moves by about
+       0.013 rad per symbol, and the common-phase rate, which is not seeded,
+       has reached only three quarters of that after eight symbols.
    * - Delay spread below D_ref at high SNR (``top/delay_spread_high_snr``)
      - At 30 dB with equal paths at 0 and 87 (D_ref 88), 3 of 27 reports give
        80 on both builds. The spread is the ISI end measured from the
@@ -113,9 +111,10 @@ reported by ``make test`` without failing it.
        pulls the schedule back. The largest error measured at the default
        threshold is 12 samples with B 16 (N 1,024, L 256, 20 dB).
    * - Preamble issued late after a large early lock step
-     - When the lock step lands on a preamble and moves it more than about
-       ISSUE_LEAD - 2B groups earlier, the preamble is issued at its
-       application point, after its region start. The correlator still takes
+     - When the lock step (or its first part of at most STEP_MAX, 120) lands
+       on a preamble and moves it more than about ISSUE_LEAD - 2B groups
+       earlier, the preamble is issued at its application point, after its
+       region start. The correlator still takes
        the region, but a change of N at that preamble would switch its tap
        lag late (assertion ``a_rgn_ahead_new_n``). A step above
        ISSUE_LEAD + L - backoff also loads the window after its start. With
@@ -149,9 +148,29 @@ reported by ``make test`` without failing it.
      - ``make pnr`` takes the small build unit by unit. The large build is
        synthesized and timed whole (``make synth``) but not laid out.
    * - Move field saturates at ±127 samples
-     - A larger offset change happens only at lock (not demodulated) and at a
-       change of N, L or B, where the channel estimator restarts from the
-       preamble.
+     - A larger offset change happens only at a change of N, L or B, where
+       the channel estimator restarts from the preamble. The lock step is
+       taken in parts of at most 120, and a larger offset change of the
+       symbol taking a part would still saturate. No such case was seen.
+   * - Preamble after the first region windowed from the acquisition timing
+     - When the first region is the last data symbol of the lock frame (every
+       lock with K = 1), the next preamble is issued before the first
+       estimate and is windowed from the acquisition timing with the
+       first-window margin. Its window lies in the ISI region when that
+       timing is early by more than the margin left to the ISI end, and past
+       the prefix end when it is late by more than backoff + B/2, so the
+       frame's channel estimate then starts from a preamble with ISI. The
+       top-level tests that lock with K = 1 use flat channels
+       (``frame_skip_every_n``). In the unit test ``lock_scan_crossing`` the
+       window of that preamble starts 7 samples into a 12-sample ISI region.
+   * - Frame counted as demodulated without its data symbols
+     - A data symbol after such a preamble is windowed only when the lock
+       step has been taken and its move lies in [-(L - 1), 127]. Otherwise
+       the rest of the frame is not windowed, but the frame was reported as
+       demodulated at its preamble and is not counted in ``FRAME_SKIP``.
+       The case needs a step back of L or more or a step above 120 with an
+       offset change, and it is tested only at unit level
+       (``single_symbol_frames``).
    * - Channel estimate next to subcarrier 0 on dispersive channels
        (``chest/cubic_stencils_every_g`` on the large build)
      - Interpolation removes only the mean-delay slope. The stencils of the
@@ -169,7 +188,10 @@ reported by ``make test`` without failing it.
        no such symbol reaches it, or its distance to the next preamble is 3
        or more than 4 symbols, the second-order trackers start from a zero
        rate and take about 13 symbols to settle, with band-edge EVM at
-       N 4,096 near -20 dB meanwhile. The common-phase rate is never seeded.
+       N 4,096 near -20 dB meanwhile. Window control issues no tracking-only
+       window past the first region when L is at most N/16 + 2B, and the
+       first region's own window has usually passed at its issue, so such
+       prefixes are seldom seeded. The common-phase rate is never seeded.
    * - Output buffer does not repair a symbol without EOS
      - A symbol whose end never arrives is flagged by an assertion only. The
        units in front of the buffer always close a symbol.
