@@ -164,11 +164,11 @@ reported by ``make test`` without failing it.
        (``frame_skip_every_n``). In the unit test ``lock_scan_crossing`` the
        window of that preamble starts 7 samples into a 12-sample ISI region.
    * - Frame counted as demodulated without its data symbols
-     - A data symbol after such a preamble is windowed only when the lock
-       step has been taken and its move lies in [-(L - 1), 127]. Otherwise
-       the rest of the frame is not windowed, but the frame was reported as
-       demodulated at its preamble and is not counted in ``FRAME_SKIP``.
-       The case needs a step back of L or more or a step above 120 with an
+     - A data symbol that takes the lock step or a part of it is windowed
+       only when its move lies in [-(L - 1), 127]. Otherwise the rest of the
+       frame is not windowed, but the frame was reported as demodulated at
+       its preamble and is not counted in ``FRAME_SKIP``. The case needs a
+       step or step part back of L or more, or a part of 120 with a large
        offset change, and it is tested only at unit level
        (``single_symbol_frames``).
    * - Channel estimate next to subcarrier 0 on dispersive channels

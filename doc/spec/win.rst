@@ -170,9 +170,9 @@ in the same way until it is used up. Every part is then carried exactly in a
 move field, which the channel estimator needs for its alignment and for the
 slope-rate seed (at N 4,096 the acquisition timing error can exceed 127
 samples). Each symbol that takes a part counts as taking the step below.
-Because the schedule moves by the whole of e, the stored spread becomes the ISI end
-measured from the stepped schedule, min(L, max(0, i - e)), and the no-ISI
-state takes ``sbc_est_noisi`` of the estimate. A first estimate without an
+Because the schedule moves by the whole of e, the stored spread becomes the
+ISI end measured from the stepped schedule, min(L, max(0, i - e)), and the
+no-ISI state takes ``sbc_est_noisi`` of the estimate. A first estimate without an
 ISI-free position therefore steps from the timing maximum, and demodulation
 starts all the same. The report of the first region carries d as for any
 other estimate.
@@ -282,8 +282,8 @@ q plus w(q) - w(q-1), saturated to -128 to +127. It is 0 for the first symbol
 after lock. Within a frame it is at most one sample for the schedule plus one
 for the offset, and never below -1, because the offset does not move back in
 a symbol whose schedule moves back. Window starts within a frame are
-therefore at least N + L - 1 groups apart, as the FFT requires. The data
-symbol that takes the step after an early preamble is the exception, and it is
+therefore at least N + L - 1 groups apart, as the FFT requires. A data
+symbol that takes the step or a part of it is the exception, and it is
 windowed only under the bounds given in Demodulation. At a frame with a new
 N, L or B the field carries the whole offset change (saturated), and the
 channel estimator reinitializes from that preamble.
@@ -307,8 +307,8 @@ windowed when the step has been taken and its move before saturation lies in
 estimator, which rotates the preamble's estimates by it. The lower bound keeps
 the window starts at least N + L - 1 groups apart. A data symbol that fails
 the check is not windowed, and neither is the rest of its frame, so the
-estimator never sees a move that it cannot follow. Only the first data symbol
-after an early preamble can fail it. No symbol of a frame that is not
+estimator never sees a move that it cannot follow. Only a data symbol that
+takes the step or a part of it can fail the check. No symbol of a frame that is not
 demodulated is windowed, except the tracking-only symbols below, so
 demodulation always starts at a preamble.
 
