@@ -96,12 +96,21 @@ reported by ``make test`` without failing it.
        end still passes, the prefix end is found on time and the lateness is
        not added back.
    * - Acquisition at every N in the long selection (``make test-top-long``)
-     - ``acquisition_from_search`` in its long form passes 15 of 24 cases on
-       the small build and 20 of 30 on the large. Every failing case has
-       windows that start 9 to 140 samples before the prefix start, in
-       tracking after the first frames (every case of N 256, L 64 and
-       N 512, L 128, and single cases at L 8 and at 15 dB). The cause has not
-       been found. The short form in ``make test`` passes on both builds.
+     - ``acquisition_from_search`` in its long form passes 13 of 24 cases on
+       the small build. Nine failing cases have windows that start 8 to 140
+       samples before the prefix start, in tracking after the first frames
+       (every case of N 256, L 64 and N 512, L 128, and N 256 and N 512 at
+       L 8 and 15 dB, N 1,024 at L 8 and 30 dB). The cause has not been found.
+       The other two, N 1,024, L 256 and N 2,048, L 512 at 5 dB, miss the
+       float chain's decision count plus 0.5 % (8,690 against 8,166 and
+       7,575 against 7,264 of 54,912). Both passed in the count before
+       tracking-only windows were issued. At these prefixes such windows
+       seed the slope rate from a single symbol, and at 5 dB the seeds were
+       -679,016 and 188,648 (0.16 and 0.09 sample per symbol, on channels
+       without drift). The chain model on the windows of these cases, with
+       the seed set to 0, gives 8,005 and 7,146 errors, within the limits.
+       The large build was last run before that change (20 of 30). The short form in ``make test`` passes on both
+       builds.
    * - First windows after lock past the prefix end on a very late first
        estimate
      - From lock to the first tracking decision the window is held up to
