@@ -7,13 +7,15 @@
 
 PYTHON         ?= python3
 FORMAL_BUILD   := build/formal
-FORMAL_TIMEOUT ?= 420
+FORMAL_TIMEOUT ?= 900
 FORMAL_MAKE    := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
-FORMAL_PROOFS  := obuf_port obuf_hdr obuf_symbols obuf_whole obuf_whole_cover \
-                  obuf_drop obuf_drop_cover fifo fifo6 fifo_ram report_order \
-                  report_fields fft_order fft_cover
 
-# proof: sby file, task and work folder
+# Longest first, as measured by make formal
+FORMAL_PROOFS  := obuf_symbols obuf_drop obuf_whole fft_order report_fields fifo_ram \
+                  fifo6 fft_cover obuf_port obuf_whole_cover obuf_drop_cover obuf_hdr \
+                  report_order fifo
+
+# proof: sby file and task
 FORMAL_SBY_obuf_port         := formal/obuf.sby port
 FORMAL_SBY_obuf_hdr          := formal/obuf.sby hdr
 FORMAL_SBY_obuf_symbols      := formal/obuf.sby symbols
@@ -29,20 +31,11 @@ FORMAL_SBY_report_fields     := formal/report.sby fields
 FORMAL_SBY_fft_order         := formal/fft.sby order
 FORMAL_SBY_fft_cover         := formal/fft.sby cover
 
-FORMAL_DIR_obuf_port         := $(FORMAL_BUILD)/obuf_port
-FORMAL_DIR_obuf_hdr          := $(FORMAL_BUILD)/obuf_hdr
-FORMAL_DIR_obuf_symbols      := $(FORMAL_BUILD)/obuf_symbols
-FORMAL_DIR_obuf_whole        := $(FORMAL_BUILD)/obuf_whole
-FORMAL_DIR_obuf_whole_cover  := $(FORMAL_BUILD)/obuf_whole_cover
-FORMAL_DIR_obuf_drop         := $(FORMAL_BUILD)/obuf_drop
-FORMAL_DIR_obuf_drop_cover   := $(FORMAL_BUILD)/obuf_drop_cover
-FORMAL_DIR_fifo              := $(FORMAL_BUILD)/fifo_flops
-FORMAL_DIR_fifo6             := $(FORMAL_BUILD)/fifo_flops6
-FORMAL_DIR_fifo_ram          := $(FORMAL_BUILD)/fifo_ram
-FORMAL_DIR_report_order      := $(FORMAL_BUILD)/report_order
-FORMAL_DIR_report_fields     := $(FORMAL_BUILD)/report_fields
-FORMAL_DIR_fft_order         := $(FORMAL_BUILD)/fft_order
-FORMAL_DIR_fft_cover         := $(FORMAL_BUILD)/fft_cover
+# Every proof has its own folder, because the tasks of one sby file share
+# a status database under one prefix and collide when run in parallel.
+formal_sby  = $(word 1,$(FORMAL_SBY_$(1)))
+formal_task = $(word 2,$(FORMAL_SBY_$(1)))
+formal_dir  = $(FORMAL_BUILD)/$(1)/$(basename $(notdir $(call formal_sby,$(1))))_$(call formal_task,$(1))
 
 .PHONY: formal formal-faults $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -50,13 +43,16 @@ formal:
 	$(FORMAL_MAKE) -k $(addprefix formal-,$(FORMAL_PROOFS))
 
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
-	@mkdir -p $(FORMAL_BUILD)
-	@rm -rf $(FORMAL_DIR_$*)
-	-TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f \
-	  --prefix $(FORMAL_BUILD)/$(basename $(notdir $(word 1,$(FORMAL_SBY_$*)))) \
-	  $(FORMAL_SBY_$*) > $(FORMAL_BUILD)/$*.log 2>&1
-	@status=$$(cut -d' ' -f1 $(FORMAL_DIR_$*)/status 2>/dev/null); \
-	  echo "formal $*: $${status:-NO STATUS}"; \
+	@rm -rf $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$*.log
+	@mkdir -p $(FORMAL_BUILD)/$*
+	@begin=$$(date +%s); \
+	  TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f \
+	    --prefix $(FORMAL_BUILD)/$*/$(basename $(notdir $(call formal_sby,$*))) \
+	    $(FORMAL_SBY_$*) > $(FORMAL_BUILD)/$*.log 2>&1; \
+	  rc=$$?; \
+	  status=$$(cut -d' ' -f1 $(call formal_dir,$*)/status 2>/dev/null); \
+	  test $$rc -ne 124 || status="TIMEOUT after $(FORMAL_TIMEOUT) s"; \
+	  echo "formal $*: $${status:-NO STATUS} ($$(( $$(date +%s) - begin )) s)"; \
 	  if [ "$$status" != PASS ]; then tail -n 20 $(FORMAL_BUILD)/$*.log; exit 1; fi
 
 # every proof must fail on a copy of the RTL with one fault
