@@ -26,14 +26,13 @@ coverage: $(addprefix coverage-run-,$(COVERAGE_UNITS))
 define coverage_run
 rm -rf $(COVERAGE_DIR)/$(1)
 mkdir -p $(COVERAGE_DIR)/$(1)
-$(MAKE) -s --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$(1) \
-  --eval 'coverage-list-runs: ; @echo $$(TB_RUNS)' coverage-list-runs \
+$(MAKE) -s --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$(1) list-jobs \
   > $(COVERAGE_DIR)/$(1)/runs.txt
 $(MAKE) -k --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$(1) \
   SIM=verilator COVERAGE=1 SEED=$(SEED) BUILD=$(ROOT)/$(COVERAGE_DIR)/$(1) \
   VERILATOR_EXTRA="$(VERILATOR_EXTRA) --build-jobs $(COVERAGE_JOBS)" \
   > $(COVERAGE_DIR)/$(1)/unit.log 2>&1; echo $$? > $(COVERAGE_DIR)/$(1)/unit.rc
-rm -f $(COVERAGE_DIR)/$(1)/verilator_*/*.gch
+rm -f $(COVERAGE_DIR)/$(1)/*/*.gch
 @grep -h '^$(1): .* passed' $(COVERAGE_DIR)/$(1)/unit.log || tail -n 3 $(COVERAGE_DIR)/$(1)/unit.log
 @for run in $$(cat $(COVERAGE_DIR)/$(1)/runs.txt); do \
   test -s $(COVERAGE_DIR)/$(1)/verilator_$$run/coverage.dat || \
@@ -52,8 +51,7 @@ coverage-run-top-here:
 # make test runs the top-level selection with coverage on (TOP_COVERAGE), so
 # its data are taken from there when every run left them. Otherwise the
 # selection runs here.
-COVERAGE_TOP_RUNS = $(shell $(MAKE) -s --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=top \
-                      --eval 'coverage-list-runs: ; @echo $$(TB_RUNS)' coverage-list-runs)
+COVERAGE_TOP_RUNS = $(shell $(MAKE) -s --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=top list-jobs)
 
 coverage-run-top:
 	@rm -rf $(COVERAGE_DIR)/top

@@ -31,13 +31,17 @@ def main():
     parser.add_argument("--shared-build", default="",
                         help="model folder shared by several runs; --build holds the results")
     parser.add_argument("--filter", default="", help="regular expression of test names")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the model and run no test")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root)
     run_dir = pathlib.Path(args.build)
     build = pathlib.Path(args.shared_build) if args.shared_build else run_dir
-    run_dir.mkdir(parents=True, exist_ok=True)
     build.mkdir(parents=True, exist_ok=True)
+    if args.build_only:
+        run_dir = build
+    run_dir.mkdir(parents=True, exist_ok=True)
     results = run_dir / "results.xml"
     if results.exists():
         results.unlink()
@@ -98,6 +102,9 @@ def main():
             )
             stamp_file.write_text(stamp)
         fcntl.flock(lock, fcntl.LOCK_UN)
+
+    if args.build_only:
+        return 0
 
     runner.test(
         hdl_toplevel=args.top,
