@@ -33,3 +33,11 @@ TB_FILES         := rtl/macros/fakeram7_2048x39.v \
                     dv/unit/chest/tb_chest.sv
 TB_PARAMS_large  := NUM_ANT=4 LOG2_NMAX=12
 TB_PARAMS_small  := NUM_ANT=2 LOG2_NMAX=11
+
+# Parts of a run start in parallel; the drift and slope tests are the longest
+TB_PARTS_large          := drift slope
+TB_PART_large_drift     := clock_drift_second_order
+TB_PART_large_slope     := dc_slope_pure_delay
+TB_PARTS_small          := drift slope
+TB_PART_small_drift     := clock_drift_second_order
+TB_PART_small_slope     := dc_slope_pure_delay

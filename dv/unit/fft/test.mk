@@ -30,3 +30,8 @@ TB_PARAMS_small        := NUM_ANT=2 LOG2_NMAX=11 LONG=0
 TB_PARAMS_large        := NUM_ANT=4 LOG2_NMAX=12 LONG=0
 TB_PARAMS_small_long   := NUM_ANT=2 LOG2_NMAX=11 LONG=1
 TB_PARAMS_large_long   := NUM_ANT=4 LOG2_NMAX=12 LONG=1
+
+# Parts of the large run start in parallel; the two size tests are the longest
+TB_PARTS_large          := tones sequence
+TB_PART_large_tones     := sizes_random_and_tones
+TB_PART_large_sequence  := size_sequence_short_prefix

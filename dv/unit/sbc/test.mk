@@ -26,3 +26,8 @@ TB_FILES         := rtl/common/vz_ram_sp.v \
                     dv/unit/sbc/tb_sbc.sv
 TB_PARAMS_small  := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large  := NUM_ANT=4 LOG2_NMAX=12
+
+# Parts of a run start in parallel; the figures tests are most of the small run
+TB_PARTS_small              := figures realizations
+TB_PART_small_figures       := target_figures(?!_)
+TB_PART_small_realizations  := target_figures_realizations

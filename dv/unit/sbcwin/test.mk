@@ -35,3 +35,7 @@ TB_FILES         := rtl/common/vz_ram_sp.v \
                     dv/unit/sbcwin/tb_sbcwin.sv
 TB_PARAMS_small  := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large  := NUM_ANT=4 LOG2_NMAX=12
+
+# Parts of a run start in parallel; the figures test is most of the small run
+TB_PARTS_small          := figures
+TB_PART_small_figures   := window_and_spread_figures

@@ -20,3 +20,9 @@ TB_FILES         := rtl/common/vz_fifo.v \
                     dv/unit/win/tb_winseq.sv
 TB_PARAMS_small  := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large  := NUM_ANT=4 LOG2_NMAX=12
+
+# Parts of a run start in parallel, each about half of the run
+TB_PARTS_small          := prefix
+TB_PART_small_prefix    := (prefix_|review_a|drift_slips)
+TB_PARTS_large          := prefix
+TB_PART_large_prefix    := (prefix_|review_a|drift_slips)
