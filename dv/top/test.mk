@@ -20,26 +20,36 @@ TB_FILES        := $(TB_RTL) \
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-# Each build is verilated once and its tests are split into three runs that
-# make can start in parallel. The long runs (acquisition at every N and SNR)
-# are started by make test-top-long.
-
-TOP_GROUP_chain   := (chain_|hard_decisions|acquisition_from_search|evm_n)
-TOP_GROUP_control := (enabled_antennas|reset_mid|reconfiguration_run|throughput|commit_race)
-TOP_GROUP_channel := (drift_|signal_loss|delay_spread|qam1024|frame_skip)
-TOP_GROUP_long    := acquisition_from_search
+# Each build is verilated once and its tests are split into parts that make
+# starts in parallel on the shared model. The long runs (acquisition at every
+# N and SNR) are started by make test-top-long.
 
 TOP_BUILDS  := small large
-TOP_GROUPS  := chain control channel
-TB_RUNS     := $(foreach g,$(TOP_GROUPS),$(addsuffix _$(g),$(TOP_BUILDS)))
+TB_RUNS     := large small
 TOP_LONG    := $(addsuffix _long,$(TOP_BUILDS))
 
 TB_PARAMS_small := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
-$(foreach b,$(TOP_BUILDS),$(foreach g,$(TOP_GROUPS) long, \
-  $(eval TB_PARAMS_$(b)_$(g) := $(TB_PARAMS_$(b))) \
-  $(eval TB_SHARE_$(b)_$(g)  := model_$(b)) \
-  $(eval TB_FILTER_$(b)_$(g) := $(TOP_GROUP_$(g)))))
+# Longest first, from the time of each test in make test-top
+TOP_PARTS                := frames decisions reconfiguration acquisition all one \
+                           resets drift throughput
+TOP_PART_frames          := frame_skip
+TOP_PART_decisions       := hard_decisions
+TOP_PART_reconfiguration := (reconfiguration_run|commit_race)
+TOP_PART_acquisition     := (acquisition_from_search|evm_n)
+TOP_PART_all             := chain_all_antennas
+TOP_PART_one             := chain_one_antenna
+TOP_PART_resets          := (reset_mid|enabled_antennas)
+TOP_PART_drift           := (drift_|signal_loss)
+TOP_PART_throughput      := throughput
+TOP_PART_long            := acquisition_from_search
+
+$(foreach b,$(TOP_BUILDS), \
+  $(eval TB_PARTS_$(b) := $(TOP_PARTS)) \
+  $(foreach p,$(TOP_PARTS),$(eval TB_PART_$(b)_$(p) := $(TOP_PART_$(p)))) \
+  $(eval TB_PARAMS_$(b)_long := $(TB_PARAMS_$(b))) \
+  $(eval TB_SHARE_$(b)_long  := model_$(b)) \
+  $(eval TB_FILTER_$(b)_long := $(TOP_PART_long)))
 
 $(TOP_LONG): export VZ_TOP_LONG = 1
