@@ -38,10 +38,13 @@ TOP_SIM ?= verilator
 sim_of   = $(if $(filter top,$(1)),$(TOP_SIM),$(SIM))
 
 # Every unit runs even when one fails; the summary gives the closing count.
-# The top-level selection is the longest run, so it starts first.
+# The units start longest first, as measured by make test.
+TEST_FIRST := top sbcwin chest sbc win acq fft obuf
+TEST_ORDER := $(filter $(UNITS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(UNITS))
+
 test:
 	rm -rf build/test/*/$(SIM)_* build/test/top/$(TOP_SIM)_*
-	$(MAKE) -k --no-print-directory test-top test-model $(addprefix test-,$(filter-out top,$(UNITS))); \
+	$(MAKE) -k --no-print-directory $(addprefix test-,$(TEST_ORDER)) test-model; \
 	  status=$$?; $(PYTHON) dv/bin/summary.py --sim $(SIM) \
 	  $(if $(SIM_FAIL_PATTERN),--fail-pattern '$(SIM_FAIL_PATTERN)') model $(filter-out top,$(UNITS)) \
 	  top@$(TOP_SIM); exit $$status
