@@ -393,8 +393,13 @@ Running
 =======
 
 ``make mutants`` runs the rows of the units in ``MUTANT_UNITS`` (default all
-units of the table) with two simulations at a time, runs the proof of a
-survivor that has one, and fails on any survivor that is neither proved nor
-waived and on any row that does not build. ``make mutants-eqy`` runs the
-proofs alone and fails unless every one passes. The results are written to
-``build/mutants/results.tsv`` and ``build/mutants/proofs.tsv``.
+units of the table) as make jobs, so ``make -j`` sets how many run at a time.
+Each row is copied, simulated and, where it has a proof, proved as separate
+steps of ``dv/mutants/run.py``. A row's proof starts together with its
+simulation because the proofs are the longest jobs, and its result counts
+only when the simulation leaves the mutant alive. The rows of the units with
+the longest tests and the longest proofs start first. The target fails on any
+survivor that is neither proved nor waived and on any row that does not build
+or did not run. ``make mutants-eqy`` runs the proofs alone and fails unless
+every one passes. The results are written to ``build/mutants/results.tsv``
+and ``build/mutants/proofs.tsv``.
