@@ -37,7 +37,8 @@ all: lint test elab
 TOP_SIM ?= verilator
 sim_of   = $(if $(filter top,$(1)),$(TOP_SIM),$(SIM))
 
-# Every unit runs even when one fails; the summary gives the closing count.
+# Every unit runs even when one fails; the summary gives the closing count
+# and fails the target on any failure it finds.
 # The units start longest first, as measured by make test.
 TEST_FIRST := top sbcwin chest sbc win acq fft obuf
 TEST_ORDER := $(filter $(UNITS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(UNITS))
@@ -47,7 +48,7 @@ test:
 	$(MAKE) -k --no-print-directory $(addprefix test-,$(TEST_ORDER)) test-model; \
 	  status=$$?; $(PYTHON) dv/bin/summary.py --sim $(SIM) \
 	  $(if $(SIM_FAIL_PATTERN),--fail-pattern '$(SIM_FAIL_PATTERN)') model $(filter-out top,$(UNITS)) \
-	  top@$(TOP_SIM); exit $$status
+	  top@$(TOP_SIM) || status=1; exit $$status
 
 # Reference model self-tests, judged against the known-failure list like
 # the units. A missing or empty results file still fails.
@@ -101,3 +102,4 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call tool_elab,vz_ofdmrx_$*,rtl/vz_ofdmrx_$*.f,,build/elab/$*.log) || \
 	  { cat build/elab/$*.log; exit 1; }
 	@echo "elab $*: clean"
+
