@@ -103,3 +103,31 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  { cat build/elab/$*.log; exit 1; }
 	@echo "elab $*: clean"
 
+# -----------------------------------------------------------------------------
+# Continuous integration
+# -----------------------------------------------------------------------------
+# .ci/run starts the long steps together, so that they share one job pool.
+# Each step records its own exit status and time, and .ci/run judges them.
+# The coverage report waits for make test, whose top-level runs it reads.
+CI_STEP  := .ci/run step
+CI_MAKE  := $(MAKE) --no-print-directory
+
+.PHONY: ci-steps ci-test ci-mutants ci-coverage ci-coverage-report ci-formal
+
+ci-steps: ci-test ci-mutants ci-coverage ci-formal ci-coverage-report
+
+ci-test:
+	+@$(CI_STEP) test $(CI_MAKE) test
+
+ci-mutants:
+	+@$(CI_STEP) mutants $(CI_MAKE) mutants
+
+ci-coverage:
+	+@$(CI_STEP) coverage $(CI_MAKE) -k $(addprefix coverage-run-,$(filter $(COVERAGE_UNIT_RUNS),$(TEST_ORDER)))
+
+ci-formal:
+	+@$(CI_STEP) formal $(CI_MAKE) formal
+
+ci-coverage-report: ci-test ci-coverage
+	+@$(CI_STEP) coverage-report sh -c \
+	  '$(if $(filter top,$(COVERAGE_UNITS)),$(CI_MAKE) coverage-run-top && )$(CI_MAKE) coverage-report'

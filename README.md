@@ -128,7 +128,7 @@ listed below.
 | `make test-top-long` | acquisition from search at every N of both builds, L 8 and N/4, 5, 15 and 30 dB |
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
-| `make mutants` | the mutant table, each fault applied to a copy and run against its test |
+| `make mutants` | the mutant table, each fault applied to a copy and run against its test (`make -j` runs rows in parallel) |
 | `make coverage` | line and branch coverage under Verilator, cover points of the test plan |
 | `make synth` | full large build synthesized and timed at the slow corner |
 | `make pnr` | the small build unit by unit: synthesis, layout, equivalence and gate-level reset run |
@@ -136,9 +136,68 @@ listed below.
 | `make gate-top` | synthesized small build from unknown state through reset, then the one-frame top-level test |
 
 `make pnr` runs the small build unit by unit from one layout configuration
-(`pnr/config.mk`) and one SDC (`syn/vz_ofdmrx.sdc`). `.ci/run` installs the
-Python packages into `build/venv`, passes that interpreter to every target by
-its path and runs lint, test, elab, coverage, formal and mutants, printing
-the wall time of each step. The commands of the flow's own tools are in
-`tools/`, and `tools/README.rst` lists their versions and which tool runs
-each step.
+(`pnr/config.mk`) and one SDC (`syn/vz_ofdmrx.sdc`). The commands of the
+flow's own tools are in `tools/`, and `tools/README.rst` lists their versions
+and which tool runs each step.
+
+## Continuous integration
+
+`.ci/run` installs the Python packages into `build/venv` and passes that
+interpreter to every target by its path. It runs lint and synthesis
+elaboration one after the other, then starts test, coverage, formal and
+mutants together with `make -j$(nproc) ci-steps`, so that the four steps
+share one job pool. The coverage report starts when make test has finished,
+because it reads the top-level coverage data of that run. Each step writes
+its log, exit status, start and end to `build/ci`. The run prints every log,
+then a table of the steps with their result and times, and fails when any
+step failed or did not start. The proofs get 900 s each and the mutant runs
+and their equivalence proofs 1,800 s each, because they share the cores.
+
+Long runs are cut so that make can spread them over the pool and start the
+longest first:
+
+- A unit run whose test.mk sets `TB_PARTS_<run>` is split into parts by test
+  name, and a last part `<run>_rest` takes every test that no part names.
+  The top-level selection is split into ten parts per build. Under Verilator
+  the parts of a run share one model, built once by its own target.
+- The units start longest first (`TEST_FIRST` in the Makefile), the proofs
+  longest first (`FORMAL_PROOFS`) and each proof in its own folder.
+- Every mutant row is a make job. The three rows with an equivalence proof
+  start it beside their simulation, and the rows of the units with the
+  longest tests start first (`MUTANT_FIRST`).
+
+The table gives the time of each step. The first column is the sequential
+`.ci/run`, which took 2,416 s in all at its last run on eight cores. The
+second was measured with `make -j2` on the shared eight-core machine at a
+load average of 12 to 25 from other jobs, so its times are upper figures.
+
+| Step | Make target | Sequential run | Split, `make -j2`, loaded |
+|---|---|---|---|
+| lint | `make lint` | about 10 s | 11 s |
+| elab | `make elab` | 1 s | 4 s |
+| test | `make test` | 795 to 1,397 s | not timed whole |
+| coverage | `make coverage` | 448 to 491 s | not timed whole |
+| formal | `make formal` | 672 s | 505 s |
+| mutants | `make mutants` | about 22 min | not timed whole |
+
+The longest jobs set the shortest possible run. The next table gives the
+processor time (user and system) of the longest jobs of those runs. It
+varies less with the load than the wall time, but it still grows with it.
+The proof of mutant row 8 reported 325 s in the previous `make mutants` run
+and 581 s here.
+
+| Job | Make target | Processor time |
+|---|---|---|
+| mutant row 8, equivalence proof | `make mutants MUTANT_UNITS=win` | 581 s |
+| `target_figures_realizations` (sbc, small build) | `make test-sbc` | 337 s |
+| top level, large build, model with coverage | `make test-top` | 253 s |
+| `window_and_spread_figures` (sbcwin, small build) | `make test-sbcwin` | 217 s |
+| `obuf_symbols` | `make formal-obuf_symbols` | 164 s |
+| `fft_order` | `make formal-fft_order` | 156 s |
+| `target_figures` (sbc, small build) | `make test-sbc` | 147 s |
+| unit model with coverage (acq, each build) | `make coverage` | 67 to 69 s |
+
+The three mutant rows of the window control (rows 6 to 8, with the proof of
+row 8) took 687 s as `make -j2 mutants MUTANT_UNITS=win` on the loaded
+machine, and the coverage runs of acq 250 s as
+`make -j1 coverage-run-acq COVERAGE_JOBS=1`.
