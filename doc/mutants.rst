@@ -79,6 +79,11 @@ above it have moved by its exact text within 40 lines. File paths
 are relative to ``rtl``, and a killed row names the tests that failed or the
 assertion that stopped the simulator.
 
+Rows 28 to 30 run the small correlator run without its two figure tests
+(``small_rest``), which take most of that run's time. With that selection
+rows 29 and 30 were killed again (``make mutant-simulate-29`` and ``-30``, 242
+and 234 s), and row 28 survived as with the whole run, so its waiver stands.
+
 Rows 1 to 4 were redrawn on the same text after the acquisition and the input
 stage were split into submodules, and rows 1 to 5 were run again
 (``python3 dv/mutants/run.py --units acq,input``). Each was killed by the same
@@ -324,7 +329,7 @@ each proof 30 minutes.
      - sbc/vz_sbc_hist.v:247
      - ``h4_valid <= 1'b0;``
      - ``h4_valid <= 1'b1;``
-     - ``test-sbc TB_RUNS=small``
+     - ``test-sbc TB_RUNS=small_rest``
      - waived (see Survivors)
    * - 29
      - sbc
@@ -332,7 +337,7 @@ each proof 30 minutes.
      - sbc/vz_sbc_rgn.v:269
      - ``wr_ptr <= {QPTR_W{1'b0}};``
      - ``wr_ptr <= {QPTR_W{1'b1}};``
-     - ``test-sbc TB_RUNS=small``
+     - ``test-sbc TB_RUNS=small_rest``
      - killed
    * - 30
      - sbc
@@ -340,7 +345,7 @@ each proof 30 minutes.
      - sbc/vz_sbc_norm.v:40
      - ``assign mag_any = mag_a | mag_b | mag_c | mag_d;``
      - ``assign mag_any = mag_a & mag_b | mag_c | mag_d;``
-     - ``test-sbc TB_RUNS=small``
+     - ``test-sbc TB_RUNS=small_rest``
      - killed
    * - 31
      - report
