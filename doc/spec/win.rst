@@ -229,20 +229,33 @@ Window Placement
 
 Only the prefix end moves the schedule. The window of a symbol starts at
 S + w, where w is the window offset in samples from the scheduled prefix start.
-Its target is the later of L - backoff and the stored spread, limited to 0 to
-L. In the no-ISI state the stored spread comes from the timing maximum, so
-the window starts no earlier than the centre of the best subblock. The backoff
-is ``reg_win_backoff`` sampled at the issue. The window therefore starts at
-the later of (prefix end - backoff) and the ISI end, never past the prefix
-end. At the first issued symbol, at the symbol that takes the step and at the
-preamble of a frame with a new N, L or B, w takes the target at once.
-Otherwise w moves by at most one sample per symbol towards it (see Move Field
-for a symbol whose schedule moves back).
+Its target is the later of the backoff point L - backoff and the guard point g,
+limited to 0 to L. With d the stored spread,
 
-Example: N 1,024, delay spread 128, backoff 32. With L 256 the window offset
-is 224. When L changes to 144 the offset becomes max(112, 128) = 128 at the new
-preamble, so the window starts at the ISI end and not 16 samples inside the
-ISI, and the schedule stays where the prefix end puts it.
+    g = min(d + B/2, floor((d + L)/2))
+
+so the window keeps B/2 from the measured ISI end, or sits in the middle of an
+ISI-free run shorter than B. In the no-ISI state g = d, and because the stored
+spread then comes from the timing maximum, the window starts no earlier than
+the centre of the best subblock. The backoff is ``reg_win_backoff`` sampled at
+the issue. The window therefore starts at the backoff point unless that lies
+closer to the ISI end than the guard, and never past the prefix end. At the
+first issued symbol, at the symbol that takes the step and at the preamble of
+a frame with a new N, L or B, w takes the target at once. Otherwise w moves by
+at most one sample per symbol towards it (see Move Field for a symbol whose
+schedule moves back).
+
+The guard matters when the backoff is about as long as the ISI-free run. With
+L 8, B 8, backoff 8 and a flat channel the backoff point is the prefix start,
+where a schedule one sample early already puts the window into the previous
+symbol. The guard places it at 4, which leaves four samples of timing error on
+either side.
+
+Example: N 1,024, delay spread 128, backoff 32, B 16. With L 256 the window
+offset is 224. When L changes to 144 the offset becomes max(112, min(136, 136))
+= 136 at the new preamble, so the window starts 8 samples after the ISI end and
+not 16 samples inside the ISI, and the schedule stays where the prefix end puts
+it.
 
 A descriptor carrying ``FLAG_NOISI`` was placed in the no-ISI state. Such a
 symbol is windowed and demodulated like any other, and the lock is kept.
@@ -255,9 +268,9 @@ point b = L - backoff is replaced by
 
     b' = min(b, max(b - B/2, d + B/2))
 
-with d the stored spread. The window thus starts up to B/2 deeper in the
-prefix, but no closer than B/2 to the measured ISI end unless the backoff
-point already is. The margin covers the first estimate, whose prefix end
+with d the stored spread, and the target is the later of b' and g. The
+window thus starts up to B/2 deeper in the prefix, but no closer than B/2 to
+the measured ISI end unless the backoff point already is. The margin covers the first estimate, whose prefix end
 comes from a single symbol on the B/2 grid and can be late by more than B/2
 at the default threshold (12 samples with B 16 at N 1,024, L 256 and
 20 dB). The step moves the schedule late by that error, and until the

@@ -279,7 +279,10 @@ class WinModel:
             # up to B/2 deeper, keeping B/2 to the measured ISI end
             half = c.B // 2
             lb = min(max(self.spread + half, lb - half), lb)
-        t1 = lb if lb >= self.spread else self.spread
+        # B/2 from a measured ISI end, or the middle of a shorter ISI-free run
+        guard = (self.spread if self.noisi else
+                 min(self.spread + c.B // 2, (self.spread + c.L) >> 1))
+        t1 = lb if lb >= guard else guard
         wt = 0 if t1 < 0 else min(t1, c.L)
         jump = step_hit or cfg_epoch or self.lock_first
         if jump or wt == self.w_prev:
