@@ -113,6 +113,7 @@ module vz_win_sched #(
   localparam [4:0] ST_MOVE_SUM   = 5'd14;
   localparam [4:0] ST_STROBE     = 5'd15;
   localparam [4:0] ST_EPOCH_M    = 5'd16;
+  localparam [4:0] ST_GUARD      = 5'd17;
 
   // ===========================================================================
   // Time base
@@ -206,6 +207,8 @@ module vz_win_sched #(
   reg  [OFS_W-1:0]    backoff_point_q;
   reg  [OFS_W-1:0]    margin_point_q;
   reg  [OFS_W-1:0]    spread_half_q;
+  reg  [OFS_W-1:0]    spread_mid_q;
+  reg  [OFS_W-1:0]    guard_q;
   reg  [OFS_W-1:0]    target_raw_q;
   reg  [OFS_W-1:0]    target_q;
   reg  [12:0]         rgn_before_q;
@@ -266,7 +269,8 @@ module vz_win_sched #(
 
   wire [OFS_W-1:0] sched_move_ext      = {{(OFS_W-1){sched_move_q[1]}}, sched_move_q[0]};
   wire [OFS_W-1:0] frame_l_ext         = {{(OFS_W-11){1'b0}}, frame_l};
-  wire [OFS_W-1:0] point_minus_spread  = backoff_point_q - spread_q;
+  wire [OFS_W-1:0] point_minus_guard   = backoff_point_q - guard_q;
+  wire [OFS_W-1:0] half_minus_mid      = spread_half_q - spread_mid_q;
   wire [OFS_W-1:0] half_minus_margin   = spread_half_q - margin_point_q;
   wire [OFS_W-1:0] point_minus_half    = backoff_point_q - spread_half_q;
   wire             margin_below        = half_minus_margin[OFS_W-1];
@@ -519,6 +523,8 @@ module vz_win_sched #(
       backoff_point_q  <= {OFS_W{1'b0}};
       margin_point_q   <= {OFS_W{1'b0}};
       spread_half_q    <= {OFS_W{1'b0}};
+      spread_mid_q     <= {OFS_W{1'b0}};
+      guard_q          <= {OFS_W{1'b0}};
       target_raw_q     <= {OFS_W{1'b0}};
       target_q         <= {OFS_W{1'b0}};
       rgn_before_q     <= 13'd0;
@@ -697,14 +703,24 @@ module vz_win_sched #(
             backoff_point_q <= frame_l_ext - {{(OFS_W-10){1'b0}}, backoff_q};
             margin_point_q  <= frame_l_ext - {{(OFS_W-11){1'b0}}, backoff_wide_q};
             spread_half_q   <= spread_q + {{(OFS_W-5){1'b0}}, frame_b[5:1]};
-            state_q         <= ST_TARGET;
+            spread_mid_q    <= {1'b0, spread_q[OFS_W-1:1]} + {1'b0, frame_l_ext[OFS_W-1:1]};
+            state_q         <= ST_GUARD;
           end
 
-          // window offset: later of backoff point and ISI end, within the prefix
+          // The window keeps B/2 from a measured ISI end, or sits in the middle
+          // of an ISI-free run shorter than B. A backoff as long as the prefix
+          // would otherwise put it on the ISI end with no margin for timing.
+          ST_GUARD: begin
+            guard_q <= noisi_q                    ? spread_q      :
+                       half_minus_mid[OFS_W-1]    ? spread_half_q : spread_mid_q;
+            state_q <= ST_TARGET;
+          end
+
+          // window offset: later of backoff point and guard, within the prefix
           ST_TARGET: begin
             target_raw_q <= (margin_use_q && margin_below)  ? margin_point_q :
                             (margin_use_q && !margin_above) ? spread_half_q  :
-                            point_minus_spread[OFS_W-1]     ? spread_q       : backoff_point_q;
+                            point_minus_guard[OFS_W-1]      ? guard_q        : backoff_point_q;
             state_q      <= ST_LIMIT;
           end
 
