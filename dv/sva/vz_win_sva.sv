@@ -46,7 +46,12 @@ module vz_win_sva #(
   input wire [TIME_W-1:0] iss_wstart,
   input wire [12:0]       iss_len,
   input wire              step_done,
-  input wire [DESC_W-1:0] iss_desc
+  input wire [DESC_W-1:0] iss_desc,
+  input wire              tgt_valid,
+  input wire [15:0]       tgt_raw,
+  input wire [15:0]       tgt_guard,
+  input wire [15:0]       tgt_spread,
+  input wire [15:0]       tgt_l
 );
 
   // checker state: latest time base, last region and last report
@@ -175,6 +180,16 @@ module vz_win_sva #(
   a_bound_room: assert property (@(posedge clk) disable iff (!rst_n)
     bnd_push |-> !bnd_full);
 
+  // window target never before the guard, guard between ISI end and prefix end
+  wire [15:0] raw_minus_guard    = tgt_raw - tgt_guard;
+  wire [15:0] guard_minus_spread = tgt_guard - tgt_spread;
+  wire [15:0] l_minus_guard      = tgt_l - tgt_guard;
+  a_target_guard: assert property (@(posedge clk) disable iff (!rst_n)
+    tgt_valid |-> !raw_minus_guard[15]);
+  a_guard_range: assert property (@(posedge clk) disable iff (!rst_n)
+    tgt_valid && !tgt_spread[15] && tgt_spread <= tgt_l |->
+      !guard_minus_spread[15] && !l_minus_guard[15]);
+
 endmodule
 
 bind vz_win vz_win_sva #(
@@ -213,5 +228,10 @@ bind vz_win vz_win_sva #(
   .iss_wstart    (iss_wstart),
   .iss_len       (iss_len),
   .step_done     (u_sched.step_done),
-  .iss_desc      (iss_desc)
+  .iss_desc      (iss_desc),
+  .tgt_valid     (u_sched.state_q == u_sched.ST_LIMIT),
+  .tgt_raw       (u_sched.target_raw_q),
+  .tgt_guard     (u_sched.guard_q),
+  .tgt_spread    (u_sched.spread_q),
+  .tgt_l         (u_sched.frame_l_ext)
 );
