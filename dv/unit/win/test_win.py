@@ -370,7 +370,8 @@ async def prefix_change_keeps_lock(dut):
 @cocotb.test()
 async def review_a_short_prefix(dut):
     """N 1,024, delay spread 128, backoff 32, L 256 to 144: the window moves to
-    the ISI end, never into the ISI, and the offset change is a window move.
+    the middle of the ISI-free run, never into the ISI, and the offset change
+    is a window move.
     The spread is measured from the schedule, which may lie a few samples
     early after the lock step, so the offset is checked against the truth."""
     big = Cfg(n=2, l=32, b=1, d=1, m=1, k=2)
@@ -384,13 +385,30 @@ async def review_a_short_prefix(dut):
     prev = model.syms[c.seq - 1]
     true, _, _, _ = ch.nearest(c.sched)
     # the first-window margin may still be released one sample per symbol
-    assert 256 - 32 - 8 <= prev.w <= 256 - 32 and 128 <= sdiff(c.wstart, true) <= 130, \
+    assert 256 - 32 - 8 <= prev.w <= 256 - 32 and 136 <= sdiff(c.wstart, true) <= 138, \
         (prev.w, c.w)
     assert c.move == c.w - prev.w, "offset change not carried in the move field"
     for s in syms:
         if s.seq > c.seq:
             true, _, _, _ = ch.nearest(s.sched)
-            assert 128 <= sdiff(s.wstart, true) <= 130, f"window {s.seq} left the ISI end"
+            assert 136 <= sdiff(s.wstart, true) <= 138, f"window {s.seq} left the ISI-free middle"
+
+
+# =============================================================================
+# Backoff as long as the prefix
+# =============================================================================
+@cocotb.test()
+async def backoff_full_prefix(dut):
+    """N 256, L 8, B 8, backoff 8 on a flat channel: the backoff point is the
+    prefix start, so every window is placed in the middle of the prefix."""
+    short = Cfg(n=0, l=1, b=0, d=1, m=1, k=4)
+    env = Env(dut, "backoff_full_prefix")
+    await env.start(short, backoff=8, hyst=2, avg=2)
+    syms, ch, _ = await tracked_run(env, short, {}, 5, err=+3, spread=0, backoff=8, avg=2)
+    demod = [s for s in syms if s.demod]
+    assert demod, "no window demodulated"
+    assert all(s.w == 4 for s in demod), [(s.seq, s.w) for s in demod if s.w != 4]
+    assert_isi_free(ch, syms, 2)
 
 
 # =============================================================================
@@ -437,7 +455,9 @@ async def backoff_slew(dut):
         return bo, 2, avg
     syms, ch, _ = await tracked_run(env, BASE, {}, 8, ppm=900.0, avg=2, regs=regs)
     ws = [s.w for s in syms]
-    assert BASE.L - 4 in ws and BASE.L - 14 in ws
+    # backoff 14 puts the backoff point 6 after the ISI end, inside the guard
+    guard = min(12 + BASE.B // 2, (12 + BASE.L) // 2)
+    assert BASE.L - 4 in ws and max(BASE.L - 14, guard) in ws
     for a, b in zip(syms, syms[1:]):
         if a.frame == b.frame and a.w != b.w:
             assert abs(a.w - b.w) == 1
