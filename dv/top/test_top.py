@@ -483,7 +483,8 @@ async def acquisition_from_search(dut):
     """Lock on the first preamble, skip that frame, demodulate from the next."""
     nmax = 1 << int(dut.LOG2_NMAX.value)
     cases = [(tx.DEFAULT.with_changes(k=4), 20.0, False),
-             (Config(n=256, l=8, b=8, k=6), 5.0, True)]
+             (Config(n=256, l=8, b=8, k=6), 5.0, True),
+             (Config(n=512, l=8, b=8, k=6), 15.0, False)]
     if LONG:
         cases = []
         for n in tx.N_VALUES:
