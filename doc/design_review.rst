@@ -175,9 +175,10 @@ Findings from the Top-Level Tests
 =================================
 
 The correlator's target run and the top-level tests found the cases below
-after the units had passed their own tests. TR2, TR4, TR5 and TR6 were fixed
-in the specification and the RTL. TR1 and TR7 were changed in both, and their
-targets are still missed. TR3 is open, although its test passes.
+after the units had passed their own tests. TR2, TR4 to TR6 and TR8
+to TR11 were fixed in the specification and the RTL. TR1 and TR7 were
+changed in both, and their targets are still missed. TR3 is open,
+although its test passes, and TR12 and TR13 are open with failing cases.
 
 .. list-table::
    :header-rows: 1
@@ -309,3 +310,38 @@ targets are still missed. TR3 is open, although its test passes.
        checker asserts that windows never overlap and start at least 263
        groups apart (``a_win_apart``).
      - win ``lock_frame_training``
+   * - TR11
+     - N 256 to 1,024, L 8, B 8, flat channel, backoff 8, 15 and 30 dB
+       (``acquisition_from_search`` in the long selection). The backoff
+       point is the prefix start and the measured ISI end is 0, so the
+       window was placed at the prefix start with no margin. A schedule one
+       or two samples early put window starts 9 or 10 samples before the
+       body, inside the previous symbol.
+     - medium
+     - The window keeps B/2 from a measured ISI end, or the middle of an
+       ISI-free run shorter than B (guard point of the window placement),
+       which puts it at 4 in this case.
+     - win ``backoff_full_prefix``, top ``acquisition_from_search`` (N 512,
+       L 8, 15 dB, and the long selection)
+   * - TR12
+     - N 1,024, L 256, B 16, equal paths at 0 and 87, 30 dB
+       (``delay_spread_high_snr``). Three of 27 reports give a spread of 80
+       against D_ref 88 with the schedule on the true prefix start. The
+       averaged coefficient of the subblock at 80, which holds seven echo
+       samples, passes the threshold for three symbols, and its neighbour
+       below the guard level lets the guarded sum confirm it.
+     - low
+     - None in window control, whose spread formula only reads the
+       confirmed position. The ISI-end rule of the correlator is open.
+     - top ``delay_spread_high_snr`` (known issue)
+   * - TR13
+     - N 256, L 64 and N 512, L 128 with the test channel's last path at
+       L - 1, 5 to 30 dB (``acquisition_from_search``, long selection). The
+       check allows a window start of 0 or 1 sample before the body, and
+       the window is placed at the backoff point, 5 to 13 samples before it
+       at 15 and 30 dB.
+     - low
+     - None. The last path lies 23 or 46 dB below the first and is not
+       measurable, and no placement from estimates on the B/2 grid meets a
+       two-sample window.
+     - top ``acquisition_from_search`` (long, known issue)

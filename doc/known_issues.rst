@@ -90,27 +90,59 @@ reported by ``make test`` without failing it.
        has reached only three quarters of that after eight symbols.
    * - Delay spread below D_ref at high SNR (``top/delay_spread_high_snr``)
      - At 30 dB with equal paths at 0 and 87 (D_ref 88), 3 of 27 reports give
-       80 on both builds. The spread is the ISI end measured from the
-       schedule, moved by the prefix-end error only when the schedule is
-       late. When the schedule is late and a subblock straddling the prefix
-       end still passes, the prefix end is found on time and the lateness is
-       not added back.
-   * - Acquisition at every N in the long selection (``make test-top-long``)
-     - ``acquisition_from_search`` in its long form passes 13 of 24 cases on
-       the small build. Nine failing cases have windows that start 8 to 140
-       samples before the prefix start, in tracking after the first frames
-       (every case of N 256, L 64 and N 512, L 128, and N 256 and N 512 at
-       L 8 and 15 dB, N 1,024 at L 8 and 30 dB). The cause has not been found.
-       The other two, N 1,024, L 256 and N 2,048, L 512 at 5 dB, miss the
-       float chain's decision count plus 0.5 % (8,690 against 8,166 and
-       7,575 against 7,264 of 54,912). Both passed in the count before
-       tracking-only windows were issued. At these prefixes such windows
-       seed the slope rate from a single symbol, and at 5 dB the seeds were
-       -679,016 and 188,648 (0.16 and 0.09 sample per symbol, on channels
-       without drift). The chain model on the windows of these cases, with
-       the seed set to 0, gives 8,005 and 7,146 errors, within the limits.
-       The large build was last run before that change (20 of 30). The short form in ``make test`` passes on both
-       builds.
+       80 on both builds. On the large build the located window starts show the
+       schedule on the true prefix start from the first demodulated frame on
+       (window offset 248, start 8 samples before the body), also at the three
+       reports of 80, which are symbols 3 to 5 of frame 2 with the prefix end
+       found on time. The schedule is therefore not late there, and the spread
+       formula has nothing to add back. The 80 is the first confirmed position
+       of the correlator, whose subblock holds seven samples of the echo, so
+       the cause lies in the ISI-end estimate of the correlator and not in
+       window control. The correlator model on the received samples of the
+       large build, with the schedule on the true prefix starts and without the
+       input stage, gives the same three estimates. Its squared coefficient at
+       80, averaged over four symbols, is 0.779, 0.765 and 0.762 there and 0.51
+       to 0.73 for every other symbol of frames 1 to 4, because the cross terms
+       of the seven echo samples with the main path vary from symbol to symbol.
+       The neighbour at 72 lies below the guard level, so the guarded sum takes
+       position 80 twice and passes.
+   * - Acquisition in the long selection (``make test-top-long``)
+     - ``acquisition_from_search`` in its long form passes 16 of 24 cases on
+       the small build and 23 of 30 on the large (the large build was run
+       before tracking-only windows were issued). Every case of N 256, L 64
+       and N 512, L 128 fails on both builds. The test channel there has its
+       last path at L - 1, on average 23 dB (L 64) or 46 dB (L 128) below
+       the first, so the check accepts a window start of 0 or 1 sample
+       before the body only. The correlator does not see that path and
+       measures an ISI end of 12 to 28 at 15 and 30 dB, and window control
+       places the window at the backoff point L - 8. The window starts lie
+       5 to 13 samples before the body. At 5 dB they lie 4 to 24 samples
+       before it (see the next item). A window of one or two samples cannot
+       be met by placement from these estimates at any backoff, because
+       the timing estimate is on a B/2 grid. The seventh failing case is
+       N 1,024, L 256 at 5 dB on the large build, with window starts 128 to
+       140 samples before the body against the last path at 127 (next
+       item). The last two failing cases of the small build, N 1,024, L 256
+       and N 2,048, L 512 at 5 dB, miss the float chain's decision count plus
+       0.5 % (8,690 against 8,166 and 7,575 against 7,264 of 54,912). Both
+       passed before tracking-only windows were issued. At these prefixes
+       such windows seed the slope rate from a single symbol, and at 5 dB the
+       seeds were -679,016 and 188,648 (0.16 and 0.09 sample per symbol, on
+       channels without drift). The chain model on the windows of these
+       cases, with the seed set to 0, gives 8,005 and 7,146 errors, within the
+       limits.
+   * - No schedule move without an ISI-free region
+     - A decision from an estimate without an ISI-free position moves the
+       schedule by 0, and the lock step of such an estimate is taken from
+       the timing maximum. When every estimate of a run is of that kind, as
+       at 5 dB with the default threshold (the squared coefficient of an
+       ISI-free subblock is about 0.58 against 0.75), the schedule keeps the
+       error of the lock step for the whole lock period. In the long
+       selection at 5 dB the window starts lie 76 to 86 (small build) and
+       128 to 140 (large build) samples before the body at N 1,024, L 256,
+       26 and 62 at N 2,048, L 512, and 216 at N 4,096, L 1,024. Only the
+       large build's N 1,024 case leaves the ISI-free region of the test
+       channel.
    * - First windows after lock past the prefix end on a very late first
        estimate
      - From lock to the first tracking decision the window is held up to
