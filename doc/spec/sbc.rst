@@ -95,10 +95,13 @@ sbc_tap_half_i/q     same slot of group t - N_tap/2
 sbc_tap_full_i/q     same slot of group t - N_tap
 ===================  ====================================================
 
-Half and full are only defined in cycles with ``sbc_tap_valid`` high and
-after at least N_tap groups have been written since reset. Before that they
-carry whatever the RAM held. A group that is not released leaves no word,
-so the time base, not the frame count, addresses the RAM.
+Half and full are only defined in cycles with ``sbc_tap_valid`` high. A tap
+whose group lies before the first group written since reset reads as zero,
+so the RAM contents at power-up never reach the taps. The delay line counts
+the groups written since reset, up to 2^LOG2_NMAX, and compares the count with
+the lag of each read (N_tap/2, N_tap and N_proc). A group that is not
+released leaves no word, so the time base, not the frame count, addresses the
+RAM.
 
 Regions
 -------

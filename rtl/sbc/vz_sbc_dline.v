@@ -78,6 +78,11 @@ module vz_sbc_dline #(
   reg  [ADDR_W-1:0] addr_full;
   reg  [ADDR_W-1:0] addr_lag;
   reg  [ADDR_W-1:0] addr_wr;
+  reg  [  ADDR_W:0] fill_q;
+  reg               half_ok;
+  reg               full_ok;
+  reg               lag_ok;
+  reg               hold_ok;
 
   wire [  ADDR_W:0] lag_tap;
   wire [ADDR_W-1:0] lag_proc;
@@ -91,12 +96,22 @@ module vz_sbc_dline #(
       grp_live <= 1'b0;
       ram_live <= 1'b0;
       lag_read <= 1'b0;
+      fill_q   <= {(ADDR_W + 1) {1'b0}};
+      half_ok  <= 1'b0;
+      full_ok  <= 1'b0;
+      lag_ok   <= 1'b0;
+      hold_ok  <= 1'b0;
     end else begin
       if (in_td_slot == 2'd0) grp_live <= in_td_valid;
       if (in_td_slot == 2'd1) begin
         ram_live <= grp_live;
         lag_read <= grp_live && (tap_ncode != proc_ncode);
+        half_ok  <= (fill_q >= {1'b0, lag_tap[ADDR_W:1]});
+        full_ok  <= (fill_q >= lag_tap);
+        lag_ok   <= (fill_q >= {1'b0, lag_proc});
+        hold_ok  <= lag_read ? lag_ok : full_ok;
       end
+      if ((in_td_slot == PH_WR) && ram_live && (fill_q != DEPTH[ADDR_W:0])) fill_q <= fill_q + 1'b1;
     end
   end
 
@@ -163,6 +178,10 @@ module vz_sbc_dline #(
   // The lag word is read straight from the RAM output in the hold slot. When no
   // lag read ran, the output still holds the full word, because the write
   // cycle between them leaves it unchanged.
+  //
+  // A tap that reaches further back than the words written since reset reads
+  // as zero. The running sums downstream would otherwise take in the RAM's
+  // power-up contents, which cancel only when the same word leaves the window.
   reg [WORD_W-1:0] half_word;
   reg [WORD_W-1:0] full_word;
   reg [WORD_W-1:0] hold_half;
@@ -170,12 +189,12 @@ module vz_sbc_dline #(
   reg [WORD_W-1:0] hold_lag;
 
   always @(posedge clk) begin
-    if (in_td_slot == PH_FULL) half_word <= ram_rd_data;
-    if (in_td_slot == PH_WR) full_word <= ram_rd_data;
+    if (in_td_slot == PH_FULL) half_word <= half_ok ? ram_rd_data : {WORD_W{1'b0}};
+    if (in_td_slot == PH_WR) full_word <= full_ok ? ram_rd_data : {WORD_W{1'b0}};
     if (in_td_slot == PH_HOLD) begin
       hold_half <= half_word;
       hold_full <= full_word;
-      hold_lag  <= ram_rd_data;
+      hold_lag  <= hold_ok ? ram_rd_data : {WORD_W{1'b0}};
     end
   end
 
