@@ -33,6 +33,11 @@ def main():
     parser.add_argument("--filter", default="", help="regular expression of test names")
     parser.add_argument("--build-only", action="store_true",
                         help="build the model and run no test")
+    parser.add_argument("--build-arg", action="append", default=[],
+                        help="further Verilator option, after the defaults")
+    parser.add_argument("--public-config", default="",
+                        help="Verilator configuration file that names the public signals, "
+                             "in place of the runner's --public-flat-rw")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root)
@@ -67,6 +72,7 @@ def main():
     # that the C++ compiler took over 50 minutes on, so functions are split.
     if args.coverage:
         build_args += ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "2000"]
+    build_args += args.build_arg
 
     # The runner passes its own sys.path to the simulation as PYTHONPATH
     for path in (str(root / "dv" / "model"), str(root / "dv" / "common"), args.unit_dir):
@@ -77,6 +83,21 @@ def main():
 
     runner = get_runner("verilator")
     sources = [root / f for f in args.file]
+
+    # The runner makes every signal public, which on a gate netlist keeps each
+    # cell's nets in the model and stalls the build. The configuration file
+    # then names what the test reads and drives.
+    if args.public_config:
+        public_config = root / args.public_config
+        sources.insert(0, public_config)
+        runner_build_command = runner._build_command
+
+        def build_command():
+            commands = runner_build_command()
+            commands[0] = [a for a in commands[0] if a != "--public-flat-rw"]
+            return commands
+
+        runner._build_command = build_command
 
     # Runs that share a model build it once: the first takes the lock and
     # builds, the others find the same stamp and only run.
