@@ -58,7 +58,7 @@ mkdir -p $(4) && \
 endef
 
 .PHONY: synth synth-small synth-gate gate-top gate-top-netlist gate-top-reset gate-top-frame \
-        gate-top-event synth-unit synth-unit-list pnr pnr-unit pnr-report gate-unit
+        gate-top-flat gate-top-event synth-unit synth-unit-list pnr pnr-unit pnr-report gate-unit
 
 # -----------------------------------------------------------------------------
 # Full build
@@ -208,15 +208,35 @@ gate-top-reset: gate-top-netlist
 
 # The event simulator was measured at under two cycles a second on the whole
 # netlist, so the one-frame test runs under Verilator, two-state from random
-# register values.
-GATE_TOP_FRAME_DIR = $(FLOW_DIR)/small/top_frame
+# register values. Verilator did not finish translating the netlist with the
+# platform's cell models, nor with cell modules read from the Liberty files,
+# so the netlist is first flattened onto the cells' Liberty functions, and
+# only the harness signals are public.
+GATE_TOP_FRAME_DIR  = $(FLOW_DIR)/small/top_frame
+GATE_TOP_FLAT       = $(FLOW_DIR)/small/flat/vz_ofdmrx_small_flat.v
+GATE_TOP_FRAME_ARGS = --public-config dv/top/tb_top_public.vlt --build-arg=--public-params \
+                      --build-arg=--output-split --build-arg=20000 \
+                      --build-arg=--output-split-cfuncs --build-arg=2000 \
+                      --build-arg=-CFLAGS --build-arg=-O1
 
-gate-top-frame: gate-top-netlist
-	$(PYTHON) $(ROOT)/dv/bin/run_verilator.py --root $(ROOT) --build $(GATE_TOP_FRAME_DIR) \
-	  --top tb_top --module test_gate --unit-dir $(ROOT)/dv/top --seed $(SEED) \
-	  --param NUM_ANT=2 --param LOG2_NMAX=11 --build-jobs $(NUM_CORES) \
-	  $(addprefix --file ,$(GATE_TOP_HARNESS) $(GATE_TOP_NETLIST) $(GATE_TOP_CELLS)) \
-	  > $(FLOW_DIR)/small/top_frame.log 2>&1 || true
+# Flattening takes several minutes, so it is redone only for a newer netlist
+gate-top-flat: gate-top-netlist
+	@test $(GATE_TOP_FLAT) -nt $(GATE_TOP_NETLIST) -a $(GATE_TOP_FLAT) -nt $(ROOT)/syn/gate_flatten.tcl || { \
+	  mkdir -p $(dir $(GATE_TOP_FLAT)) && rm -f $(GATE_TOP_FLAT) && \
+	  cd $(dir $(GATE_TOP_FLAT)) && TMPDIR=/tmp FLAT_TOP=vz_ofdmrx_small FLAT_NETLIST=$(GATE_TOP_NETLIST) \
+	  FLAT_LIBS="$(filter-out $(FLOW_MACRO_LIBS),$(FLOW_WC_LIBS))" \
+	  FLAT_MACROS="$(wildcard $(ROOT)/rtl/macros/*.v)" FLAT_OUT=$(GATE_TOP_FLAT) \
+	  yosys -c $(ROOT)/syn/gate_flatten.tcl > flat.log 2>&1 || { tail -5 flat.log; rm -f $(GATE_TOP_FLAT); exit 1; }; }
+
+gate-top-frame: gate-top-flat
+	rm -rf $(GATE_TOP_FRAME_DIR)
+	@start=$$(date +%s); \
+	  $(PYTHON) $(ROOT)/dv/bin/run_verilator.py --root $(ROOT) --build $(GATE_TOP_FRAME_DIR) \
+	    --top tb_top --module test_gate --unit-dir $(ROOT)/dv/top --seed $(SEED) \
+	    --param NUM_ANT=2 --param LOG2_NMAX=11 --build-jobs $(NUM_CORES) $(GATE_TOP_FRAME_ARGS) \
+	    $(addprefix --file ,$(GATE_TOP_HARNESS) $(GATE_TOP_FLAT) $(wildcard $(ROOT)/rtl/macros/*.v)) \
+	    > $(FLOW_DIR)/small/top_frame.log 2>&1; \
+	  echo "gate-top-frame: $$(( $$(date +%s) - start )) s wall"
 	$(PYTHON) $(ROOT)/dv/bin/check_results.py --unit top $(GATE_TOP_FRAME_DIR)/results.xml
 
 # The same test on the event simulator from X, stopped after GATE_TOP_EVENT_PS
