@@ -211,13 +211,14 @@ gate-top-reset: gate-top-netlist
 # register values. Verilator did not finish translating the netlist with the
 # platform's cell models, nor with cell modules read from the Liberty files,
 # so the netlist is first flattened onto the cells' Liberty functions, and
-# only the harness signals are public.
+# only the harness signals are public. The model is compiled at -O0 because
+# its 395 C++ files took about 28 s each at -O1 on two jobs.
 GATE_TOP_FRAME_DIR  = $(FLOW_DIR)/small/top_frame
 GATE_TOP_FLAT       = $(FLOW_DIR)/small/flat/vz_ofdmrx_small_flat.v
 GATE_TOP_FRAME_ARGS = --public-config dv/top/tb_top_public.vlt --build-arg=--public-params \
                       --build-arg=--output-split --build-arg=20000 \
                       --build-arg=--output-split-cfuncs --build-arg=2000 \
-                      --build-arg=-CFLAGS --build-arg=-O1
+                      --build-arg=-CFLAGS --build-arg=-O0
 
 # Flattening takes several minutes, so it is redone only for a newer netlist
 gate-top-flat: gate-top-netlist
