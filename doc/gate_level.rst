@@ -14,11 +14,9 @@ is then run in two ways by ``make gate-top``.
 
 * Reset from X (``make gate-top-reset``). The generated testbench of
   ``syn/gate_reset_tb.py`` holds rst_n unknown, asserts it for 8 cycles and
-  releases it, with every other input at 0. The netlist runs on the event
-  simulator with the platform's cell models, no specify blocks, and the macro
-  models of ``rtl/macros/``, so every register starts unknown. The check
-  passes when every control output is known in reset and in the 16 cycles
-  after it. Unknown payload outputs are listed for information.
+  releases it, with every other input at 0. Every register starts unknown.
+  The check passes when every control output is known in reset and in the 16
+  cycles after it. Unknown payload outputs are listed for information.
 * One frame (``make gate-top-frame``). The top-level harness
   ``dv/top/tb_top.sv`` runs ``gate_one_frame`` of ``dv/top/test_gate.py`` on
   the netlist, which ``dv/top/vz_ofdmrx_gate.sv`` wraps under the name and
@@ -34,6 +32,26 @@ is then run in two ways by ``make gate-top``.
 from unknown state and stops it after ``GATE_TOP_EVENT_PS`` (3 us by
 default).
 
+The simulators and cell models of the runs are listed in the table below.
+
+====================  ==============  ==============================================
+Run                   Simulator       Cell models
+====================  ==============  ==============================================
+``gate-top-reset``    event, 4-state  the platform's Verilog models of the RVT
+                                      cells with specify blocks off, and the macro
+                                      models of ``rtl/macros/``
+``gate-top-event``    event, 4-state  as ``gate-top-reset``
+``gate-top-frame``    Verilator,      the netlist flattened by
+                      2-state         ``syn/gate_flatten.tcl`` onto the functions
+                                      of the slow-corner Liberty files, and the
+                                      macro models of ``rtl/macros/``
+====================  ==============  ==============================================
+
+Under Verilator every register and every unwritten macro word starts at a
+random value (``+verilator+rand+reset+2``), so the one-frame run checks
+function and not the spread of unknowns. Only the signals of the harness
+module are public (``dv/top/tb_top_public.vlt``).
+
 Results
 =======
 
@@ -43,13 +61,13 @@ The synthesis figures of the small build are given in the table below
 ================================  ==============================================
 Figure                            Value
 ================================  ==============================================
-Cells                             246,717
-Registers                         58,466
-Area                              120,472.3 um²
-Setup slack, ideal clock          -271.4 ps (TNS -15,366.6 ps)
-Setup slack, layout estimate      +27 ps
+Cells                             265,682
+Registers                         62,557
+Area                              123,227.8 um²
+Setup slack, ideal clock          -192.7 ps (TNS -16,199.0 ps)
+Setup slack, layout estimate      +51 ps
 Clock relaxed                     no
-Wall time                         257 s
+Wall time                         137 s
 ================================  ==============================================
 
 The gate-level runs gave the results below.
@@ -61,29 +79,85 @@ Reset from X          pass: the seven control outputs (sb_tvalid, sb_tlast,
 (``gate-top-reset``)  rp_tvalid, rp_tlast, apb_pready, apb_pslverr, irq)
                       were known in reset and in the 16 cycles after it.
                       sb_tdata, sb_tuser and rp_tdata were partly unknown
-                      with their valid low. The run took about 45 s.
-One frame on the      fail: rp_tvalid became unknown 1,770.7 ns after the
-event simulator       start (cycle 680, after configuration and enable) and
-(``gate-top-event``)  sb_tvalid 2,656 ns after it, and both stayed unknown.
-                      The simulator advanced about 1.6 cycles a second, so
-                      the test, about 60,000 cycles long, would take some
-                      ten hours. The run was stopped at cycle 1,027.
-One frame under       not run to the end: Verilator had not finished
-Verilator             translating the netlist with the cell models after
-(``gate-top-frame``)  18 minutes (3.1 GB) on a loaded machine, and the run
-                      was stopped.
+                      with their valid low. The run took 9 s.
+One frame on the      no unknown control output: the run was stopped at
+event simulator       2,609 ns (cycle 1,002) with the seven control outputs
+(``gate-top-event``)  known throughout. Before the delay-line change of
+                      section 3, rp_tvalid became unknown at 1,768 ns (cycle
+                      679) and sb_tvalid at 2,656 ns. The simulator advanced
+                      about 1.5 cycles a second with a waveform dump.
+One frame under       pass: one lock, one skipped frame, no overflow or
+Verilator             drop, the 8 data symbols of the frame delivered once
+(``gate-top-frame``)  with matching reports, and 3,056 soft bits with no
+                      wrong sign and none at zero, as on the RTL. The test
+                      ends at 154,865 ns (59,472 cycles).
 ====================  ======================================================
 
-The same test passes on the RTL under the event simulator in about 40 s
-(``make -f dv/unit.mk UNIT=top SIM=event TB_RUNS=small TB_MODULE=test_gate``).
-None of these runs is part of continuous integration.
+The wall times of the one-frame run under Verilator are listed in the table
+below. They were measured with two jobs on a shared machine under a load
+average of 15 to 20. The steps were run one after the other with the
+settings of ``gate-top-frame``: the compile was restarted at -O0 after the
+translation, and the test was then started on the built model. The target
+has not been timed in one call.
+
+================================  ==============================================
+Step                              Wall time
+================================  ==============================================
+Flattening (``gate-top-flat``)    379 s and 5.4 GB, once per netlist
+Verilator translation             990 s and 9.9 GB
+C++ compile at -O0, two jobs      575 s
+Test run                          402 s (about 150 cycles a second)
+Total after flattening            1,967 s (33 minutes)
+================================  ==============================================
+
+The total is above the 30 minutes planned for a make target.
+
+The same test passes on the RTL under the event simulator in 102 s
+(``make -f dv/unit.mk ROOT=$PWD UNIT=top SIM=event TB_RUNS=small
+TB_MODULE=test_gate``). None of these runs is part of continuous integration.
+
+Unknown TVALID on the Event Simulator
+=====================================
+
+The unknown rp_tvalid was traced back through the netlist from a waveform
+dump of the event run. The registers that turned unknown first along that
+path are listed in the table below, newest first, with the cycle in which
+each did.
+
+=====  =======================================================================
+Cycle  Register
+=====  =======================================================================
+679    ``u_report.rp_tvalid``
+678    ``u_report.u_out.count``, from ``u_report.u_early.count`` (677)
+676    ``u_win.u_est.win_rpt_valid``, from ``rec_valid_q`` (675) and
+       ``u_win.u_sched.win_rgn_valid`` (674)
+672    ``u_win.u_sched.state_q``, from ``frame_cfg_q`` (671)
+670    ``u_seq.seq_lock_acq``, from ``u_seq.state_q`` (668)
+667    ``u_acq.u_cfo.found_q``, from the CORDIC valid chain and ``e1_valid``
+       (646)
+644    ``u_acq.u_metric.m8_above``, from ``m7_metric`` (622)
+619    ``u_acq.u_metric.m5_metric``, when ``m4_metric`` was first set
+79     ``u_acq.u_metric.m4_r``, from ``u_acq.u_sums.sum_half_q`` (75)
+70     ``u_sbc.u_dline.sbc_tap_half_i``, from ``hold_half``
+=====  =======================================================================
+
+``hold_half`` held a delay-line word read before it was ever written. Such a
+word entered the running sums of the acquisition unit and leaves them again
+exactly when it reaches the full tap, so the RTL with random initial state
+gives correct sums after one window. In four-state simulation the unknown
+never cancels, and from cycle 619 it reached the acquisition decision and
+every control path behind it. The delay line (``rtl/sbc/vz_sbc_dline.v``)
+now counts the words written since reset and reads every tap that reaches
+further back as zero. The correlator unit tests (``make test-sbc``) and the
+correlator with window control (``make test-sbcwin``) pass with this change.
+The figures of ``target_figures`` are unchanged (window 100.0 %, delay spread
+83.8 %).
 
 Open Items
 ==========
 
-The unknown TVALID of both streams on the event simulator is not explained
-yet. It can come from the cell models, which turn a mux or an AND with an
-unknown input into an unknown output where the RTL takes one branch, fed by a
-register without reset or by RAM contents that were never written. It can
-also be a control path that depends on such a register, which the design
-rules forbid. The one-frame test has not passed on the netlist.
+The event simulator was run only to cycle 1,002 of the one-frame test, so an
+unknown that first appears later is not excluded. The one-frame run under
+Verilator is two-state and cannot show one. It also reads the cells through
+their Liberty functions, not the platform's Verilog models, so a difference
+between the two descriptions of a cell would go unseen.

@@ -257,16 +257,14 @@ reported by ``make test`` without failing it.
      - The event simulator runs the top-level selection about five times
        slower than Verilator, past the time budget of a landing. Unit tests
        run on both.
-   * - One-frame test not passed on the synthesized small build
-     - On the event simulator the netlist's rp_tvalid becomes unknown at
-       1,770.7 ns of ``gate_one_frame`` (cycle 680, after configuration and
-       enable, before any input), and sb_tvalid later; both stay unknown. This
-       was seen on the netlist of the current RTL as well as on an earlier
-       one (``make gate-top-event``), and the cause has not been found. The
-       simulator runs about 1.6 cycles a second on the whole netlist, and the
-       Verilator build of the netlist did not finish in 18 minutes, so the
-       test has not run to its end (``doc/gate_level.rst``). Reset from X
-       passes.
+   * - Gate-level one-frame run checks no unknowns past cycle 1,002
+     - The one-frame test passes on the synthesized small build under
+       Verilator (``make gate-top-frame``), which is two-state and reads the
+       cells through their Liberty functions. On the event simulator with the
+       platform's cell models, from unknown state, the test was run only to
+       cycle 1,002 (``make gate-top-event``), with every control output
+       known. The Verilator run took 33 minutes after flattening, above the
+       30 minutes planned (``doc/gate_level.rst``).
    * - Cover points not hit
      - Five of the 39 cover points were not hit by any unit or top-level
        test in the last ``make coverage``. Three of them, an output-buffer
