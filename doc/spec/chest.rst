@@ -274,9 +274,22 @@ phase s other than 0 and aligns it as described in Alignment, with
 With h the aligned value and LS the preamble's value at g,
 z(g) = Σa LS·conj(h). Zt, Sd (same lag λ, the pair across subcarrier 0
 skipped in stagger phase 0), the CORDIC and eR follow Phase and Slope
-Trackers. The seed is ρR = eR >> log2 d (arithmetic), which replaces the
-rate rule above. The preamble itself is processed as usual, and every
-preamble clears the record.
+Trackers. The seed is ρ = eR >> log2 d (arithmetic). It replaces the rate
+rule above only when -2^16 ≤ ρ < 2^16. Otherwise it is dropped, and ρR
+follows the rate rule as at any other preamble. The preamble itself is
+processed as usual, and every preamble clears the record.
+
+The bound sets the largest sampling-clock offset that is seeded, 12 ppm. An
+offset ε turns the slope by ε·(N + L)/N·2^32 per symbol, which is at most
+1.25·ε·2^32 because L ≤ N/4 (53,687 at 10 ppm, 65,536 at 12.2 ppm). Larger
+offsets are still followed by the second-order loop from a zero rate, as
+before the first seed. A seed measured on a single symbol is noisy at low
+SNR, and at 5 dB its spread is far beyond the bound. Seeds of -679,016 and
+188,648 were seen at N 1,024 and 2,048 on channels without drift
+(``make test-top-long``). Such a seed says nothing about the offset, not
+even its sign, so it is dropped rather than clamped. A seed within the bound
+is off by at most the rate of a 12 ppm offset, which the loop removes as it
+would from a zero rate.
 
 ρP is not seeded. The phase of Σz also carries the slope change weighted by
 the channel's power centroid in k, which a seed would put on every later
@@ -387,6 +400,9 @@ drift_seed_from_lock        noiseless two-path channel, 5 ppm, K 2, one tracking
 drift_seed_variants         N 1,024 at 5 ppm: seed over two symbols through an aborted
                             tracking-only symbol with a move, and from stagger phase 0 with
                             another block exponent, seed within 5 % and decisions right
+seed_bound                  N 1,024, K 2: the seed of a 5 dB tracking-only symbol without drift
+                            and of a noiseless 40 ppm offset lie beyond the bound and leave
+                            ρR at 0, a 10 ppm seed is taken and lies within 5 %
 block_exponent_changes      exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
 snr_accuracy                SNR within 1 dB (mean) and 2 dB (each symbol) at 10, 20, 30 dB
 disabled_antennas           zero weights, EVM within 3 dB of the known-channel combiner

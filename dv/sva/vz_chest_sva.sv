@@ -26,6 +26,8 @@ module vz_chest_sva #(
   input wire                    sym_pre,
   input wire                    ram_read,
   input wire                    trk_seed,
+  input wire                    pre_rate_step,
+  input wire [31:0]             trk_r_rate,
   input wire                    word_wr,
   input wire                    wr_pend,
   input wire [7:0]              itp_occ,
@@ -109,6 +111,12 @@ module vz_chest_sva #(
   a_seed_read: assert property (@(posedge clk) disable iff (!rst_n)
     (ram_read && sym_pre) |-> trk_seed);
 
+  // a preamble keeps the slope rate or takes a seed within [-2^16, 2^16)
+  a_seed_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    pre_rate_step |=> ((trk_r_rate == $past(trk_r_rate))
+                       || (trk_r_rate[31:16] == 16'h0000)
+                       || (trk_r_rate[31:16] == 16'hFFFF)));
+
   // ---------------------------------------------------------------------------
   // Tracking-only symbols leave no item and no report
   // ---------------------------------------------------------------------------
@@ -174,6 +182,8 @@ bind vz_chest vz_chest_sva #(
   .sym_pre      (u_est.sym_pre),
   .ram_read     (u_est.u_align.rd_req),
   .trk_seed     (trk_seed),
+  .pre_rate_step (u_track.fin_busy && (u_track.fin_step == 6'd38) && u_track.s_pre),
+  .trk_r_rate   (u_track.r_rate),
   .word_wr      (u_est.word_wr),
   .wr_pend      (u_est.u_align.wr_pend),
   .itp_occ      (itp_occ),

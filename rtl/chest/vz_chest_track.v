@@ -71,6 +71,7 @@ module vz_chest_track #(
   localparam [5:0]  NA6       = NUM_ANT[5:0];
   localparam [5:0]  NL6       = NL[5:0];
   localparam [5:0]  FIN_LAST  = 6'd43;
+  localparam        SEED_LOG2 = 16;
 
   // ===========================================================================
   // Descriptor fields
@@ -226,6 +227,8 @@ module vz_chest_track #(
   wire signed [31:0] e_p_kp = e_p >>> KP;
   wire signed [31:0] e_r_ki = e_r >>> KI;
   wire signed [31:0] e_p_ki = e_p >>> KI;
+  reg  signed [31:0] seed_rate;
+  reg                seed_kept;
   reg  signed [21:0] lmeas    [0:NUM_ANT-1];
   reg  signed [21:0] t_val    [0:NUM_ANT-1];
   reg  signed [21:0] t_max;
@@ -354,6 +357,7 @@ module vz_chest_track #(
       p_post       <= 32'd0;
       r_rate       <= 32'd0;
       p_rate       <= 32'd0;
+      seed_kept    <= 1'b0;
       bexp_ref     <= 6'd0;
       w_ok         <= 1'b0;
       g_exp        <= 6'sd0;
@@ -518,10 +522,13 @@ module vz_chest_track #(
             e_r   <= er_sum[31:0];
           end
           6'd36: begin
+            seed_rate <= e_r >>> seed_shift;
             for (a = 0; a < NUM_ANT; a = a + 1)
               lmeas[a] <= $signed({2'b00, l2v[a]}) - c_acc[21:0];
           end
           6'd37: begin
+            seed_kept <= (seed_rate[31:SEED_LOG2] == {(32 - SEED_LOG2){1'b0}})
+                         | (seed_rate[31:SEED_LOG2] == {(32 - SEED_LOG2){1'b1}});
             for (a = 0; a < NUM_ANT; a = a + 1)
               l_diff[a] <= lmeas[a] - $signed({{2{lam[a][19]}}, lam[a]});
           end
@@ -534,7 +541,8 @@ module vz_chest_track #(
               // the preamble slope is half the angle of the two-apart pairs
               r_post <= e_p >>> 1;
               p_post <= 32'd0;
-              if (trk_seed) r_rate <= e_r >>> seed_shift;
+              // A seed beyond the bound is noise, so the rate rule stands
+              if (trk_seed & seed_kept) r_rate <= seed_rate;
               for (i = 0; i < 3; i = i + 1) begin
                 lab_r[i] <= e_p >>> 1;
                 lab_p[i] <= 32'd0;

@@ -15,6 +15,7 @@ NOISE_KS = 2          # noise smoothing 2^-2
 G_TARGET = 11         # mean combined gain near 2^11
 ZT_SHIFT = 16         # pilot correlation truncation
 CORDIC_NORM = 21      # CORDIC input below 2^21
+SEED_LIMIT = 1 << 16  # seeded slope rate within [-2^16, 2^16)
 LOG2_K = 737          # log2(1.6467603) in Q.10
 DB_PER_L2 = 771       # 10 log10(2) in Q8.8 per Q.10 unit, scaled by 1024
 SNR_NONE = -32768
@@ -327,8 +328,11 @@ class Chest:
                 # slope drift since the tracking-only symbol
                 rate = self.seed_rate(ls_i, ls_q, gidx, grid, gphase, addr, move_sh, bexp,
                                       log2n, log2g, gsp)
-                self.r_rate = (rate >> self.train_shift) & M32
-                out["seed_rate"] = _wrap(self.r_rate, 32)
+                rate >>= self.train_shift
+                out["seed_rate"] = rate
+                out["seed_kept"] = -SEED_LIMIT <= rate < SEED_LIMIT
+                if out["seed_kept"]:
+                    self.r_rate = rate & M32
             self.n_pre = desc["n_code"]
             self.d_pre = desc["d_code"]
             self.have_pre = True

@@ -575,3 +575,39 @@ async def drift_seed_variants(dut):
         dut._log.info(f"K {k}: (wrong decisions, worst error / half-distance) per data symbol "
                       + " ".join(f"{w}:{e:.3f}" for w, e in wrong))
         assert all(w == 0 for w, _ in wrong), f"K {k}: wrong 1024-QAM decisions"
+
+
+@cocotb.test()
+async def seed_bound(dut):
+    """A seed outside the rate bound is dropped: noisy tracking-only symbol, 40 ppm; 10 ppm kept."""
+    num_ant, log2_nmax = params(dut)
+    n = 1024
+    ant_en = (1 << num_ant) - 1
+    # label, offset, SNR, seed kept
+    cases = (("5 dB", 0.0, 5.0, False),
+             ("40 ppm", 40e-6, 300.0, False),
+             ("10 ppm", 10e-6, 300.0, True))
+    for number, (label, ppm, snr_db, kept) in enumerate(cases):
+        drift = ppm * (n + n // 4)
+        st = Stream(num_ant=num_ant, n=n, d=24, bits=4, k=2, snr_db=snr_db, seed=700 + number)
+        st.delays = np.array([0, 5])
+        st.gains = np.ones((num_ant, 1)) * np.array([0.85, 0.5])[None, :]
+        st.frame_symbols(first=2, train=True, drift=drift, drift_preamble=True)
+        st.frame_symbols(drift=drift, drift_preamble=True)
+        symbols = st.symbols
+        outs, _ = await run_exact(dut, symbols, label=label)
+        pre = next(m for m, o in enumerate(outs) if not o.get("train"))
+        seed = outs[pre].get("seed_rate")
+        ideal = drift / n * 2.0 ** 32
+        _, model = run_model(symbols[:pre + 1], num_ant, log2_nmax, ant_en, 1, 16)
+        rate = chest._wrap(model.r_rate, 32)
+        dut._log.info(f"{label}: measured seed {seed} against {ideal:.0f}, rate after the "
+                      f"preamble {rate}")
+        assert seed is not None, f"{label}: the preamble measured no seed"
+        assert (-chest.SEED_LIMIT <= seed < chest.SEED_LIMIT) == kept, \
+            f"{label}: seed {seed} on the wrong side of the bound for this case"
+        assert outs[pre]["seed_kept"] == kept, f"{label}: seed kept {outs[pre]['seed_kept']}"
+        if kept:
+            assert rate == seed and abs(seed - ideal) < 0.05 * ideal, f"{label}: rate {rate}"
+        else:
+            assert rate == 0, f"{label}: a dropped seed left the rate at {rate}"
