@@ -345,3 +345,15 @@ although its test passes, and TR12 and TR13 are open with failing cases.
        measurable, and no placement from estimates on the B/2 grid meets a
        two-sample window.
      - top ``acquisition_from_search`` (long, known issue)
+   * - TR14
+     - N 1,024, L 256 and N 2,048, L 512 at 5 dB on channels without drift
+       (``acquisition_from_search``, long selection). The slope-rate seed
+       from the single tracking-only symbol of the lock frame was -679,016
+       and 188,648, and the runs missed 8,690 and 7,575 of 54,912 decisions
+       against limits of 8,441 and 7,539 (float chain plus 0.5 %).
+     - medium
+     - A seed outside [-2^16, 2^16) is dropped, which limits seeding to
+       sampling-clock offsets up to 12 ppm. Both cases pass with 8,262 and
+       7,383 wrong decisions against float-chain counts of 8,422 and 7,502,
+       and the small build passes 15 of 24 cases (``make test-top-long``).
+     - chest ``seed_bound``, top ``acquisition_from_search`` (long selection)

@@ -54,7 +54,7 @@ reported by ``make test`` without failing it.
        =============================  ======  ============  ============
        Test                           N       Small         Large
        =============================  ======  ============  ============
-       qam1024_two_path_backoff       256     179 / 187     11 / 11
+       qam1024_two_path_backoff       256     179 / 194     11 / 11
        qam1024_two_path_backoff       4,096                 3 / 4
        drift_converged_from_lock      256     55 / 53       57 / 56
        throughput_decoder_stalls      4,096                 278 / 372
@@ -122,15 +122,10 @@ reported by ``make test`` without failing it.
        the timing estimate is on a B/2 grid. The seventh failing case is
        N 1,024, L 256 at 5 dB on the large build, with window starts 128 to
        140 samples before the body against the last path at 127 (next
-       item). The last two failing cases of the small build, N 1,024, L 256
-       and N 2,048, L 512 at 5 dB, miss the float chain's decision count plus
-       0.5 % (8,690 against 8,166 and 7,575 against 7,264 of 54,912). Both
-       passed before tracking-only windows were issued. At these prefixes
-       such windows seed the slope rate from a single symbol, and at 5 dB the
-       seeds were -679,016 and 188,648 (0.16 and 0.09 sample per symbol, on
-       channels without drift). The chain model on the windows of these
-       cases, with the seed set to 0, gives 8,005 and 7,146 errors, within the
-       limits.
+       item). The two cases of the small build at 5 dB that
+       missed the float chain's count after tracking-only windows were
+       issued (N 1,024, L 256 and N 2,048, L 512) pass with the seed bound
+       of the channel estimator.
    * - No schedule move without an ISI-free region
      - A decision from an estimate without an ISI-free position moves the
        schedule by 0, and the lock step of such an estimate is taken from
