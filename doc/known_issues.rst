@@ -54,7 +54,7 @@ reported by ``make test`` without failing it.
        =============================  ======  ============  ============
        Test                           N       Small         Large
        =============================  ======  ============  ============
-       qam1024_two_path_backoff       256     179 / 194     11 / 11
+       qam1024_two_path_backoff       256     179 / 194     11 / 14
        qam1024_two_path_backoff       4,096                 3 / 4
        drift_converged_from_lock      256     55 / 53       57 / 56
        throughput_decoder_stalls      4,096                 278 / 372
@@ -62,7 +62,7 @@ reported by ``make test`` without failing it.
 
        The qam1024 runs have 23,920 decisions at N 256 and 127,580 at
        N 4,096, the drift run 45,780 and the throughput run 191,360. The
-       combined EVM against the float chain is -51.4 dB (small) and -52.7
+       combined EVM against the float chain is -47.4 dB (small) and -52.3
        and -47.2 dB (large). With linear interpolation the drift run gave
        41 and 42 on the small build and the throughput run 216 and 308. The
        cubic weights can enlarge the lag of stale grid values next to fresh
@@ -76,9 +76,9 @@ reported by ``make test`` without failing it.
      - In this test the lock frame's second data symbol is windowed for
        tracking, and the channel estimator seeds its slope rate from it (25,392 against about
        24,160 for 5 ppm, in units of 2^-32 turn per subcarrier). From the
-       first demodulated symbol at N 4,096, K 2 and 5 ppm, 1,531 of 183,060
+       first demodulated symbol at N 4,096, K 2 and 5 ppm, 1,615 of 183,060
        decisions are wrong and 18 soft bits are zero on the large build
-       (``make test-top``), against 5,829 for the float chain and 5,868 for
+       (``make test-top``), against 5,855 for the float chain and 5,868 for
        the design without the seed. The errors fall from 192 and 1,106 in the
        first frame to 6 and 26 in the third. The chain model, run on the
        windows that test captured, gives 1,541 to 1,579 errors with the seed
