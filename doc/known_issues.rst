@@ -88,6 +88,16 @@ reported by ``make test`` without failing it.
        channel without carrier offset. The common phase then moves by about
        0.013 rad per symbol, and the common-phase rate, which is not seeded,
        has reached only three quarters of that after eight symbols.
+
+       A seed of the common-phase rate from the same tracking-only symbol,
+       with the measured slope change removed to first order, was specified,
+       modelled and built. With it the float chain and the design decoded
+       ``qam1024_two_path_backoff`` at N 256 without error on both builds,
+       and ``drift_converged_from_lock`` at N 4,096 gave 120 wrong decisions
+       (float chain 106). It was not taken, because its products (20 by 19
+       and 20 by 25 bits) and a 72-bit sum of three terms are not yet split
+       into pipeline stages for the clock, and the control group of the
+       top-level selection was not run on it.
    * - Delay spread below D_ref at high SNR (``top/delay_spread_high_snr``)
      - At 30 dB with equal paths at 0 and 87 (D_ref 88), 3 of 27 reports give
        80 on both builds. On the large build the located window starts show the
@@ -107,9 +117,8 @@ reported by ``make test`` without failing it.
        The neighbour at 72 lies below the guard level, so the guarded sum takes
        position 80 twice and passes.
    * - Acquisition in the long selection (``make test-top-long``)
-     - ``acquisition_from_search`` in its long form passes 16 of 24 cases on
-       the small build and 23 of 30 on the large (the large build was run
-       before tracking-only windows were issued). Every case of N 256, L 64
+     - ``acquisition_from_search`` in its long form passes 18 of 24 cases on
+       the small build and 23 of 30 on the large. Every case of N 256, L 64
        and N 512, L 128 fails on both builds. The test channel there has its
        last path at L - 1, on average 23 dB (L 64) or 46 dB (L 128) below
        the first, so the check accepts a window start of 0 or 1 sample
@@ -125,7 +134,7 @@ reported by ``make test`` without failing it.
        item). The two cases of the small build at 5 dB that
        missed the float chain's count after tracking-only windows were
        issued (N 1,024, L 256 and N 2,048, L 512) pass with the seed bound
-       of the channel estimator.
+       of the channel estimator. The run took 47 minutes for both builds.
    * - No schedule move without an ISI-free region
      - A decision from an estimate without an ISI-free position moves the
        schedule by 0, and the lock step of such an estimate is taken from
@@ -173,7 +182,7 @@ reported by ``make test`` without failing it.
        N 4,096 run measured an error of 161, inside the N/16 widening of the
        first region but outside that bound.
    * - Hold margins below 10 ps
-     - Eight units end between +7.6 ps (vz_demap) and +9.3 ps of hold slack
+     - Seven units end between +6.2 ps (vz_sbc) and +9.3 ps of hold slack
        at the fast corner (``make pnr``), below the 10 ps margin that hold
        repair aims at. Every hold check passes.
    * - Hold uncertainty 20 ps
@@ -183,6 +192,12 @@ reported by ``make test`` without failing it.
    * - Layout of the large build not run
      - ``make pnr`` takes the small build unit by unit. The large build is
        synthesized and timed whole (``make synth``) but not laid out.
+   * - Full large build 3 ps short of the clock in the synthesis estimate
+     - ``make synth`` estimates the layout of the whole large build at
+       -3 ps of setup slack, on the path from ``h3_p1`` to ``sum_p1`` in the
+       correlator history (vz_sbc_hist). The same unit of the small build
+       meets the clock after layout by +206.9 ps (``make pnr``). The path
+       has not been split yet.
    * - Move field saturates at ±127 samples
      - A larger offset change happens only at a change of N, L or B, where
        the channel estimator restarts from the preamble. The lock step is

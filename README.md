@@ -94,8 +94,8 @@ run under Verilator.
 | Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel (float chain exact) | `make test-top` (`reconfiguration_run`) |
 | Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); the large-build test fails on 308 wrong decisions at N 4,096, where the float chain also misses 216 (known issue) | `make test-top` (`throughput_decoder_stalls`) |
 | Acquisition from search at every N, L 8 and N/4, 5, 15 and 30 dB | frames 1 to 3 demodulated after the lock frame, every window in the ISI-free region | 18 of 24 cases pass on the small build and 23 of 30 on the large; every case of N 256, L 64 and N 512, L 128 fails, where the test channel's last path lies at L - 1, and N 1,024, L 256 at 5 dB fails on the large build (known issues) | `make test-top-long` (`acquisition_from_search`) |
-| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +106.3 ps, worst hold +7.6 ps; every unit proved equal to its RTL without X freedom | `make pnr` |
-| Full large build, synthesis estimate | no negative slack | +28 ps, 244,289 cells | `make synth` |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +65.2 ps, worst hold +6.2 ps; every unit proved equal to its RTL without X freedom | `make pnr` |
+| Full large build, synthesis estimate | no negative slack | -3 ps (missed, known issue), 281,903 cells | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.0 % lines, 96.2 % branches, 34 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | 7 of 7 known in reset and 16 cycles after | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator (two-state, Liberty cell functions), 3,056 soft bits with no wrong sign; no unknown control output to cycle 1,002 on the event simulator from X | `make gate-top-frame`, `make gate-top-event` |
