@@ -147,79 +147,35 @@ Results
 The figures below were measured with Verilator 5.052 and seed 1 over every
 unit testbench (every parameter set) and the top-level selection of both
 builds as ``make test`` ran it with coverage, then merged and judged by
-``make coverage-report``. Every unit's tests passed, with
-``sbc/target_figures`` reported as its listed known issue, and the top-level
-runs failed only tests listed in ``dv/known_failures.txt``. The figures were
-taken by the CI sequence (``.ci/run``) on a fresh clone of the final design
-state. The table gives them.
+``make coverage-report``. Every unit's tests passed apart from their listed
+known issues, and the top-level runs failed only tests listed in
+``dv/known_failures.txt``. The data were taken by ``.ci/run`` on a fresh
+clone of the final design state. Its coverage report first failed on three
+exclusion rows that no longer matched the RTL (two moved lines, and the
+default of the interpolation weight table, which is reached by the
+interpolator's unqualified address between items). With those rows
+corrected, ``make coverage-report`` on the same data gave the figures in the
+table.
 
 ==========================================  =============================
 Figure                                      Value
 ==========================================  =============================
-Line coverage (``--filter-type line``)      95.0 % (6,485 of 6,825)
-Branch coverage (``--filter-type branch``)  96.2 % (9,565 of 9,938)
-Design points kept, excluded                16,763, 31 by 9 rows
-Cover points hit                            34 of 39
+Line coverage (``--filter-type line``)      95.4 % (6,807 of 7,136)
+Branch coverage (``--filter-type branch``)  96.2 % (9,746 of 10,126)
+Design points kept, excluded                17,262, 31 by 9 rows
+Cover points hit                            39 of 39
 ==========================================  =============================
 
-Both figures are above 90 %, so the target passes. The cover points below
-were measured and not hit. ``c_lock_first`` and ``c_abort`` were then sampled
-at ``win_sos``, where their flags cannot be set. They are now sampled where
-the flags occur (table above). The other three events are reached only in
-unit tests.
+Both figures are above 90 %, so the target passes, and every cover point of
+the plan was hit. The three points that only unit tests reached before
+(``c_ob_drop``, ``c_spread_eq_l`` and ``c_fft_sat``) were hit 10, 8 and 12
+times by the tests of section 3, and ``c_lock_first`` and ``c_abort``, now
+sampled where their flags occur, 87 times and in 145,749 cycles.
 
-=================  ===========================================================
-Cover point        Event not seen
-=================  ===========================================================
-c_ob_drop          output-buffer drop
-c_spread_eq_l      measured delay spread equal to L
-c_lock_first       first window after lock, sampled at ``win_sos``
-c_abort            window completed after loss of lock, sampled at ``win_sos``
-c_fft_sat          FFT saturation flag on a symbol
-=================  ===========================================================
-
-The tests of section 3 that reach ``c_ob_drop``, ``c_spread_eq_l`` and
-``c_fft_sat`` were added after that run. ``make coverage`` has not been run
-again since. The whole top-level selection with them was run by ``make -j2
-test-top`` on both builds with coverage, and the six data files of
-``build/test/top`` were merged and judged by ``dv/bin/coverage_check.py``
-without the unit testbenches. The table gives the result.
-
-==========================================  =============================
-Figure (top-level selection alone)          Value
-==========================================  =============================
-Line coverage                               96.5 % (2,873 of 2,978)
-Branch coverage                             96.8 % (4,050 of 4,184)
-Cover points hit                            37 of 39
-c_ob_drop, c_spread_eq_l, c_fft_sat         hit 10, 8 and 12 times
-==========================================  =============================
-
-The three counts equal the events of the three tests on both builds (5
-dropped symbols, 4 measured spreads equal to L and 6 saturated symbols in
-each). ``c_lock_first`` and ``c_abort`` are still missed.
-
-With the two points moved, the small-build channel run of the top-level
-selection under coverage (``make -f dv/unit.mk UNIT=top SIM=verilator
-COVERAGE=1 TB_RUNS=small_channel``, then ``make coverage-report
-COVERAGE_UNITS=top``) hit ``c_lock_first`` 15 times and ``c_abort`` in 9,301
-cycles. That run alone hits 18 of the 39 points. The full ``make coverage``
-has not been run again since the move.
-
-The times of earlier runs, taken on the shared eight-core machine at a load
-average of 10 to 19, are given in the table below. In the CI sequence the
-coverage step, which runs the unit testbenches again under Verilator and
-merges them with the top-level data of ``make test``, took 491 s.
-
-==============================================  ============================
-Run                                             Wall time
-==============================================  ============================
-13 units, ``make -j2``, ``COVERAGE_JOBS=2``     1,034 s
-``chest`` alone, ``COVERAGE_JOBS=1``            about 25 min
-Top level with coverage, both builds,           744 s (build about 90 s,
-``make -j2 test-top``                           tests 458 s small, 642 s
-                                                large)
-Merge, exclusions and cover points              4 s
-==============================================  ============================
+In that run the coverage step, which runs the unit testbenches again under
+Verilator and merges them with the top-level data of ``make test``, took
+2,590 s in the shared job pool of ``.ci/run`` while other jobs loaded the
+machine. The merge, exclusions and cover points took 6 s.
 
 With the coverage counters, the input evaluation of the top level became one
 generated function of 11,600 lines, which the C++ compiler took over 50

@@ -57,7 +57,7 @@ reported by ``make test`` without failing it.
        qam1024_two_path_backoff       256     179 / 194     11 / 14
        qam1024_two_path_backoff       4,096                 3 / 4
        drift_converged_from_lock      256     55 / 53       57 / 56
-       throughput_decoder_stalls      4,096                 278 / 372
+       throughput_decoder_stalls      4,096                 283 / 460
        =============================  ======  ============  ============
 
        The qam1024 runs have 23,920 decisions at N 256 and 127,580 at
@@ -275,15 +275,3 @@ reported by ``make test`` without failing it.
        cycle 1,002 (``make gate-top-event``), with every control output
        known. The Verilator run took 33 minutes after flattening, above the
        30 minutes planned (``doc/gate_level.rst``).
-   * - Cover points not hit
-     - Five of the 39 cover points were not hit by any unit or top-level
-       test in the last ``make coverage``. Three of them, an output-buffer
-       drop (``c_ob_drop``), a measured delay spread equal to L
-       (``c_spread_eq_l``) and FFT saturation (``c_fft_sat``), are tested in
-       the unit tests of the output buffer (``overload_drops_whole_symbols``),
-       correlator (``spread_off_grid_and_full``) and FFT
-       (``saturation_count``), but no top-level test reaches them. The other
-       two, ``c_lock_first`` and ``c_abort``, were sampled at ``win_sos``,
-       where neither flag can be set. They are now sampled where their flags
-       occur and were hit in the top-level channel run of the small build
-       (``doc/coverage.rst``). ``make coverage`` has not been run since.

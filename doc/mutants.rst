@@ -79,6 +79,11 @@ above it have moved by its exact text within 40 lines. File paths
 are relative to ``rtl``, and a killed row names the tests that failed or the
 assertion that stopped the simulator.
 
+The last ``.ci/run`` on a fresh clone of the final design state ran every
+row again with ``make mutants`` and gave the same result for each: 25
+killed, 3 proved equivalent (rows 8, 18 and 25) and 2 waived (rows 11 and
+28), none surviving.
+
 Rows 28 to 30 run the small correlator run without its two figure tests
 (``small_rest``), which take most of that run's time. With that selection
 rows 29 and 30 were killed again (``make mutant-simulate-29`` and ``-30``, 242

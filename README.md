@@ -89,14 +89,14 @@ run under Verilator.
 | Window in the ISI-free region (N 1,024, L 256, B 16, 15-path channel, 15 dB, 256 symbols) | ≥ 99 % | 100 % | `make test-sbcwin` (`window_and_spread_figures`) |
 | Delay spread in [reference, reference + B] after four-symbol averaging | ≥ 95 % | 83.8 % (missed) | `make test-sbc` (`target_figures`) |
 | Worked case of the reference paper (delay spread 128) | ISI region of 8 subblocks | 8 subblocks | `make test-sbc` (`worked_case`) |
-| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -54.5 dB small, -54.4 dB large | `make test-top` (`evm_n256`) |
-| Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.6 dB, one skipped frame after lock | `make test-top` (`evm_n4096`) |
+| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -53.3 dB small, -52.2 dB large | `make test-top` (`evm_n256`) |
+| Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.4 dB, one skipped frame after lock | `make test-top` (`evm_n4096`) |
 | Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel (float chain exact) | `make test-top` (`reconfiguration_run`) |
-| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); the large-build test fails on 308 wrong decisions at N 4,096, where the float chain also misses 216 (known issue) | `make test-top` (`throughput_decoder_stalls`) |
+| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); the large-build test fails on 460 wrong decisions at N 4,096, where the float chain also misses 283 (known issue) | `make test-top` (`throughput_decoder_stalls`) |
 | Acquisition from search at every N, L 8 and N/4, 5, 15 and 30 dB | frames 1 to 3 demodulated after the lock frame, every window in the ISI-free region | 18 of 24 cases pass on the small build and 23 of 30 on the large; every case of N 256, L 64 and N 512, L 128 fails, where the test channel's last path lies at L - 1, and N 1,024, L 256 at 5 dB fails on the large build (known issues) | `make test-top-long` (`acquisition_from_search`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +65.2 ps, worst hold +6.2 ps; every unit proved equal to its RTL without X freedom | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | -3 ps (missed, known issue), 281,903 cells | `make synth` |
-| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.0 % lines, 96.2 % branches, 34 of 39 cover points hit | `make test`, then `make coverage` |
+| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.4 % lines, 96.2 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | 7 of 7 known in reset and 16 cycles after | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator (two-state, Liberty cell functions), 3,056 soft bits with no wrong sign; no unknown control output to cycle 1,002 on the event simulator from X | `make gate-top-frame`, `make gate-top-event` |
 
@@ -166,38 +166,30 @@ longest first:
   start it beside their simulation, and the rows of the units with the
   longest tests start first (`MUTANT_FIRST`).
 
-The table gives the time of each step. The first column is the sequential
-`.ci/run`, which took 2,416 s in all at its last run on eight cores. The
-second was measured with `make -j2` on the shared eight-core machine at a
-load average of 12 to 25 from other jobs, so its times are upper figures.
+The last `.ci/run` on a fresh clone with an empty HOME passed every step in
+2,869 s on eight cores. Other jobs shared the machine during that run (layout
+runs, the long acquisition selection and a full synthesis, load average 13
+to 17), so these are upper figures, and the half-hour aim was not shown on an
+idle machine. The table gives the steps of that run, with their times from
+the start of the job pool.
 
-| Step | Make target | Sequential run | Split, `make -j2`, loaded |
+| Step | Make target | Result | Time |
 |---|---|---|---|
-| lint | `make lint` | about 10 s | 11 s |
-| elab | `make elab` | 1 s | 4 s |
-| test | `make test` | 795 to 1,397 s | not timed whole |
-| coverage | `make coverage` | 448 to 491 s | not timed whole |
-| formal | `make formal` | 672 s | 505 s |
-| mutants | `make mutants` | about 22 min | not timed whole |
+| lint | `make lint` | passed | 12 s |
+| elab | `make elab` | passed | 2 s |
+| test | `make test` | passed, 381 tests, 9 known issues | 2,834 s |
+| mutants | `make mutants` | passed, 25 killed, 3 proved equivalent, 2 waived | 2,629 s |
+| coverage | `make coverage` | passed | 2,590 s |
+| formal | `make formal` | passed, 14 proofs | 1,043 s |
+| coverage report | `make coverage-report` | see below | 6 s |
 
-The longest jobs set the shortest possible run. The next table gives the
-processor time (user and system) of the longest jobs of those runs. It
-varies less with the load than the wall time, but it still grows with it.
-The proof of mutant row 8 reported 325 s in the previous `make mutants` run
-and 581 s here.
+The coverage report of that run failed on three stale exclusion rows (two
+lines moved by RTL changes, and the weight table's default, which the
+interpolator's unqualified address does reach). With the rows corrected it
+passes on the same data: 95.4 % of lines and 96.2 % of branches, 39 of 39
+cover points.
 
-| Job | Make target | Processor time |
-|---|---|---|
-| mutant row 8, equivalence proof | `make mutants MUTANT_UNITS=win` | 581 s |
-| `target_figures_realizations` (sbc, small build) | `make test-sbc` | 337 s |
-| top level, large build, model with coverage | `make test-top` | 253 s |
-| `window_and_spread_figures` (sbcwin, small build) | `make test-sbcwin` | 217 s |
-| `obuf_symbols` | `make formal-obuf_symbols` | 164 s |
-| `fft_order` | `make formal-fft_order` | 156 s |
-| `target_figures` (sbc, small build) | `make test-sbc` | 147 s |
-| unit model with coverage (acq, each build) | `make coverage` | 67 to 69 s |
-
-The three mutant rows of the window control (rows 6 to 8, with the proof of
-row 8) took 687 s as `make -j2 mutants MUTANT_UNITS=win` on the loaded
-machine, and the coverage runs of acq 250 s as
-`make -j1 coverage-run-acq COVERAGE_JOBS=1`.
+The longest single jobs set the shortest possible run. Measured earlier one
+at a time, the proof of mutant row 8 took 325 to 581 s of processor time,
+`target_figures_realizations` of the correlator 337 s and the top-level
+model of the large build with coverage 253 s.
