@@ -572,17 +572,6 @@ async def evm_n4096(dut):
     assert await harness.read("ACT_CFG0") == before, "active configuration changed"
 
 
-def two_path(rng, count):
-    """A main path and one 6 dB to 10 dB weaker at 1 to 3 samples, per antenna."""
-    out = []
-    for _ in range(count):
-        delay = int(rng.integers(1, 4))
-        main = rng.uniform(0.7, 1.0) * np.exp(2j * np.pi * rng.uniform())
-        echo = main * rng.uniform(0.3, 0.5) * np.exp(2j * np.pi * rng.uniform())
-        out.append(channel.Multipath(np.array([0, delay]), np.array([main, echo])))
-    return out
-
-
 async def qam1024_case(dut, cfg, label):
     """Soft bits, then symbol mode, on the same noiseless two-path channel."""
     failures = []
@@ -591,7 +580,7 @@ async def qam1024_case(dut, cfg, label):
         report = Report(dut._log)
         num_ant = harness.num_ant
         ant_en = (1 << num_ant) - 1
-        paths = two_path(np.random.default_rng(cfg.n), num_ant)
+        paths = channel.two_path(np.random.default_rng(cfg.n), num_ant)
         stimulus = scenario.build([cfg] * 3, num_ant, list(range(num_ant)), paths=paths,
                                   seed=cfg.n + 3)
         await harness.write("WIN_BACKOFF", 2 * cfg.b)

@@ -73,6 +73,17 @@ def flat():
     return Multipath(np.zeros(1, dtype=np.int64), np.ones(1, dtype=complex))
 
 
+def two_path(rng, count):
+    """A main path and one 6 dB to 10 dB weaker at 1 to 3 samples, per antenna."""
+    out = []
+    for _ in range(count):
+        delay = int(rng.integers(1, 4))
+        main = rng.uniform(0.7, 1.0) * np.exp(2j * np.pi * rng.uniform())
+        echo = main * rng.uniform(0.3, 0.5) * np.exp(2j * np.pi * rng.uniform())
+        out.append(Multipath(np.array([0, delay]), np.array([main, echo])))
+    return out
+
+
 # -----------------------------------------------------------------------------
 # Sample-level impairments
 # -----------------------------------------------------------------------------

@@ -13,17 +13,6 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 from vzmodel import channel, rx_float, tx  # noqa: E402
 
 
-def two_path(rng, count):
-    """The channel of top/qam1024_two_path_backoff: echo 6 to 10 dB down, 1 to 3 samples."""
-    out = []
-    for _ in range(count):
-        delay = int(rng.integers(1, 4))
-        main = rng.uniform(0.7, 1.0) * np.exp(2j * np.pi * rng.uniform())
-        echo = main * rng.uniform(0.3, 0.5) * np.exp(2j * np.pi * rng.uniform())
-        out.append(channel.Multipath(np.array([0, delay]), np.array([main, echo])))
-    return out
-
-
 def linear(k, grid_k, values, slope):
     flat = values * np.exp(-1j * slope * grid_k)[None, :]
     out = np.array([np.interp(k, grid_k, row.real) + 1j * np.interp(k, grid_k, row.imag)
@@ -36,7 +25,7 @@ def errors(n, d, num_ant, backoff, rule):
     gsp = d // 3
     ku = 13 * n // 32
     k = tx.subcarriers(n)
-    paths = two_path(np.random.default_rng(n), num_ant)
+    paths = channel.two_path(np.random.default_rng(n), num_ant)
     h = np.stack([p.response(n) * np.exp(-2j * np.pi * k * backoff / n) for p in paths])
     pre = tx.preamble_mask(n)
     slope = rx_float.preamble_slope(k[pre], h[:, pre])
