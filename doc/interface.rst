@@ -227,6 +227,7 @@ Offset    Name             Access  Reset           Content
 0x0B4     LLR_SCALE        RW      0x00000010      soft-bit scale
 0x0B8     OUT_MODE         RW      0x00000000      soft bits or symbol mode
 0x0BC     LOL_COUNT        RW      0x00000003      missed preambles before loss of lock
+0x0C8     SBC_MODE         RW      0x00000000      correlator threshold mode
 0x0C0     IRQ_STATUS       W1C     0x00000000      sticky event status
 0x0C4     IRQ_ENABLE       RW      0x00000000      interrupt enable per event
 0x0D0     STAT_CTRL        A       0x00000000      clear all counters
@@ -368,6 +369,7 @@ CE_NOISE_FLOOR  15:0    16            floor of the noise-variance estimate
 LLR_SCALE       7:0     0x10          soft-bit scale
 OUT_MODE        0       0             0 soft bits, 1 symbol mode (y and G)
 LOL_COUNT       3:0     3             missed preambles in a row before loss of lock
+SBC_MODE        0       0             1 tests against T² times the reference coefficient, 0 against T²
 ==============  ======  ============  ===========================================================
 
 SBC_AVG accepts 1 to 16. A write of 0 or 17 to 31 (with lane 0 strobed) is

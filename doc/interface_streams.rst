@@ -65,8 +65,8 @@ Bits         Content
 15:0         timing offset, signed samples from the schedule
 31:16        delay spread, samples
 47:32        SNR (zero when absent)
-55:48        signed window move since the previous symbol
-63:56        zero
+59:48        signed window move since the previous symbol
+63:60        zero
 ===========  ==========================================================
 
 Beat 2 carries the CFO and the configuration codes.

@@ -218,6 +218,11 @@
 #define VZ_LOL_COUNT_VALUE_MASK         0x0000000Fu
 #define VZ_LOL_COUNT_RESET              0x00000003u
 
+#define VZ_SBC_MODE_OFFSET              0x0C8u
+#define VZ_SBC_MODE_REL_SHIFT           0u
+#define VZ_SBC_MODE_REL_MASK            0x00000001u
+#define VZ_SBC_MODE_RESET               0x00000000u
+
 /* ----------------------------------------------------------------------------
  * Interrupt (bit n of both words is event n)
  * ------------------------------------------------------------------------- */

@@ -149,7 +149,7 @@ module vz_chest_track #(
   reg  [3:0]         su_step;
   reg  signed [31:0] x13      [0:2];
   reg  signed [19:0] lam_c    [0:NUM_ANT-1];
-  wire [31:0]        move_sh  = {{24{d_move[7]}}, d_move} << (5'd24 - {2'b00, d_ncode});
+  wire [31:0]        move_sh  = {{(32-DESC_MOVE_W){d_move[DESC_MOVE_W-1]}}, d_move} << (5'd24 - {2'b00, d_ncode});
   reg  [31:0]        r_tmp;
   reg  [31:0]        mv_sh;
   wire [5:0]         w_idx    [0:NUM_ANT-1];

@@ -7,7 +7,7 @@
 // -----------------------------------------------------------------------------
 // Field widths
 // -----------------------------------------------------------------------------
-localparam DESC_MOVE_W     = 8;
+localparam DESC_MOVE_W     = 12;
 localparam DESC_FLAG_W     = 8;
 localparam DESC_BEXP_W     = 6;
 

@@ -17,7 +17,7 @@
 `define VZ_OFFSET_W    16
 `define VZ_NCO_W       32
 `define VZ_CFG_W       26
-`define VZ_DESC_W      92
+`define VZ_DESC_W      96
 `define VZ_KIND_W      2
 `define VZ_MRC_Y_W     18
 `define VZ_MRC_G_W     18

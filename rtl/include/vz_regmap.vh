@@ -198,6 +198,11 @@ localparam        RF_LOL_COUNT_VALUE_LSB   = 0;
 localparam        RF_LOL_COUNT_VALUE_W     = 4;
 localparam [31:0] RV_LOL_COUNT             = 32'd3;
 
+localparam [11:0] RA_SBC_MODE              = 12'h0C8;
+localparam        RF_SBC_MODE_REL_LSB      = 0;
+localparam        RF_SBC_MODE_REL_W        = 1;
+localparam [31:0] RV_SBC_MODE              = 32'd0;
+
 // -----------------------------------------------------------------------------
 // Interrupt
 // -----------------------------------------------------------------------------
