@@ -41,6 +41,7 @@ in_ant_en          NUM_ANT                in    enabled antennas
 seq_lock           1                      in    receiver is tracking
 reg_act_cfg        CFG_W                  in    active configuration (N in search)
 reg_sbc_thresh     16                     in    squared threshold T² (Q0.16)
+reg_sbc_mode       1                      in    1 relative threshold test, 0 absolute
 reg_sbc_avg        5                      in    moving-average length M
 win_rgn_valid      1                      in    region descriptor strobe
 win_rgn_start      TIME_W                 in    first group of the region
@@ -55,7 +56,7 @@ sbc_est_tag        TAG_W                  out   descriptor configuration tag
 sbc_est_max        OFFSET_W               out   position of the maximum
 sbc_est_isi        OFFSET_W               out   end of the ISI region
 sbc_est_end        OFFSET_W               out   prefix end
-sbc_est_noisi      1                      out   no position above the threshold
+sbc_est_noisi      1                      out   no position above the threshold, or reference below the floor
 sbc_est_cfo_ok     1                      out   sbc_est_cfo_inc is valid
 sbc_est_cfo_inc    NCO_W                  out   fractional CFO as an NCO increment
 =================  =====================  ====  ===========================================
@@ -118,8 +119,8 @@ pass the taps. The correlation of the oldest queued region starts with the
 group whose time base equals s + N. If that group has already passed when the
 region becomes oldest, the region is dropped without an estimate.
 
-The unit samples ``reg_sbc_thresh`` and ``reg_sbc_avg`` in the cycle of the
-region's strobe (``win_rgn_valid`` high) and keeps both values with the
+The unit samples ``reg_sbc_thresh``, ``reg_sbc_mode`` and ``reg_sbc_avg`` in
+the cycle of the region's strobe (``win_rgn_valid`` high) and keeps both values with the
 queued region, so a rewrite between the strobe and the start of the
 correlation about N groups later does not reach that region. A rewrite takes
 effect from the next strobe. Window control takes M in the same cycle, so
@@ -199,14 +200,63 @@ Positions are evaluated as they stream. S is normalized to 16-bit mantissas
 * num = Cr² + Ci², an unsigned value below 2^31
 * den = P1·P2, an unsigned value below 2^30
 
-Position j is above the threshold when den > 0 and num·2^16 >= T2·den, where
-T2 is the sampled ``reg_sbc_thresh``. This is the test \|C\|² >= T²·P1·P2 with
-the shared exponent cancelled.
+Position j is above the threshold when it passes the threshold test of the
+region's mode (next section) at the level T2, the sampled ``reg_sbc_thresh``.
+
+Threshold Test
+~~~~~~~~~~~~~~
+
+The squared coefficient of an ISI-free subblock is about (SNR/(1 + SNR))²,
+so an absolute threshold admits more residual ISI at high SNR than at low SNR,
+and below about 6 dB no ISI-free subblock reaches the default level. The
+relative test therefore compares each position with the plateau that the
+previous region reached. It keeps the division-free form and streams, because
+the reference is known before the region's first position.
+
+*Absolute test* (mode 0). A value (num, den) passes at level T when den > 0
+and num·2^16 >= T·den. At T = T2 this is the test \|C\|² >= T²·P1·P2 with the
+shared exponent cancelled.
+
+*Reference.* The unit keeps one reference, the pair (Nr, Dr) of the maximum of
+the last region whose estimate was issued. Nr and Dr are num and den of that
+maximum reduced to 16-bit mantissas as for the maximum comparison below
+(m·2^x), and the value compared is the integer or fraction m·2^x. The
+reference is updated at every estimate in either mode, and emptied when the
+maximum of that region has a zero metric, when ``seq_lock`` falls and by
+reset. A region whose strobe finds the queue before it non-empty uses the
+reference in force when its own first position is evaluated, which is that of
+the region before it.
+
+*Relative test* (mode 1). With a reference, a value (num, den) passes at level
+T when den > 0 and
+
+    num'·2^16·Dr >= T·Nr·den'
+
+where num' and den' are num and den reduced to 16-bit mantissas like Nr and
+Dr. This is the test \|C\|² >= T²·ρ²_ref·P1·P2, with ρ²_ref = Nr/Dr the
+squared coefficient of the reference. The comparison is exact on these
+values, so in hardware it is a cross-multiplication of mantissas with an
+exponent difference, as for the maximum. Without a reference the region takes
+the absolute test at the same T2, so the first region after lock is tested as
+in mode 0.
+
+*Reference floor.* In mode 1, a region whose reference satisfies
+4·Nr < Dr (ρ²_ref below 1/4, an ISI-free subblock at about 0 dB SNR) is
+treated as having no position above the threshold. Its estimate carries
+``sbc_est_noisi``, and window control falls back to the timing maximum as for
+any estimate without an ISI-free position. The estimate of the ISI end is not
+defined at such an SNR. The reference is still updated from this region's
+maximum, so the test resumes as soon as the plateau rises again.
+
+The guard level of the confirmation (below) is the same test at the level
+2·T2 - 2^16, and every value at or above it passes when that level is zero or
+negative. Threshold, guard and the tests of the guarded sums use the mode and
+reference of the region.
 
 A position j with 1 <= j <= J - 2 that is above the threshold is confirmed
 when its guarded sum G(j) = S'(j-1) + S(j) + S'(j+1) also passes the test.
 A neighbour enters as S'(i) = S(i) when it is at or above the guard level,
-that is den > 0 and num·2^16 >= (2·T2 - 2^16)·den (a coefficient of at least
+the threshold test at level 2·T2 - 2^16 (in mode 0 a coefficient of at least
 2T² - 1), and as S'(i) = S(j) otherwise. G(j) is formed component by
 component as exact 46-bit signed values and normalized like S. k is the first
 confirmed position, or J when there is none. G(j) is complete when position
@@ -237,7 +287,8 @@ sbc_est_seq/tag   seq and tag fields of the region's descriptor
 sbc_est_max       o(maximum)
 sbc_est_isi       o(min(k, i_last)), or L when no position is above the threshold
 sbc_est_end       o(i_last) + B, or L when no position is above the threshold
-sbc_est_noisi     no position above the threshold
+sbc_est_noisi     no position above the threshold, or in mode 1 a reference
+                  below the floor
 sbc_est_cfo_ok    a position is above the threshold, the CFO sum is nonzero and
                   the energy floor is met
 sbc_est_cfo_inc   -a·2^(8 - ncode) when sbc_est_cfo_ok, else 0
