@@ -30,10 +30,16 @@ acq_pre_time        32          out   estimated first prefix sample t0
 acq_cfo_inc         32          out   residual CFO as an NCO increment
 acq_chk_valid       1           out   preamble check result
 acq_chk_ok          1           out   1 confirmed, 0 missed
+acq_ref_valid       1           out   plateau reference strobe
+acq_ref_num         16          out   reference numerator mantissa
+acq_ref_num_exp     8           out   its exponent, signed
+acq_ref_den         16          out   reference denominator mantissa
+acq_ref_den_exp     8           out   its exponent, signed
 ==================  ==========  ====  ==============================================
 
 ``acq_pre_time`` and ``acq_cfo_inc`` hold their values until the next
-``acq_found``. ``acq_chk_ok`` is valid with ``acq_chk_valid``.
+``acq_found``. ``acq_chk_ok`` is valid with ``acq_chk_valid``. The reference
+outputs hold their values until the next ``acq_ref_valid``.
 
 Structure
 ---------
@@ -153,6 +159,33 @@ result is given at the first group past the window, 14 cycles after the tap
 cycle of its last slot. A new descriptor replaces a pending check, and search
 cancels it. Note that ``reg_acq_plateau`` must stay below L + N/16 for a
 preamble to be confirmable.
+
+Plateau reference
+-----------------
+
+The correlator tests its positions against the squared coefficient of the
+preamble's half-symbol correlation (correlator specification, Threshold
+Test). That coefficient depends on the SNR and not on the delay spread,
+because both halves of the preamble pass through the same channel. For every
+group whose metric is valid and whose R is nonzero, the unit forms
+a = Pm_re² + Pm_im² and b = Rm² from the mantissas of step 1 of the
+threshold test. Each of a and b, when nonzero, is reduced to a 16-bit
+mantissa with a leading one and a signed exponent, m = floor(u·2^(16-k)) and
+x = k - 16 for a value u of k significant bits. A zero a gives m = 0 and
+x = 0.
+
+The reference of a window is the pair of the group with the largest ratio
+a/b in the window, compared exactly by cross-multiplication, the earliest
+group winning a tie. The window is the run that is reported by
+``acq_found`` in search, and in a preamble check the groups of the check
+window that are above the threshold. ``acq_ref_valid`` pulses with
+``acq_found`` and with every ``acq_chk_valid`` whose ``acq_chk_ok`` is 1,
+and carries the reference of that window. A missed check gives no
+reference.
+
+On a noiseless channel the reference is 1 within the mantissa rounding. In
+AWGN it is about (SNR/(1 + SNR))², slightly raised by taking the largest of
+the window's groups, which are averages over N/2 groups each.
 
 Timing error bound
 ------------------

@@ -42,6 +42,11 @@ seq_lock           1                      in    receiver is tracking
 reg_act_cfg        CFG_W                  in    active configuration (N in search)
 reg_sbc_thresh     16                     in    squared threshold T² (Q0.16)
 reg_sbc_mode       1                      in    1 relative threshold test, 0 absolute
+acq_ref_valid      1                      in    plateau reference strobe
+acq_ref_num        16                     in    reference numerator mantissa
+acq_ref_num_exp    8                      in    its exponent, signed
+acq_ref_den        16                     in    reference denominator mantissa
+acq_ref_den_exp    8                      in    its exponent, signed
 reg_sbc_avg        5                      in    moving-average length M
 win_rgn_valid      1                      in    region descriptor strobe
 win_rgn_start      TIME_W                 in    first group of the region
@@ -120,8 +125,8 @@ group whose time base equals s + N. If that group has already passed when the
 region becomes oldest, the region is dropped without an estimate.
 
 The unit samples ``reg_sbc_thresh``, ``reg_sbc_mode`` and ``reg_sbc_avg`` in
-the cycle of the region's strobe (``win_rgn_valid`` high) and keeps both values with the
-queued region, so a rewrite between the strobe and the start of the
+the cycle of the region's strobe (``win_rgn_valid`` high) and keeps the three
+values with the queued region, so a rewrite between the strobe and the start of the
 correlation about N groups later does not reach that region. A rewrite takes
 effect from the next strobe. Window control takes M in the same cycle, so
 both units use the same M for every region. M is the sampled value limited to
@@ -209,44 +214,55 @@ Threshold Test
 The squared coefficient of an ISI-free subblock is about (SNR/(1 + SNR))²,
 so an absolute threshold admits more residual ISI at high SNR than at low SNR,
 and below about 6 dB no ISI-free subblock reaches the default level. The
-relative test therefore compares each position with the plateau that the
-previous region reached. It keeps the division-free form and streams, because
-the reference is known before the region's first position.
+relative test therefore compares each position with the coefficient that an
+ISI-free subblock reaches at the current SNR, measured on the preamble. It
+keeps the division-free form and streams, because the reference is known
+before the region's first position, the first region after lock included.
 
 *Absolute test* (mode 0). A value (num, den) passes at level T when den > 0
 and num·2^16 >= T·den. At T = T2 this is the test \|C\|² >= T²·P1·P2 with the
 shared exponent cancelled.
 
-*Reference.* The unit keeps one reference, the pair (Nr, Dr) of the maximum of
-the last region whose estimate was issued. Nr and Dr are num and den of that
-maximum reduced to 16-bit mantissas as for the maximum comparison below
-(m·2^x), and the value compared is the integer or fraction m·2^x. The
-reference is updated at every estimate in either mode, and emptied when the
-maximum of that region has a zero metric, when ``seq_lock`` falls and by
-reset. A region whose strobe finds the queue before it non-empty uses the
-reference in force when its own first position is evaluated, which is that of
-the region before it.
+*Reference.* The reference is the squared coefficient of the preamble's
+half-symbol correlation, measured by acquisition on the plateau (section
+"Plateau reference" of the acquisition specification). The two halves of the
+preamble see the same channel, so that coefficient depends on the SNR alone
+and not on the delay spread, and it is averaged over N/2 groups. The unit
+takes the pair (Nr, Dr) = (acq_ref_num·2^acq_ref_num_exp,
+acq_ref_den·2^acq_ref_den_exp) at every ``acq_ref_valid``, that is at the
+preamble found in search, which precedes lock, and at every confirmed
+preamble check while tracking. It holds the pair until the next one, and
+reset and a fall of ``seq_lock`` empty it. A reference taken while a region
+is being evaluated applies from the next region on.
 
 *Relative test* (mode 1). With a reference, a value (num, den) passes at level
 T when den > 0 and
 
     num'·2^16·Dr >= T·Nr·den'
 
-where num' and den' are num and den reduced to 16-bit mantissas like Nr and
-Dr. This is the test \|C\|² >= T²·ρ²_ref·P1·P2, with ρ²_ref = Nr/Dr the
-squared coefficient of the reference. The comparison is exact on these
-values, so in hardware it is a cross-multiplication of mantissas with an
-exponent difference, as for the maximum. Without a reference the region takes
-the absolute test at the same T2, so the first region after lock is tested as
-in mode 0.
+where num' and den' are num and den reduced to 16-bit mantissas with their
+exponents as for the maximum comparison below (m·2^x). This is the test
+\|C\|² >= T²·ρ²_ref·P1·P2, with ρ²_ref = Nr/Dr. The comparison is exact for
+every exponent difference. In hardware it is a cross-multiplication of
+mantissas (16 by 16 bits on the left, 16 by 32 on the right, with T·Nr
+formed once per reference) with a shift by the exponent difference. Because
+T is not a normalized mantissa, the window of exponent differences that needs
+the products is wider than that of the maximum comparison, and only the
+outcomes outside it may be decided from the exponents alone. Without a
+reference the region takes the absolute test at the same T2.
 
 *Reference floor.* In mode 1, a region whose reference satisfies
-4·Nr < Dr (ρ²_ref below 1/4, an ISI-free subblock at about 0 dB SNR) is
-treated as having no position above the threshold. Its estimate carries
-``sbc_est_noisi``, and window control falls back to the timing maximum as for
-any estimate without an ISI-free position. The estimate of the ISI end is not
-defined at such an SNR. The reference is still updated from this region's
-maximum, so the test resumes as soon as the plateau rises again.
+4·Nr < Dr (ρ²_ref below 1/4, an SNR below about 0 dB) is treated as having
+no position above the threshold. Its estimate carries ``sbc_est_noisi``, and
+window control falls back to the timing maximum as for any estimate without
+an ISI-free position. The estimate of the ISI end is not defined at such an
+SNR.
+
+Because the reference does not see the ISI of the data symbols, a channel
+whose ISI covers the whole prefix lowers every position below the relative
+level and still gives ``sbc_est_noisi``, as in mode 0. A loss of signal while
+tracking leaves the reference of the last preamble in force, so the noise
+regions that follow give ``sbc_est_noisi`` too.
 
 The guard level of the confirmation (below) is the same test at the level
 2·T2 - 2^16, and every value at or above it passes when that level is zero or
@@ -294,7 +310,7 @@ sbc_est_cfo_ok    a position is above the threshold, the CFO sum is nonzero and
 sbc_est_cfo_inc   -a·2^(8 - ncode) when sbc_est_cfo_ok, else 0
 ================  ===========================================================
 
-sbc_est_isi is never above sbc_est_end - B. Window control forms the delay
+sbc_est_isi is never above sbc_est_end - B, except when both are L. Window control forms the delay
 spread reported to the MAC from these fields (``doc/spec/win.rst``) as
 
 * d = min(L, max(0, sbc_est_isi - min(e, 0))), with e = sbc_est_end - L,
