@@ -84,6 +84,12 @@ localparam SB_DATA_W    = `VZ_SB_DATA_W;
 localparam RP_DATA_W    = `VZ_RP_DATA_W;
 
 // -----------------------------------------------------------------------------
+// Plateau reference from acquisition to the correlator
+// -----------------------------------------------------------------------------
+localparam REF_MAN_W     = 16;
+localparam REF_EXP_W     = 8;
+
+// -----------------------------------------------------------------------------
 // Acquisition timing error bound
 // -----------------------------------------------------------------------------
 // The first correlator region after lock is widened on both sides by N >> 4
