@@ -231,8 +231,9 @@ and not on the delay spread, and it is averaged over N/2 groups. The unit
 takes the pair (Nr, Dr) = (acq_ref_num·2^acq_ref_num_exp,
 acq_ref_den·2^acq_ref_den_exp) at every ``acq_ref_valid``, that is at the
 preamble found in search, which precedes lock, and at every confirmed
-preamble check while tracking. It holds the pair until the next one, and
-reset and a fall of ``seq_lock`` empty it. A reference taken while a region
+preamble check while tracking. It holds the pair until the next one. Reset and a fall of
+``seq_lock`` empty it, except that a strobe in the cycle of the fall is
+taken. A reference taken while a region
 is being evaluated applies from the next region on.
 
 *Relative test* (mode 1). With a reference, a value (num, den) passes at level
