@@ -19,7 +19,11 @@ module vz_acq_metric (
     output wire                         result_above,
     output wire        [`VZ_TIME_W-1:0] result_time,
     output wire signed [          17:0] result_re,
-    output wire signed [          17:0] result_im
+    output wire signed [          17:0] result_im,
+    output wire        [          15:0] result_num,
+    output wire signed [           7:0] result_num_exp,
+    output wire        [          15:0] result_den,
+    output wire signed [           7:0] result_den_exp
 );
 
   localparam TIME_W = `VZ_TIME_W;
@@ -29,6 +33,10 @@ module vz_acq_metric (
   localparam PM_W = MAN_W + 1;  // normalized P mantissa, signed
   localparam SQ_W = 2 * PM_W;
   localparam LHS_W = SQ_W + 1;
+  localparam DEN_W = 2 * MAN_W;  // Rm squared
+  localparam RED_W = 16;  // reduced mantissa of the reference pair
+  localparam REXP_W = 8;
+  localparam LZ_W = 6;
 
   // ===========================================================================
   // M1: R as the larger half energy
@@ -142,7 +150,7 @@ module vz_acq_metric (
   end
 
   // ===========================================================================
-  // M5 to M8: threshold test without a divider
+  // M5 to M8: threshold test without a divider, reference pair alongside
   // ===========================================================================
   reg                     m5_valid;
   reg                     m5_metric;
@@ -151,6 +159,7 @@ module vz_acq_metric (
   reg signed [  PM_W-1:0] m5_im;
   reg        [  SQ_W-1:0] m5_re_sq;
   reg        [  SQ_W-1:0] m5_im_sq;
+  reg        [ DEN_W-1:0] m5_den;
   // fraction bits of the threshold product are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   reg        [MAN_W+15:0] m5_tr;
@@ -170,6 +179,7 @@ module vz_acq_metric (
     m5_im     <= m4_im;
     m5_re_sq  <= m4_re * m4_re;
     m5_im_sq  <= m4_im * m4_im;
+    m5_den    <= m4_r * m4_r;
     m5_tr     <= thresh * m4_r;
   end
 
@@ -179,6 +189,7 @@ module vz_acq_metric (
   reg signed [  PM_W-1:0] m6_re;
   reg signed [  PM_W-1:0] m6_im;
   reg        [ LHS_W-1:0] m6_lhs;
+  reg        [ DEN_W-1:0] m6_den;
   reg        [ MAN_W-1:0] m6_x;
 
   always @(posedge clk or negedge rst_n) begin
@@ -192,6 +203,7 @@ module vz_acq_metric (
     m6_re     <= m5_re;
     m6_im     <= m5_im;
     m6_lhs    <= {1'b0, m5_re_sq} + {1'b0, m5_im_sq};
+    m6_den    <= m5_den;
     m6_x      <= m5_tr[MAN_W+15:16];
   end
 
@@ -217,11 +229,50 @@ module vz_acq_metric (
     m7_rhs    <= m6_x * m6_x;
   end
 
+  // reference pair: leading zeros at M7, mantissa and exponent at M8
+  function [LZ_W-1:0] leading_zeros;
+    input [LHS_W-1:0] value;
+    integer b;
+    begin
+      leading_zeros = LHS_W[LZ_W-1:0];
+      for (b = 0; b < LHS_W; b = b + 1)
+      if (value[b]) leading_zeros = LHS_W[LZ_W-1:0] - 1'b1 - b[LZ_W-1:0];
+    end
+  endfunction
+
+  reg [LHS_W-1:0] m7_den;
+  reg [ LZ_W-1:0] m7_num_lz;
+  reg [ LZ_W-1:0] m7_den_lz;
+
+  always @(posedge clk) begin
+    m7_den    <= {{(LHS_W - DEN_W) {1'b0}}, m6_den};
+    m7_num_lz <= leading_zeros(m6_lhs);
+    m7_den_lz <= leading_zeros({{(LHS_W - DEN_W) {1'b0}}, m6_den});
+  end
+
   reg                     m8_valid;
   reg                     m8_above;
   reg        [TIME_W-1:0] m8_time;
   reg signed [  PM_W-1:0] m8_re;
   reg signed [  PM_W-1:0] m8_im;
+  reg        [ RED_W-1:0] m8_num;
+  reg        [REXP_W-1:0] m8_num_exp;
+  reg        [ RED_W-1:0] m8_den;
+  reg        [REXP_W-1:0] m8_den_exp;
+  // the bits below the reduced mantissa are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       [ LHS_W-1:0] m7_num_norm;
+  wire       [ LHS_W-1:0] m7_den_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire       [REXP_W-1:0] m7_num_top;
+  wire       [REXP_W-1:0] m7_den_top;
+
+  // A value of k significant bits leaves k - 16 as its exponent, and a zero
+  // value keeps exponent 0.
+  assign m7_num_norm = m7_lhs << m7_num_lz;
+  assign m7_den_norm = m7_den << m7_den_lz;
+  assign m7_num_top = LHS_W[REXP_W-1:0] - RED_W[REXP_W-1:0] - {{(REXP_W - LZ_W) {1'b0}}, m7_num_lz};
+  assign m7_den_top = LHS_W[REXP_W-1:0] - RED_W[REXP_W-1:0] - {{(REXP_W - LZ_W) {1'b0}}, m7_den_lz};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,16 +285,23 @@ module vz_acq_metric (
   end
 
   always @(posedge clk) begin
-    m8_time <= m7_time;
-    m8_re   <= m7_re;
-    m8_im   <= m7_im;
+    m8_time    <= m7_time;
+    m8_re      <= m7_re;
+    m8_im      <= m7_im;
+    m8_num     <= m7_num_norm[LHS_W-1-:RED_W];
+    m8_num_exp <= (m7_num_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m7_num_top;
+    m8_den     <= m7_den_norm[LHS_W-1-:RED_W];
+    m8_den_exp <= (m7_den_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m7_den_top;
   end
 
-
-  assign result_valid = m8_valid;
-  assign result_above = m8_above;
-  assign result_time  = m8_time;
-  assign result_re    = m8_re;
-  assign result_im    = m8_im;
+  assign result_valid   = m8_valid;
+  assign result_above   = m8_above;
+  assign result_time    = m8_time;
+  assign result_re      = m8_re;
+  assign result_im      = m8_im;
+  assign result_num     = m8_num;
+  assign result_num_exp = m8_num_exp;
+  assign result_den     = m8_den;
+  assign result_den_exp = m8_den_exp;
 
 endmodule
