@@ -30,6 +30,7 @@ acq/vz_acq_cfo.v
 acq/vz_acq_check.v
 acq/vz_acq_metric.v
 acq/vz_acq_plateau.v
+acq/vz_acq_ref.v
 acq/vz_acq_sums.v
 
 // sbc

@@ -40,7 +40,12 @@ module vz_acq #(
     output wire [`VZ_TIME_W-1:0] acq_pre_time,
     output wire [ `VZ_NCO_W-1:0] acq_cfo_inc,
     output wire                  acq_chk_valid,
-    output wire                  acq_chk_ok
+    output wire                  acq_chk_ok,
+    output wire                  acq_ref_valid,
+    output wire [          15:0] acq_ref_num,
+    output wire [           7:0] acq_ref_num_exp,
+    output wire [          15:0] acq_ref_den,
+    output wire [           7:0] acq_ref_den_exp
 );
 
   // The shared includes hold constants for every unit
@@ -215,33 +220,42 @@ module vz_acq #(
   // ===========================================================================
   // Normalized threshold test
   // ===========================================================================
-  wire                     metric_valid;
-  wire                     metric_above;
-  wire        [TIME_W-1:0] metric_time;
-  wire signed [  PM_W-1:0] metric_re;
-  wire signed [  PM_W-1:0] metric_im;
+  wire                        metric_valid;
+  wire                        metric_above;
+  wire        [   TIME_W-1:0] metric_time;
+  wire signed [     PM_W-1:0] metric_re;
+  wire signed [     PM_W-1:0] metric_im;
+  wire        [REF_MAN_W-1:0] metric_num;
+  wire signed [REF_EXP_W-1:0] metric_num_exp;
+  wire        [REF_MAN_W-1:0] metric_den;
+  wire signed [REF_EXP_W-1:0] metric_den_exp;
 
   vz_acq_metric u_metric (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sum_valid   (sum_valid),
-      .sum_full    (sum_full),
-      .sum_time    (sum_time),
-      .sum_re      (sum_re),
-      .sum_im      (sum_im),
-      .sum_cur     (sum_cur),
-      .sum_half    (sum_half),
-      .thresh      (reg_acq_thresh),
-      .result_valid(metric_valid),
-      .result_above(metric_above),
-      .result_time (metric_time),
-      .result_re   (metric_re),
-      .result_im   (metric_im)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sum_valid     (sum_valid),
+      .sum_full      (sum_full),
+      .sum_time      (sum_time),
+      .sum_re        (sum_re),
+      .sum_im        (sum_im),
+      .sum_cur       (sum_cur),
+      .sum_half      (sum_half),
+      .thresh        (reg_acq_thresh),
+      .result_valid  (metric_valid),
+      .result_above  (metric_above),
+      .result_time   (metric_time),
+      .result_re     (metric_re),
+      .result_im     (metric_im),
+      .result_num    (metric_num),
+      .result_num_exp(metric_num_exp),
+      .result_den    (metric_den),
+      .result_den_exp(metric_den_exp)
   );
 
   // ===========================================================================
   // Plateau runs
   // ===========================================================================
+  wire                     run_first;
   wire                     run_long;
   wire                     run_done;
   wire        [TIME_W-1:0] run_start;
@@ -263,6 +277,7 @@ module vz_acq #(
       .metric_time     (metric_time),
       .metric_re       (metric_re),
       .metric_im       (metric_im),
+      .run_first       (run_first),
       .run_long        (run_long),
       .run_done        (run_done),
       .run_start       (run_start),
@@ -274,6 +289,10 @@ module vz_acq #(
   // ===========================================================================
   // Preamble check while tracking
   // ===========================================================================
+  wire chk_arm;
+  wire chk_take;
+  wire chk_confirm;
+
   vz_acq_check u_check (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -287,6 +306,9 @@ module vz_acq #(
       .metric_above    (metric_above),
       .metric_time     (metric_time),
       .run_long        (run_long),
+      .chk_arm         (chk_arm),
+      .chk_take        (chk_take),
+      .chk_confirm     (chk_confirm),
       .chk_valid       (acq_chk_valid),
       .chk_ok          (acq_chk_ok)
   );
@@ -294,6 +316,9 @@ module vz_acq #(
   // ===========================================================================
   // Preamble time and coarse CFO
   // ===========================================================================
+  wire cfo_launch;
+  wire cfo_found;
+
   vz_acq_cfo u_cfo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -305,9 +330,37 @@ module vz_acq #(
       .run_end     (run_end),
       .run_re      (run_re),
       .run_im      (run_im),
+      .cfo_launch  (cfo_launch),
+      .cfo_found   (cfo_found),
       .acq_found   (acq_found),
       .acq_pre_time(acq_pre_time),
       .acq_cfo_inc (acq_cfo_inc)
+  );
+
+  // ===========================================================================
+  // Plateau reference
+  // ===========================================================================
+  vz_acq_ref u_ref (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .metric_valid  (metric_valid),
+      .metric_above  (metric_above),
+      .metric_num    (metric_num),
+      .metric_num_exp(metric_num_exp),
+      .metric_den    (metric_den),
+      .metric_den_exp(metric_den_exp),
+      .run_first     (run_first),
+      .run_done      (run_done),
+      .chk_arm       (chk_arm),
+      .chk_take      (chk_take),
+      .chk_confirm   (chk_confirm),
+      .cfo_launch    (cfo_launch),
+      .cfo_found     (cfo_found),
+      .ref_valid     (acq_ref_valid),
+      .ref_num       (acq_ref_num),
+      .ref_num_exp   (acq_ref_num_exp),
+      .ref_den       (acq_ref_den),
+      .ref_den_exp   (acq_ref_den_exp)
   );
 
 endmodule

@@ -18,6 +18,8 @@ module vz_acq_cfo (
     input wire signed [          31:0] run_re,
     input wire signed [          31:0] run_im,
 
+    output wire                  cfo_launch,
+    output wire                  cfo_found,
     output wire                  acq_found,
     output wire [`VZ_TIME_W-1:0] acq_pre_time,
     output wire [ `VZ_NCO_W-1:0] acq_cfo_inc
@@ -198,7 +200,7 @@ module vz_acq_cfo (
       pre_time_q <= {TIME_W{1'b0}};
       cfo_inc_q  <= {NCO_W{1'b0}};
     end else begin
-      found_q <= cfo_valid & seq_search;
+      found_q <= cfo_found;
       if (cfo_valid) begin
         pre_time_q <= hold_pre_q;
         cfo_inc_q  <= angle_ext << (5'd9 - {2'b00, hold_ncode_q});
@@ -206,6 +208,8 @@ module vz_acq_cfo (
     end
   end
 
+  assign cfo_launch   = launch;
+  assign cfo_found    = cfo_valid & seq_search;
   assign acq_found    = found_q;
   assign acq_pre_time = pre_time_q;
   assign acq_cfo_inc  = cfo_inc_q;

@@ -20,6 +20,9 @@ module vz_acq_check (
     input wire [`VZ_TIME_W-1:0] metric_time,
     input wire                  run_long,
 
+    output wire chk_arm,
+    output wire chk_take,
+    output wire chk_confirm,
     output wire chk_valid,
     output wire chk_ok
 );
@@ -45,12 +48,16 @@ module vz_acq_check (
   wire [TIME_W-1:0] high_diff;
   wire              in_window;
   wire              past_window;
+  wire              track;
+  wire              judge;
 
   assign pre_n       = {{(TIME_W - 1) {1'b0}}, 1'b1} << (LOG2_NMIN + pre_ncode);
   assign low_diff    = metric_time - low_q;
   assign high_diff   = high_q - metric_time;
   assign in_window   = ~low_diff[TIME_W-1] & ~high_diff[TIME_W-1];
   assign past_window = high_diff[TIME_W-1];
+  assign track       = ~seq_search_start & ~seq_search & ~load_q;
+  assign judge       = track & pending_q & metric_valid;
 
   // window bounds over two cycles after the descriptor
   always @(posedge clk) begin
@@ -81,7 +88,7 @@ module vz_acq_check (
         seen_q    <= 1'b0;
         low_q     <= sched_q + early_q;
         high_q    <= sched_q + late_q;
-      end else if (pending_q && metric_valid) begin
+      end else if (judge) begin
         if (in_window && metric_above && run_long) seen_q <= 1'b1;
         if (past_window) begin
           pending_q <= 1'b0;
@@ -92,7 +99,11 @@ module vz_acq_check (
     end
   end
 
-  assign chk_valid = valid_q;
-  assign chk_ok    = result_q;
+  // events of the reference window, in the order of the branches above
+  assign chk_arm     = load_q & ~seq_search_start & ~seq_search;
+  assign chk_take    = judge & in_window & metric_above;
+  assign chk_confirm = judge & past_window & seen_q;
+  assign chk_valid   = valid_q;
+  assign chk_ok      = result_q;
 
 endmodule
