@@ -8,6 +8,12 @@ module vz_acq_sva (
   input wire        seq_search,
   input wire        acq_found,
   input wire        acq_chk_valid,
+  input wire        acq_chk_ok,
+  input wire        acq_ref_valid,
+  input wire [15:0] acq_ref_num,
+  input wire [7:0]  acq_ref_num_exp,
+  input wire [15:0] acq_ref_den,
+  input wire [7:0]  acq_ref_den_exp,
   input wire [11:0] fill_q,
   input wire [11:0] half_n
 );
@@ -23,6 +29,68 @@ module vz_acq_sva (
   // fill never passes N/2
   a_fill_bound: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     fill_q <= half_n);
+
+  // reference exactly with a found preamble or a confirmed check
+  a_ref_event: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    acq_ref_valid == (acq_found | (acq_chk_valid & acq_chk_ok)));
+  a_ref_hold: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    !acq_ref_valid |-> $stable({acq_ref_num, acq_ref_num_exp, acq_ref_den, acq_ref_den_exp}));
+
+  // normalized mantissas: the numerator may be zero, the denominator never
+  a_ref_num_norm: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    acq_ref_valid |-> (acq_ref_num[15] || (acq_ref_num == 16'd0 && acq_ref_num_exp == 8'd0)));
+  a_ref_den_norm: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    acq_ref_valid |-> acq_ref_den[15]);
+  a_ref_num_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    acq_ref_valid |-> ($signed(acq_ref_num_exp) >= -15 && $signed(acq_ref_num_exp) <= 21));
+  a_ref_den_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    acq_ref_valid |-> ($signed(acq_ref_den_exp) >= -15 && $signed(acq_ref_den_exp) <= 18));
+
+endmodule
+
+module vz_acq_metric_sva (
+  input wire        clk,
+  input wire        rst_n,
+  input wire        m8_valid,
+  input wire        m8_above,
+  input wire [15:0] m8_num,
+  input wire [7:0]  m8_num_exp,
+  input wire [15:0] m8_den
+);
+
+  // an above group carries a normalized pair
+  a_pair_num: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    m8_valid && m8_above |-> (m8_num[15] || (m8_num == 16'd0 && m8_num_exp == 8'd0)));
+  a_pair_den: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    m8_valid && m8_above |-> m8_den[15]);
+
+endmodule
+
+module vz_acq_ref_sva (
+  input wire clk,
+  input wire rst_n,
+  input wire metric_valid,
+  input wire run_done,
+  input wire cfo_launch,
+  input wire chk_arm,
+  input wire chk_take,
+  input wire chk_confirm,
+  input wire chk_empty_q
+);
+
+  // the best pair settles within the two cycles between groups
+  a_group_gap: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    metric_valid |=> !metric_valid);
+
+  // a launch takes the pair of the run done three cycles before
+  a_launch_done: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cfo_launch |-> $past(run_done, 3));
+
+  // check events are exclusive, and a confirmed window holds a pair
+  a_chk_exclusive: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    !(chk_arm && (chk_take || chk_confirm)));
+  a_chk_pair: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    chk_confirm |-> !chk_empty_q);
 
 endmodule
 
@@ -58,6 +126,12 @@ bind vz_acq vz_acq_sva u_vz_acq_sva (
   .seq_search    (seq_search),
   .acq_found     (acq_found),
   .acq_chk_valid (acq_chk_valid),
+  .acq_chk_ok    (acq_chk_ok),
+  .acq_ref_valid (acq_ref_valid),
+  .acq_ref_num   (acq_ref_num),
+  .acq_ref_num_exp(acq_ref_num_exp),
+  .acq_ref_den   (acq_ref_den),
+  .acq_ref_den_exp(acq_ref_den_exp),
   .fill_q        ({{(12 - LOG2_NMAX) {1'b0}}, fill_q}),
   .half_n        ({{(12 - LOG2_NMAX) {1'b0}}, half_n})
 );
@@ -74,4 +148,26 @@ bind vz_acq_cfo vz_acq_cfo_sva u_vz_acq_cfo_sva (
   .rst_n         (rst_n),
   .busy_q        (busy_q),
   .launch        (launch)
+);
+
+bind vz_acq_metric vz_acq_metric_sva u_vz_acq_metric_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .m8_valid      (m8_valid),
+  .m8_above      (m8_above),
+  .m8_num        (m8_num),
+  .m8_num_exp    (m8_num_exp),
+  .m8_den        (m8_den)
+);
+
+bind vz_acq_ref vz_acq_ref_sva u_vz_acq_ref_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .metric_valid  (metric_valid),
+  .run_done      (run_done),
+  .cfo_launch    (cfo_launch),
+  .chk_arm       (chk_arm),
+  .chk_take      (chk_take),
+  .chk_confirm   (chk_confirm),
+  .chk_empty_q   (chk_empty_q)
 );
