@@ -156,6 +156,11 @@ module vz_ofdmrx #(
   wire [NCO_W-1:0]            acq_cfo_inc;
   wire                        acq_chk_valid;
   wire                        acq_chk_ok;
+  wire                        acq_ref_valid;
+  wire [REF_MAN_W-1:0]        acq_ref_num;
+  wire [REF_EXP_W-1:0]        acq_ref_num_exp;
+  wire [REF_MAN_W-1:0]        acq_ref_den;
+  wire [REF_EXP_W-1:0]        acq_ref_den_exp;
 
   // sequencer
   wire                        seq_search;
@@ -367,7 +372,12 @@ module vz_ofdmrx #(
     .acq_pre_time     (acq_pre_time),
     .acq_cfo_inc      (acq_cfo_inc),
     .acq_chk_valid    (acq_chk_valid),
-    .acq_chk_ok       (acq_chk_ok)
+    .acq_chk_ok       (acq_chk_ok),
+    .acq_ref_valid    (acq_ref_valid),
+    .acq_ref_num      (acq_ref_num),
+    .acq_ref_num_exp  (acq_ref_num_exp),
+    .acq_ref_den      (acq_ref_den),
+    .acq_ref_den_exp  (acq_ref_den_exp)
   );
 
   // ===========================================================================

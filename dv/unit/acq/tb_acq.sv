@@ -54,6 +54,11 @@ module tb_acq #(
   wire [31:0] acq_cfo_inc;
   wire        acq_chk_valid;
   wire        acq_chk_ok;
+  wire        acq_ref_valid;
+  wire [15:0] acq_ref_num;
+  wire [7:0]  acq_ref_num_exp;
+  wire [15:0] acq_ref_den;
+  wire [7:0]  acq_ref_den_exp;
 
   vz_acq #(
     .NUM_ANT          (NUM_ANT),
@@ -82,7 +87,12 @@ module tb_acq #(
     .acq_pre_time     (acq_pre_time),
     .acq_cfo_inc      (acq_cfo_inc),
     .acq_chk_valid    (acq_chk_valid),
-    .acq_chk_ok       (acq_chk_ok)
+    .acq_chk_ok       (acq_chk_ok),
+    .acq_ref_valid    (acq_ref_valid),
+    .acq_ref_num      (acq_ref_num),
+    .acq_ref_num_exp  (acq_ref_num_exp),
+    .acq_ref_den      (acq_ref_den),
+    .acq_ref_den_exp  (acq_ref_den_exp)
   );
 
   // events with their cycle, and the threshold decision of every group
