@@ -51,10 +51,11 @@ submodules listed in the table.
 Module              Function
 ==================  ==============================================================
 ``vz_acq_sums``     tap products and the four exact running sums (A0 to A4)
-``vz_acq_metric``   normalized threshold test of each group (M1 to M8)
+``vz_acq_metric``   threshold test and reference pair of each group (M1 to M8)
 ``vz_acq_plateau``  run length, run bounds and CFO sum of the plateau
 ``vz_acq_check``    preamble check while tracking
 ``vz_acq_cfo``      preamble time and coarse CFO of a finished run (E1 to E3)
+``vz_acq_ref``      reference of a reported run or a confirmed check (R1, R2)
 ==================  ==============================================================
 
 Running sums
@@ -172,7 +173,9 @@ a = Pm_re² + Pm_im² and b = Rm² from the mantissas of step 1 of the
 threshold test. Each of a and b, when nonzero, is reduced to a 16-bit
 mantissa with a leading one and a signed exponent, m = floor(u·2^(16-k)) and
 x = k - 16 for a value u of k significant bits. A zero a gives m = 0 and
-x = 0.
+x = 0. Because a is below 2^36 and b below 2^34, the exponent of a lies
+between -15 and 21 and that of b between -15 and 18. Every group of a window
+is above the threshold and so has a nonzero R, so b is never zero there.
 
 The reference of a window is the pair of the group with the largest ratio
 a/b in the window, compared exactly by cross-multiplication, the earliest
@@ -180,8 +183,37 @@ group winning a tie. The window is the run that is reported by
 ``acq_found`` in search, and in a preamble check the groups of the check
 window that are above the threshold. ``acq_ref_valid`` pulses with
 ``acq_found`` and with every ``acq_chk_valid`` whose ``acq_chk_ok`` is 1,
-and carries the reference of that window. A missed check gives no
-reference.
+in the same cycle, and carries the reference of that window. A missed check
+gives no reference. After reset the four reference outputs are zero.
+
+The groups of a window are taken in time order. The first one sets the
+pair, and a later group c replaces the pair r when the numerator of c is
+nonzero and either the numerator of r is zero or one of these holds, with
+p1 = m_a(c)·m_b(r), p2 = m_a(r)·m_b(c) and
+d = (x_a(c) + x_b(r)) - (x_a(r) + x_b(c)): d >= 2, d = 1 and 2·p1 > p2,
+d = 0 and p1 > p2, or d = -1 and p1 > 2·p2. Because every nonzero mantissa
+has its leading one, this is the exact comparison of the two ratios.
+
+The search window holds every group of the run, from the first group above
+the threshold after one below it, after a restart or after
+``seq_search_start``, to the last one before the group that ends the run. A
+run whose result is dropped while the CORDIC is busy has no ``acq_found``
+and gives no reference. The check window holds the groups that a pending
+check examines, from the cycle the check is armed to its result, whose time
+lies in the check window and which are above the threshold. Unlike the
+confirmation, these groups need not end a run of ``reg_acq_plateau`` groups.
+A new descriptor starts a new window.
+
+The metric squares Rm at M5 beside the squares of Pm, counts the leading
+zeros of a and b at M7 and forms the mantissas and exponents at M8, so each
+pair reaches the run logic and the check with its threshold decision.
+``vz_acq_ref`` keeps the pair of the current run and that of the current
+check window. At R1 it forms the two cross products of the new group against
+each, and at R2 it decides and updates them. Groups arrive at least four
+cycles apart, so a pair is settled before the next group reads it. The pair
+of a run that ends is held with the run's time and CFO sum until
+``acq_found``, and that of a confirmed check is taken at the group that
+decides the check.
 
 On a noiseless channel the reference is 1 within the mantissa rounding. In
 AWGN it is about (SNR/(1 + SNR))², slightly raised by taking the largest of
