@@ -44,7 +44,7 @@ module vz_acq_ref (
   localparam NUM_EXP_LSB = EXP_W + MAN_W;
   localparam DEN_LSB = EXP_W;
 
-  // exponent of num(a)·den(b) over num(b)·den(a)
+  // exponent of num(a)*den(b) over num(b)*den(a)
   function [DIFF_W-1:0] exp_diff;
     input [EXP_W-1:0] a_num_exp;
     input [EXP_W-1:0] a_den_exp;
