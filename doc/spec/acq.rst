@@ -109,7 +109,10 @@ divider on normalized mantissas, as follows.
 
 1. s = max(0, bitlen(R) - 17), Rm = R >> s, Pm = P >> s (arithmetic, per
    component, 18 bits signed).
-2. X = floor(Ta_code·Rm / 2^16) (17 bits).
+2. X = ceil(Ta_code·Rm / 2^16) (17 bits), rounded up so that a group of
+   small R needs a nonzero P. Rounded down, X is 0 for Rm below
+   2^16/Ta_code, and a single one-LSB sample in silence passed the test
+   for N/2 groups and was reported as a preamble.
 3. The group is above threshold when the metric is valid, R is nonzero and
    Pm_re² + Pm_im² >= X².
 

@@ -160,10 +160,9 @@ module vz_acq_metric (
   reg        [  SQ_W-1:0] m5_re_sq;
   reg        [  SQ_W-1:0] m5_im_sq;
   reg        [ DEN_W-1:0] m5_den;
-  // fraction bits of the threshold product are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The threshold product is rounded up, so that a group of tiny R needs a
+  // nonzero P. Rounded down, a lone one-LSB sample in silence passed 0 >= 0.
   reg        [MAN_W+15:0] m5_tr;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) m5_valid <= 1'b0;
@@ -204,7 +203,7 @@ module vz_acq_metric (
     m6_im     <= m5_im;
     m6_lhs    <= {1'b0, m5_re_sq} + {1'b0, m5_im_sq};
     m6_den    <= m5_den;
-    m6_x      <= m5_tr[MAN_W+15:16];
+    m6_x      <= m5_tr[MAN_W+15:16] + {{(MAN_W - 1) {1'b0}}, |m5_tr[15:0]};
   end
 
   reg                      m7_valid;
