@@ -19,7 +19,7 @@ split into ``vz_chest_est`` (pilot update and item output), which holds
 ``vz_chest_frame`` (item count, kind, reference product) and
 ``vz_chest_align`` (estimate RAM, alignment), ``vz_chest_stats`` (pilot
 sums), ``vz_chest_track`` (trackers, noise, weights, SNR), which holds
-``vz_chest_seed`` (slope-rate seed) and ``vz_chest_angle`` (normalization
+``vz_chest_seed`` (rate seeds) and ``vz_chest_angle`` (normalization
 and CORDIC of the pilot sums), ``vz_chest_interp`` (grid-span delay,
 interpolation) and four generated constant tables.
 
@@ -90,7 +90,10 @@ Alignment
 ---------
 
 Phases are 32-bit words in units of 2^-32 cycle. R is a phase per subcarrier,
-so a window move of m samples adds m·2^(32-log2 N). A positive move means a
+so a window move of m samples adds m·2^(32-log2 N). The move is the
+descriptor's signed 12-bit field, and the product is taken modulo 2^32, which
+is exact for every move because only multiples of it by integer subcarriers
+are used. A positive move means a
 window placed m samples later, which multiplies the spectrum by
 exp(+j2πkm/N). At the start of a data symbol the unit predicts
 
@@ -221,7 +224,8 @@ N = 4,096 and L = 1,024 this is 0.0256 sample per symbol and limits the
 band-edge EVM near -17 dB, while the second-order loop removes it within
 about 15 symbols. The rates survive a preamble unless N changes or no
 preamble was valid before, in which case they restart from zero. A preamble
-that follows a tracking-only symbol seeds ρR instead (see Slope Rate Seed).
+that follows a tracking-only symbol seeds ρR and ρP instead (see Slope Rate
+Seed and Common-Phase Rate Seed).
 Every preamble sets Rpost to its slope R0 and clears Ppost. The labels of
 phase s take Rpost, Ppost and bexp after the update.
 
@@ -291,9 +295,45 @@ even its sign, so it is dropped rather than clamped. A seed within the bound
 is off by at most the rate of a 12 ppm offset, which the loop removes as it
 would from a zero rate.
 
-ρP is not seeded. The phase of Σz also carries the slope change weighted by
-the channel's power centroid in k, which a seed would put on every later
-symbol.
+Common-Phase Rate Seed
+----------------------
+
+The input stage is still removing the carrier offset error of acquisition
+when the first frame is demodulated, so the common phase turns from symbol to
+symbol (about 0.013 rad per symbol at N 4,096). The same record therefore
+seeds ρP. The phase of Σz(g) carries the common-phase change ΔP and, through
+the power centroid of the channel in k, the slope change eR. The slope is
+removed to first order before the angle is taken, because
+z(g)·(1 - j·2π·g·eR·2^-32) has the phase ΔP alone.
+
+Over the grid points g of the seed the unit sums the truncated values
+Zt(g) of Slope Rate Seed:
+
+- Z0 = Σg Zt(g),
+- Z1 = Σg g·Zt(g),
+
+each part exact in 32 and 40 bits (two's complement). With e the eR of the
+seed before the shift by log2 d,
+
+- c = (e·51472) >> 16 (arithmetic, 51472 = round(2π·2^13)),
+- Ur = Re(Z0)·2^29 + c·Im(Z1),
+- Ui = Im(Z0)·2^29 - c·Re(Z1),
+
+in exact integer arithmetic. For a seed within the bound of Slope Rate Seed
+\|e\| < 2^18, so c lies within ±205,888 and U fits 64 bits. U is normalized
+so that neither part reaches 2^21 (shift by the bit length of the larger part
+minus 21, arithmetic) and passed through the shared CORDIC after Sφ and Sd.
+A zero vector gives angle 0. With its angle β in 24-bit units the seed is
+ρP = (β·2^8) >> log2 d (arithmetic, modulo 2^32).
+
+ρP takes the seed exactly when ρR takes its seed, with no bound of its own.
+Otherwise ρP follows the rate rule of Phase and Slope Trackers. The seed is
+written before the next symbol starts (see Mode Changes, Errors and Reset).
+
+The first-order removal leaves a phase error of at most x^3/3 with
+x = 2π·\|e\|·Ku·2^-32, which is below 10^-4 rad for 5 ppm at N 4,096 and
+d = 1. At low SNR the noise of e reaches ρP through the centroid term, as
+it reaches ρR.
 
 Noise, Weights and SNR
 ----------------------
@@ -355,8 +395,10 @@ processed normally.
 
 The input must leave at least 16 cycles between ``fft_eos`` and the next
 ``fft_sos`` (the shortest prefix gives 28), and at most one subcarrier per
-four cycles, as the FD bus guarantees. The trackers finish within 44 cycles
-of the fourth subcarrier above Ku, so every symbol size leaves margin.
+four cycles, as the FD bus guarantees. The trackers take 63 cycles after the
+statistics of a symbol are complete, which is 80 cycles after the fourth
+subcarrier above Ku has entered. At N 256 the next symbol starts no earlier
+than 92 cycles after that subcarrier.
 
 Registers
 ---------
