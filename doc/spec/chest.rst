@@ -306,21 +306,23 @@ the power centroid of the channel in k, the slope change eR. The slope is
 removed to first order before the angle is taken, because
 z(g)·(1 - j·2π·g·eR·2^-32) has the phase ΔP alone.
 
-Over the grid points g of the seed the unit sums the truncated values
-Zt(g) of Slope Rate Seed:
+Over the grid points g of the seed the unit sums z(g) and the truncated
+values Zt(g) of Slope Rate Seed:
 
-- Z0 = Σg Zt(g),
+- Z0 = Σg z(g),
 - Z1 = Σg g·Zt(g),
 
-each part exact in 32 and 40 bits (two's complement). With e the eR of the
+each part exact in 48 and 40 bits (two's complement). With e the eR of the
 seed before the shift by log2 d,
 
 - c = (e·51472) >> 16 (arithmetic, 51472 = round(2π·2^13)),
-- Ur = Re(Z0)·2^29 + c·Im(Z1),
-- Ui = Im(Z0)·2^29 - c·Re(Z1),
+- Ur = Re(Z0)·2^13 + c·Im(Z1),
+- Ui = Im(Z0)·2^13 - c·Re(Z1),
 
-in exact integer arithmetic. For a seed within the bound of Slope Rate Seed
-\|e\| < 2^18, so c lies within ±205,888 and U fits 64 bits. U is normalized
+in exact integer arithmetic. Z0 is summed at full precision, because the
+truncation of Zt turns a sum of some hundred values by about 10^-4 rad. For a
+seed within the bound of Slope Rate Seed \|e\| < 2^18, so c lies within
+±205,888 and U fits 58 bits. U is normalized
 so that neither part reaches 2^21 (shift by the bit length of the larger part
 minus 21, arithmetic) and passed through the shared CORDIC after Sφ and Sd.
 A zero vector gives angle 0. With its angle β in 24-bit units the seed is
