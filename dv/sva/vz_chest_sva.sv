@@ -28,6 +28,13 @@ module vz_chest_sva #(
   input wire                    trk_seed,
   input wire                    pre_rate_step,
   input wire [31:0]             trk_r_rate,
+  input wire                    pre_phase_step,
+  input wire                    phase_seed_taken,
+  input wire [31:0]             trk_p_rate,
+  input wire signed [18:0]      seed_slope_c,
+  input wire signed [63:0]      seed_vec_re,
+  input wire signed [63:0]      seed_vec_im,
+  input wire [1:0]              cord_count,
   input wire                    word_wr,
   input wire                    wr_pend,
   input wire [7:0]              itp_occ,
@@ -117,6 +124,23 @@ module vz_chest_sva #(
                        || (trk_r_rate[31:16] == 16'h0000)
                        || (trk_r_rate[31:16] == 16'hFFFF)));
 
+  // a preamble keeps the common-phase rate unless it takes the seed
+  a_phase_seed_only: assert property (@(posedge clk) disable iff (!rst_n)
+    (pre_phase_step && !phase_seed_taken) |=> (trk_p_rate == $past(trk_p_rate)));
+
+  // a taken seed has its scaled slope within ±205,888 and its vector within 58 bits
+  a_phase_seed_slope: assert property (@(posedge clk) disable iff (!rst_n)
+    (pre_phase_step && phase_seed_taken)
+      |-> ((seed_slope_c >= -19'sd205888) && (seed_slope_c <= 19'sd205888)));
+  a_phase_seed_vector: assert property (@(posedge clk) disable iff (!rst_n)
+    (pre_phase_step && phase_seed_taken)
+      |-> (((seed_vec_re[63:57] == 7'h00) || (seed_vec_re[63:57] == 7'h7F))
+           && ((seed_vec_im[63:57] == 7'h00) || (seed_vec_im[63:57] == 7'h7F))));
+
+  // all three CORDIC results are back before the last tracker step
+  a_phase_seed_angle: assert property (@(posedge clk) disable iff (!rst_n)
+    pre_phase_step |-> (cord_count == 2'd3));
+
   // ---------------------------------------------------------------------------
   // Tracking-only symbols leave no item and no report
   // ---------------------------------------------------------------------------
@@ -184,6 +208,13 @@ bind vz_chest vz_chest_sva #(
   .trk_seed     (trk_seed),
   .pre_rate_step (u_track.fin_busy && (u_track.fin_step == 6'd38) && u_track.s_pre),
   .trk_r_rate   (u_track.r_rate),
+  .pre_phase_step (u_track.fin_busy && (u_track.fin_step == 6'd62) && u_track.s_pre),
+  .phase_seed_taken (u_track.trk_seed && u_track.seed_kept),
+  .trk_p_rate   (u_track.p_rate),
+  .seed_slope_c (u_track.u_seed.slope_c),
+  .seed_vec_re  (u_track.u_seed.vec_re),
+  .seed_vec_im  (u_track.u_seed.vec_im),
+  .cord_count   (u_track.u_angle.cord_cnt),
   .word_wr      (u_est.word_wr),
   .wr_pend      (u_est.u_align.wr_pend),
   .itp_occ      (itp_occ),

@@ -97,6 +97,7 @@ module vz_chest #(
   wire                       est_seed_p7;
   wire                       est_lagmark_p7;
   wire [1:0]                 est_ant_p7;
+  wire [`VZ_SC_W-1:0]        est_k_p7;
   wire [15:0]                est_li_p7;
   wire [15:0]                est_lq_p7;
   wire [15:0]                est_hi_p7;
@@ -109,6 +110,10 @@ module vz_chest #(
   wire [47:0]                sts_sp_im;
   wire [47:0]                sts_sd_re;
   wire [47:0]                sts_sd_im;
+  wire [47:0]                sts_z0_re;
+  wire [47:0]                sts_z0_im;
+  wire [39:0]                sts_z1_re;
+  wire [39:0]                sts_z1_im;
   wire [11:0]                sts_n;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -168,6 +173,7 @@ module vz_chest #(
     .est_seed_p7     (est_seed_p7),
     .est_lagmark_p7  (est_lagmark_p7),
     .est_ant_p7      (est_ant_p7),
+    .est_k_p7        (est_k_p7),
     .est_li_p7       (est_li_p7),
     .est_lq_p7       (est_lq_p7),
     .est_hi_p7       (est_hi_p7),
@@ -195,6 +201,7 @@ module vz_chest #(
     .est_seed_p7   (est_seed_p7),
     .est_lagmark_p7(est_lagmark_p7),
     .est_ant_p7    (est_ant_p7),
+    .est_k_p7      (est_k_p7),
     .est_li_p7     (est_li_p7),
     .est_lq_p7     (est_lq_p7),
     .est_hi_p7     (est_hi_p7),
@@ -206,6 +213,10 @@ module vz_chest #(
     .sts_sp_im     (sts_sp_im),
     .sts_sd_re     (sts_sd_re),
     .sts_sd_im     (sts_sd_im),
+    .sts_z0_re     (sts_z0_re),
+    .sts_z0_im     (sts_z0_im),
+    .sts_z1_re     (sts_z1_re),
+    .sts_z1_im     (sts_z1_im),
     .sts_n         (sts_n)
   );
 
@@ -244,6 +255,10 @@ module vz_chest #(
     .sts_sp_im          (sts_sp_im),
     .sts_sd_re          (sts_sd_re),
     .sts_sd_im          (sts_sd_im),
+    .sts_z0_re          (sts_z0_re),
+    .sts_z0_im          (sts_z0_im),
+    .sts_z1_re          (sts_z1_re),
+    .sts_z1_im          (sts_z1_im),
     .sts_n              (sts_n),
     .ce_snr_valid       (ce_snr_valid),
     .ce_snr_seq         (ce_snr_seq),

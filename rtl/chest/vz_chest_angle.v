@@ -1,5 +1,5 @@
 // =============================================================================
-// vz_chest_angle.v : angles of the two pilot correlation sums
+// vz_chest_angle.v : angles of the pilot correlation sums
 // =============================================================================
 
 module vz_chest_angle (
@@ -17,12 +17,18 @@ module vz_chest_angle (
   input  wire [47:0]        sts_sd_re,
   input  wire [47:0]        sts_sd_im,
 
+  // seed vector, normalized
+  input  wire               seed_load,
+  input  wire [23:0]        seed_x,
+  input  wire [23:0]        seed_y,
+
   // common-phase sum and slope correlation
   output reg  [5:0]         sh_sp,
   output reg                zero_sp,
   output reg  [23:0]        mag_sp,
   output reg  signed [23:0] ang_sp,
-  output reg  signed [23:0] ang_sd
+  output reg  signed [23:0] ang_sd,
+  output reg  signed [23:0] ang_seed
 );
 
   // ===========================================================================
@@ -69,9 +75,9 @@ module vz_chest_angle (
     end
     if (step2) zero_sp <= (nx_re == 48'd0) & (nx_im == 48'd0);
     if (step3) zero_sd <= (nx_re == 48'd0) & (nx_im == 48'd0);
-    if (step2 | step3) begin
-      cord_in_x <= nx_re[23:0];
-      cord_in_y <= nx_im[23:0];
+    if (step2 | step3 | seed_load) begin
+      cord_in_x <= seed_load ? seed_x : nx_re[23:0];
+      cord_in_y <= seed_load ? seed_y : nx_im[23:0];
     end
   end
 
@@ -108,7 +114,7 @@ module vz_chest_angle (
       cord_in_valid <= 1'b0;
       cord_cnt      <= 2'd0;
     end else begin
-      cord_in_valid <= step2 | step3;
+      cord_in_valid <= step2 | step3 | seed_load;
       if (sts_done) cord_cnt <= 2'd0;
       else if (cord_out_valid) cord_cnt <= cord_cnt + 2'd1;
     end
@@ -119,8 +125,10 @@ module vz_chest_angle (
       if (cord_cnt == 2'd0) begin
         mag_sp <= zero_sp ? 24'd0 : cord_out_x;
         ang_sp <= zero_sp ? 24'sd0 : $signed(cord_out_angle);
-      end else begin
+      end else if (cord_cnt == 2'd1) begin
         ang_sd <= zero_sd ? 24'sd0 : $signed(cord_out_angle);
+      end else begin
+        ang_seed <= $signed(cord_out_angle);
       end
     end
   end

@@ -65,6 +65,7 @@ module vz_chest_est #(
   output reg                           est_seed_p7,
   output reg                           est_lagmark_p7,
   output reg  [1:0]                    est_ant_p7,
+  output reg  [`VZ_SC_W-1:0]           est_k_p7,
   output reg  [15:0]                   est_li_p7,
   output reg  [15:0]                   est_lq_p7,
   output reg  [15:0]                   est_hi_p7,
@@ -261,6 +262,7 @@ module vz_chest_est #(
     est_lagmark_p7 = k_zero_p7 & (ant_p7 == 2'd0)
                      & (sym_pre ? (trk_seed & (trk_seed_stagger == 2'd0)) : (sym_stagger == 2'd0));
     est_ant_p7     = ant_p7;
+    est_k_p7       = k_p7;
     est_li_p7      = ls_i_p7;
     est_lq_p7      = ls_q_p7;
     est_hi_p7      = aligned_i_p7;

@@ -1,5 +1,5 @@
 // =============================================================================
-// vz_chest_seed.v : slope-rate seed from tracking-only symbols
+// vz_chest_seed.v : rate seeds from tracking-only symbols
 // =============================================================================
 
 `include "vz_ports.vh"
@@ -23,7 +23,28 @@ module vz_chest_seed (
   output reg  [1:0]               seed_stagger,
   output reg  [31:0]              seed_moves,
   output reg  [5:0]               seed_bexp,
-  output reg  [1:0]               seed_shift
+
+  // finisher steps
+  input  wire                     fin_busy,
+  input  wire [5:0]               fin_step,
+
+  // slope error and seed sums of the preamble
+  input  wire [31:0]              e_r,
+  input  wire [47:0]              sts_z0_re,
+  input  wire [47:0]              sts_z0_im,
+  input  wire [39:0]              sts_z1_re,
+  input  wire [39:0]              sts_z1_im,
+
+  // slope-free seed vector through the shared CORDIC
+  output wire                     seed_load,
+  output wire [23:0]              seed_x,
+  output wire [23:0]              seed_y,
+  input  wire [23:0]              ang_seed,
+
+  // rate seeds
+  output reg  [31:0]              seed_rate,
+  output reg                      seed_kept,
+  output wire [31:0]              phase_rate
 );
 
 // The shared include files hold constants for every unit
@@ -61,6 +82,7 @@ module vz_chest_seed (
   reg  [5:0]             train_bexp;
   reg  [1:0]             train_shift;
   reg  [31:0]            train_moves;
+  reg  [1:0]             seed_shift;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,5 +122,121 @@ module vz_chest_seed (
       end
     end
   end
+
+  // ===========================================================================
+  // Slope-rate seed
+  // ===========================================================================
+  localparam [5:0] STEP_RATE  = 6'd31;
+  localparam [5:0] STEP_KEEP  = 6'd32;
+  localparam [5:0] STEP_SUM   = 6'd33;
+  localparam [5:0] STEP_VEC   = 6'd34;
+  localparam [5:0] STEP_NORM  = 6'd35;
+  localparam [5:0] STEP_LOAD  = 6'd36;
+  localparam       SEED_LOG2  = 16;
+  localparam signed [17:0] TWO_PI_Q13 = 18'sd51472;
+
+  wire step_rate = fin_busy & (fin_step == STEP_RATE);
+  wire step_keep = fin_busy & (fin_step == STEP_KEEP);
+  wire step_sum  = fin_busy & (fin_step == STEP_SUM);
+  wire step_vec  = fin_busy & (fin_step == STEP_VEC);
+  wire step_norm = fin_busy & (fin_step == STEP_NORM);
+
+  always @(posedge clk) begin
+    if (step_rate) seed_rate <= $signed(e_r) >>> seed_shift;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seed_kept <= 1'b0;
+    else if (step_keep)
+      seed_kept <= (seed_rate[31:SEED_LOG2] == {(32 - SEED_LOG2){1'b0}})
+                   | (seed_rate[31:SEED_LOG2] == {(32 - SEED_LOG2){1'b1}});
+  end
+
+  // ===========================================================================
+  // Slope removal, steps 31 to 34
+  // ===========================================================================
+  // A kept seed has |e_r| < 2^18, so its low 19 bits are the whole value and
+  // the scaled slope c fits 19 bits. Other values are never taken.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [35:0] c_full = $signed(e_r[18:0]) * TWO_PI_Q13;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  signed [18:0] slope_c;
+  reg  signed [38:0] prod_re_hi;
+  reg  signed [39:0] prod_re_lo;
+  reg  signed [38:0] prod_im_hi;
+  reg  signed [39:0] prod_im_lo;
+  reg  signed [59:0] corr_re;
+  reg  signed [59:0] corr_im;
+  reg  signed [63:0] vec_re;
+  reg  signed [63:0] vec_im;
+
+  always @(posedge clk) begin
+    if (step_rate) slope_c <= c_full[34:16];
+    if (step_keep) begin
+      prod_re_hi <= slope_c * $signed(sts_z1_im[39:20]);
+      prod_re_lo <= slope_c * $signed({1'b0, sts_z1_im[19:0]});
+      prod_im_hi <= slope_c * $signed(sts_z1_re[39:20]);
+      prod_im_lo <= slope_c * $signed({1'b0, sts_z1_re[19:0]});
+    end
+    if (step_sum) begin
+      corr_re <= $signed({prod_re_hi[38], prod_re_hi, 20'd0}) + $signed({{20{prod_re_lo[39]}}, prod_re_lo});
+      corr_im <= $signed({prod_im_hi[38], prod_im_hi, 20'd0}) + $signed({{20{prod_im_lo[39]}}, prod_im_lo});
+    end
+    if (step_vec) begin
+      vec_re <= $signed({{3{sts_z0_re[47]}}, sts_z0_re, 13'd0}) + $signed({{4{corr_re[59]}}, corr_re});
+      vec_im <= $signed({{3{sts_z0_im[47]}}, sts_z0_im, 13'd0}) - $signed({{4{corr_im[59]}}, corr_im});
+    end
+  end
+
+  // ===========================================================================
+  // Normalization, steps 35 and 36
+  // ===========================================================================
+  function [5:0] norm_shift;
+    input [63:0] re;
+    input [63:0] im;
+    reg   [63:0] ones;
+    reg   [6:0]  bl;
+    // the bit length stays below 64, so the top bit of the excess is 0
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg   [6:0]  over;
+    /* verilator lint_on UNUSEDSIGNAL */
+    integer      b;
+    begin
+      ones = (re ^ {64{re[63]}}) | (im ^ {64{im[63]}});
+      bl   = 7'd0;
+      for (b = 0; b < 64; b = b + 1)
+        if (ones[b]) bl = b[6:0] + 7'd1;
+      over       = bl - 7'd21;
+      norm_shift = (bl > 7'd21) ? over[5:0] : 6'd0;
+    end
+  endfunction
+
+  reg  [5:0]  vec_shift;
+  reg         vec_zero;
+
+  always @(posedge clk) begin
+    if (step_norm) begin
+      vec_shift <= norm_shift(vec_re, vec_im);
+      vec_zero  <= (vec_re == 64'sd0) & (vec_im == 64'sd0);
+    end
+  end
+
+  // the shifted parts lie below 2^21
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [63:0] norm_re = vec_re >>> vec_shift;
+  wire signed [63:0] norm_im = vec_im >>> vec_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign seed_load = fin_busy & (fin_step == STEP_LOAD);
+  assign seed_x    = norm_re[23:0];
+  assign seed_y    = norm_im[23:0];
+
+  // ===========================================================================
+  // Common-phase rate seed
+  // ===========================================================================
+  wire signed [31:0] phase_err   = {ang_seed, 8'd0};
+  wire signed [31:0] phase_shift = phase_err >>> seed_shift;
+
+  assign phase_rate = vec_zero ? 32'd0 : phase_shift;
 
 endmodule

@@ -29,6 +29,7 @@ module vz_chest_stats #(
   input  wire                     est_seed_p7,
   input  wire                     est_lagmark_p7,
   input  wire [1:0]               est_ant_p7,
+  input  wire [`VZ_SC_W-1:0]      est_k_p7,
   input  wire [15:0]              est_li_p7,
   input  wire [15:0]              est_lq_p7,
   input  wire [15:0]              est_hi_p7,
@@ -42,6 +43,10 @@ module vz_chest_stats #(
   output reg  [47:0]              sts_sp_im,
   output reg  [47:0]              sts_sd_re,
   output reg  [47:0]              sts_sd_im,
+  output reg  [47:0]              sts_z0_re,
+  output reg  [47:0]              sts_z0_im,
+  output reg  [39:0]              sts_z1_re,
+  output reg  [39:0]              sts_z1_im,
   output reg  [11:0]              sts_n
 );
 
@@ -107,6 +112,7 @@ module vz_chest_stats #(
   reg               seed_t0;
   reg               mark_t0;
   reg  [1:0]        a_t0;
+  reg  [SC_W-1:0]   k_t0;
   reg  signed [15:0] li_t0;
   reg  signed [15:0] lq_t0;
   reg  signed [15:0] hi_t0;
@@ -130,6 +136,7 @@ module vz_chest_stats #(
     seed_t0 <= est_seed_p7;
     mark_t0 <= est_lagmark_p7;
     a_t0    <= est_ant_p7;
+    k_t0    <= est_k_p7;
     li_t0   <= est_li_p7;
     lq_t0   <= est_lq_p7;
     hi_t0   <= est_pre_p7 ? nb_i[est_ant_p7[ANT_AW-1:0]] : est_hi_p7;
@@ -149,6 +156,7 @@ module vz_chest_stats #(
   reg                seed_t1;
   reg                mark_t1;
   reg  [1:0]         a_t1;
+  reg  [SC_W-1:0]    k_t1;
   reg  signed [31:0] m_ih_t1;
   reg  signed [31:0] m_qh_t1;
   reg  signed [31:0] m_qi_t1;
@@ -176,6 +184,7 @@ module vz_chest_stats #(
     seed_t1 <= seed_t0;
     mark_t1 <= mark_t0;
     a_t1    <= a_t0;
+    k_t1    <= k_t0;
     m_ih_t1 <= li_t0 * hi_t0;
     m_qh_t1 <= lq_t0 * hq_t0;
     m_qi_t1 <= lq_t0 * hi_t0;
@@ -199,6 +208,7 @@ module vz_chest_stats #(
   reg                seed_t2;
   reg                mark_t2;
   reg  [1:0]         a_t2;
+  reg  [SC_W-1:0]    k_t2;
   reg  signed [32:0] zi_t2;
   reg  signed [32:0] zq_t2;
   reg  [34:0]        e2_t2;
@@ -220,6 +230,7 @@ module vz_chest_stats #(
     seed_t2 <= seed_t1;
     mark_t2 <= mark_t1;
     a_t2    <= a_t1;
+    k_t2    <= k_t1;
     zi_t2   <= {m_ih_t1[31], m_ih_t1} + {m_qh_t1[31], m_qh_t1};
     zq_t2   <= {m_qi_t1[31], m_qi_t1} - {m_iq_t1[31], m_iq_t1};
     e2_t2   <= {1'b0, m_ei_t1[33:0]} + {1'b0, m_eq_t1[33:0]};
@@ -240,6 +251,7 @@ module vz_chest_stats #(
   reg                seed_done_t3;
   reg  signed [34:0] zs_re;
   reg  signed [34:0] zs_im;
+  reg  [SC_W-1:0]    k_t3;
   reg                mark_t3;
   reg                eos_t3;
   reg  [11:0]        n_acc;
@@ -288,6 +300,7 @@ module vz_chest_stats #(
       end
     end
     if (v_t2 & seed_t2) begin
+      k_t3 <= k_t2;
       if (a_t2 == 2'd0) begin
         zs_re <= {{2{si_t2[32]}}, si_t2};
         zs_im <= {{2{sq_t2[32]}}, sq_t2};
@@ -375,6 +388,59 @@ module vz_chest_stats #(
   );
 
   // ===========================================================================
+  // T4 to T6 : seed sums of z and g·Zt
+  // ===========================================================================
+  reg                  seed_t4;
+  reg  signed [17:0]   zt_re_t4;
+  reg  signed [17:0]   zt_im_t4;
+  reg  signed [34:0]   zf_re_t4;
+  reg  signed [34:0]   zf_im_t4;
+  reg  signed [SC_W-1:0] k_t4;
+  reg                  seed_t5;
+  reg  signed [30:0]   gz_re_t5;
+  reg  signed [30:0]   gz_im_t5;
+  reg  [47:0]          z0_re;
+  reg  [47:0]          z0_im;
+  reg  [39:0]          z1_re;
+  reg  [39:0]          z1_im;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_t4 <= 1'b0;
+      seed_t5 <= 1'b0;
+    end else begin
+      seed_t4 <= seed_done_t3;
+      seed_t5 <= seed_t4;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seed_done_t3) begin
+      zt_re_t4 <= sat18(zs_re);
+      zt_im_t4 <= sat18(zs_im);
+      zf_re_t4 <= zs_re;
+      zf_im_t4 <= zs_im;
+      k_t4     <= k_t3;
+    end
+    gz_re_t5 <= k_t4 * zt_re_t4;
+    gz_im_t5 <= k_t4 * zt_im_t4;
+    if (sos_t3) begin
+      z0_re <= 48'd0;
+      z0_im <= 48'd0;
+    end else if (seed_t4) begin
+      z0_re <= z0_re + {{13{zf_re_t4[34]}}, zf_re_t4};
+      z0_im <= z0_im + {{13{zf_im_t4[34]}}, zf_im_t4};
+    end
+    if (sos_t3) begin
+      z1_re <= 40'd0;
+      z1_im <= 40'd0;
+    end else if (seed_t5) begin
+      z1_re <= z1_re + {{9{gz_re_t5[30]}}, gz_re_t5};
+      z1_im <= z1_im + {{9{gz_im_t5[30]}}, gz_im_t5};
+    end
+  end
+
+  // ===========================================================================
   // T5 to T7 : slope correlation
   // ===========================================================================
   reg                pair_t5;
@@ -451,6 +517,10 @@ module vz_chest_stats #(
       sts_sp_im <= sp_im;
       sts_sd_re <= sd_re;
       sts_sd_im <= sd_im;
+      sts_z0_re <= z0_re;
+      sts_z0_im <= z0_im;
+      sts_z1_re <= z1_re;
+      sts_z1_im <= z1_im;
       sts_n     <= n_acc;
     end
   end

@@ -47,6 +47,10 @@ module vz_chest_track #(
   input  wire [47:0]                 sts_sp_im,
   input  wire [47:0]                 sts_sd_re,
   input  wire [47:0]                 sts_sd_im,
+  input  wire [47:0]                 sts_z0_re,
+  input  wire [47:0]                 sts_z0_im,
+  input  wire [39:0]                 sts_z1_re,
+  input  wire [39:0]                 sts_z1_im,
   input  wire [11:0]                 sts_n,
 
   // SNR report
@@ -70,8 +74,7 @@ module vz_chest_track #(
   localparam        NL        = 2 * NUM_ANT + 4;
   localparam [5:0]  NA6       = NUM_ANT[5:0];
   localparam [5:0]  NL6       = NL[5:0];
-  localparam [5:0]  FIN_LAST  = 6'd43;
-  localparam        SEED_LOG2 = 16;
+  localparam [5:0]  FIN_LAST  = 6'd62;
 
   // ===========================================================================
   // Descriptor fields
@@ -178,12 +181,21 @@ module vz_chest_track #(
   endfunction
 
   // ===========================================================================
-  // Slope-rate seed
+  // Rate seeds
   // ===========================================================================
   wire        s_train;
   wire [31:0] seed_moves;
   wire [5:0]  seed_bexp;
-  wire [1:0]  seed_shift;
+  wire [31:0] seed_rate;
+  wire        seed_kept;
+  wire [31:0] phase_rate;
+  wire        seed_load;
+  wire [23:0] seed_x;
+  wire [23:0] seed_y;
+  wire [23:0] ang_seed;
+  reg  signed [31:0] e_r;
+  reg  [5:0]         fin_step;
+  reg                fin_busy;
 
   vz_chest_seed u_seed (
     .clk          (clk),
@@ -197,14 +209,25 @@ module vz_chest_track #(
     .seed_stagger (trk_seed_stagger),
     .seed_moves   (seed_moves),
     .seed_bexp    (seed_bexp),
-    .seed_shift   (seed_shift)
+    .fin_busy     (fin_busy),
+    .fin_step     (fin_step),
+    .e_r          (e_r),
+    .sts_z0_re    (sts_z0_re),
+    .sts_z0_im    (sts_z0_im),
+    .sts_z1_re    (sts_z1_re),
+    .sts_z1_im    (sts_z1_im),
+    .seed_load    (seed_load),
+    .seed_x       (seed_x),
+    .seed_y       (seed_y),
+    .ang_seed     (ang_seed),
+    .seed_rate    (seed_rate),
+    .seed_kept    (seed_kept),
+    .phase_rate   (phase_rate)
   );
 
   // ===========================================================================
   // Finisher state
   // ===========================================================================
-  reg  [5:0]         fin_step;
-  reg                fin_busy;
   reg  [19:0]        l2v      [0:NL];
   reg  [47:0]        sum_e;
   reg  [47:0]        sum_a;
@@ -214,7 +237,6 @@ module vz_chest_track #(
   wire signed [23:0] ang_sp;
   wire signed [23:0] ang_sd;
   reg  signed [31:0] e_p;
-  reg  signed [31:0] e_r;
   reg  signed [38:0] er_hi;
   reg  signed [38:0] er_lo;
   reg  signed [21:0] l_diff   [0:NUM_ANT-1];
@@ -227,8 +249,6 @@ module vz_chest_track #(
   wire signed [31:0] e_p_kp = e_p >>> KP;
   wire signed [31:0] e_r_ki = e_r >>> KI;
   wire signed [31:0] e_p_ki = e_p >>> KI;
-  reg  signed [31:0] seed_rate;
-  reg                seed_kept;
   reg  signed [21:0] lmeas    [0:NUM_ANT-1];
   reg  signed [21:0] t_val    [0:NUM_ANT-1];
   reg  signed [21:0] t_max;
@@ -266,11 +286,15 @@ module vz_chest_track #(
     .sts_sp_im (sts_sp_im),
     .sts_sd_re (sts_sd_re),
     .sts_sd_im (sts_sd_im),
+    .seed_load (seed_load),
+    .seed_x    (seed_x),
+    .seed_y    (seed_y),
     .sh_sp     (sh_sp),
     .zero_sp   (zero_sp),
     .mag_sp    (mag_sp),
     .ang_sp    (ang_sp),
-    .ang_sd    (ang_sd)
+    .ang_sd    (ang_sd),
+    .ang_seed  (ang_seed)
   );
 
   // An antenna index past NUM_ANT selects zero rather than past the word end
@@ -357,7 +381,6 @@ module vz_chest_track #(
       p_post       <= 32'd0;
       r_rate       <= 32'd0;
       p_rate       <= 32'd0;
-      seed_kept    <= 1'b0;
       bexp_ref     <= 6'd0;
       w_ok         <= 1'b0;
       g_exp        <= 6'sd0;
@@ -510,25 +533,24 @@ module vz_chest_track #(
         if (fin_step == 6'd33) l2v[NL] <= l2_out;
 
         case (fin_step)
-          6'd34: begin
-            e_p     <= {{8{ang_sp[23]}}, ang_sp} << 8;
+          6'd29: begin
             er_hi   <= $signed({{3{ang_sd[23]}}, ang_sd[23:12]}) * 39'sd21846;
             er_lo   <= $signed({3'd0, ang_sd[11:0]}) * 39'sd21846;
+          end
+          6'd30: begin
+            e_r   <= er_sum[31:0];
+          end
+          6'd34: begin
+            e_p     <= {{8{ang_sp[23]}}, ang_sp} << 8;
             snr_sat <= (sum_e == 48'd0);
             for (a = 0; a < NUM_ANT; a = a + 1)
               t_part[a] <= $signed({2'b00, l2v[NUM_ANT+a]}) - $signed({2'b00, l2v[2*NUM_ANT]});
           end
-          6'd35: begin
-            e_r   <= er_sum[31:0];
-          end
           6'd36: begin
-            seed_rate <= e_r >>> seed_shift;
             for (a = 0; a < NUM_ANT; a = a + 1)
               lmeas[a] <= $signed({2'b00, l2v[a]}) - c_acc[21:0];
           end
           6'd37: begin
-            seed_kept <= (seed_rate[31:SEED_LOG2] == {(32 - SEED_LOG2){1'b0}})
-                         | (seed_rate[31:SEED_LOG2] == {(32 - SEED_LOG2){1'b1}});
             for (a = 0; a < NUM_ANT; a = a + 1)
               l_diff[a] <= lmeas[a] - $signed({{2{lam[a][19]}}, lam[a]});
           end
@@ -589,6 +611,9 @@ module vz_chest_track #(
             w_ok <= 1'b1;
             if (n_en == 3'd0) g_exp <= 6'sd0;
             else g_exp <= gexp_clamp(g_tmp);
+          end
+          6'd62: begin
+            if (s_pre & trk_seed & seed_kept) p_rate <= phase_rate;
           end
           default: ;
         endcase
