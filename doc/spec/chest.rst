@@ -202,7 +202,7 @@ Phase and Slope Trackers
 ------------------------
 
 Per data symbol the unit sums over the pilots z = Σa LS·conj(h) and
-Sφ = Σk z(k). Each z(k) is truncated to Zt = sat18(z >> 16), and
+Sφ = Σk z(k). Each z(k) is rounded to Zt = sat18((z + 2^15) >> 16), and
 Sd = Σk Zt(k)·conj(Zt(k - λ)) pairs pilots λ = D·2^q subcarriers apart, with
 q = log2 N - log2 G - 5 (λ is about N/10, so the slope is measured over a
 tenth of the band). The pair across subcarrier 0 in stagger phase 0 is
@@ -306,7 +306,7 @@ the power centroid of the channel in k, the slope change eR. The slope is
 removed to first order before the angle is taken, because
 z(g)·(1 - j·2π·g·eR·2^-32) has the phase ΔP alone.
 
-Over the grid points g of the seed the unit sums z(g) and the truncated
+Over the grid points g of the seed the unit sums z(g) and the rounded
 values Zt(g) of Slope Rate Seed:
 
 - Z0 = Σg z(g),
@@ -319,8 +319,8 @@ seed before the shift by log2 d,
 - Ur = Re(Z0)·2^13 + c·Im(Z1),
 - Ui = Im(Z0)·2^13 - c·Re(Z1),
 
-in exact integer arithmetic. Z0 is summed at full precision, because the
-truncation of Zt turns a sum of some hundred values by about 10^-4 rad. For a
+in exact integer arithmetic. Z0 is summed at full precision, because it
+carries the phase itself, while Z1 enters only through the correction. For a
 seed within the bound of Slope Rate Seed \|e\| < 2^18, so c lies within
 ±205,888 and U fits 58 bits. U is normalized
 so that neither part reaches 2^21 (shift by the bit length of the larger part

@@ -314,13 +314,15 @@ module vz_chest_stats #(
   // ===========================================================================
   // T4 : common-phase sum, truncated correlation into the lag buffer
   // ===========================================================================
+  // Rounded rather than truncated, because the bias of a floor turns the
+  // slope correlation wherever the pilot power changes across the band.
   function [17:0] sat18;
     input signed [34:0] x;
-    reg   signed [34:0] t;
+    reg   signed [35:0] t;
     begin
-      t = x >>> 16;
-      if (t > 35'sd131071) sat18 = 18'h1FFFF;
-      else if (t < -35'sd131072) sat18 = 18'h20000;
+      t = ($signed({x[34], x}) + 36'sd32768) >>> 16;
+      if (t > 36'sd131071) sat18 = 18'h1FFFF;
+      else if (t < -36'sd131072) sat18 = 18'h20000;
       else sat18 = t[17:0];
     end
   endfunction
