@@ -398,9 +398,9 @@ processed normally.
 The input must leave at least 16 cycles between ``fft_eos`` and the next
 ``fft_sos`` (the shortest prefix gives 28), and at most one subcarrier per
 four cycles, as the FD bus guarantees. The trackers take 63 cycles after the
-statistics of a symbol are complete, which is 80 cycles after the fourth
-subcarrier above Ku has entered. At N 256 the next symbol starts no earlier
-than 92 cycles after that subcarrier.
+statistics of a symbol are complete and finish 82 cycles after the fourth
+subcarrier above Ku has entered. At N 256 the next symbol cannot start
+within 94 cycles of that subcarrier.
 
 Registers
 ---------
