@@ -421,35 +421,42 @@ The unit tests drive the estimator and the combiner together from a file
 player and compare every item, weight, exponent and SNR report with the
 bit-exact model. The table lists what each test checks, on both builds.
 
-==========================  ==================================================================
-Test                        Checks
-==========================  ==================================================================
-preamble_every_d            preamble initialization and pilot updates at D = 6, 12, 24
-window_moves                moves of ±1 between pilot updates, +3 and -2, a move of 17 at lock
-dc_slope_pure_delay         1024-QAM, pure delay plus backoff at D = 6, 12, 24 with moves, worst
-                            estimate error next to subcarrier 0 within 1 dB of the band's worst
-pure_delay_interpolation    noiseless pure delay with the window m samples early at N 256 D 24
-                            m 8 and at the largest N, D 24 (m 32 at N 4,096, m 16 at N 2,048),
-                            every estimate within the bound of Frequency Interpolation plus
-                            the weighted errors of its four grid values and of R
-cubic_stencils_every_g      noiseless 3-sample echo 6 to 10 dB down, N 256, backoff 32, D 6,
-                            12 and 24, every estimate within the same bound, and the worst
-                            error next to subcarrier 0, at the band edges and elsewhere at
-                            most -40 dB of \|H\|
-common_phase_drift          0.03 rad per symbol of common phase, EVM after convergence
-clock_drift_second_order    5 ppm at the largest N, EVM printed, first-order model compared
-drift_seed_from_lock        noiseless two-path channel, 5 ppm, K 2, one tracking-only symbol, then
-                            two frames at N 256 and N 4,096 (large build), every 1024-QAM
-                            decision from the unit's H right
-drift_seed_variants         N 1,024 at 5 ppm: seed over two symbols through an aborted
-                            tracking-only symbol with a move, and from stagger phase 0 with
-                            another block exponent, seed within 5 % and decisions right
-seed_bound                  N 1,024, K 2: the seed of a 5 dB tracking-only symbol without drift
-                            and of a noiseless 40 ppm offset lie beyond the bound and leave
-                            ρR at 0, a 10 ppm seed is taken and lies within 5 %
-block_exponent_changes      exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
-snr_accuracy                SNR within 1 dB (mean) and 2 dB (each symbol) at 10, 20, 30 dB
-disabled_antennas           zero weights, EVM within 3 dB of the known-channel combiner
-reset_mid_symbol            reset inside a symbol, data before a preamble, restart
-config_change               N and D changes at preambles, a data symbol of a foreign size
-==========================  ==================================================================
+============================  ==================================================================
+Test                          Checks
+============================  ==================================================================
+preamble_every_d              preamble initialization and pilot updates at D = 6, 12, 24
+window_moves                  moves of ±1 between pilot updates, +3 and -2, a move of 17 at lock
+dc_slope_pure_delay           1024-QAM, pure delay plus backoff at D = 6, 12, 24 with moves, worst
+                              estimate error next to subcarrier 0 within 1 dB of the band's worst
+pure_delay_interpolation      noiseless pure delay with the window m samples early at N 256 D 24
+                              m 8 and at the largest N, D 24 (m 32 at N 4,096, m 16 at N 2,048),
+                              every estimate within the bound of Frequency Interpolation plus
+                              the weighted errors of its four grid values and of R
+cubic_stencils_every_g        noiseless 3-sample echo 6 to 10 dB down, N 256, backoff 32, D 6,
+                              12 and 24, every estimate within the same bound, and the worst
+                              error next to subcarrier 0, at the band edges and elsewhere at
+                              most -40 dB of \|H\|
+common_phase_drift            0.03 rad per symbol of common phase, EVM after convergence
+clock_drift_second_order      5 ppm at the largest N, EVM printed, first-order model compared
+drift_seed_from_lock          noiseless two-path channel, 5 ppm, K 2, one tracking-only symbol, then
+                              two frames at N 256 and N 4,096 (large build), every 1024-QAM
+                              decision from the unit's H right
+drift_seed_variants           N 1,024 at 5 ppm: seed over two symbols through an aborted
+                              tracking-only symbol with a move, and from stagger phase 0 with
+                              another block exponent, seed within 5 % and decisions right
+seed_bound                    N 1,024, K 2: the seed of a 5 dB tracking-only symbol without drift
+                              and of a noiseless 40 ppm offset lie beyond the bound and leave
+                              ρR at 0, a 10 ppm seed is taken and lies within 5 %
+common_phase_seed_from_lock   N 1,024 and N 4,096, common phase turning 0.03 rad per symbol, one
+                              tracking-only symbol: ρP seed within 0.01 %, every 1024-QAM
+                              decision right
+common_phase_seed_not_taken   distance 3, an aborted tracking-only symbol and a 40 ppm offset
+                              leave ρP unseeded
+move_field_beyond_127         moves of 128, -129, 2,047, -2,048, 1,000 and -1,500, a tracking-only
+                              symbol moved by -700 and a preamble by 300
+block_exponent_changes        exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
+snr_accuracy                  SNR within 1 dB (mean) and 2 dB (each symbol) at 10, 20, 30 dB
+disabled_antennas             zero weights, EVM within 3 dB of the known-channel combiner
+reset_mid_symbol              reset inside a symbol, data before a preamble, restart
+config_change                 N and D changes at preambles, a data symbol of a foreign size
+============================  ==================================================================
