@@ -75,6 +75,7 @@ chest/vz_chest_frame.v
 chest/vz_chest_interp.v
 chest/vz_chest_log2.v
 chest/vz_chest_logrom.v
+chest/vz_chest_noise.v
 chest/vz_chest_seed.v
 chest/vz_chest_sinrom.v
 chest/vz_chest_stats.v

@@ -18,10 +18,11 @@ The unit accepts one item in every cycle and never stalls its input. It is
 split into ``vz_chest_est`` (pilot update and item output), which holds
 ``vz_chest_frame`` (item count, kind, reference product) and
 ``vz_chest_align`` (estimate RAM, alignment), ``vz_chest_stats`` (pilot
-sums), ``vz_chest_track`` (trackers, noise, weights, SNR), which holds
-``vz_chest_seed`` (rate seeds) and ``vz_chest_angle`` (normalization
-and CORDIC of the pilot sums), ``vz_chest_interp`` (grid-span delay,
-interpolation) and four generated constant tables.
+sums), ``vz_chest_track`` (trackers, alignment set), which holds
+``vz_chest_seed`` (rate seeds), ``vz_chest_angle`` (normalization and
+CORDIC of the pilot sums) and ``vz_chest_noise`` (noise, weights, SNR),
+``vz_chest_interp`` (grid-span delay, interpolation) and four generated
+constant tables.
 
 Ports
 -----

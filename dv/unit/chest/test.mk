@@ -24,6 +24,7 @@ TB_FILES         := rtl/macros/fakeram7_2048x39.v \
                     rtl/chest/vz_chest_stats.v \
                     rtl/chest/vz_chest_seed.v \
                     rtl/chest/vz_chest_angle.v \
+                    rtl/chest/vz_chest_noise.v \
                     rtl/chest/vz_chest_track.v \
                     rtl/chest/vz_chest_interp.v \
                     rtl/chest/vz_chest.v \
