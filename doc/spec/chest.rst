@@ -448,13 +448,14 @@ drift_seed_variants           N 1,024 at 5 ppm: seed over two symbols through an
 seed_bound                    N 1,024, K 2: the seed of a 5 dB tracking-only symbol without drift
                               and of a noiseless 40 ppm offset lie beyond the bound and leave
                               ρR at 0, a 10 ppm seed is taken and lies within 5 %
-common_phase_seed_from_lock   N 1,024 and N 4,096, common phase turning 0.03 rad per symbol, one
-                              tracking-only symbol: ρP seed within 0.01 %, every 1024-QAM
-                              decision right
-common_phase_seed_not_taken   distance 3, an aborted tracking-only symbol and a 40 ppm offset
-                              leave ρP unseeded
+common_phase_seed_from_lock   0.03 rad of common phase per symbol and 5 ppm, K 2, one tracking-only
+                              symbol, N 1,024 and N 4,096 (large build): seed within 2 % of the
+                              common-phase step, every 1024-QAM decision right
+common_phase_seed_not_taken   distance 3, an aborted tracking-only symbol and 40 ppm: neither rate
+                              seeded
 move_field_beyond_127         moves of 128, -129, 2,047, -2,048, 1,000 and -1,500, a tracking-only
-                              symbol moved by -700 and a preamble by 300
+                              symbol aborted with a move of -700 and a preamble moved by 300 at
+                              the largest N, bit-exact, decisions right
 block_exponent_changes        exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
 snr_accuracy                  SNR within 1 dB (mean) and 2 dB (each symbol) at 10, 20, 30 dB
 disabled_antennas             zero weights, EVM within 3 dB of the known-channel combiner
