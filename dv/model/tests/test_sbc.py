@@ -2,6 +2,8 @@
 # test_sbc.py : correlator model rules
 # =============================================================================
 
+from fractions import Fraction
+
 import numpy as np
 
 from vzmodel import sbc
@@ -113,3 +115,125 @@ def test_cfo_floor_at_signal_loss():
     # three earlier symbols still passes the threshold
     assert not ests[6].noisi and not ests[6].cfo_ok
     assert not ests[7].cfo_ok
+
+
+# -----------------------------------------------------------------------------
+# Relative threshold test
+# -----------------------------------------------------------------------------
+def exact_relative(num, den, level, ref):
+    """num'/den' >= level/2^16 · Nr/Dr on the reduced values, as fractions."""
+    def value(u):
+        m, x = sbc.leading_one(u)
+        return Fraction(m) * Fraction(2) ** x
+    (nr, xnr), (dr, xdr) = ref
+    ref_value = Fraction(nr) * Fraction(2) ** xnr / (Fraction(dr) * Fraction(2) ** xdr)
+    return den > 0 and value(num) * 2 ** 16 >= level * ref_value * value(den)
+
+
+def test_relative_against_fractions():
+    rng = np.random.default_rng(3)
+    checked = 0
+    for _ in range(4000):
+        den = int(rng.integers(1, 1 << 30))
+        num = int(min(den * 2 * rng.random(), (1 << 31) - 1)) >> int(rng.integers(0, 20))
+        ref = (sbc.leading_one(int(rng.integers(1, 1 << 31))),
+               sbc.leading_one(int(rng.integers(1, 1 << 30))))
+        level = int(rng.integers(-65536, 65536))
+        assert sbc.test_level(num, den, level, ref) == exact_relative(num, den, level, ref)
+        checked += 1
+    # values on either side of the boundary: rho^2 = 0.45, reference 0.5, level 0.9
+    ref = (sbc.leading_one(1 << 20), sbc.leading_one(1 << 21))
+    assert sbc.test_level(45 << 10, 100 << 10, 58982, ref) == exact_relative(
+        45 << 10, 100 << 10, 58982, ref)
+    assert sbc.test_level(45 << 10, 100 << 10, 58982 - 1, ref)
+    assert not sbc.test_level(44 << 10, 100 << 10, 58982, ref)
+    assert not sbc.test_level(0, 0, -5, ref)
+    assert checked == 4000
+
+
+def test_relative_scales_with_reference():
+    # rho^2 0.6 passes T^2 0.9 against a reference of 0.64, not against 0.81
+    low = (sbc.leading_one(64), sbc.leading_one(100))
+    high = (sbc.leading_one(81), sbc.leading_one(100))
+    value = triple(0.6 ** 0.5)
+    assert sbc.passes(value, THRESH, low)
+    assert not sbc.passes(value, THRESH, high)
+    assert not sbc.passes(value, THRESH)
+
+
+def test_reference_floor():
+    assert sbc.below_floor((sbc.leading_one(24), sbc.leading_one(100)))
+    assert not sbc.below_floor((sbc.leading_one(25), sbc.leading_one(100)))
+    assert not sbc.below_floor((sbc.leading_one(1), sbc.leading_one(4)))
+
+
+def regions_mode(st, prefix, mode, thresh, unit=None, avg=4):
+    unit = unit or sbc.Sbc(1, 11)
+    return [unit.region(st, r, thresh, avg, 1, mode) for r in regions(prefix)], unit
+
+
+def test_first_region_takes_absolute_test():
+    rng = np.random.default_rng(51)
+    st, prefix = stream(rng, 6, [0, 30], [0, -3], 15)
+    rel, unit = regions_mode(st, prefix, 1, THRESH)
+    ab, _ = regions_mode(st, prefix, 0, THRESH)
+    assert rel[0].key() == ab[0].key()
+    assert rel[0].ref is None and rel[1].ref is not None
+    # every estimate leaves the reference of its maximum
+    num, den = sbc.coefficient(rel[-1].sums[rel[-1].offsets.index(rel[-1].max)])
+    assert unit.ref == (sbc.leading_one(num), sbc.leading_one(den))
+    unit.reset()
+    assert unit.ref is None and unit.key is None
+
+
+def test_reference_kept_across_modes_and_emptied_on_zero_maximum():
+    rng = np.random.default_rng(53)
+    st, prefix = stream(rng, 5, [0, 20], [0, -3], 20)
+    rgns = regions(prefix)
+    unit = sbc.Sbc(1, 11)
+    unit.region(st, rgns[0], THRESH, 4, 1, 0)
+    kept = unit.ref
+    assert kept is not None
+    # a mode-1 region after a mode-0 region uses the reference of that region
+    e = unit.region(st, rgns[1], THRESH, 4, 1, 1)
+    assert e.ref == kept
+
+    # an all-zero stream gives zero metrics everywhere, so the reference empties
+    silent = (np.zeros_like(st[0]), np.zeros_like(st[1]), 0)
+    e = unit.region(silent, rgns[2], THRESH, 1, 1, 1)
+    assert e.noisi and unit.ref is None
+    e = unit.region(st, rgns[3], THRESH, 1, 1, 1)
+    assert e.ref is None
+
+
+def test_floor_gives_noisi_and_updates_reference():
+    rng = np.random.default_rng(55)
+    st, prefix = stream(rng, 4, [0, 10], [0, -3], 15)
+    rgns = regions(prefix)
+    unit = sbc.Sbc(1, 11)
+    low = (sbc.leading_one(20), sbc.leading_one(100))
+    unit.ref = low
+    e = unit.region(st, rgns[0], 0, 1, 1, 1)
+    # every position passes at level 0, but the reference lies below the floor
+    assert e.ref == low and e.noisi and e.isi == e.end == L and not e.cfo_ok
+    assert unit.ref != low and not sbc.below_floor(unit.ref)
+    e = unit.region(st, rgns[1], THRESH, 1, 1, 1)
+    assert not e.noisi
+
+
+def test_guard_level_is_relative():
+    # rho^2 0.72 against a reference of 0.8 is 0.9 relative: at or above the
+    # guard level 2·0.9 - 1 = 0.8 relative, below it in absolute terms
+    ref = (sbc.leading_one(80), sbc.leading_one(100))
+    value = triple(0.72 ** 0.5)
+    assert sbc.near(value, THRESH, ref)
+    assert not sbc.near(value, THRESH)
+
+
+def test_relative_finds_plateau_at_5db():
+    rng = np.random.default_rng(57)
+    st, prefix = stream(rng, 10, [0, 9, 18, 27], [0, -3, -6, -9], 5)
+    ab, _ = regions_mode(st, prefix, 0, 49152)
+    rel, _ = regions_mode(st, prefix, 1, 49152)
+    assert all(e.noisi for e in ab[3:])
+    assert not any(e.noisi for e in rel[3:])

@@ -80,29 +80,59 @@ def coefficient(triple):
     return cr * cr + ci * ci, p1 * p2
 
 
-def passes(triple, thresh):
-    """Threshold test |C|^2 >= T^2·P1·P2 on the normalized triple."""
-    num, den = coefficient(triple)
-    return den > 0 and (num << 16) >= thresh * den
+def scaled_at_least(a, b):
+    """a >= b for values (mantissa, exponent) standing for m·2^x."""
+    (ma, xa), (mb, xb) = a, b
+    if xa >= xb:
+        return ma << (xa - xb) >= mb
+    return ma >= mb << (xb - xa)
 
 
-def near(triple, thresh):
-    """Coefficient at or above the guard level, rho^2 >= 2·T^2 - 1."""
-    num, den = coefficient(triple)
-    return den > 0 and (num << 16) >= (2 * thresh - (1 << 16)) * den
+def test_level(num, den, level, ref=None):
+    """Threshold test of (num, den) at level: absolute without a reference,
+    relative to the reference coefficient Nr/Dr with one."""
+    if den <= 0:
+        return False
+    if ref is None:
+        return (num << 16) >= level * den
+    (nr, xnr), (dr, xdr) = ref
+    mn, xn = leading_one(num)
+    md, xd = leading_one(den)
+    return scaled_at_least((mn * dr, 16 + xn + xdr), (level * nr * md, xnr + xd))
 
 
-def confirmed_crossing(sums, thresh):
+def passes(triple, thresh, ref=None):
+    """Threshold test of a triple at T^2 (times the reference coefficient)."""
+    return test_level(*coefficient(triple), thresh, ref)
+
+
+def guard_level(thresh):
+    return 2 * thresh - (1 << 16)
+
+
+def near(triple, thresh, ref=None):
+    """Coefficient at or above the guard level 2·T^2 - 1 (relative with ref)."""
+    return test_level(*coefficient(triple), guard_level(thresh), ref)
+
+
+def below_floor(ref):
+    """Reference coefficient Nr/Dr below 1/4."""
+    (nr, xnr), (dr, xdr) = ref
+    return not scaled_at_least((nr, xnr + 2), (dr, xdr))
+
+
+def guarded_sum(sums, j, thresh, ref=None):
+    """S'(j-1) + S(j) + S'(j+1), a neighbour below the guard level replaced by S(j)."""
+    left = sums[j - 1] if near(sums[j - 1], thresh, ref) else sums[j]
+    right = sums[j + 1] if near(sums[j + 1], thresh, ref) else sums[j]
+    return tuple(a + b + c for a, b, c in zip(left, sums[j], right))
+
+
+def confirmed_crossing(sums, thresh, ref=None):
     """First j above the threshold whose guarded three-position sum passes as
-    well, or len(sums) when none does. A neighbour below the guard level is
-    replaced by position j itself."""
+    well, or len(sums) when none does."""
     for j in range(1, len(sums) - 1):
-        if not passes(sums[j], thresh):
-            continue
-        left = sums[j - 1] if near(sums[j - 1], thresh) else sums[j]
-        right = sums[j + 1] if near(sums[j + 1], thresh) else sums[j]
-        total = tuple(a + b + c for a, b, c in zip(left, sums[j], right))
-        if passes(total, thresh):
+        if passes(sums[j], thresh, ref) and passes(guarded_sum(sums, j, thresh, ref), thresh, ref):
             return j
     return len(sums)
 
@@ -189,6 +219,8 @@ class Estimate:
     crossing: int = field(default=0, repr=False)
     cfo_sum: tuple = field(default=(0, 0), repr=False)
     energy: tuple = field(default=(0, 0), repr=False)
+    ref: tuple = field(default=None, repr=False)
+    sums: list = field(default_factory=list, repr=False)
 
     def key(self):
         return (self.seq, self.tag, self.max, self.isi, self.end,
@@ -200,16 +232,22 @@ def clamp_avg(avg):
 
 
 class Sbc:
-    """Correlator state across regions: history and its key."""
+    """Correlator state across regions: history, its key and the reference."""
 
     def __init__(self, num_ant, log2_nmax):
         self.num_ant = num_ant
         self.j_max = (1 << log2_nmax) // 16 + 7
+        self.ref = None
         self.empty()
 
     def empty(self):
         self.key = None
         self.stored = []
+
+    def reset(self):
+        """Reset or loss of lock: history and reference emptied."""
+        self.empty()
+        self.ref = None
 
     # -------------------------------------------------------------------------
     # Triples of one region
@@ -242,30 +280,43 @@ class Sbc:
         return out
 
     # -------------------------------------------------------------------------
-    # One region
+    # Moving average
     # -------------------------------------------------------------------------
-    def region(self, stream, rgn, thresh, avg, ant_en):
+    def averaged(self, stream, rgn, avg, ant_en):
+        """Triples of the current symbol and running sums S of the region."""
         avg = clamp_avg(avg)
         new = self.triples(stream, rgn, ant_en)
-        count = len(new)
         offset0 = time_diff(rgn.start, rgn.sched)
         length = time_diff(rgn.end, rgn.start)
-
-        # moving average
-        if rgn.first or count > self.j_max:
-            sums = new
+        if rgn.first or len(new) > self.j_max:
             self.empty()
-        else:
-            key = (rgn.ncode, rgn.lcode, rgn.bcode, avg, offset0, length)
-            if key != self.key:
-                self.empty()
-                self.key = key
-            window = (self.stored + [new])[-avg:]
-            sums = [tuple(sum(col) for col in zip(*rows)) for rows in zip(*window)]
-            self.stored = (self.stored + [new])[-HIST_DEPTH:]
+            return new, new
+        key = (rgn.ncode, rgn.lcode, rgn.bcode, avg, offset0, length)
+        if key != self.key:
+            self.empty()
+            self.key = key
+        window = (self.stored + [new])[-avg:]
+        sums = [tuple(sum(col) for col in zip(*rows)) for rows in zip(*window)]
+        self.stored = (self.stored + [new])[-HIST_DEPTH:]
+        return new, sums
 
-        # evaluation
-        above = [passes(s, thresh) for s in sums]
+    # -------------------------------------------------------------------------
+    # One region
+    # -------------------------------------------------------------------------
+    def region(self, stream, rgn, thresh, avg, ant_en, mode=0):
+        new, sums = self.averaged(stream, rgn, avg, ant_en)
+        return self.evaluate(rgn, new, sums, thresh, clamp_avg(avg), mode)
+
+    def evaluate(self, rgn, new, sums, thresh, avg, mode):
+        """Estimate of a region from its sums; updates the reference."""
+        count = len(sums)
+        offset0 = time_diff(rgn.start, rgn.sched)
+
+        # test of the region's mode
+        ref = self.ref if mode else None
+        floored = ref is not None and below_floor(ref)
+
+        # maximum
         metrics = []
         rho = []
         for s in sums:
@@ -278,8 +329,13 @@ class Sbc:
             zero_b = metrics[best][0][0] == 0 or metrics[best][1][0] == 0
             if not zero_j and (zero_b or greater(metrics[j], metrics[best])):
                 best = j
+        if count and metrics[best][0][0] and metrics[best][1][0]:
+            self.ref = metrics[best]
+        else:
+            self.ref = None
 
-        confirmed = confirmed_crossing(sums, thresh)
+        above = [not floored and passes(s, thresh, ref) for s in sums]
+        confirmed = confirmed_crossing(sums, thresh, ref)
         offsets = [offset0 + j * rgn.b // 2 for j in range(count)]
         hits = [j for j in range(count) if above[j]]
         noisi = not hits
@@ -309,7 +365,8 @@ class Sbc:
             cfo_inc = 0
         return Estimate(rgn.seq, rgn.tag, offsets[best] if count else offset0,
                         isi, end, noisi, cfo_ok, cfo_inc, rho, offsets,
-                        rgn.l if noisi else offsets[hits[0]], (xr, xi), (current, averaged))
+                        rgn.l if noisi else offsets[hits[0]], (xr, xi), (current, averaged),
+                        ref, sums)
 
 
 def delay_spread(isi, end, l):
