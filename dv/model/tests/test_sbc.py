@@ -2,6 +2,8 @@
 # test_sbc.py : correlator model rules
 # =============================================================================
 
+import pathlib
+import sys
 from fractions import Fraction
 
 import numpy as np
@@ -15,7 +17,7 @@ THRESH = 58982
 # -----------------------------------------------------------------------------
 # Stimulus
 # -----------------------------------------------------------------------------
-def stream(rng, symbols, delays, gains_db, snr_db, silent_from=None, lead=256):
+def stream(rng, symbols, delays, gains_db, snr_db, silent_from=None, lead=256, l=L):
     """One antenna of OFDM symbols through a static channel, 2^11 rms."""
     parts = []
     for _ in range(symbols):
@@ -24,7 +26,7 @@ def stream(rng, symbols, delays, gains_db, snr_db, silent_from=None, lead=256):
         spec[used] = rng.choice([-1, 1], used.size) + 1j * rng.choice([-1, 1], used.size)
         body = np.fft.ifft(spec)
         body /= np.sqrt(np.mean(np.abs(body) ** 2))
-        parts.append(np.r_[body[-L:], body])
+        parts.append(np.r_[body[-l:], body])
     tx = np.concatenate([np.zeros(lead)] + parts + [np.zeros(N + 64)])
     if silent_from is not None:
         tx[silent_from:] = 0
@@ -37,13 +39,13 @@ def stream(rng, symbols, delays, gains_db, snr_db, silent_from=None, lead=256):
     rx = (rx + sigma * (rng.normal(size=rx.size) + 1j * rng.normal(size=rx.size))) * 2 ** 11
     i = np.rint(rx.real).astype(np.int64).reshape(-1, 1)
     q = np.rint(rx.imag).astype(np.int64).reshape(-1, 1)
-    prefix = [lead + s * (N + L) for s in range(symbols)]
+    prefix = [lead + s * (N + l) for s in range(symbols)]
     return (i, q, 0), prefix
 
 
-def regions(prefix):
-    return [sbc.Region(start=p - 2 * B, end=p + L + 2 * B, sched=p, ncode=2,
-                       lcode=L // 8, bcode=1, seq=s) for s, p in enumerate(prefix)]
+def regions(prefix, l=L):
+    return [sbc.Region(start=p - 2 * B, end=p + l + 2 * B, sched=p, ncode=2,
+                       lcode=l // 8, bcode=1, seq=s) for s, p in enumerate(prefix)]
 
 
 def estimates(st, prefix, avg=4):
@@ -167,57 +169,56 @@ def test_reference_floor():
     assert not sbc.below_floor((sbc.leading_one(1), sbc.leading_one(4)))
 
 
-def regions_mode(st, prefix, mode, thresh, unit=None, avg=4):
-    unit = unit or sbc.Sbc(1, 11)
-    return [unit.region(st, r, thresh, avg, 1, mode) for r in regions(prefix)], unit
+def regions_mode(st, prefix, mode, thresh, ref=None, avg=4, l=L):
+    unit = sbc.Sbc(1, 11)
+    unit.take_reference(ref)
+    return [unit.region(st, r, thresh, avg, 1, mode) for r in regions(prefix, l)], unit
 
 
-def test_first_region_takes_absolute_test():
+def plateau(snr_db):
+    """Squared coefficient of an ISI-free correlation at snr_db, as a reference."""
+    g = 10 ** (snr_db / 10)
+    return sbc.leading_one(int((g / (1 + g)) ** 2 * 2 ** 30)), sbc.leading_one(1 << 30)
+
+
+def test_no_reference_takes_absolute_test():
     rng = np.random.default_rng(51)
     st, prefix = stream(rng, 6, [0, 30], [0, -3], 15)
     rel, unit = regions_mode(st, prefix, 1, THRESH)
     ab, _ = regions_mode(st, prefix, 0, THRESH)
-    assert rel[0].key() == ab[0].key()
-    assert rel[0].ref is None and rel[1].ref is not None
-    # every estimate leaves the reference of its maximum
-    num, den = sbc.coefficient(rel[-1].sums[rel[-1].offsets.index(rel[-1].max)])
-    assert unit.ref == (sbc.leading_one(num), sbc.leading_one(den))
-    unit.reset()
-    assert unit.ref is None and unit.key is None
+    assert [e.key() for e in rel] == [e.key() for e in ab]
+    assert unit.ref is None
 
 
-def test_reference_kept_across_modes_and_emptied_on_zero_maximum():
+def test_reference_held_until_reset():
     rng = np.random.default_rng(53)
     st, prefix = stream(rng, 5, [0, 20], [0, -3], 20)
     rgns = regions(prefix)
     unit = sbc.Sbc(1, 11)
-    unit.region(st, rgns[0], THRESH, 4, 1, 0)
-    kept = unit.ref
-    assert kept is not None
-    # a mode-1 region after a mode-0 region uses the reference of that region
-    e = unit.region(st, rgns[1], THRESH, 4, 1, 1)
-    assert e.ref == kept
-
-    # an all-zero stream gives zero metrics everywhere, so the reference empties
-    silent = (np.zeros_like(st[0]), np.zeros_like(st[1]), 0)
-    e = unit.region(silent, rgns[2], THRESH, 1, 1, 1)
-    assert e.noisi and unit.ref is None
-    e = unit.region(st, rgns[3], THRESH, 1, 1, 1)
-    assert e.ref is None
+    ref = plateau(20)
+    unit.take_reference(ref)
+    # estimates in either mode leave the reference as it was taken
+    for r, mode in zip(rgns[:4], (1, 0, 1, 1)):
+        e = unit.region(st, r, THRESH, 4, 1, mode)
+        assert e.ref == ref and unit.ref == ref
+    unit.reset()
+    assert unit.ref is None and unit.key is None
 
 
-def test_floor_gives_noisi_and_updates_reference():
+def test_floor_gives_noisi():
     rng = np.random.default_rng(55)
     st, prefix = stream(rng, 4, [0, 10], [0, -3], 15)
     rgns = regions(prefix)
     unit = sbc.Sbc(1, 11)
-    low = (sbc.leading_one(20), sbc.leading_one(100))
-    unit.ref = low
-    e = unit.region(st, rgns[0], 0, 1, 1, 1)
+    low = (sbc.leading_one(24), sbc.leading_one(100))
+    unit.take_reference(low)
     # every position passes at level 0, but the reference lies below the floor
-    assert e.ref == low and e.noisi and e.isi == e.end == L and not e.cfo_ok
-    assert unit.ref != low and not sbc.below_floor(unit.ref)
-    e = unit.region(st, rgns[1], THRESH, 1, 1, 1)
+    e = unit.region(st, rgns[0], 0, 1, 1, 1)
+    assert e.noisi and e.isi == e.end == L and not e.cfo_ok
+    e = unit.region(st, rgns[1], 0, 1, 1, 0)
+    assert not e.noisi
+    unit.take_reference((sbc.leading_one(25), sbc.leading_one(100)))
+    e = unit.region(st, rgns[2], 0, 1, 1, 1)
     assert not e.noisi
 
 
@@ -234,6 +235,36 @@ def test_relative_finds_plateau_at_5db():
     rng = np.random.default_rng(57)
     st, prefix = stream(rng, 10, [0, 9, 18, 27], [0, -3, -6, -9], 5)
     ab, _ = regions_mode(st, prefix, 0, 49152)
-    rel, _ = regions_mode(st, prefix, 1, 49152)
+    rel, _ = regions_mode(st, prefix, 1, 49152, plateau(5))
     assert all(e.noisi for e in ab[3:])
     assert not any(e.noisi for e in rel[3:])
+
+
+def test_isi_over_whole_prefix_is_noisi():
+    # paths at 0 and 96 (-6 dB) with L 64: no position is free of ISI
+    rng = np.random.default_rng(59)
+    st, prefix = stream(rng, 8, [0, 96], [0, -6], 30, l=64)
+    rel, _ = regions_mode(st, prefix, 1, THRESH, plateau(30), l=64)
+    assert all(e.noisi and e.isi == e.end == 64 for e in rel)
+
+
+def test_preamble_reference():
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "unit" / "acq"))
+    import acq_model
+    rng = np.random.default_rng(61)
+    n, l = 1024, 256
+    for snr_db in (5, 15, 30):
+        i, q, _ = acq_model.make_stream(n, l, 0, 1, 400, rng, snr_db, 0.0, 1, tail=n)
+        ref = acq_model.search_reference(i, q, n, 0x4000)
+        (nr, xnr), (dr, xdr) = ref
+        value = nr * 2.0 ** xnr / (dr * 2.0 ** xdr)
+        expect = (10 ** (snr_db / 10) / (1 + 10 ** (snr_db / 10))) ** 2
+        # largest of the plateau's groups, each an average over N/2 groups
+        assert expect - 0.01 < value < expect + 0.04, (snr_db, value, expect)
+    # the earliest group wins a tie, and the largest ratio is taken exactly
+    prm = np.array([3, 4, 4, 5])
+    pim = np.array([0, 0, 0, 0])
+    rm = np.array([4, 5, 5, 7])
+    pair = acq_model.plateau_reference(prm, pim, rm, np.ones(4, dtype=bool))
+    assert pair == (acq_model.leading_one(16), acq_model.leading_one(25))
+    assert acq_model.plateau_reference(prm, pim, np.zeros(4, dtype=int), np.ones(4, bool)) is None

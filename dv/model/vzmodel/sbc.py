@@ -232,7 +232,8 @@ def clamp_avg(avg):
 
 
 class Sbc:
-    """Correlator state across regions: history, its key and the reference."""
+    """Correlator state across regions: history, its key and the plateau
+    reference taken from acquisition."""
 
     def __init__(self, num_ant, log2_nmax):
         self.num_ant = num_ant
@@ -248,6 +249,11 @@ class Sbc:
         """Reset or loss of lock: history and reference emptied."""
         self.empty()
         self.ref = None
+
+    def take_reference(self, ref):
+        """Plateau reference ((Nr mantissa, exponent), (Dr mantissa, exponent))
+        for the regions evaluated from now on."""
+        self.ref = ref
 
     # -------------------------------------------------------------------------
     # Triples of one region
@@ -308,7 +314,7 @@ class Sbc:
         return self.evaluate(rgn, new, sums, thresh, clamp_avg(avg), mode)
 
     def evaluate(self, rgn, new, sums, thresh, avg, mode):
-        """Estimate of a region from its sums; updates the reference."""
+        """Estimate of a region from its sums."""
         count = len(sums)
         offset0 = time_diff(rgn.start, rgn.sched)
 
@@ -329,10 +335,6 @@ class Sbc:
             zero_b = metrics[best][0][0] == 0 or metrics[best][1][0] == 0
             if not zero_j and (zero_b or greater(metrics[j], metrics[best])):
                 best = j
-        if count and metrics[best][0][0] and metrics[best][1][0]:
-            self.ref = metrics[best]
-        else:
-            self.ref = None
 
         above = [not floored and passes(s, thresh, ref) for s in sums]
         confirmed = confirmed_crossing(sums, thresh, ref)
@@ -366,7 +368,7 @@ class Sbc:
         return Estimate(rgn.seq, rgn.tag, offsets[best] if count else offset0,
                         isi, end, noisi, cfo_ok, cfo_inc, rho, offsets,
                         rgn.l if noisi else offsets[hits[0]], (xr, xi), (current, averaged),
-                        ref, sums)
+                        self.ref, sums)
 
 
 def delay_spread(isi, end, l):

@@ -142,13 +142,16 @@ def run_logic(times, above, valid, prm, pim, hold, n_at, l_search, search, check
               kill=(), skip=()):
     """Group-by-group run logic. n_at[k]: N in force at group k. checks: list
     of (first group index at which the check is armed, lo, hi). Returns found
-    events and check results, each with the group index that produced it."""
+    events and check results, each with the group index that produced it, and
+    the groups of the window that gives its plateau reference (the run of a
+    found event, the above-threshold groups of a check window)."""
     hold = max(1, hold)
     found = []
     results = []
     run = 0
     sr = si = 0
     start = end = 0
+    first = 0
     pending = None
     check_iter = iter(sorted(checks, key=lambda c: c[0]))
     next_check = next(check_iter, None)
@@ -161,7 +164,7 @@ def run_logic(times, above, valid, prm, pim, hold, n_at, l_search, search, check
         n = int(n_at[k])
         run_max = 2 * n
         while next_check is not None and next_check[0] <= k:
-            pending = dict(lo=next_check[1], hi=next_check[2], ok=False)
+            pending = dict(lo=next_check[1], hi=next_check[2], ok=False, hits=[])
             next_check = next(check_iter, None)
         hit = bool(valid[k] and above[k])
         run_next = run if run > run_max else run + 1
@@ -169,16 +172,19 @@ def run_logic(times, above, valid, prm, pim, hold, n_at, l_search, search, check
             t = times[k]
             lo_d = (t - pending["lo"]) & MASK32
             hi_d = (pending["hi"] - t) & MASK32
-            if lo_d < 2 ** 31 and hi_d < 2 ** 31 and hit and run_next >= hold:
-                pending["ok"] = True
+            if lo_d < 2 ** 31 and hi_d < 2 ** 31 and hit:
+                pending["hits"].append(k)
+                if run_next >= hold:
+                    pending["ok"] = True
             if hi_d >= 2 ** 31:
-                results.append(dict(index=k, ok=pending["ok"]))
+                results.append(dict(index=k, ok=pending["ok"], window=pending["hits"]))
                 pending = None
         elif search[k]:
             pending = None
         if hit:
             if run == 0:
                 start = times[k]
+                first = k
                 sr, si = int(prm[k]), int(pim[k])
             elif run <= run_max:
                 sr += int(prm[k])
@@ -196,6 +202,83 @@ def run_logic(times, above, valid, prm, pim, hold, n_at, l_search, search, check
             ang = int(ang[0])
             log2n = n.bit_length() - 1
             inc = (ang << (17 - log2n)) & MASK32
-            found.append(dict(index=k, pre=pre, inc=inc, angle=ang, run=run, mid=mid))
+            found.append(dict(index=k, pre=pre, inc=inc, angle=ang, run=run, mid=mid,
+                              window=list(range(first, k))))
         run = 0
     return found, results
+
+
+# -----------------------------------------------------------------------------
+# Plateau reference
+# -----------------------------------------------------------------------------
+def leading_one(u):
+    """16-bit mantissa with a leading one and signed exponent; (0, 0) for 0."""
+    u = int(u)
+    if u == 0:
+        return 0, 0
+    k = u.bit_length()
+    m = u >> (k - 16) if k >= 16 else u << (16 - k)
+    return m, k - 16
+
+
+def ratio_greater(a, b):
+    """a[0]/a[1] > b[0]/b[1] for pairs of (mantissa, exponent) values."""
+    (na, xna), (da, xda) = a
+    (nb, xnb), (db, xdb) = b
+    left, right = na * db, nb * da
+    shift = (xna + xdb) - (xnb + xda)
+    if shift >= 0:
+        return left << shift > right
+    return left > right << -shift
+
+
+def plateau_reference(prm, pim, rm, window):
+    """Reference of a window: the reduced pair (a, b) with the largest a/b,
+    a = Prm^2 + Pim^2 and b = Rm^2, over the groups of the window whose Rm is
+    nonzero, the earliest group winning a tie. None when no group qualifies."""
+    best = None
+    for k in np.nonzero(window)[0]:
+        if rm[k] == 0:
+            continue
+        a = int(prm[k]) ** 2 + int(pim[k]) ** 2
+        pair = (leading_one(a), leading_one(int(rm[k]) ** 2))
+        if best is None or ratio_greater(pair, best):
+            best = pair
+    return best
+
+
+def stream_sums(r_i, r_q, n):
+    """Half-symbol sums P and R of a stream of groups, with the metric-valid
+    flag, as the unit forms them from its taps with lag N from the start."""
+    total = r_i.shape[0]
+    half = n // 2
+
+    def shifted(x, lag):
+        out = np.zeros_like(x)
+        out[lag:] = x[:total - lag]
+        return out
+
+    return tap_sums(r_i, r_q, shifted(r_i, half), shifted(r_q, half), shifted(r_i, n),
+                    shifted(r_q, n), [0], [n])
+
+
+def search_reference(r_i, r_q, n, thresh):
+    """Reference of the longest run of above-threshold groups in a stream,
+    the run that search reports for a single preamble."""
+    pr, pi, r, valid = stream_sums(r_i, r_q, n)
+    above, prm, pim = metric(pr, pi, r, thresh)
+    above &= valid
+    s = np.maximum(0, bitlen(r) - NORM_W)
+    rm = r >> s
+    best_run, run_start = (0, 0), None
+    for k in range(len(above) + 1):
+        on = k < len(above) and above[k]
+        if on and run_start is None:
+            run_start = k
+        if not on and run_start is not None:
+            if k - run_start > best_run[1] - best_run[0]:
+                best_run = (run_start, k)
+            run_start = None
+    window = np.zeros(len(above), dtype=bool)
+    window[best_run[0]:best_run[1]] = True
+    return plateau_reference(prm, pim, rm, window)
