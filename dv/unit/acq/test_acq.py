@@ -170,6 +170,11 @@ class Scenario:
         found, results = am.run_logic(times, above, valid, prm, pim, int(self.plateau[BASE]),
                                       n_at, l_search, search, check_groups, kill, skip)
         trace = {self.time_of(g): bool(above[g] and valid[g]) for g in range(self.groups)}
+        rm = r >> np.maximum(0, am.bitlen(r) - am.NORM_W)
+        for event in found + results:
+            mask = np.zeros(self.groups, dtype=bool)
+            mask[event["window"]] = True
+            event["ref"] = am.plateau_reference(prm, pim, rm, mask)
         for f in found:
             f["cycle"] = int(result_cycle[f["index"]]) + FOUND_LATENCY - RESULT_LATENCY
         for r_ in results:
@@ -446,3 +451,69 @@ async def noiseless_silence(dut):
         for f in got[0]:
             cfo_err = s32(f["inc"]) * n / 2 ** 32 - cfo
             assert abs(cfo_err) <= 0.05, f"{label}: CFO error {cfo_err:.4f}"
+
+
+# -----------------------------------------------------------------------------
+# Plateau reference
+# -----------------------------------------------------------------------------
+async def watch_references(dut, refs):
+    """Every acq_ref_valid with its four values, in order."""
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.acq_ref_valid.value):
+            refs.append(((int(dut.acq_ref_num.value), s8(int(dut.acq_ref_num_exp.value))),
+                         (int(dut.acq_ref_den.value), s8(int(dut.acq_ref_den_exp.value)))))
+
+
+def s8(x):
+    return x - 256 if x >= 128 else x
+
+
+def expected_references(scen):
+    found, results, _ = scen.model()
+    events = sorted([(f["cycle"], f["ref"]) for f in found] +
+                    [(r["cycle"], r["ref"]) for r in results if r["ok"]], key=lambda e: e[0])
+    return [ref for _, ref in events]
+
+
+@cocotb.test()
+async def plateau_reference(dut):
+    """Reference pair of every found preamble and every confirmed check
+    against the largest a/b of its window; a missed check gives none. The
+    value follows (SNR/(1 + SNR))^2."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(31)
+    refs = []
+    cocotb.start_soon(watch_references(dut, refs))
+    values = {}
+    for n, l, snr in ((512, 64, 5), (1024, 256, 15), (256, 32, 30)):
+        r_i, r_q, t0s = am.make_stream(n, l, 1, 2, n, rng, snr, 0.2, ants, tail=n)
+        scen = Scenario(ants, r_i, r_q, 2 ** 32 - 2 * n)
+        scen.lag[:] = n
+        scen.cfg[:] = cfg_word(n, l)
+        scen.thresh[:] = int(0.5 * 65536)
+        scen.plateau[:] = 16
+        refs.clear()
+        got = await play(dut, scen)
+        compare(scen, got, f"N={n} {snr} dB")
+        want = expected_references(scen)
+        assert len(want) == len(t0s) and refs == want, f"N={n} {snr} dB: {refs} expected {want}"
+        values[snr] = [m_a * 2.0 ** x_a / (m_b * 2.0 ** x_b) for (m_a, x_a), (m_b, x_b) in want]
+
+    n, l = 512, 64
+    lead = 3 * n // 2
+    missing = (lead + 2 * 2 * (n + l),)
+    scen, expect = tracked(dut, rng, n, n, l, 3, 2, missing=missing)
+    refs.clear()
+    got = await play(dut, scen)
+    compare(scen, got, "tracking")
+    want = expected_references(scen)
+    assert len(want) == 1 + expect.count(True) and refs == want, f"tracking: {refs} expected {want}"
+    values[20] = [m_a * 2.0 ** x_a / (m_b * 2.0 ** x_b) for (m_a, x_a), (m_b, x_b) in want]
+
+    for snr, v in values.items():
+        g = 10 ** (snr / 10)
+        dut._log.info("%d dB: references %s, (SNR/(1 + SNR))^2 %.3f", snr,
+                      ", ".join(f"{x:.3f}" for x in v), (g / (1 + g)) ** 2)
+        assert all(abs(x - (g / (1 + g)) ** 2) < 0.06 for x in v)

@@ -41,24 +41,32 @@ async def play(dut, plan, cap_taps=False):
 
 
 def expected(plan, sbc=None, skip=(), empty_before=(), ant_en=None, at_start=False):
-    """Model estimates of every region in order. Threshold and M are taken at
-    the region's strobe, or at its correlation start with at_start."""
+    """Model estimates of every region in order. Threshold, mode and M are
+    taken at the region's strobe, or at its correlation start with at_start.
+    empty_before lists the regions after a reset or a loss of lock."""
     sbc = sbc or model.Sbc(plan.num_ant, plan.log2_nmax)
     out = []
     stream = plan.model_stream()
+    refs = sorted(plan.references, key=lambda r: r[0])
     for k, rgn in enumerate(plan.regions):
         if k in empty_before:
-            sbc.empty()
+            sbc.reset()
+        # references strobed before the region's correlation start
+        start = model.time_diff(rgn.start, plan.t0) + rgn.n
+        while refs and refs[0][0] < start:
+            sbc.take_reference(refs.pop(0)[1])
         if k in skip:
             continue
         if at_start:
             thresh = plan.reg_at_start(rgn, plan.thresh)
             avg = plan.reg_at_start(rgn, plan.avg)
+            mode = plan.reg_at_start(rgn, plan.mode)
         else:
             thresh = plan.reg_at_strobe(k, plan.thresh)
             avg = plan.reg_at_strobe(k, plan.avg)
+            mode = plan.reg_at_strobe(k, plan.mode)
         en = ant_en if ant_en is not None else plan.reg_at_start(rgn, plan.ant_en)
-        out.append(sbc.region(stream, rgn, thresh, avg, en))
+        out.append(sbc.region(stream, rgn, thresh, avg, en, mode))
     return out
 
 

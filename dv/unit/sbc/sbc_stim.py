@@ -2,15 +2,43 @@
 # sbc_stim.py : stream, channel and region generation for the correlator
 # =============================================================================
 
+import pathlib
+import re
+import sys
 from dataclasses import dataclass, field
 
 import numpy as np
 
 from vzmodel import sbc as model
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "acq"))
+import acq_model  # noqa: E402
+
 SAMPLE_MAX = 2 ** 15 - 1
 RMS = 2.0 ** 11
 TIME_MOD = 1 << 32
+REGMAP = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "include" / "vz_regmap.vh"
+
+# -----------------------------------------------------------------------------
+# Reset values of the correlator registers
+# -----------------------------------------------------------------------------
+# Reset values chosen for SBC_MODE and SBC_THRESH. They stand in for the
+# register map's values while the two differ, so that the tests run at the
+# programming the device is to have after reset.
+CHOSEN_DEFAULTS = {"RV_SBC_MODE": 1, "RV_SBC_THRESH": 58982}
+
+
+def register_map_value(name):
+    text = REGMAP.read_text()
+    match = re.search(rf"localparam\s+\[[^\]]*\]\s*{name}\s*=\s*(\d+)'([hdb])([0-9a-fA-F_]+)", text)
+    assert match, f"{name} not found in {REGMAP.name}"
+    return int(match.group(3).replace("_", ""), {"h": 16, "d": 10, "b": 2}[match.group(2)])
+
+
+def default_programming():
+    """SBC_MODE and SBC_THRESH after reset, and whether the register map holds them."""
+    found = {name: register_map_value(name) for name in CHOSEN_DEFAULTS}
+    return CHOSEN_DEFAULTS["RV_SBC_MODE"], CHOSEN_DEFAULTS["RV_SBC_THRESH"], found == CHOSEN_DEFAULTS
 
 # -----------------------------------------------------------------------------
 # Channels
@@ -56,6 +84,30 @@ def paths(delays, gains_db):
 # -----------------------------------------------------------------------------
 # Transmitted symbols
 # -----------------------------------------------------------------------------
+def preamble_references(rng, channel, snr_db, n, l, count, num_ant=1, rms=RMS):
+    """Plateau references that acquisition measures on count preambles sent
+    through the channel at snr_db, each with its own noise."""
+    body = acq_model.preamble_body(n)
+    body = body / np.sqrt(np.mean(np.abs(body) ** 2))
+    tx = np.concatenate([np.zeros(n), body[-l:], body, np.zeros(n)])
+    h = np.zeros(int(channel.delays.max()) + 1, dtype=complex)
+    np.add.at(h, channel.delays, channel.taps)
+    clean = np.convolve(tx, h)[:tx.size]
+    sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
+    thresh = register_map_value("RV_ACQ_THRESH")
+    refs = []
+    for _ in range(count):
+        i = np.zeros((tx.size, num_ant), dtype=np.int64)
+        q = np.zeros((tx.size, num_ant), dtype=np.int64)
+        for a in range(num_ant):
+            rx = (clean * np.exp(1j * 0.7 * a) + sigma * (rng.normal(size=tx.size)
+                                                         + 1j * rng.normal(size=tx.size))) * rms
+            i[:, a] = np.clip(np.rint(rx.real), -SAMPLE_MAX - 1, SAMPLE_MAX)
+            q[:, a] = np.clip(np.rint(rx.imag), -SAMPLE_MAX - 1, SAMPLE_MAX)
+        refs.append(acq_model.search_reference(i, q, n, thresh))
+    return refs
+
+
 
 
 def ofdm_symbol(rng, n, l):
@@ -80,9 +132,10 @@ class Stream:
 
 
 def build_stream(rng, symbols, num_ant, channel=None, snr_db=None, lead=256,
-                 tail=None, cfo=0.0, rms=RMS, silent_from=None):
+                 tail=None, cfo=0.0, rms=RMS, silent_from=None, silent_to=None):
     """symbols: list of (n, l). Returns the quantized stream and prefix starts.
-    With silent_from the transmitter stops at that sample and noise goes on."""
+    With silent_from the transmitter stops at that sample, up to silent_to if
+    given, and noise goes on."""
     parts = []
     prefix = []
     pos = lead
@@ -93,7 +146,7 @@ def build_stream(rng, symbols, num_ant, channel=None, snr_db=None, lead=256,
     tail = tail if tail is not None else symbols[-1][0] + 64
     tx = np.concatenate([np.zeros(lead)] + parts + [np.zeros(tail)])
     if silent_from is not None:
-        tx[silent_from:] = 0
+        tx[silent_from:silent_to] = 0
     # lead and tail carry noise only
     total = tx.size
     out_i = np.zeros((total, 4), dtype=np.int64)
@@ -147,12 +200,14 @@ class Plan:
     rst_n: np.ndarray = None
     lock: np.ndarray = None
     thresh: np.ndarray = None
+    mode: np.ndarray = None
     avg: np.ndarray = None
     act_n: np.ndarray = None
     ant_en: np.ndarray = None
     issue: np.ndarray = None
     regions: list = field(default_factory=list)
     issue_frames: list = field(default_factory=list)
+    references: list = field(default_factory=list)
 
     def __post_init__(self):
         frames = self.stream.i.shape[0]
@@ -161,6 +216,7 @@ class Plan:
         self.rst_n[:4] = 0
         self.lock = np.zeros(frames, dtype=np.int64)
         self.thresh = np.full(frames, 58982, dtype=np.int64)
+        self.mode = np.zeros(frames, dtype=np.int64)
         self.avg = np.full(frames, 1, dtype=np.int64)
         self.act_n = np.full(frames, 2, dtype=np.int64)
         self.ant_en = np.full(frames, (1 << self.num_ant) - 1, dtype=np.int64)
@@ -201,18 +257,33 @@ class Plan:
         self.issue_frames.append(p - lead)
         return rgn
 
+    def reference(self, group, ref):
+        """Plateau reference strobed in the frame of group; None strobes a zero pair."""
+        self.references.append((group, ref))
+
+    def reference_after(self, k, ref, after=100):
+        """Reference strobed after groups past the correlation end of region k,
+        well clear of the evaluation of region k and of the next region."""
+        rgn = self.regions[k]
+        group = model.time_diff(rgn.end, self.t0) + rgn.n + after
+        self.reference(group, ref)
+        return group
+
     def write(self, folder, cap_taps=False):
         fg = getattr(self, "frame_group", None)
         if fg is None:
             fg = np.arange(self.stream.i.shape[0])
         lines = []
         issue = set(self.issue_frames)
+        strobes = {g for g, _ in self.references}
+        assert len(strobes) == len(self.references), "two references in one group"
         for f, g in enumerate(fg):
             gg = g if g >= 0 else int(fg[f + 1])
             word = (int(g >= 0) | (int(self.rst_n[gg]) << 1) | (int(self.lock[gg]) << 2) |
                     (int(g >= 0 and g in issue) << 3) | (int(self.thresh[gg]) << 4) |
                     (int(self.avg[gg]) << 20) | (int(self.act_n[gg]) << 25) |
-                    (int(self.ant_en[gg]) << 28))
+                    (int(self.ant_en[gg]) << 28) | (int(self.mode[gg]) << 32) |
+                    (int(g >= 0 and g in strobes) << 33))
             if g >= 0:
                 for a in range(4):
                     s = (int(self.stream.i[g, a]) & 0xFFFF) | ((int(self.stream.q[g, a]) & 0xFFFF) << 16)
@@ -227,6 +298,11 @@ class Plan:
                     (desc_word(r.seq, r.tag, r.ncode, r.lcode, r.bcode) << 128))
             rl.append(f"{word:056x}")
         (folder / "sbc_rgn.hex").write_text("\n".join(rl or ["0"]) + "\n")
+        refs = []
+        for _, ref in sorted(self.references, key=lambda r: r[0]):
+            (num, num_exp), (den, den_exp) = ref or ((0, 0), (0, 0))
+            refs.append(f"{num | (num_exp & 0xFF) << 16 | den << 24 | (den_exp & 0xFF) << 40:012x}")
+        (folder / "sbc_ref.hex").write_text("\n".join(refs or ["0"]) + "\n")
         (folder / "sbc_cfg.hex").write_text(
             f"{len(fg):08x}\n{self.t0 % TIME_MOD:08x}\n{int(cap_taps):08x}\n0\n")
         return len(fg)

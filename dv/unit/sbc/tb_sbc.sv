@@ -18,6 +18,7 @@ module tb_sbc #(
   localparam FRAME_W = 192;
   localparam RGN_W   = 224;
   localparam SAMP2_W = 32;
+  localparam REF_W   = 48;
 
   // ---------------------------------------------------------------------------
   // Stimulus memories
@@ -25,6 +26,7 @@ module tb_sbc #(
   reg [FRAME_W-1:0] stim [0:STIM_DEPTH-1];
   reg [RGN_W-1:0]   rgns [0:RGN_DEPTH-1];
   reg [31:0]        cfg  [0:3];
+  reg [REF_W-1:0]   refs [0:RGN_DEPTH-1];
 
   integer est_fd;
   integer tap_fd;
@@ -38,6 +40,7 @@ module tb_sbc #(
   reg  [1:0]                    slot;
   integer                       frame;
   integer                       rgn_index;
+  integer                       ref_index;
   integer                       tail;
   reg  [FRAME_W-1:0]            rec;
   reg  [31:0]                   time_base;
@@ -53,6 +56,12 @@ module tb_sbc #(
   reg                           seq_lock;
   reg  [`VZ_CFG_W-1:0]          reg_act_cfg;
   reg  [15:0]                   reg_sbc_thresh;
+  reg                           reg_sbc_mode;
+  reg                           acq_ref_valid;
+  reg  [15:0]                   acq_ref_num;
+  reg  [7:0]                    acq_ref_num_exp;
+  reg  [15:0]                   acq_ref_den;
+  reg  [7:0]                    acq_ref_den_exp;
   reg  [4:0]                    reg_sbc_avg;
   reg                           win_rgn_valid;
   reg  [`VZ_TIME_W-1:0]         win_rgn_start;
@@ -74,6 +83,7 @@ module tb_sbc #(
     slot          = 2'd0;
     in_td_valid   = 1'b0;
     win_rgn_valid = 1'b0;
+    acq_ref_valid = 1'b0;
     cycle         = 0;
   end
 
@@ -81,6 +91,7 @@ module tb_sbc #(
     $readmemh("sbc_stim.hex", stim);
     $readmemh("sbc_rgn.hex", rgns);
     $readmemh("sbc_cfg.hex", cfg);
+    $readmemh("sbc_ref.hex", refs);
     frames    = cfg[0];
     time_base = cfg[1];
     cap_taps  = cfg[2];
@@ -88,6 +99,7 @@ module tb_sbc #(
     tap_fd    = $fopen("sbc_taps.txt", "w");
     frame     = 0;
     rgn_index = 0;
+    ref_index = 0;
     tail      = 0;
     rec       = stim[0];
     done      = 1'b0;
@@ -102,6 +114,7 @@ module tb_sbc #(
         rst_n          <= rec[1];
         seq_lock       <= rec[2];
         reg_sbc_thresh <= rec[19:4];
+        reg_sbc_mode   <= rec[32];
         reg_sbc_avg    <= rec[24:20];
         reg_act_cfg    <= {{(`VZ_CFG_W-3){1'b0}}, rec[27:25]};
         in_ant_en      <= rec[28 +: NUM_ANT];
@@ -114,8 +127,17 @@ module tb_sbc #(
           win_rgn_desc  <= rgns[rgn_index][128 +: `VZ_DESC_W];
           rgn_index     <= rgn_index + 1;
         end
+        acq_ref_valid <= rec[33];
+        if (rec[33]) begin
+          acq_ref_num     <= refs[ref_index][15:0];
+          acq_ref_num_exp <= refs[ref_index][23:16];
+          acq_ref_den     <= refs[ref_index][39:24];
+          acq_ref_den_exp <= refs[ref_index][47:40];
+          ref_index       <= ref_index + 1;
+        end
       end else begin
         win_rgn_valid <= 1'b0;
+        acq_ref_valid <= 1'b0;
       end
 
       // samples
@@ -141,6 +163,7 @@ module tb_sbc #(
       in_td_slot    <= slot;
       in_td_valid   <= 1'b0;
       win_rgn_valid <= 1'b0;
+      acq_ref_valid <= 1'b0;
       tail          <= tail + 1;
       if (tail == 400) begin
         $fflush(est_fd);
@@ -187,6 +210,12 @@ module tb_sbc #(
     .seq_lock        (seq_lock),
     .reg_act_cfg     (reg_act_cfg),
     .reg_sbc_thresh  (reg_sbc_thresh),
+    .reg_sbc_mode    (reg_sbc_mode),
+    .acq_ref_valid   (acq_ref_valid),
+    .acq_ref_num     (acq_ref_num),
+    .acq_ref_num_exp (acq_ref_num_exp),
+    .acq_ref_den     (acq_ref_den),
+    .acq_ref_den_exp (acq_ref_den_exp),
     .reg_sbc_avg     (reg_sbc_avg),
     .win_rgn_valid   (win_rgn_valid),
     .win_rgn_start   (win_rgn_start),

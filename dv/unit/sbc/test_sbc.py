@@ -9,12 +9,22 @@ from vzmodel import sbc as model
 import sbc_stim as stim
 from sbc_run import compare, expected, play, read_taps
 
-T2_TARGET = 58982
 LEVEL_DB = -13.0
+MODE_DEFAULT, T2_DEFAULT, IN_REGISTER_MAP = stim.default_programming()
 
 
 def build(dut):
     return int(dut.NUM_ANT.value), int(dut.LOG2_NMAX.value)
+
+
+def default_programming(dut, plan):
+    """SBC_MODE and SBC_THRESH at their reset values for the whole run."""
+    if not IN_REGISTER_MAP:
+        dut._log.warning("register map does not hold the chosen reset values yet: "
+                         "SBC_MODE %d and SBC_THRESH %d are applied explicitly",
+                         MODE_DEFAULT, T2_DEFAULT)
+    plan.mode[:] = MODE_DEFAULT
+    plan.thresh[:] = T2_DEFAULT
 
 
 def track(plan, b, first_sym=0, seq0=0, first=False, widen=0):
@@ -267,6 +277,241 @@ async def cfo_at_signal_loss(dut):
 
 
 # -----------------------------------------------------------------------------
+# Relative threshold test
+# -----------------------------------------------------------------------------
+def floored(e):
+    return e.ref is not None and model.below_floor(e.ref)
+
+
+def plateau(snr_db):
+    """Reference of an ISI-free correlation at snr_db, (SNR/(1 + SNR))^2."""
+    g = 10 ** (snr_db / 10)
+    return model.leading_one(int((g / (1 + g)) ** 2 * 2 ** 30)), model.leading_one(1 << 30)
+
+
+def measured(rng, channel, snr_db, n, l, count=1):
+    """References that acquisition measures on preambles through the channel."""
+    refs = stim.preamble_references(rng, channel, snr_db, n, l, count)
+    assert all(r is not None for r in refs)
+    return refs
+
+
+@cocotb.test()
+async def relative_first_region(dut):
+    """Mode 1 from lock on. The reference of the preamble found in search,
+    strobed before lock, serves the first region after lock. Without any
+    reference every region takes the absolute test."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(61)
+    ch = stim.exponential(rng)
+    st = stim.build_stream(rng, [(512, 128)] * 8, num_ant, ch, 20)
+    plan = stim.Plan(st, t0=0xFFFF_FE00, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 1
+    plan.avg[:] = 2
+    plan.mode[:] = 1
+    plan.thresh[:] = T2_DEFAULT
+    track(plan, 16, first=True, widen=32)
+    ref = measured(np.random.default_rng(62), ch, 20, 512, 128)[0]
+    plan.reference(plan.issue_frames[0] - 40, ref)
+    assert not plan.lock[plan.issue_frames[0] - 40]
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    assert all(e.ref == ref for e in want)
+
+    plan.mode[:] = 0
+    absolute = expected(plan)
+    dut._log.info("first region relative %s, absolute %s", want[0].key(), absolute[0].key())
+    assert any(w.key() != a.key() for w, a in zip(want, absolute))
+
+    # no reference at all: every region as in mode 0
+    plan.mode[:] = 1
+    plan.references.clear()
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    assert [e.key() for e in want] == [e.key() for e in absolute]
+
+
+@cocotb.test()
+async def relative_rewrite_tracking(dut):
+    """SBC_MODE and SBC_THRESH rewritten while tracking, between a region's
+    strobe and its correlation start and inside a correlation, and a new
+    reference from a preamble check: each region uses the mode and level of
+    its strobe and the reference strobed before its correlation."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(63)
+    ch = stim.exponential(rng)
+    st = stim.build_stream(rng, [(512, 128)] * 16, num_ant, ch, 12)
+    plan = stim.Plan(st, t0=0x7FFF_FF00, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 1
+    plan.avg[:] = 3
+    plan.mode[:] = 1
+    plan.thresh[:] = T2_DEFAULT
+    track(plan, 16)
+    refs = measured(np.random.default_rng(64), ch, 12, 512, 128, 2)
+    plan.reference(plan.issue_frames[0] - 40, refs[0])
+    plan.reference_after(7, refs[1])
+    # (region, groups after its strobe, mode, level)
+    writes = [(2, 20, 0, 58982), (4, 100, 1, 60000), (6, 300, 1, 52000),
+              (8, 40, 0, 49152), (10, 700, 1, 64000), (12, 30, 1, T2_DEFAULT)]
+    for k, after, mode, thresh in writes:
+        g = plan.issue_frames[k] + after
+        plan.mode[g:] = mode
+        plan.thresh[g:] = thresh
+    got = await play(dut, plan)
+    want = expected(plan)
+    used = [(plan.reg_at_strobe(k, plan.mode), plan.reg_at_strobe(k, plan.thresh))
+            for k in range(len(plan.regions))]
+    dut._log.info("mode and level sampled per region: %s", used)
+    assert len(set(used)) >= 6
+    assert want[7].ref == refs[0] and want[8].ref == refs[1]
+    assert compare(dut._log, got, want) == 0
+    late = expected(plan, at_start=True)
+    differ = sum(g.key() != w.key() for g, w in zip(want, late))
+    dut._log.info("%d of %d estimates differ with sampling at the correlation start",
+                  differ, len(want))
+    assert differ >= 2
+
+
+@cocotb.test()
+async def relative_signal_loss_and_lock_loss(dut):
+    """The transmitter falls silent for three symbols and resumes, a preamble
+    check gives a reference below the floor and a later one a good reference,
+    then lock is lost and regained. The silent regions have no position above
+    the level, a reference below the floor gives NOISI, and the loss of lock
+    empties the reference, so the regions after it take the absolute test
+    until the next reference."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(65)
+    syms = [(512, 64)] * 20
+    silent = (256 + 4 * 576 + 20, 256 + 7 * 576 + 20)
+    ch = stim.paths([0, 9], [0, -4])
+    st = stim.build_stream(rng, syms, num_ant, ch, 25, silent_from=silent[0],
+                           silent_to=silent[1])
+    plan = stim.Plan(st, t0=0x0000_F000, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 1
+    plan.avg[:] = 1
+    plan.mode[:] = 1
+    plan.thresh[:] = T2_DEFAULT
+    track(plan, 16)
+    good = measured(np.random.default_rng(66), ch, 25, 512, 64)[0]
+    low = (model.leading_one(0x3FFF), model.leading_one(0x10000))
+    plan.reference(plan.issue_frames[0] - 40, good)
+    plan.reference_after(8, low)
+    plan.reference_after(10, good)
+    lost = st.prefix[13] + 512 + 30
+    plan.lock[lost:lost + 40] = 0
+    plan.reference_after(16, good)
+    got = await play(dut, plan)
+    want = expected(plan, skip={13, 14}, empty_before={15})
+    assert compare(dut._log, got, want) == 0
+
+    for e in want:
+        dut._log.info("seq %d noisi %d isi %d floor %d reference %s", e.seq, e.noisi, e.isi,
+                      floored(e), e.ref)
+    by_seq = {e.seq: e for e in want}
+    # silent symbols against the reference of the preamble: nothing above the level
+    assert all(by_seq[s].noisi and by_seq[s].ref == good for s in (4, 5, 6))
+    assert not by_seq[8].noisi
+    # reference below the floor
+    assert by_seq[9].noisi and by_seq[10].noisi and floored(by_seq[10])
+    assert not by_seq[11].noisi and not by_seq[12].noisi
+    # loss of lock: the reference is emptied until the next one
+    assert by_seq[15].ref is None and by_seq[16].ref is None and by_seq[17].ref == good
+    assert not by_seq[17].noisi
+
+
+@cocotb.test()
+async def relative_n_and_b_change(dut):
+    """N 512 -> 256 and then B 16 -> 8 while tracking in mode 1: the history is
+    emptied at each change and the reference is kept."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(67)
+    syms = [(512, 128)] * 6 + [(256, 64)] * 8
+    ch = stim.paths([0, 12, 30], [0, -3, -8])
+    st = stim.build_stream(rng, syms, num_ant, ch, 18)
+    plan = stim.Plan(st, t0=0xFFFF_F800, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 1
+    plan.avg[:] = 4
+    plan.mode[:] = 1
+    plan.thresh[:] = T2_DEFAULT
+    for s in range(len(syms)):
+        plan.region(s, 16 if s < 10 else 8, seq=s)
+    plan.lock[plan.issue_frames[0] - 8:] = 1
+    ref = measured(np.random.default_rng(68), ch, 18, 512, 128)[0]
+    plan.reference(plan.issue_frames[0] - 40, ref)
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    for e in want:
+        dut._log.info("seq %d isi %d end %d noisi %d", e.seq, e.isi, e.end, e.noisi)
+    assert all(e.ref == ref for e in want)
+    assert not any(e.noisi for e in want)
+
+
+@cocotb.test()
+async def relative_m1_m16(dut):
+    """Mode 1 with M 1 and then M 16 on an exponential channel."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(69)
+    nsym = 30
+    ch = stim.exponential(rng, max_delay=40)
+    st = stim.build_stream(rng, [(256, 64)] * nsym, num_ant, ch, 15)
+    plan = stim.Plan(st, t0=100, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 0
+    plan.avg[:] = 1
+    plan.mode[:] = 1
+    plan.thresh[:] = T2_DEFAULT
+    track(plan, 8)
+    plan.reference(plan.issue_frames[0] - 40, measured(np.random.default_rng(70), ch, 15,
+                                                       256, 64)[0])
+    plan.avg[plan.issue_frames[10] + 5:] = 16
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    used = {plan.reg_at_strobe(k, plan.avg) for k in range(nsym)}
+    assert used == {1, 16}
+    assert sum(e.noisi for e in want) <= 3
+
+
+async def worked_case_at(dut, snr_db, seed):
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(seed)
+    ch = stim.paths([0, 64, 128], [0, -3, -3])
+    st = stim.build_stream(rng, [(1024, 256)] * 10, 1, ch, snr_db)
+    plan = stim.Plan(st, t0=1000, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.ant_en[:] = 1
+    plan.avg[:] = 4
+    default_programming(dut, plan)
+    track(plan, 16)
+    plan.reference(plan.issue_frames[0] - 40, measured(np.random.default_rng(seed + 1), ch,
+                                                       snr_db, 1024, 256)[0])
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    spreads = [model.delay_spread(e.isi, e.end, 256) for e in want]
+    dut._log.info("FIGURE worked case at %d dB, default programming: delay spread %s",
+                  snr_db, spreads)
+    # the four-symbol average is full from the fourth symbol on
+    wrong = [d for e, d in zip(want[3:], spreads[3:]) if e.noisi or not 128 <= d < 144]
+    assert not wrong, f"worked case at {snr_db} dB: {len(wrong)} estimates off eight subblocks"
+
+
+@cocotb.test()
+async def worked_case_default_15db(dut):
+    """Worked case of the reference paper at 15 dB, default programming:
+    ISI region of eight subblocks from the fourth symbol on."""
+    await worked_case_at(dut, 15, 71)
+
+
+@cocotb.test()
+async def worked_case_default_30db(dut):
+    """Worked case of the reference paper at 30 dB, default programming."""
+    await worked_case_at(dut, 30, 73)
+
+
+# -----------------------------------------------------------------------------
 # Targets of the correlator testbench
 # -----------------------------------------------------------------------------
 TARGET_SEED = 2024
@@ -286,7 +531,7 @@ async def target_run(dut, seed, nsym=256):
     plan = stim.Plan(st, t0=0x1234_5678, num_ant=num_ant, log2_nmax=log2_nmax)
     plan.ant_en[:] = 1
     plan.avg[:] = 4
-    plan.thresh[:] = T2_TARGET
+    default_programming(dut, plan)
     track(plan, b)
     got = await play(dut, plan)
     want = expected(plan)

@@ -39,6 +39,7 @@ module tb_sbcwin #(
   // preamble count, timing error of the acquisition stand-in, report lag
   reg [31:0] stim   [0:STIM_DEPTH-1];
   reg [31:0] pre_t  [0:PRE_DEPTH-1];
+  reg [47:0] pre_ref[0:PRE_DEPTH-1];
   reg [31:0] cfg    [0:7];
 
   integer    groups;
@@ -52,6 +53,7 @@ module tb_sbcwin #(
   integer    win_fd;
   integer    rpt_fd;
   integer    ev_fd;
+  integer    ref_fd;
 
   reg        loaded;
 
@@ -60,6 +62,7 @@ module tb_sbcwin #(
   always @(posedge start) begin
     $readmemh("sbcwin_stim.hex", stim);
     $readmemh("sbcwin_pre.hex", pre_t);
+    $readmemh("sbcwin_ref.hex", pre_ref);
     $readmemh("sbcwin_cfg.hex", cfg);
     groups    = cfg[0];
     t0        = cfg[1];
@@ -71,6 +74,7 @@ module tb_sbcwin #(
     win_fd    = $fopen("sbcwin_win.txt", "w");
     rpt_fd    = $fopen("sbcwin_rpt.txt", "w");
     ev_fd     = $fopen("sbcwin_ev.txt", "w");
+    ref_fd    = $fopen("sbcwin_ref.txt", "w");
     loaded    = 1'b1;
   end
 
@@ -120,6 +124,7 @@ module tb_sbcwin #(
               $fflush(win_fd);
               $fflush(rpt_fd);
               $fflush(ev_fd);
+              $fflush(ref_fd);
               done <= 1'b1;
             end
           end
@@ -133,8 +138,15 @@ module tb_sbcwin #(
   // ===========================================================================
   // Every preamble is reported in search found_lag groups after its true
   // prefix start, at that start plus acq_err. While tracking, every preamble
-  // region is confirmed at the first group past the check window.
+  // region is confirmed at the first group past the check window. Each found
+  // preamble and each confirmed check carries the next plateau reference.
   reg                acq_found;
+  reg                acq_ref_valid;
+  reg  [15:0]        acq_ref_num;
+  reg  [7:0]         acq_ref_num_exp;
+  reg  [15:0]        acq_ref_den;
+  reg  [7:0]         acq_ref_den_exp;
+  integer            ref_next;
   reg  [TIME_W-1:0]  acq_pre_time;
   reg                acq_chk_valid;
   reg                acq_chk_ok;
@@ -157,17 +169,30 @@ module tb_sbcwin #(
       acq_pre_time  <= {TIME_W{1'b0}};
       acq_chk_valid <= 1'b0;
       acq_chk_ok    <= 1'b0;
+      acq_ref_valid <= 1'b0;
+      acq_ref_num     <= 16'd0;
+      acq_ref_num_exp <= 8'd0;
+      acq_ref_den     <= 16'd0;
+      acq_ref_den_exp <= 8'd0;
+      ref_next      <= 0;
       pre_next      <= 0;
       chk_armed     <= 1'b0;
       chk_at        <= {TIME_W{1'b0}};
     end else begin
       acq_found     <= 1'b0;
       acq_chk_valid <= 1'b0;
+      acq_ref_valid <= 1'b0;
       if (rel && slot == 2'd3 && pre_next < pre_count && !found_diff[TIME_W-1]) begin
         pre_next <= pre_next + 1;
         if (seq_search) begin
-          acq_found    <= 1'b1;
-          acq_pre_time <= pre_t[pre_next] + acq_err;
+          acq_found       <= 1'b1;
+          acq_pre_time    <= pre_t[pre_next] + acq_err;
+          acq_ref_valid   <= 1'b1;
+          acq_ref_num     <= pre_ref[ref_next][15:0];
+          acq_ref_num_exp <= pre_ref[ref_next][23:16];
+          acq_ref_den     <= pre_ref[ref_next][39:24];
+          acq_ref_den_exp <= pre_ref[ref_next][47:40];
+          ref_next        <= ref_next + 1;
         end
       end
       if (seq_search) begin
@@ -176,9 +201,15 @@ module tb_sbcwin #(
         chk_armed <= 1'b1;
         chk_at    <= win_rgn_sched + {19'd0, rgn_n} + {19'd0, rgn_l} + {23'd0, rgn_n[12:4]};
       end else if (chk_armed && rel && slot == 2'd2 && !chk_diff[TIME_W-1]) begin
-        chk_armed     <= 1'b0;
-        acq_chk_valid <= 1'b1;
-        acq_chk_ok    <= 1'b1;
+        chk_armed       <= 1'b0;
+        acq_chk_valid   <= 1'b1;
+        acq_chk_ok      <= 1'b1;
+        acq_ref_valid   <= 1'b1;
+        acq_ref_num     <= pre_ref[ref_next][15:0];
+        acq_ref_num_exp <= pre_ref[ref_next][23:16];
+        acq_ref_den     <= pre_ref[ref_next][39:24];
+        acq_ref_den_exp <= pre_ref[ref_next][47:40];
+        ref_next        <= ref_next + 1;
       end
     end
   end
@@ -190,6 +221,7 @@ module tb_sbcwin #(
   wire [NUM_ANT-1:0]  reg_ant_en;
   wire [3:0]          reg_dc_shift, reg_pwr_len, reg_cfo_shift, reg_lol_count;
   wire [15:0]         reg_lop_level, reg_acq_thresh, reg_sbc_thresh, reg_ce_noise_floor;
+  wire                reg_sbc_mode;
   wire [11:0]         reg_acq_plateau;
   wire [4:0]          reg_sbc_avg;
   wire [9:0]          reg_win_backoff;
@@ -280,6 +312,7 @@ module tb_sbcwin #(
     .reg_acq_thresh     (reg_acq_thresh),
     .reg_acq_plateau    (reg_acq_plateau),
     .reg_sbc_thresh     (reg_sbc_thresh),
+    .reg_sbc_mode       (reg_sbc_mode),
     .reg_sbc_avg        (reg_sbc_avg),
     .reg_win_backoff    (reg_win_backoff),
     .reg_win_hyst       (reg_win_hyst),
@@ -410,6 +443,12 @@ module tb_sbcwin #(
     .seq_lock        (seq_lock),
     .reg_act_cfg     (reg_act_cfg),
     .reg_sbc_thresh  (reg_sbc_thresh),
+    .reg_sbc_mode    (reg_sbc_mode),
+    .acq_ref_valid   (acq_ref_valid),
+    .acq_ref_num     (acq_ref_num),
+    .acq_ref_num_exp (acq_ref_num_exp),
+    .acq_ref_den     (acq_ref_den),
+    .acq_ref_den_exp (acq_ref_den_exp),
     .reg_sbc_avg     (reg_sbc_avg),
     .win_rgn_valid   (win_rgn_valid),
     .win_rgn_start   (win_rgn_start),
@@ -455,21 +494,25 @@ module tb_sbcwin #(
   reg        rgn_d1;
   reg [31:0] rgn_cycle_d1;
   reg [4:0]  rgn_avg_d1;
+  reg        rgn_mode_d1;
+  reg [15:0] rgn_thresh_d1;
 
   always @(posedge clk) begin
     rgn_d1       <= win_rgn_valid;
     rgn_cycle_d1 <= cycle;
     rgn_avg_d1   <= reg_sbc_avg;
+    rgn_mode_d1   <= reg_sbc_mode;
+    rgn_thresh_d1 <= reg_sbc_thresh;
   end
 
   always @(posedge clk) begin
     if (loaded && !done && rx_rst_n) begin
       if (rgn_d1)
-        $fdisplay(rgn_fd, "%0d %0d %0d %0d %0d %h %h %h %h %0d %0d %0d", rgn_cycle_d1,
+        $fdisplay(rgn_fd, "%0d %0d %0d %0d %0d %h %h %h %h %0d %0d %0d %0d %0d", rgn_cycle_d1,
                   win_rgn_desc[DESC_SEQ_LSB +: SEQ_W], win_rgn_desc[DESC_FRAME_LSB +: FRAME_W],
                   win_rgn_desc[DESC_SYM_LSB +: SYMIDX_W], win_rgn_first, win_rgn_start,
                   win_rgn_end, win_rgn_sched, win_rgn_desc[DESC_TAG_LSB +: TAG_W],
-                  rgn_avg_d1, u_win.epoch_m, u_sbc.u_rgn.in_avg);
+                  rgn_avg_d1, u_win.epoch_m, u_sbc.u_rgn.in_avg, rgn_mode_d1, rgn_thresh_d1);
       if (sbc_est_valid)
         $fdisplay(est_fd, "%0d %0d %0d %h %h %h %b %b %h", cycle, sbc_est_seq, sbc_est_tag,
                   sbc_est_max, sbc_est_isi, sbc_est_end, sbc_est_noisi, sbc_est_cfo_ok,
@@ -484,6 +527,9 @@ module tb_sbcwin #(
                   win_rpt_desc[DESC_SEQ_LSB +: SEQ_W], win_rpt_desc[DESC_FRAME_LSB +: FRAME_W],
                   win_rpt_desc[DESC_SYM_LSB +: SYMIDX_W], win_rpt_timing, win_rpt_spread,
                   win_rpt_demod, win_rpt_desc[DESC_FLAG_LSB +: DESC_FLAG_W]);
+      if (acq_ref_valid)
+        $fdisplay(ref_fd, "%0d %h %h %h %h %h", cycle, in_td_time, acq_ref_num, acq_ref_num_exp,
+                  acq_ref_den, acq_ref_den_exp);
       if (seq_lock_acq)
         $fdisplay(ev_fd, "%0d lock %0d %h", cycle, seq_frame, in_td_time);
       if (seq_lock_lost)

@@ -19,13 +19,14 @@ import sbc_stim as stim  # noqa: E402
 # register offsets (rtl/include/vz_regmap.vh)
 RA_CTRL, RA_SBC_THRESH, RA_SBC_AVG = 0x004, 0x09C, 0x0A0
 RA_WIN_BACKOFF, RA_WIN_HYST = 0x0A4, 0x0A8
+RA_SBC_MODE = 0x0C8
 
 # default configuration after reset: N 1,024, L 256, B 16, K 16
 N, L, B, K = 1024, 256, 16, 16
 NCODE, LCODE, BCODE = 2, 32, 1
 CFG_N_MASK, CFG_L_SHIFT, CFG_L_MASK, CFG_B_SHIFT = 0x7, 3, 0xFF, 11
 
-T2_TARGET = 58982
+MODE_DEFAULT, T2_DEFAULT, IN_REGISTER_MAP = stim.default_programming()
 AVG, BACKOFF, HYST = 4, 8, 2
 SNR_DB = 15.0
 LEVEL_DB = -13.0
@@ -63,11 +64,14 @@ async def apb_write(dut, addr, data):
     assert not err, f"APB write to {addr:#x} failed"
 
 
-def write_stimulus(folder, st, pre_times, groups):
+def write_stimulus(folder, st, pre_times, groups, refs):
     lines = [f"{(int(st.q[g, 0]) & 0xFFFF) << 16 | (int(st.i[g, 0]) & 0xFFFF):08x}"
              for g in range(groups)]
     (folder / "sbcwin_stim.hex").write_text("\n".join(lines) + "\n")
     (folder / "sbcwin_pre.hex").write_text("\n".join(f"{t:08x}" for t in pre_times) + "\n")
+    words = [num | (num_exp & 0xFF) << 16 | den << 24 | (den_exp & 0xFF) << 40
+             for (num, num_exp), (den, den_exp) in refs]
+    (folder / "sbcwin_ref.hex").write_text("\n".join(f"{w:012x}" for w in words) + "\n")
     (folder / "sbcwin_cfg.hex").write_text("\n".join(f"{v:08x}" for v in (
         groups, T0, len(pre_times), ACQ_ERR, FOUND_LAG, 0, 0, 0)) + "\n")
 
@@ -88,7 +92,10 @@ async def setup(dut, frames):
     st = stim.build_stream(rng, [(N, L)] * (frames * (K + 1)), 1, ch, SNR_DB, lead=LEAD,
                            tail=N + L)
     pre_times = [(T0 + int(p)) % model.TIME_MOD for p in st.prefix[::K + 1]]
-    write_stimulus(pathlib.Path.cwd(), st, pre_times, st.i.shape[0])
+    # plateau references of the preambles, found and checked, through the same channel
+    refs = stim.preamble_references(np.random.default_rng(2025), ch, SNR_DB, N, L,
+                                    len(pre_times) + 1)
+    write_stimulus(pathlib.Path.cwd(), st, pre_times, st.i.shape[0], refs)
 
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     for sig in ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata", "start"):
@@ -100,7 +107,12 @@ async def setup(dut, frames):
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     dut.rx_rst_n.value = 1
-    await apb_write(dut, RA_SBC_THRESH, T2_TARGET)
+    if not IN_REGISTER_MAP:
+        dut._log.warning("register map does not hold the chosen reset values yet: "
+                         "SBC_MODE %d and SBC_THRESH %d are written explicitly",
+                         MODE_DEFAULT, T2_DEFAULT)
+        await apb_write(dut, RA_SBC_MODE, MODE_DEFAULT)
+        await apb_write(dut, RA_SBC_THRESH, T2_DEFAULT)
     await apb_write(dut, RA_SBC_AVG, AVG)
     await apb_write(dut, RA_WIN_BACKOFF, BACKOFF)
     await apb_write(dut, RA_WIN_HYST, HYST)
@@ -119,7 +131,7 @@ async def finish(dut, st):
     await ClockCycles(dut.clk, 2)
     folder = pathlib.Path.cwd()
     rec = {name: read_rows(folder, f"sbcwin_{name}.txt")
-           for name in ("ev", "rgn", "est", "win", "rpt")}
+           for name in ("ev", "rgn", "est", "win", "rpt", "ref")}
     # tracking-only windows of the lock frame are not demodulated
     train = [w for w in rec["win"] if (int(w[8], 16) >> FLAG_TRAIN) & 1]
     rec["win"] = [w for w in rec["win"] if not (int(w[8], 16) >> FLAG_TRAIN) & 1]
@@ -144,10 +156,17 @@ def check_estimates(dut, st, rec, avg_of=None):
     checked = 0
     bad = 0
     m_bad = []
+    # references in strobe order, each with the TD bus time of its strobe
+    refs = [(int(f[1], 16), ((int(f[2], 16), signed(int(f[3], 16), 8)),
+                             (int(f[4], 16), signed(int(f[5], 16), 8)))) for f in rec["ref"]]
     for r in rec["rgn"]:
         seq, first, tag = int(r[1]), int(r[4]), int(r[8], 16)
         start, end, sched = int(r[5], 16), int(r[6], 16), int(r[7], 16)
         avg = clamp_avg(int(r[9]))
+        mode, thresh = int(r[12]), int(r[13])
+        # a reference strobed before the region's correlation start serves it
+        while refs and model.time_diff(refs[0][0], (start + N) % model.TIME_MOD) < 0:
+            sbc.take_reference(refs.pop(0)[1])
         # both units take the M of the register in the strobe cycle
         if (avg, avg) != (int(r[10]), int(r[11])):
             m_bad.append(seq)
@@ -157,7 +176,7 @@ def check_estimates(dut, st, rec, avg_of=None):
                            bcode=BCODE, seq=seq, tag=tag, first=bool(first))
         if model.time_diff(last_group, end) < N + 8:
             continue
-        want = sbc.region(stream, rgn, T2_TARGET, avg, (1 << num_ant) - 1)
+        want = sbc.region(stream, rgn, thresh, avg, (1 << num_ant) - 1, mode)
         got = est_by_seq.get(seq)
         assert got is not None, f"no estimate for region seq {seq}"
         key = (int(got[1]), int(got[2]), signed(int(got[3], 16), 16),
@@ -215,6 +234,9 @@ async def window_and_spread_figures(dut):
     d_max = ch.max_delay
     lock_frame = lock_frame_of(dut, rec)
     est_by_seq = check_estimates(dut, st, rec)
+    programming = {(int(r[12]), int(r[13])) for r in rec["rgn"]}
+    assert programming == {(MODE_DEFAULT, T2_DEFAULT)}, f"mode and level {programming}"
+    assert rec["ref"], "no plateau reference strobed"
 
     # windows against the true prefix starts
     assert len(rec["win"]) >= counted, f"{len(rec['win'])} windows, {counted} needed"
