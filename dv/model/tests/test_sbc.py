@@ -186,7 +186,11 @@ def test_no_reference_takes_absolute_test():
     st, prefix = stream(rng, 6, [0, 30], [0, -3], 15)
     rel, unit = regions_mode(st, prefix, 1, THRESH)
     ab, _ = regions_mode(st, prefix, 0, THRESH)
-    assert [e.key() for e in rel] == [e.key() for e in ab]
+    # the same positions pass, and the ISI end lies from o(k) to o(k + 1)
+    for r, a in zip(rel, ab):
+        assert r.key()[:3] + r.key()[4:] == a.key()[:3] + a.key()[4:]
+        assert a.isi <= r.isi <= a.isi + B // 2
+    assert any(r.isi != a.isi for r, a in zip(rel, ab))
     assert unit.ref is None
 
 
@@ -268,3 +272,40 @@ def test_preamble_reference():
     pair = acq_model.plateau_reference(prm, pim, rm, np.ones(4, dtype=bool))
     assert pair == (acq_model.leading_one(16), acq_model.leading_one(25))
     assert acq_model.plateau_reference(prm, pim, np.zeros(4, dtype=int), np.ones(4, bool)) is None
+
+
+# -----------------------------------------------------------------------------
+# ISI end of the relative mode
+# -----------------------------------------------------------------------------
+def test_isi_end_blends():
+    # rho^2 0.5, 0.8 and 0.96: the blends of positions 1 and 2 at 3/4, 1/2 and
+    # 1/4 of position 1 reach rho 0.82, 0.87 and 0.93 (rho^2 0.67, 0.76, 0.86)
+    ref = (sbc.leading_one(1), sbc.leading_one(1))
+    sums = [triple(r ** 0.5) for r in (0.3, 0.5, 0.96, 0.97, 0.97)]
+    offsets = [-32 + 8 * j for j in range(5)]
+    level = int(0.80 * 65536)
+    assert sbc.confirmed_crossing(sums, level, ref) == 2
+    assert sbc.blend_step(sums, 2, level, ref) == 3
+    assert sbc.isi_end(sums, offsets, 16, 2, 4, level, ref) == offsets[2] + 3 * 2
+    assert sbc.blend_step(sums, 2, int(0.70 * 65536), ref) == 2
+    assert sbc.blend_step(sums, 2, int(0.95 * 65536), ref) == 4
+    assert sbc.isi_end(sums, offsets, 16, 2, 4, int(0.95 * 65536), ref) == offsets[3]
+    # no confirmed position before the last one above the threshold
+    assert sbc.isi_end(sums, offsets, 16, 4, 4, level, ref) == offsets[4]
+    assert sbc.isi_end(sums, offsets, 16, 5, 3, level, ref) == offsets[3]
+
+
+def test_isi_end_within_its_step():
+    rng = np.random.default_rng(63)
+    st, prefix = stream(rng, 10, [0, 9, 30, 52], [0, -3, -7, -12], 15)
+    unit = sbc.Sbc(1, 11)
+    unit.take_reference(plateau(15))
+    for r in regions(prefix):
+        e = unit.region(st, r, 61604, 4, 1, 1)
+        k = sbc.confirmed_crossing(e.sums, 61604, unit.ref)
+        last = max(j for j, s in enumerate(e.sums) if sbc.passes(s, 61604, unit.ref))
+        if k < last:
+            assert e.offsets[k] < e.isi <= e.offsets[k + 1] and (e.isi - e.offsets[k]) % 2 == 0
+        else:
+            assert e.isi == e.offsets[last]
+        assert e.isi <= e.end - B

@@ -128,6 +128,26 @@ def guarded_sum(sums, j, thresh, ref=None):
     return tuple(a + b + c for a, b, c in zip(left, sums[j], right))
 
 
+def blend_step(sums, k, thresh, ref=None):
+    """Smallest q of 1, 2 and 3 for which (4 - q)·S(k-1) + q·S(k) passes the
+    threshold test, or 4 when none does."""
+    for q in (1, 2, 3):
+        blend = tuple((4 - q) * a + q * b for a, b in zip(sums[k - 1], sums[k]))
+        if passes(blend, thresh, ref):
+            return q
+    return 4
+
+
+def isi_end(sums, offsets, b, k, last, thresh, ref=None):
+    """ISI end from the first confirmed position k and the last position above
+    the threshold: the crossing between positions k - 1 and k in steps of B/8,
+    moved by B/2 to the centre of the subblock, or o(last) when no position
+    before the last one is confirmed."""
+    if k >= last:
+        return offsets[last]
+    return offsets[k] + blend_step(sums, k, thresh, ref) * b // 8
+
+
 def confirmed_crossing(sums, thresh, ref=None):
     """First j above the threshold whose guarded three-position sum passes as
     well, or len(sums) when none does."""
@@ -348,7 +368,10 @@ class Sbc:
             floor_ok = False
         else:
             first, last = hits[0], hits[-1]
-            isi = offsets[min(confirmed, last)]
+            if mode:
+                isi = isi_end(sums, offsets, rgn.b, confirmed, last, thresh, ref)
+            else:
+                isi = offsets[min(confirmed, last)]
             end = offsets[last] + rgn.b
             xr = sum(new[j][0] for j in range(first, last + 1))
             xi = sum(new[j][1] for j in range(first, last + 1))

@@ -25,7 +25,7 @@ REGMAP = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "include" / "vz_r
 # Reset values chosen for SBC_MODE and SBC_THRESH. They stand in for the
 # register map's values while the two differ, so that the tests run at the
 # programming the device is to have after reset.
-CHOSEN_DEFAULTS = {"RV_SBC_MODE": 1, "RV_SBC_THRESH": 58982}
+CHOSEN_DEFAULTS = {"RV_SBC_MODE": 1, "RV_SBC_THRESH": 61604}
 
 
 def register_map_value(name):

@@ -330,7 +330,9 @@ async def relative_first_region(dut):
     got = await play(dut, plan)
     want = expected(plan)
     assert compare(dut._log, got, want) == 0
-    assert [e.key() for e in want] == [e.key() for e in absolute]
+    # the same positions pass; the ISI end follows the rule of mode 1
+    assert [e.key()[:3] + e.key()[4:] for e in want] == \
+        [e.key()[:3] + e.key()[4:] for e in absolute]
 
 
 @cocotb.test()
@@ -515,6 +517,7 @@ async def worked_case_default_30db(dut):
 # Targets of the correlator testbench
 # -----------------------------------------------------------------------------
 TARGET_SEED = 2024
+FRAME = 17
 FURTHER_SEEDS = range(1, 9)
 # about 0.5 s of simulation per symbol, so the further realizations run shorter
 FURTHER_SYMBOLS = 64
@@ -533,6 +536,12 @@ async def target_run(dut, seed, nsym=256):
     plan.avg[:] = 4
     default_programming(dut, plan)
     track(plan, b)
+    # a preamble before every FRAME symbols, found in search and then checked,
+    # gives the plateau reference, with noise of its own
+    refs = measured(np.random.default_rng([seed, 1]), ch, 15.0, n, l, -(-nsym // FRAME))
+    plan.reference(plan.issue_frames[0] - 40, refs[0])
+    for k in range(1, len(refs)):
+        plan.reference_after(k * FRAME - 1, refs[k])
     got = await play(dut, plan)
     want = expected(plan)
     assert compare(dut._log, got, want) == 0
