@@ -302,7 +302,8 @@ Field             Value
 ================  ===========================================================
 sbc_est_seq/tag   seq and tag fields of the region's descriptor
 sbc_est_max       o(maximum)
-sbc_est_isi       o(min(k, i_last)), or L when no position is above the threshold
+sbc_est_isi       mode 0: o(min(k, i_last)), mode 1: the crossing below, L when no
+                  position is above the threshold
 sbc_est_end       o(i_last) + B, or L when no position is above the threshold
 sbc_est_noisi     no position above the threshold, or in mode 1 a reference
                   below the floor
@@ -310,6 +311,19 @@ sbc_est_cfo_ok    a position is above the threshold, the CFO sum is nonzero and
                   the energy floor is met
 sbc_est_cfo_inc   -a·2^(8 - ncode) when sbc_est_cfo_ok, else 0
 ================  ===========================================================
+
+In mode 1 the ISI end is interpolated between the first confirmed position
+and the one before it and placed at the centre of the subblock. When
+k < i_last, the blends
+
+    B_q = (4 - q)·S(k-1) + q·S(k),  q = 1, 2, 3
+
+are formed component by component as exact 46-bit signed values, normalized
+like S and tested with the threshold test of the region at T2. With q* the
+smallest q whose blend passes, or 4 when none does, sbc_est_isi =
+o(k) + q*·B/8, which lies in (o(k), o(k+1)]. When there is no confirmed
+position, or k = i_last, sbc_est_isi = o(i_last). S(k-1) and S(k) are the
+sums that the evaluator holds when G(k) completes.
 
 sbc_est_isi is never above sbc_est_end - B, except when both are L. Window control forms the delay
 spread reported to the MAC from these fields (``doc/spec/win.rst``) as
@@ -370,15 +384,19 @@ and static over the run.
 The reference delay spread D_ref of a test channel is the smallest delay d
 such that the paths at delays d and above carry less than -13 dB (5 %) of the
 channel's total power. The estimator cannot see weaker paths. The level was
-chosen before any measurement from the threshold used in the target run
-(T² = 0.90). At 15 dB the coefficient of an ISI-free subblock is 0.969, and the
+chosen before any measurement, from the absolute threshold T² = 0.90 of mode
+0: at 15 dB the coefficient of an ISI-free subblock is 0.969, and that
 threshold lies three standard deviations of a 64-sample average below it, so
 the crossing is reached where a subblock still holds roughly 5 % of residual
 power at its first sample. The testbenches also print the estimate against
 the largest path delay d_max.
 
 The target run uses N = 1,024, L = 256, B = 16, one antenna, 15 dB SNR,
-256 symbols, M = 4 and the T² register at 58,982. Two figures are counted:
+256 symbols, M = 4 and the default programming of ``SBC_MODE`` and
+``SBC_THRESH`` (mode 1, T² = 61,604). A preamble before every 17 symbols
+passes through the same channel with noise of its own, and its plateau
+reference, formed with the arithmetic of acquisition, is strobed before the
+first region and after every seventeenth. Two figures are counted:
 
 * the FFT window lies in the ISI-free region for at least 99 % of symbols.
   The region is defined from the largest path delay: the window start w,
@@ -395,37 +413,60 @@ The target run uses N = 1,024, L = 256, B = 16, one antenna, 15 dB SNR,
 The reference paper's worked case (N = 1,024, L = 256, B = 16, paths at 0, 64
 and 128 samples) must give an ISI end of 128, eight subblocks.
 
-The ISI end is taken from the first confirmed position because the averaged
-coefficient crosses the threshold slowly on an exponential profile. Near the
-crossing its noise lets single positions pass two or three positions early,
-which the MAC would read as a delay spread too short for the channel. The
+ISI End Rule
+~~~~~~~~~~~~
+
+Both modes take the ISI end from the first confirmed position, because the
+averaged coefficient crosses the threshold slowly on an exponential profile
+and its noise lets single positions pass two or three positions early. The
 guarded sum averages the test over 2B groups centred on the position, so a
-position that passes on noise alone is not taken, and the estimate is never
-earlier than the first position above the threshold. A neighbour below the
+position that passes on noise alone is not taken. A neighbour below the
 guard level lies further below the threshold than a noiseless ISI-free
 subblock lies above it. Such a neighbour sits across an abrupt ISI end, as in
 the worked case, and is left out so that it cannot move the end by one
-position. Counting the above-threshold positions and a plain crossing with
-hysteresis only move the estimate later without averaging the noise.
-Interpolating between the two positions that straddle the threshold removes
-the grid step, but on this profile the crossing lies a few samples above
-D_ref, so more estimates fall below D_ref.
+position.
 
-The rule was chosen on channel realizations other than the one of the target
-run. The table compares it with the first position above the threshold on 100
-realizations (seeds 1,000 to 1,099, conditions of the target run, 253
-estimates each, ``make study-sbc``).
+In mode 1 the crossing is interpolated and moved to the subblock centre. The
+averaged coefficient of a subblock reflects the residual ISI near its centre
+rather than at its first sample. The level matched to 5 % residual power at
+the first sample of an exponential decay (0.943) lies on the flat tail of the
+profile, where the noise moves the crossing by several positions, while the
+centre reading takes the crossing at a level where the profile is steeper.
+The blends remove the B/2 grid step without a divide.
 
-==================  ========  ========  ============  ===========  ===========
-ISI end             In range  In range  Realizations  Below D_ref  Above
-                    (mean)    (median)  at >= 95 %                 D_ref + B
-==================  ========  ========  ============  ===========  ===========
-o(min(k, i_last))   76.5 %    80.2 %    9             5.8 %        17.6 %
-o(i_first)          74.4 %    77.5 %    5             12.8 %       12.8 %
-==================  ========  ========  ============  ===========  ===========
+The rule and the default level were chosen on 100 channel realizations other
+than the one of the target run (seeds 1,000 to 1,099, conditions of the
+target run, 253 estimates each, ``make study-sbc``). The selection took the
+highest mean in range at 15 dB and, among the rules within one point of it,
+the fewest estimates below D_ref at 30 dB. The same realizations were then
+run at 5 dB and 30 dB. The table gives every rule of mode 1 at its best level
+at 15 dB, and the level matched to 5 % at the first sample (0.943, 61,818)
+and at the centre (0.891, 58,394) of the subblock. Blends are the
+interpolation alone, and banks averages the offsets of the first confirmed
+position of each bank.
 
-Most realizations stay below 95 % with either rule, because the crossing
-scatters from symbol to symbol, and D_ref steps between path delays, by
-amounts comparable to B. The worked case gives 128 for every estimate at
-30 dB. At 15 dB a neighbour across the step can reach the guard level, and 7
-of 81 estimates give 136 (``make study-sbc``).
+==================  ======  ========  ========  =======  =====  =====  ========  =====  =====
+Rule                T²      15 dB     15 dB     >= 95 %  Below  Above  30 dB     Below  5 dB
+                            mean      median                           in range  30 dB  below
+==================  ======  ========  ========  =======  =====  =====  ========  =====  =====
+mode 0, o(k)        58,982  76.5 %    80.2 %    9        5.8    17.6   34.3 %    65.7   \-
+o(k)                62,259  72.7 %    78.9 %    3        18.7   8.6    85.2 %    11.3   35.2
+o(k), matched       61,818  70.3 %    73.7 %    5        24.6   5.1    81.5 %    16.7   37.7
+o(i_first)          62,915  74.2 %    77.1 %    6        12.6   13.2   85.1 %    5.9    33.0
+blends              63,570  67.7 %    71.9 %    1        13.7   18.7   82.0 %    6.7    33.8
+banks               61,818  76.5 %    82.4 %    18       14.5   9.1    84.4 %    9.8    24.4
+centre, o(k) + B/2  60,293  86.3 %    87.7 %    24       6.2    7.5    94.3 %    2.4    22.7
+centre, matched     58,394  79.7 %    87.4 %    35       19.2   1.1    84.1 %    15.5   30.2
+centre and blends   61,604  85.7 %    88.9 %    25       6.3    8.0    94.1 %    2.2    23.4
+==================  ======  ========  ========  =======  =====  =====  ========  =====  =====
+
+Below and above count the estimates outside [D_ref, D_ref + B] over all
+realizations, in percent. The rule in force is the last row. At 5 dB every
+region of mode 1 finds ISI-free positions (no NOISI), while mode 0 finds
+none. At 30 dB 2.2 % of its estimates lie below D_ref, by 8 samples at most,
+where the profile holds a weak path just above the 5 % level. The two-path
+channel with equal paths at 0 and 87 samples gives 94 to 96 against D_ref =
+88 at 15 dB and 96 at 30 dB, and the worked case gives 132 to 136 at both
+SNRs, eight subblocks and never below 128 (``make study-sbc``). The target
+run and the further realizations are reported by the testbench
+(``make test-sbc``).

@@ -99,7 +99,8 @@ def metric(pr, pi, r, thresh):
     rm = r >> s
     prm = pr >> s
     pim = pi >> s
-    x = (thresh * rm) >> 16
+    # rounded up, so that a group of small R needs a nonzero P
+    x = -((-thresh * rm) >> 16)
     above = (prm * prm + pim * pim >= x * x) & (r != 0)
     return above, prm, pim
 
