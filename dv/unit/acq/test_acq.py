@@ -453,6 +453,31 @@ async def noiseless_silence(dut):
             assert abs(cfo_err) <= 0.05, f"{label}: CFO error {cfo_err:.4f}"
 
 
+@cocotb.test()
+async def lone_sample_in_silence(dut):
+    """Silent input except one sample of one LSB: the groups whose R holds
+    only that sample need a nonzero P, so no preamble is found and no
+    reference is given."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    refs = []
+    watch = cocotb.start_soon(watch_references(dut, refs))
+    n, l = 256, 64
+    r_i = np.zeros((6 * n, ants), dtype=np.int64)
+    r_q = np.zeros((6 * n, ants), dtype=np.int64)
+    r_i[512, 0] = 1
+    scen = Scenario(ants, r_i, r_q, t_off=1000)
+    scen.lag[:] = n
+    scen.cfg[:] = cfg_word(n, l)
+    scen.thresh[:] = int(0.5 * 65536)
+    scen.plateau[:] = 16
+    got = await play(dut, scen)
+    e_found, _ = compare(scen, got, "lone sample")
+    watch.cancel()
+    assert not got[0] and not e_found, f"lone sample reported as a preamble: {got[0]}"
+    assert not refs, f"reference from silence: {refs}"
+
+
 # -----------------------------------------------------------------------------
 # Plateau reference
 # -----------------------------------------------------------------------------
