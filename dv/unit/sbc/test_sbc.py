@@ -477,6 +477,28 @@ async def relative_m1_m16(dut):
     assert sum(e.noisi for e in want) <= 3
 
 
+@cocotb.test()
+async def relative_isi_over_prefix(dut):
+    """Mode 1 at the default programming, N 1,024, L 64, paths at 0 and 96
+    (-6 dB), 30 dB: no subblock is free of ISI, and the preamble reference
+    does not see that ISI, so every region gives NOISI with L."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(75)
+    ch = stim.paths([0, 96], [0, -6])
+    st = stim.build_stream(rng, [(1024, 64)] * 8, 1, ch, 30)
+    plan = stim.Plan(st, t0=0x8000_0000, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.ant_en[:] = 1
+    plan.avg[:] = 4
+    default_programming(dut, plan)
+    track(plan, 16)
+    plan.reference(plan.issue_frames[0] - 40, measured(np.random.default_rng(76), ch, 30,
+                                                       1024, 64)[0])
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    assert all(e.noisi and e.isi == e.end == 64 and not floored(e) for e in want)
+
+
 async def worked_case_at(dut, snr_db, seed):
     num_ant, log2_nmax = build(dut)
     rng = np.random.default_rng(seed)
