@@ -29,7 +29,7 @@ T2_ABSOLUTE = 58982
 # residual of 5 % at the first sample (61818) and at the centre (58394)
 LEVELS = [54395, 55706, 57016, 57672, 58327, 58394, 58982, 59638, 60293, 60948, 61604,
           61818, 62259, 62915, 63570, 64225, 64880]
-RULES = ("first", "confirmed", "interpolated", "banks", "centre", "centre interp")
+RULES = ("first", "confirmed", "blends", "banks", "centre", "centre blends")
 
 
 # -----------------------------------------------------------------------------
@@ -85,9 +85,9 @@ def isi_end(rule, pos, offsets, last):
     k = pos.first_confirmed()
     if rule == "confirmed":
         return offsets[min(k, last)]
-    if rule in ("interpolated", "centre interp"):
+    if rule in ("blends", "centre blends"):
         j = min(k, last)
-        shift = 0 if rule == "interpolated" else B // 2
+        shift = 0 if rule == "blends" else B // 2
         if j >= 1:
             # blends of the straddling pair at offsets B/8, B/4 and 3B/8
             for q in (1, 2, 3):
