@@ -499,6 +499,53 @@ async def relative_isi_over_prefix(dut):
     assert all(e.noisi and e.isi == e.end == 64 and not floored(e) for e in want)
 
 
+@cocotb.test()
+async def relative_exponent_extremes(dut):
+    """Mode 1 with a new reference and level for every region: reference
+    exponents across the ranges of acquisition (numerator -15 to 21,
+    denominator -15 to 18), ratios from below the floor to above 1, levels
+    from 0 to 65,535, and symbol powers from 2^3 to 2^14 rms, so that the
+    exact comparison is exercised at large exponent differences."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(77)
+    nsym = 24
+    st = stim.build_stream(rng, [(256, 32)] * nsym, num_ant, stim.paths([0, 5], [0, -6]), 25)
+    scale = 2.0 ** rng.uniform(-8, 3, nsym)
+    for k, p in enumerate(st.prefix):
+        seg = slice(p - 24, p + 288 + 24)
+        st.i[seg] = np.clip(np.rint(st.i[seg] * scale[k]), -32768, 32767)
+        st.q[seg] = np.clip(np.rint(st.q[seg] * scale[k]), -32768, 32767)
+    plan = stim.Plan(st, t0=0xFFFF_FF00, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 0
+    plan.avg[:] = 1
+    plan.mode[:] = 1
+    track(plan, 8)
+    levels = [0, 65535, 1, 61604, 32768, 49152, 64000, 58982]
+    used = []
+    for k in range(nsym):
+        ratio = [0.2, 0.3, 0.9, 1.0, 1.5, 3.0, 0.6, 0.99][k % 8]
+        x_den = int(rng.integers(-15, 19))
+        m_den = int(rng.integers(1 << 15, 1 << 16))
+        value = ratio * m_den * 2.0 ** x_den
+        x_num = int(np.floor(np.log2(value))) - 15
+        x_num = min(max(x_num, -15), 21)
+        m_num = min(max(int(value / 2.0 ** x_num), 1 << 15), (1 << 16) - 1)
+        ref = ((m_num, x_num), (m_den, x_den))
+        if k == 0:
+            plan.reference(plan.issue_frames[0] - 40, ref)
+        else:
+            plan.reference_after(k - 1, ref)
+        plan.thresh[plan.issue_frames[k]:] = levels[(k * 3) % 8]
+        used.append((ref, levels[(k * 3) % 8]))
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+    dut._log.info("references and levels: %s", used)
+    dut._log.info("NOISI %d of %d, floored %d", sum(e.noisi for e in want), nsym,
+                  sum(floored(e) for e in want))
+    assert any(floored(e) for e in want) and not all(e.noisi for e in want)
+
+
 async def worked_case_at(dut, snr_db, seed):
     num_ant, log2_nmax = build(dut)
     rng = np.random.default_rng(seed)
