@@ -9,7 +9,8 @@ import numpy as np
 from .tx import (constellation, data_mask, pam_levels, pilot_mask,
                  preamble_mask, reference_values, subcarriers, time_scale)
 
-# descriptor flag of a tracking-only symbol
+# descriptor flags of an aborted and a tracking-only symbol
+FLAG_ABORT = 2
 FLAG_TRAIN = 6
 
 # -----------------------------------------------------------------------------
@@ -211,16 +212,53 @@ class TrackingGrid:
 
     KP = 2.0 ** -2
     KI = 2.0 ** -4
+    # seeded slope rate within 2^16 units of 2^-32 turn per subcarrier
+    SEED_LIMIT = 2 * np.pi * 2.0 ** -16
 
     def __init__(self, time_shift=0):
         self.time_shift = time_shift
         self.cfg = None
         self.grid = None
         self.rate_r = self.rate_p = 0.0
+        self.record = None
+        self.moves = 0.0
+        self.seed_r = None
 
-    def preamble(self, cfg, spectra):
+    def train(self, cfg, symbol, spectra, distance, abort, move):
+        """Tracking-only symbol: records its pilots for the seed at the next preamble."""
+        if abort:
+            self.moves += 2 * np.pi * move / cfg.n
+            return
+        mask = pilot_mask(cfg, symbol)
+        ls = spectra[:, mask] / reference_values(cfg.n)[mask]
+        self.record = None
+        if distance in (1, 2, 4):
+            self.record = (cfg.n, cfg.d, subcarriers(cfg.n)[mask], ls, distance)
+        self.moves = 0.0
+
+    def seed(self, cfg, spectra, move):
+        """Slope change per symbol from the recorded pilots to this preamble."""
+        n, d, k, stored, distance = self.record
+        turn = self.moves + 2 * np.pi * move / n
+        ls = spectra[:, np.searchsorted(subcarriers(n), k)] / reference_values(n)[
+            np.searchsorted(subcarriers(n), k)]
+        z = np.sum(ls * np.conj(stored * np.exp(1j * turn * k)[None, :]), axis=0)
+        lag = d << max(0, int(np.log2(n)) - int(np.log2(d // 3)) - 5)
+        index = {int(v): m for m, v in enumerate(k)}
+        pairs = [(m, index[int(v) - lag]) for m, v in enumerate(k) if int(v) - lag in index]
+        error_r = (np.angle(sum(z[m] * np.conj(z[prev]) for m, prev in pairs)) / lag
+                   if pairs else 0.0)
+        return error_r / distance
+
+    def preamble(self, cfg, spectra, move=0, abort=False):
         if self.cfg is None or self.cfg.n != cfg.n:
             self.rate_r = self.rate_p = 0.0
+        if (self.record is not None and not abort and self.record[0] == cfg.n
+                and self.record[1] == cfg.d):
+            self.seed_r = self.seed(cfg, spectra, move)
+            if abs(self.seed_r) < self.SEED_LIMIT:
+                self.rate_r = self.seed_r
+        self.record = None
         self.cfg = cfg
         mask = preamble_mask(cfg.n)
         ls = spectra[:, mask] / reference_values(cfg.n)[mask]
@@ -240,6 +278,7 @@ class TrackingGrid:
         cfg = self.cfg
         n = cfg.n
         spacing = cfg.d // 3
+        self.moves += 2 * np.pi * move / n
         pred_r = self.post_r + self.rate_r + 2 * np.pi * move / n
         pred_p = self.post_p + self.rate_p
         theta = ((pred_p - self.label_p[self.phase])
@@ -300,11 +339,19 @@ class WindowReceiver:
             rows = np.asarray(samples, dtype=complex)
             keep = [a for a in range(rows.shape[0]) if (self.ant_en >> a) & 1]
             spectra = np.fft.fftshift(np.fft.fft(rows[keep], axis=1), axes=1)
+            abort = bool((desc.get("flags", 0) >> FLAG_ABORT) & 1)
             if desc["sym"] == 0:
-                self.grid.preamble(cfg, spectra)
+                if self.track:
+                    self.grid.preamble(cfg, spectra, desc.get("move", 0), abort)
+                else:
+                    self.grid.preamble(cfg, spectra)
                 continue
-            # a tracking-only window only seeds the design's slope rate
+            # a tracking-only window only seeds the trackers at the next preamble
             if (desc.get("flags", 0) >> FLAG_TRAIN) & 1:
+                if self.track:
+                    self.grid.train(cfg, desc["sym"], spectra,
+                                    (desc.get("k", 0) + 1 - desc["sym"]) & 0xFF, abort,
+                                    desc.get("move", 0))
                 continue
             if self.grid.grid is None or self.grid.cfg.n != cfg.n or self.grid.cfg.d != cfg.d:
                 continue
