@@ -43,7 +43,7 @@ def write_stim(symbols, num_ant, gap_frames=None, lead=40, path="."):
     with open(f"{path}/chest_stim.hex", "w") as f:
         f.write("\n".join(f"{w:016x}" for w in words) + "\n")
     with open(f"{path}/chest_desc.hex", "w") as f:
-        f.write("\n".join(f"{d:023x}" for d in descs) + "\n")
+        f.write("\n".join(f"{d:024x}" for d in descs) + "\n")
     # the player stops well inside the trailing zeros
     return starts, len(words) - 300
 

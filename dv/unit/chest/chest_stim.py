@@ -146,4 +146,4 @@ def pack_desc(desc, layout):
 DESC_LAYOUT = dict(seq=(0, 16), frame=(16, 16), sym=(32, 8), tag=(40, 4),
                    n_code=(44, 3), l_code=(47, 8), b_code=(55, 2),
                    d_code=(57, 2), m_code=(59, 3), k=(62, 8),
-                   move=(70, 8), flags=(78, 8), bexp=(86, 6))
+                   move=(70, 12), flags=(82, 8), bexp=(90, 6))
