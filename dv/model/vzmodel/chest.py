@@ -16,6 +16,8 @@ G_TARGET = 11         # mean combined gain near 2^11
 ZT_SHIFT = 16         # pilot correlation truncation
 CORDIC_NORM = 21      # CORDIC input below 2^21
 SEED_LIMIT = 1 << 16  # seeded slope rate within [-2^16, 2^16)
+TWO_PI_Q13 = 51472    # round(2 pi 2^13)
+Z0_SCALE = 13         # Z0 against the slope term
 LOG2_K = 737          # log2(1.6467603) in Q.10
 DB_PER_L2 = 771       # 10 log10(2) in Q8.8 per Q.10 unit, scaled by 1024
 SNR_NONE = -32768
@@ -326,13 +328,16 @@ class Chest:
                 self.r_rate = self.p_rate = 0
             if seed:
                 # slope drift since the tracking-only symbol
-                rate = self.seed_rate(ls_i, ls_q, gidx, grid, gphase, addr, move_sh, bexp,
-                                      log2n, log2g, gsp)
+                rate, phase = self.seed_rate(ls_i, ls_q, gidx, grid, gphase, addr, move_sh,
+                                             bexp, log2n, log2g, gsp)
                 rate >>= self.train_shift
+                phase = (phase >> self.train_shift) & M32
                 out["seed_rate"] = rate
+                out["seed_phase"] = _wrap(phase, 32)
                 out["seed_kept"] = -SEED_LIMIT <= rate < SEED_LIMIT
                 if out["seed_kept"]:
                     self.r_rate = rate & M32
+                    self.p_rate = phase
             self.n_pre = desc["n_code"]
             self.d_pre = desc["d_code"]
             self.have_pre = True
@@ -577,8 +582,17 @@ class Chest:
             sd_re += int(ti[m] * ti[prev] + tq[m] * tq[prev])
             sd_im += int(tq[m] * ti[prev] - ti[m] * tq[prev])
         _, ang_d, _ = angle_of(sd_re, sd_im)
-        e_r = ((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32
-        return _wrap(e_r, 32)
+        e_r = _wrap(((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32, 32)
+
+        # common-phase change with the slope change removed to first order
+        z0_re, z0_im = int(zi.sum()), int(zq.sum())
+        z1_re = int((pk * ti).sum())
+        z1_im = int((pk * tq).sum())
+        c = (e_r * TWO_PI_Q13) >> 16
+        u_re = (z0_re << Z0_SCALE) + c * z1_im
+        u_im = (z0_im << Z0_SCALE) - c * z1_re
+        _, beta, _ = angle_of(u_re, u_im)
+        return e_r, beta << 8
 
     # -------------------------------------------------------------------------
     @staticmethod
