@@ -222,7 +222,7 @@ class TrackingGrid:
         self.rate_r = self.rate_p = 0.0
         self.record = None
         self.moves = 0.0
-        self.seed_r = None
+        self.seed_r = self.seed_p = None
 
     def train(self, cfg, symbol, spectra, distance, abort, move):
         """Tracking-only symbol: records its pilots for the seed at the next preamble."""
@@ -237,28 +237,34 @@ class TrackingGrid:
         self.moves = 0.0
 
     def seed(self, cfg, spectra, move):
-        """Slope change per symbol from the recorded pilots to this preamble."""
+        """Slope and common-phase change per symbol from the recorded pilots to this preamble.
+
+        The slope change is removed from the common phase to first order.
+        """
         n, d, k, stored, distance = self.record
         turn = self.moves + 2 * np.pi * move / n
-        ls = spectra[:, np.searchsorted(subcarriers(n), k)] / reference_values(n)[
-            np.searchsorted(subcarriers(n), k)]
+        at = np.searchsorted(subcarriers(n), k)
+        ls = spectra[:, at] / reference_values(n)[at]
         z = np.sum(ls * np.conj(stored * np.exp(1j * turn * k)[None, :]), axis=0)
         lag = d << max(0, int(np.log2(n)) - int(np.log2(d // 3)) - 5)
         index = {int(v): m for m, v in enumerate(k)}
         pairs = [(m, index[int(v) - lag]) for m, v in enumerate(k) if int(v) - lag in index]
         error_r = (np.angle(sum(z[m] * np.conj(z[prev]) for m, prev in pairs)) / lag
                    if pairs else 0.0)
-        return error_r / distance
+        error_p = np.angle(np.sum(z * (1 - 1j * error_r * k)))
+        return error_r / distance, error_p / distance
 
     def preamble(self, cfg, spectra, move=0, abort=False):
         if self.cfg is None or self.cfg.n != cfg.n:
             self.rate_r = self.rate_p = 0.0
         if (self.record is not None and not abort and self.record[0] == cfg.n
                 and self.record[1] == cfg.d):
-            self.seed_r = self.seed(cfg, spectra, move)
+            self.seed_r, self.seed_p = self.seed(cfg, spectra, move)
             if abs(self.seed_r) < self.SEED_LIMIT:
                 self.rate_r = self.seed_r
+                self.rate_p = self.seed_p
         self.record = None
+
         self.cfg = cfg
         mask = preamble_mask(cfg.n)
         ls = spectra[:, mask] / reference_values(cfg.n)[mask]
