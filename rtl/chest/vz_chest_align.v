@@ -70,6 +70,7 @@ module vz_chest_align #(
     .WIDTH   (WORD_W)
   ) u_ram (
     .clk     (clk),
+    .rst_n   (rst_n),
     .en      (rd_req | wr_go),
     .wr_en   (wr_go),
     .addr    (wr_go ? wr_addr : rd_addr),

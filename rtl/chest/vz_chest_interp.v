@@ -139,6 +139,7 @@ module vz_chest_interp #(
     .WIDTH   (ENTRY_W)
   ) u_delay (
     .clk     (clk),
+    .rst_n   (rst_n),
     .wr_en   (est_valid_p9),
     .wr_addr (wp),
     .wr_data (wr_entry),

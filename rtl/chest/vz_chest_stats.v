@@ -366,6 +366,7 @@ module vz_chest_stats #(
     .WIDTH   (37)
   ) u_lag (
     .clk     (clk),
+    .rst_n   (rst_n),
     .wr_en   (push_t4),
     .wr_addr (pc - 1'b1),
     .wr_data (entry_t4),

@@ -123,6 +123,7 @@ module vz_fifo #(
         .WIDTH   (WIDTH)
       ) u_ram (
         .clk     (clk),
+        .rst_n   (rst_n),
         .wr_en   (ram_wr),
         .wr_addr (wr_ptr),
         .wr_data (wr_data),

@@ -8,6 +8,10 @@ module vz_ram_dp #(
   parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  wire              clk,
+  // the flip-flop form holds no control state
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire              rst_n,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  wire              wr_en,
   input  wire [ADDR_W-1:0] wr_addr,
   input  wire [WIDTH-1:0]  wr_data,
@@ -111,10 +115,18 @@ module vz_ram_dp #(
       // read select and hold
       assign row_rd = tile_rd[row_q*WIDE_W +: WIDE_W];
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_q <= 1'b0;
+          row_q  <= {ROW_W{1'b0}};
+        end else begin
+          read_q <= rd_en;
+          if (rd_en)
+            row_q <= rd_ext[EXT_W-1:TILE_A];
+        end
+      end
+
       always @(posedge clk) begin
-        read_q <= rd_en;
-        if (rd_en)
-          row_q <= rd_ext[EXT_W-1:TILE_A];
         if (read_q)
           hold_q <= row_rd[WIDTH-1:0];
       end

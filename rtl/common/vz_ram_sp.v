@@ -8,6 +8,10 @@ module vz_ram_sp #(
   parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  wire              clk,
+  // the flip-flop form holds no control state
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire              rst_n,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  wire              en,
   input  wire              wr_en,
   input  wire [ADDR_W-1:0] addr,
@@ -125,10 +129,18 @@ module vz_ram_sp #(
       // read select and hold
       assign row_rd = tile_rd[row_q*WIDE_W +: WIDE_W];
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_q <= 1'b0;
+          row_q  <= {ROW_W{1'b0}};
+        end else begin
+          read_q <= en & ~wr_en;
+          if (en & ~wr_en)
+            row_q <= row;
+        end
+      end
+
       always @(posedge clk) begin
-        read_q <= en & ~wr_en;
-        if (en & ~wr_en)
-          row_q <= row;
         if (read_q)
           hold_q <= row_rd[WIDTH-1:0];
       end

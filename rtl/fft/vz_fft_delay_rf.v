@@ -79,6 +79,7 @@ module vz_fft_delay_rf #(
     .WIDTH   (WORD_W)
   ) u_ram (
     .clk     (clk),
+    .rst_n   (rst_n),
     .wr_en   (wr_en),
     .wr_addr (wr_ptr),
     .wr_data (wr_word),

@@ -117,6 +117,7 @@ module vz_fft_delay_sp #(
     .WIDTH   (WORD_W)
   ) u_ram (
     .clk     (clk),
+    .rst_n   (rst_n),
     .en      (rd_group | wr_pend),
     .wr_en   (wr_pend),
     .addr    (wr_pend ? wr_ptr : rd_ptr),

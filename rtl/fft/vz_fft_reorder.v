@@ -457,6 +457,7 @@ module vz_fft_reorder #(
     .WIDTH   (WORD_W)
   ) u_ram (
     .clk     (clk),
+    .rst_n   (rst_n),
     .en      (wr_pend | req_r3),
     .wr_en   (wr_pend),
     .addr    (addr_r3),

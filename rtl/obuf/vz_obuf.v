@@ -232,6 +232,7 @@ module vz_obuf #(
     .WIDTH   (WORD_W)
   ) u_ram (
     .clk     (clk),
+    .rst_n   (rst_n),
     .en      (wr_en | rd_en),
     .wr_en   (wr_en),
     .addr    (wr_en ? wr_ptr : rd_ptr),

@@ -165,6 +165,7 @@ module vz_sbc_dline #(
       .WIDTH(WORD_W)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .en     (ram_en),
       .wr_en  (ram_we),
       .addr   (ram_addr),

@@ -213,6 +213,7 @@ module vz_sbc_hist #(
       .WIDTH(HWORD_W)
   ) u_hist_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .en     (hist_ram_en),
       .wr_en  (hist_ram_we),
       .addr   (hist_ram_addr),
@@ -225,6 +226,7 @@ module vz_sbc_hist #(
       .WIDTH(SWORD_W)
   ) u_sum_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .en     (sum_ram_en),
       .wr_en  (sum_ram_we),
       .addr   (sum_ram_addr),

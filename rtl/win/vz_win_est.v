@@ -103,6 +103,7 @@ module vz_win_est (
     .WIDTH   (REC_W)
   ) u_rec (
     .clk     (clk),
+    .rst_n   (rst_n),
     .wr_en   (iss_valid),
     .wr_addr (iss_seq[1:0]),
     .wr_data ({iss_first, iss_demod, iss_w, iss_desc}),
@@ -116,6 +117,7 @@ module vz_win_est (
     .WIDTH   (2)
   ) u_moves (
     .clk     (clk),
+    .rst_n   (rst_n),
     .wr_en   (iss_valid),
     .wr_addr (iss_seq[4:0]),
     .wr_data (iss_mv),

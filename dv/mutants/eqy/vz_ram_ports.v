@@ -43,6 +43,7 @@ module vz_ram_sp #(
   parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  wire              clk,
+  input  wire              rst_n,
   input  wire              en,
   input  wire              wr_en,
   input  wire [ADDR_W-1:0] addr,
@@ -72,6 +73,7 @@ module vz_ram_dp #(
   parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  wire              clk,
+  input  wire              rst_n,
   input  wire              wr_en,
   input  wire [ADDR_W-1:0] wr_addr,
   input  wire [WIDTH-1:0]  wr_data,

@@ -55,6 +55,7 @@ module tb_common #(
     .WIDTH   (WIDTH)
   ) u_ram_sp (
     .clk     (clk),
+    .rst_n   (rst_n),
     .en      (sp_en),
     .wr_en   (sp_wr_en),
     .addr    (sp_addr),
@@ -67,6 +68,7 @@ module tb_common #(
     .WIDTH   (WIDTH)
   ) u_ram_dp (
     .clk     (clk),
+    .rst_n   (rst_n),
     .wr_en   (dp_wr_en),
     .wr_addr (dp_wr_addr),
     .wr_data (dp_wr_data),
