@@ -354,7 +354,7 @@ search). The table lists the fields.
 Register        Bits    Reset         Meaning
 ==============  ======  ============  ===========================================================
 ANT_EN          a       all ones      bit a enables antenna a (NUM_ANT bits)
-DC_SHIFT        3:0     14            leaky-integrator shift of the DC removal, 0 turns it off
+DC_SHIFT        3:0     14            DC-removal shift k, 0 turns the removal off
 PWR_LEN         3:0     10            power window of 2^PWR_LEN groups
 LOP_LEVEL       15:0    16            loss of power below LOP_LEVEL·256, 0 turns it off
 CFO_SHIFT       3:0     4             right shift of the fractional CFO into the NCO loop
@@ -371,6 +371,13 @@ OUT_MODE        0       0             0 soft bits, 1 symbol mode (y and G)
 LOL_COUNT       3:0     3             missed preambles in a row before loss of lock
 SBC_MODE        0       0             1 tests against T² times the reference coefficient, 0 against T²
 ==============  ======  ============  ===========================================================
+
+DC_SHIFT sets a DC-removal time constant of 2^(k-8) FFT lengths of the active
+N, so one value serves every configuration and the corner stays near
+2^(8-k)/(2π) subcarrier spacings (0.0025 at the reset value). The input stage
+adds log2 N - 8 to k itself. Writing 0 clears the DC estimate of every
+antenna, and the removal starts again from zero when a non-zero value is
+written.
 
 SBC_AVG accepts 1 to 16. A write of 0 or 17 to 31 (with lane 0 strobed) is
 answered with PSLVERR and leaves the register unchanged.

@@ -168,6 +168,38 @@ it, and its report is marked as not demodulated.
 .. include:: spec/regs.rst
 .. include:: spec/cordic.rst
 
+Memories
+========
+
+Every RAM of the units is an instance of one of two wrappers in
+``rtl/common``. ``vz_ram_sp`` has one port for reads and writes, and
+``vz_ram_dp`` has one read port and one write port. Arrays above 4,096 bits
+are tiled from the ASAP7 RAM macros and smaller ones are flip-flops. A read
+returns its word in the next cycle, and rd_data holds that word until the
+next read. A read and a write of one address in the same cycle of
+``vz_ram_dp`` return the old word. The table lists the ports.
+
+==========  ============  =====================  ===============================
+Wrapper     Port          Width                  Meaning
+==========  ============  =====================  ===============================
+both        clk           1                      clock
+both        rst_n         1                      asynchronous reset, active low
+vz_ram_sp   en            1                      access in this cycle
+vz_ram_sp   wr_en         1                      the access is a write
+vz_ram_sp   addr          ADDR_W                 word address
+vz_ram_dp   wr_en         1                      write in this cycle
+vz_ram_dp   wr_addr       ADDR_W                 write address
+vz_ram_dp   rd_en         1                      read in this cycle
+vz_ram_dp   rd_addr       ADDR_W                 read address
+both        wr_data       WIDTH                  word written
+both        rd_data       WIDTH                  word of the last read
+==========  ============  =====================  ===============================
+
+rst_n clears the read flag and the row select of the macro form, so the
+select of rd_data is known from reset. The words and the held output are not
+reset, and rd_data is unknown from reset until the first read. A user must
+therefore take rd_data only after a read of its own since reset.
+
 Errors
 ======
 

@@ -18,6 +18,7 @@ adc_valid             NUM_ANT           in    sample strobe per antenna
 adc_i, adc_q          NUM_ANT x 16      in    sample of antenna a in bits 16a+15:16a
 reg_ant_en            NUM_ANT           in    antenna enable
 reg_dc_shift          4                 in    DC integrator shift k, 0 disables
+reg_act_ncode         3                 in    N code of the active configuration
 reg_pwr_len           4                 in    power window 2^P groups
 reg_lop_level         16                in    loss-of-power level, 0 disables
 reg_cfo_shift         4                 in    loop gain 2^-reg_cfo_shift
@@ -95,27 +96,45 @@ the FIFOs.
 DC removal
 ----------
 
-Each enabled antenna has one integrator A per component, 34 bits signed with
-16 fraction bits, reset to zero. For a sample x of a released group the stage
-computes the following.
+Each enabled antenna has one integrator A per component, 37 bits signed with
+19 fraction bits, reset to zero. The estimate of a sample is read in its read
+cycle r = c + 2 + a, and the shift k = ``reg_dc_shift`` and the N code n =
+``reg_act_ncode`` (log2 N - 8, the N field of ``reg_act_cfg``) are taken in
+the same cycle. For a sample x of a released group the stage computes the
+following.
 
-1. d = floor(A / 2^16) and y = x - d (18 bits, no overflow).
-2. With k = ``reg_dc_shift`` from 1 to 15, A becomes A + floor(y·2^16 / 2^k).
+1. d = floor(A / 2^19) and y = x - d (18 bits, no overflow).
+2. With k from 1 to 15 and the effective shift s = k + n (1 to 19), A becomes
+   A + floor(y·2^19 / 2^s) at the end of cycle r + 2.
 3. The bus sample is y saturated to 16 bits.
 
-The time constant is about 2^k groups. The high-pass corner lies near
-N·2^-k/(2π) subcarrier spacings, so the reset value k = 14 keeps it below
-0.04 of a spacing at N = 4,096, where k = 10 would put it at 0.64, close
-enough to subcarrier ±1 to bend the channel seen there. While k is 0 every
-integrator is held at zero and samples pass unchanged. k is read when the
-sample is processed (cycle c + 3 + a), and a sample processed with k = 0
-passes unchanged even when k was not 0 one or two cycles before. A disabled
-antenna's slot carries y = 0 and its integrators keep their value.
+A sample read with k = 0 passes unchanged (y = x) and gives no step. A
+disabled antenna's slot carries y = 0, gives no step, and its integrators
+keep their value. Because s never exceeds 19, every step equals y·2^(19-s)
+exactly.
 
-The step of item 2 is shifted in S1 and held in a register of S2, and A
-takes the sum at the end of S2. The next sample of the same antenna reads A
-four cycles after the last one and therefore uses the updated value. When k
-is 0 in that cycle, the step is discarded and A is cleared.
+The time constant is about 2^s groups, which is 2^(k-8) FFT lengths at every
+N. The high-pass corner lies near 2^(8-k)/(2π) subcarrier spacings whatever
+N, so the reset value k = 14 places it at 0.0025 of a spacing and turns
+subcarrier ±1 by 0.14°. With k = 10 the corner would be at 0.04 of a spacing
+and subcarrier ±1 would turn by 2.3°, more than a 1024-QAM decision allows and
+too narrow a bend for the pilots to follow. A holds the estimate on one scale
+for every shift, so a change of N at an application point while samples flow,
+or a change of k between non-zero values, changes the time constant from the
+next read cycle on and leaves the estimate where it is.
+
+While k is 0 the removal is off. Every integrator of every antenna is cleared
+at the end of each cycle in which k is 0, whether samples flow or not, and the
+steps of the samples read in that cycle and in the two cycles before it are
+dropped. After the last cycle z with k = 0 every integrator therefore starts
+from zero and takes the steps of exactly the samples read after z. The rule
+covers all antennas because k is one register of the stage: writing 0 clears
+every estimate at once, also when no group is released, and a zero held for
+fewer than four cycles clears the antennas whose samples it misses as well.
+
+The step is shifted in S1 and held in a register of S2, and A takes the sum
+at the end of S2 (cycle r + 2). The next sample of the same antenna is read
+four or more cycles later and therefore uses the updated value.
 
 Clipping
 --------
