@@ -79,6 +79,26 @@ module vz_input_align_sva #(
 
 endmodule
 
+module vz_input_dc_sva (
+  input wire        clk,
+  input wire        rst_n,
+  input wire [3:0]  reg_dc_shift,
+  input wire        in_valid,
+  input wire [17:0] dc_est_i,
+  input wire [17:0] dc_est_q
+);
+
+  // A zero shift leaves every integrator at zero for the next read
+  a_dc_cleared: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ($past(rst_n) && $past(reg_dc_shift) == 4'd0) |-> (dc_est_i == 18'd0 && dc_est_q == 18'd0));
+
+  // The estimate stays in the sample range, so y = x - d never overflows
+  a_dc_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    in_valid |-> ($signed(dc_est_i) >= -18'sd32768 && $signed(dc_est_i) <= 18'sd32767 &&
+                  $signed(dc_est_q) >= -18'sd32768 && $signed(dc_est_q) <= 18'sd32767));
+
+endmodule
+
 bind vz_input vz_input_sva #(
   .NUM_ANT       (NUM_ANT)
 ) u_vz_input_sva (
@@ -105,4 +125,13 @@ bind vz_input_align vz_input_align_sva #(
   .rst_n         (rst_n),
   .fifo_push     (fifo_push),
   .fifo_full     (fifo_full)
+);
+
+bind vz_input_dc vz_input_dc_sva u_vz_input_dc_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .reg_dc_shift  (reg_dc_shift),
+  .in_valid      (in_valid),
+  .dc_est_i      (dc_est_i),
+  .dc_est_q      (dc_est_q)
 );

@@ -19,6 +19,7 @@ module vz_input #(
 
     input wire [NUM_ANT-1:0] reg_ant_en,
     input wire [        3:0] reg_dc_shift,
+    input wire [        2:0] reg_act_ncode,
     input wire [        3:0] reg_pwr_len,
     input wire [       15:0] reg_lop_level,
     input wire [        3:0] reg_cfo_shift,
@@ -261,27 +262,28 @@ module vz_input #(
   vz_input_dc #(
       .NUM_ANT(NUM_ANT)
   ) u_dc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .reg_dc_shift(reg_dc_shift),
-      .in_valid    (s0_valid),
-      .in_slot     (s0_slot),
-      .in_i        (s0_i),
-      .in_q        (s0_q),
-      .in_en       (s0_en),
-      .in_angle    (s0_angle),
-      .in_first    (s0_first),
-      .in_last     (s0_last),
-      .in_len      (s0_len),
-      .out_valid   (dc_valid),
-      .out_slot    (dc_slot),
-      .out_i       (dc_i),
-      .out_q       (dc_q),
-      .out_angle   (dc_angle),
-      .out_first   (dc_first),
-      .out_last    (dc_last),
-      .out_len     (dc_len),
-      .clip        (in_clip)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_dc_shift (reg_dc_shift),
+      .reg_act_ncode(reg_act_ncode),
+      .in_valid     (s0_valid),
+      .in_slot      (s0_slot),
+      .in_i         (s0_i),
+      .in_q         (s0_q),
+      .in_en        (s0_en),
+      .in_angle     (s0_angle),
+      .in_first     (s0_first),
+      .in_last      (s0_last),
+      .in_len       (s0_len),
+      .out_valid    (dc_valid),
+      .out_slot     (dc_slot),
+      .out_i        (dc_i),
+      .out_q        (dc_q),
+      .out_angle    (dc_angle),
+      .out_first    (dc_first),
+      .out_last     (dc_last),
+      .out_len      (dc_len),
+      .clip         (in_clip)
   );
 
   // ===========================================================================

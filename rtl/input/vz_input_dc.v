@@ -11,6 +11,7 @@ module vz_input_dc #(
     input wire rst_n,
 
     input wire [3:0] reg_dc_shift,
+    input wire [2:0] reg_act_ncode,
 
     input wire                    in_valid,
     input wire [             1:0] in_slot,
@@ -35,7 +36,8 @@ module vz_input_dc #(
 
   localparam SAMPLE_W = `VZ_SAMPLE_W;
   localparam SLOT_W = 2;
-  localparam DC_FRAC = 16;
+  localparam DC_FRAC = 19;
+  localparam SHIFT_W = 5;
   localparam DC_W = SAMPLE_W + DC_FRAC + 2;
   localparam DIFF_W = SAMPLE_W + 2;
   localparam ANT_W = (NUM_ANT > 1) ? $clog2(NUM_ANT) : 1;
@@ -62,6 +64,8 @@ module vz_input_dc #(
   reg                        s1_first;
   reg                        s1_last;
   reg         [         3:0] s1_len;
+  reg                        s1_on;
+  reg         [ SHIFT_W-1:0] s1_shift;
   reg         [ NUM_ANT-1:0] clip_q;
   wire signed [  DIFF_W-1:0] dc_est_i;
   wire signed [  DIFF_W-1:0] dc_est_q;
@@ -73,12 +77,18 @@ module vz_input_dc #(
   assign in_clip  = (in_i == SAMPLE_MAX) | (in_i == SAMPLE_MIN) |
                     (in_q == SAMPLE_MAX) | (in_q == SAMPLE_MIN);
 
+  // The shift and the N code are taken with the integrator read, and their
+  // sum sets the step of this sample only.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
+      s1_on    <= 1'b0;
+      s1_shift <= {SHIFT_W{1'b0}};
       clip_q   <= {NUM_ANT{1'b0}};
     end else begin
       s1_valid <= in_valid;
+      s1_on    <= (reg_dc_shift != 4'd0);
+      s1_shift <= {1'b0, reg_dc_shift} + {2'b00, reg_act_ncode};
       for (a = 0; a < NUM_ANT; a = a + 1)
       clip_q[a] <= in_valid & in_clip & (in_slot == a[SLOT_W-1:0]);
     end
@@ -125,12 +135,8 @@ module vz_input_dc #(
   endfunction
 
   assign dc_on = (reg_dc_shift != 4'd0);
-  assign dc_step_i = ($signed(
-      {{(DC_W - DIFF_W) {s1_i[DIFF_W-1]}}, s1_i}
-  ) <<< DC_FRAC) >>> reg_dc_shift;
-  assign dc_step_q = ($signed(
-      {{(DC_W - DIFF_W) {s1_q[DIFF_W-1]}}, s1_q}
-  ) <<< DC_FRAC) >>> reg_dc_shift;
+  assign dc_step_i = ($signed({{(DC_W - DIFF_W) {s1_i[DIFF_W-1]}}, s1_i}) <<< DC_FRAC) >>> s1_shift;
+  assign dc_step_q = ($signed({{(DC_W - DIFF_W) {s1_q[DIFF_W-1]}}, s1_q}) <<< DC_FRAC) >>> s1_shift;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,16 +144,14 @@ module vz_input_dc #(
       s2_step_valid <= 1'b0;
     end else begin
       s2_valid      <= s1_valid;
-      s2_step_valid <= s1_valid & s1_en & dc_on;
+      s2_step_valid <= s1_valid & s1_en & s1_on & dc_on;
     end
   end
 
-  // The integrator is read a cycle before k, so a sample that meets k = 0
-  // here is passed raw instead of with the estimate it was given.
   always @(posedge clk) begin
     s2_slot   <= s1_slot;
-    s2_i      <= dc_on ? sat_diff(s1_i) : s1_raw_i;
-    s2_q      <= dc_on ? sat_diff(s1_q) : s1_raw_q;
+    s2_i      <= s1_on ? sat_diff(s1_i) : s1_raw_i;
+    s2_q      <= s1_on ? sat_diff(s1_q) : s1_raw_q;
     s2_angle  <= s1_angle;
     s2_first  <= s1_first;
     s2_last   <= s1_last;
@@ -160,8 +164,10 @@ module vz_input_dc #(
   // Integrator update
   // ---------------------------------------------------------------------------
   // The step is added at the end of S2, a cycle after the shift, to keep the
-  // shift and the 34-bit add in separate stages. An antenna's next sample
+  // shift and the 37-bit add in separate stages. An antenna's next sample
   // reads its integrator four cycles after its last one and sees the sum.
+  // A zero shift clears every integrator and drops the steps in flight, so
+  // after it each integrator holds only steps of samples read later.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (a = 0; a < NUM_ANT; a = a + 1) begin

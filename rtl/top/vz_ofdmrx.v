@@ -267,6 +267,7 @@ module vz_ofdmrx #(
     .adc_q            (adc_q),
     .reg_ant_en       (reg_ant_en),
     .reg_dc_shift     (reg_dc_shift),
+    .reg_act_ncode    (reg_act_cfg[CFG_N_LSB+:NCODE_W]),
     .reg_pwr_len      (reg_pwr_len),
     .reg_lop_level    (reg_lop_level),
     .reg_cfo_shift    (reg_cfo_shift),
