@@ -47,13 +47,14 @@ class Stream:
 
     def frame_symbols(self, count=None, drift=0.0, cpe=0.0, moves=None,
                       bexp_bump=None, abort=None, noise_db=None, first=0, train=False,
-                      drift_preamble=False):
+                      drift_preamble=False, preamble_move=0):
         """Append one frame: preamble then `count` data symbols.
 
         `first` drops the symbols before it (the part of a lock frame that has
         passed), `train` marks the kept ones tracking-only, and
-        `drift_preamble` lets the drift advance at the preamble too, as it
-        does on air.
+        `drift_preamble` lets the drift and the common phase advance at the
+        preamble too, as they do on air. `preamble_move` moves the preamble's
+        window.
         """
         cfg = self.cfg
         count = cfg.k if count is None else count
@@ -71,10 +72,14 @@ class Stream:
             move = 0
             if j < first:
                 self.tau += drift if (j > 0 or drift_preamble) else 0.0
-                self.phase += cpe if j > 0 else 0.0
+                self.phase += cpe if (j > 0 or drift_preamble) else 0.0
                 continue
             if j == 0 and drift_preamble:
                 self.tau += drift
+                self.phase += cpe
+            if j == 0:
+                move = preamble_move
+                self.tau += move
             if j > 0:
                 self.tau += drift
                 self.phase += cpe

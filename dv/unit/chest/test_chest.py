@@ -611,3 +611,114 @@ async def seed_bound(dut):
             assert rate == seed and abs(seed - ideal) < 0.05 * ideal, f"{label}: rate {rate}"
         else:
             assert rate == 0, f"{label}: a dropped seed left the rate at {rate}"
+
+
+# -----------------------------------------------------------------------------
+# Common-phase rate seed and the 12-bit move field
+# -----------------------------------------------------------------------------
+
+CPE_STEP = 0.03  # common phase per symbol, beyond what a 1024-QAM corner point carries
+
+
+def lock_stream(num_ant, n, k, seed, drift=0.0, cpe=CPE_STEP, first=2, extra=None, bits=10,
+                snr_db=300.0, preamble_move=0):
+    """Lock frame with tracking-only symbols from `first` on, then one frame."""
+    st = Stream(num_ant=num_ant, n=n, d=12, bits=bits, k=k, snr_db=snr_db, seed=seed)
+    st.delays = np.array([0, 3])
+    rng = np.random.default_rng(seed + 1)
+    st.gains = np.exp(2j * np.pi * rng.random((num_ant, 2))) * np.array([0.85, 0.5])[None, :]
+    st.frame_symbols(first=first, train=True, drift=drift, cpe=cpe, drift_preamble=True,
+                     **(extra or {}))
+    st.frame_symbols(drift=drift, cpe=cpe, drift_preamble=True, preamble_move=preamble_move)
+    return st.symbols
+
+
+def decisions(symbols, outs, num_ant, bits=10):
+    """Wrong decisions of every data symbol from the model's H (the unit's, when bit-exact)."""
+    wrong = []
+    for sym, o in zip(symbols, outs):
+        if sym["desc"]["sym"] == 0 or o.get("train"):
+            continue
+        items = [[0] * 6 + [int(a) & 0xFFFF, int(b) & 0xFFFF]
+                 for a, b in zip(o["h"][:, :, 0].reshape(-1), o["h"][:, :, 1].reshape(-1))]
+        wrong.append(qam_decisions(sym, items, num_ant, bits)[0])
+    return wrong
+
+
+@cocotb.test()
+async def common_phase_seed_from_lock(dut):
+    """0.03 rad of common phase per symbol and 5 ppm: the tracking-only symbol seeds both
+    rates, every 1024-QAM decision right from the first data symbol; unseeded it is not."""
+    num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1
+    sizes = [1024] + ([4096] if log2_nmax >= 12 else [])
+    for n in sizes:
+        drift = 5e-6 * (n + n // 4)
+        symbols = lock_stream(num_ant, n, 2, 800 + n, drift=drift)
+        outs, _ = await run_exact(dut, symbols, label=f"N {n}")
+        pre = next(m for m, o in enumerate(outs) if not o.get("train"))
+        seed = outs[pre].get("seed_phase")
+        ideal = CPE_STEP / (2 * np.pi) * 2.0 ** 32
+        _, model = run_model(symbols[:pre + 1], num_ant, log2_nmax, ant_en, 1, 16)
+        dut._log.info(f"N {n}: common-phase seed {seed} against {ideal:.0f}, "
+                      f"slope seed {outs[pre].get('seed_rate')}")
+        assert seed is not None and outs[pre]["seed_kept"], f"N {n}: no common-phase seed"
+        assert abs(seed - ideal) < 0.02 * ideal, f"N {n}: common-phase seed {seed}"
+        assert chest._wrap(model.p_rate, 32) == seed, f"N {n}: rate {model.p_rate} after the seed"
+        wrong = decisions(symbols, outs, num_ant)
+        dut._log.info(f"N {n}: wrong 1024-QAM decisions per data symbol {wrong}")
+        assert not any(wrong), f"N {n}: wrong decisions {wrong}"
+
+        # without the tracking-only symbol the first data symbol starts from a zero rate
+        unseeded, _ = run_model(symbols[pre:], num_ant, log2_nmax, ant_en, 1, 16)
+        wrong0 = decisions(symbols[pre:], unseeded, num_ant)
+        dut._log.info(f"N {n}: unseeded, wrong decisions per data symbol {wrong0}")
+        assert wrong0[0] > 0, f"N {n}: the case does not need the seed"
+
+
+@cocotb.test()
+async def common_phase_seed_not_taken(dut):
+    """No valid record (distance 3), an aborted tracking-only symbol and a slope seed beyond
+    the bound leave the common-phase rate unseeded; each run bit-exact."""
+    num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1
+    n = 1024
+    cases = (("distance 3", 4, 0.0, dict(abort={3: 1, 4: 1})),
+             ("aborted", 2, 0.0, dict(abort={2: 1})),
+             ("40 ppm", 2, 40e-6 * (n + n // 4), {}))
+    for number, (label, k, drift, extra) in enumerate(cases):
+        symbols = lock_stream(num_ant, n, k, 900 + number, drift=drift, extra=extra)
+        outs, _ = await run_exact(dut, symbols, label=label)
+        pre = next(m for m, o in enumerate(outs) if not o.get("train"))
+        _, model = run_model(symbols[:pre + 1], num_ant, log2_nmax, ant_en, 1, 16)
+        dut._log.info(f"{label}: seed {outs[pre].get('seed_phase')}, "
+                      f"kept {outs[pre].get('seed_kept')}, rate {model.p_rate}")
+        assert not outs[pre].get("seed_kept"), f"{label}: a seed was taken"
+        assert model.p_rate == 0 and model.r_rate == 0, f"{label}: a rate was seeded"
+
+
+@cocotb.test()
+async def move_field_beyond_127(dut):
+    """Window moves beyond +-127 in data symbols, at the seeding preamble and in the move sum
+    of the seed, with the 12-bit descriptor field; bit-exact, decisions right."""
+    num_ant, log2_nmax = params(dut)
+    n = 1 << log2_nmax
+    ant_en = (1 << num_ant) - 1
+    # a moved, aborted tracking-only symbol, then a preamble moved by 300
+    symbols = lock_stream(num_ant, n, 4, 950, cpe=0.01, first=3, bits=8,
+                          extra=dict(abort={4: 1}, moves={4: -700}), preamble_move=300)
+    st = Stream(num_ant=num_ant, n=n, d=12, bits=8, k=8, snr_db=300, seed=951)
+    st.delays, st.gains = np.array([0, 3]), np.ones((num_ant, 2)) * np.array([0.8, 0.4])
+    st.frame_symbols(moves={2: 128, 3: -129, 4: 2047, 5: -2048, 6: 1000, 7: -1500})
+    for sym in st.symbols:
+        sym["desc"]["seq"] += len(symbols)
+        sym["desc"]["frame"] += 2
+    symbols += st.symbols
+    outs, _ = await run_exact(dut, symbols, label="moves")
+    moves = [s["desc"]["move"] for s in symbols]
+    assert max(moves) == 2047 and min(moves) == -2048, moves
+    pre = next(m for m, o in enumerate(outs) if not o.get("train"))
+    assert outs[pre]["seed_kept"], "the moved preamble took no seed"
+    wrong = decisions(symbols[pre:], outs[pre:], num_ant, 8)
+    dut._log.info(f"wrong decisions per data symbol {wrong}")
+    assert not any(wrong), f"wrong decisions {wrong}"
