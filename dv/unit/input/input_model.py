@@ -14,6 +14,9 @@ MASK32 = (1 << 32) - 1
 GAIN_COMP = 79594
 TD_LATENCY = 24       # release decision cycle to slot 0 on the bus
 CLIP_LATENCY = 3      # release cycle + 3 + antenna
+DC_READ = 2           # integrator read in release cycle + 2 + antenna
+DC_ADD = 2            # step added at the end of read cycle + 2
+DC_FRAC = 19          # fraction bits of the integrator
 PWR_LATENCY = 9       # release cycle of the last group + 9 + NUM_ANT
 
 
@@ -31,7 +34,7 @@ class Stim:
 
     FIELDS = ("rst_n", "search_start", "lock", "bound", "found", "est_valid",
               "est_ok", "ant_en", "dc_shift", "pwr_len", "cfo_shift", "lop_level",
-              "acq_inc", "est_inc")
+              "acq_inc", "est_inc", "ncode")
 
     def __init__(self, cycles, num_ant):
         self.n = cycles
@@ -66,6 +69,7 @@ class Stim:
                 for a in range(4):
                     word |= (int(self.i[k, a]) & 0xFFFF) << (107 + 16 * a)
                     word |= (int(self.q[k, a]) & 0xFFFF) << (171 + 16 * a)
+                word |= (int(self.ncode[k]) & 0x7) << 235
                 handle.write(f"{word:064x}\n")
 
 
@@ -184,6 +188,12 @@ def model(stim, num_ant):
     # datapath per group, in release order; a reset clears the per-antenna state
     dc_i = [0] * num_ant
     dc_q = [0] * num_ant
+    # step of each antenna's last read, added at the end of its read cycle + 2
+    step_i = [0] * num_ant
+    step_q = [0] * num_ant
+    last_read = [0] * num_ant
+    # cycles with the shift at 0 clear every integrator
+    zero_count = np.concatenate([[0], np.cumsum(stim.dc_shift == 0)])
     acc = [0] * num_ant
     pwr_next = [0] * num_ant
     pwr_out = [0] * num_ant
@@ -198,6 +208,8 @@ def model(stim, num_ant):
             last_reset = prior[-1]
             dc_i = [0] * num_ant
             dc_q = [0] * num_ant
+            step_i = [0] * num_ant
+            step_q = [0] * num_ant
             acc = [0] * num_ant
             pwr_next = [0] * num_ant
             pwr_out = [0] * num_ant
@@ -208,15 +220,27 @@ def model(stim, num_ant):
             x_i, x_q = grp["samples"][a]
             x_i = x_i - 65536 if x_i >= 32768 else x_i
             x_q = x_q - 65536 if x_q >= 32768 else x_q
-            shift = int(stim.dc_shift[min(c + 3 + a, n - 1)])
-            if shift == 0:
+            read = min(c + DC_READ + a, n - 1)
+            shift = int(stim.dc_shift[read])
+            ncode = int(stim.ncode[read])
+            # a zero shift from the last read on drops its step and clears the integrator
+            if zero_count[read] > zero_count[last_read[a]]:
                 dc_i[a] = dc_q[a] = 0
+            else:
+                dc_i[a] += step_i[a]
+                dc_q[a] += step_q[a]
+            last_read[a] = read
+            step_i[a] = step_q[a] = 0
             enabled = (grp["ant_en"] >> a) & 1
-            y_i = x_i - (dc_i[a] >> 16) if enabled else 0
-            y_q = x_q - (dc_q[a] >> 16) if enabled else 0
-            if shift and (grp["ant_en"] >> a) & 1:
-                dc_i[a] += (y_i << 16) >> shift
-                dc_q[a] += (y_q << 16) >> shift
+            if not enabled:
+                y_i = y_q = 0
+            elif shift == 0:
+                y_i, y_q = x_i, x_q
+            else:
+                y_i = x_i - (dc_i[a] >> DC_FRAC)
+                y_q = x_q - (dc_q[a] >> DC_FRAC)
+                step_i[a] = y_i << (DC_FRAC - shift - ncode)
+                step_q[a] = y_q << (DC_FRAC - shift - ncode)
             clip = x_i in (32767, -32768) or x_q in (32767, -32768)
             if clip and c + CLIP_LATENCY + a < limit:
                 exp["clip"][c + CLIP_LATENCY + a] |= 1 << a

@@ -96,7 +96,7 @@ module tb_input #(
     .adc_q            (adc_q),
     .reg_ant_en       (drive[11+:NUM_ANT]),
     .reg_dc_shift     (drive[18:15]),
-    .reg_act_ncode    (3'd0),
+    .reg_act_ncode    (drive[237:235]),
     .reg_pwr_len      (drive[22:19]),
     .reg_lop_level    (drive[42:27]),
     .reg_cfo_shift    (drive[26:23]),

@@ -414,3 +414,113 @@ async def reacquisition_cfo(dut):
     assert abs(again - true_cfo) < 0.02, f"reacquired at {again:.3f} subcarriers"
     td = await run_groups(g0 + 12 + 4 * N, N)
     assert abs(measure(td)) < 0.02
+
+
+# -----------------------------------------------------------------------------
+# DC removal rules
+# -----------------------------------------------------------------------------
+
+
+def first_read_after(groups, antenna, cycle):
+    """First group whose integrator read of the antenna lies after cycle."""
+    return next(g for g in groups if g["cycle"] + im.DC_READ + antenna > cycle)
+
+
+@cocotb.test()
+async def dc_shift_zero_short(dut):
+    """reg_dc_shift held at 0 for 1, 2, 3, 4 and 5 cycles at every phase of the
+    antenna slots, and non-zero rewrites around them: every antenna's output
+    against the model, every integrator cleared by each zero."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(12)
+    spacing = 640
+    holds = [(length, phase) for length in (1, 2, 3) for phase in range(4)]
+    holds += [(4, 1), (5, 2), (1, 0), (2, 3)]
+    n = 800 + spacing * (len(holds) + 2)
+    shift = 4
+    stim = base_stim(n, ants, rng, dc_shift=shift, amp=600)
+    offset = [(2500 + 900 * a, -1800 + 500 * a) for a in range(4)]
+    for a in range(ants):
+        strobe(stim, a, 8, n, a % 4)
+        stim.i[:, a] += offset[a][0]
+        stim.q[:, a] += offset[a][1]
+    # zero holds, each followed by another non-zero value halfway to the next
+    zeros = []
+    for number, (length, phase) in enumerate(holds):
+        start = 800 + spacing * number
+        start += (phase - start) % 4
+        stim.dc_shift[start: start + length] = 0
+        zeros.append((start, start + length - 1))
+        stim.dc_shift[start + length + spacing // 2:] = [shift, 5, 3, shift][number % 4]
+    exp, groups = im.model(stim, ants)
+
+    # the first read of every antenna after a zero finds a cleared integrator
+    for first, last in zeros:
+        for a in range(ants):
+            group = first_read_after(groups, a, last)
+            out = group["cycle"] + im.TD_LATENCY + a
+            x_i = signed16(group["samples"][a][0] & 0xFFFF)
+            y_i = signed16(int(exp["i"][out]))
+            assert abs(y_i - x_i) <= 8, \
+                f"zero at cycles {first}-{last}: antenna {a} not cleared ({y_i} for {x_i})"
+    rows = await play(dut, stim)
+    assert compare(rows, exp, stim, ants, "dc_zero") > 2500
+
+
+def tone_turn(rows, antenna, n, sign, periods):
+    """Phase and gain of the tone at subcarrier sign of N over the last periods."""
+    values = np.array([complex(signed16(r["i"]), signed16(r["q"])) for r in rows
+                       if r["td_valid"] and r["slot"] == antenna], dtype=complex)
+    times = np.array([r["time"] for r in rows if r["td_valid"] and r["slot"] == antenna])
+    span = periods * n
+    values, times = values[-span:], times[-span:]
+    return np.sum(values * np.exp(-2j * np.pi * sign * times / n)) / span
+
+
+@cocotb.test()
+async def dc_shift_scaled_with_n(dut):
+    """The effective shift is reg_dc_shift plus the N code: at N 256 and
+    N 4,096 and k 14 the DC removal turns subcarrier +-1 by the same
+    0.14 degrees, and with k 8 a DC step settles in 2^(k-8) FFT lengths."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(13)
+    expect = np.degrees(np.arctan(2.0 ** (8 - 14) / (2 * np.pi)))
+    for n, ncode in ((256, 0), (4096, 4)):
+        # two tones at subcarriers +1 and -1, three periods, the last two measured
+        periods = 3
+        cycles = 4 * periods * n + 200
+        stim = base_stim(cycles, ants, rng, dc_shift=14, amp=0)
+        stim.ncode[:] = ncode
+        for a in range(ants):
+            strobe(stim, a, 8, cycles, 0)
+        t = (np.arange(cycles) - 8) // 4
+        wave = 9000 * np.exp(2j * np.pi * t / n) + 6000 * np.exp(-2j * np.pi * t / n + 0.7j)
+        stim.i[:, :ants] = np.round(wave.real)[:, None]
+        stim.q[:, :ants] = np.round(wave.imag)[:, None]
+        exp, groups = im.model(stim, ants)
+        rows = await play(dut, stim)
+        compare(rows, exp, stim, ants, f"dc_tone N {n}")
+        for a in range(ants):
+            up = np.degrees(np.angle(tone_turn(rows, a, n, 1, periods - 1)))
+            down = np.degrees(np.angle(tone_turn(rows, a, n, -1, periods - 1) / np.exp(0.7j)))
+            dut._log.info(f"N {n} antenna {a}: subcarrier +1 turned {up:.3f} deg, "
+                          f"-1 turned {down:.3f} deg, spec {expect:.3f}")
+            assert abs(up - expect) < 0.04 and abs(down + expect) < 0.04, (n, a, up, down)
+
+        # DC step with k 8: the residual falls to 1/e after 2^(k + n) groups, one FFT length
+        settle = 4 * 4 * n + 200
+        stim = base_stim(settle, ants, rng, dc_shift=8, amp=0)
+        stim.ncode[:] = ncode
+        for a in range(ants):
+            strobe(stim, a, 8, settle, 0)
+        stim.i[:, :ants] = 5000
+        stim.q[:, :ants] = -3000
+        exp, groups = im.model(stim, ants)
+        rows = await play(dut, stim)
+        compare(rows, exp, stim, ants, f"dc_step N {n}")
+        first = [signed16(r["i"]) for r in rows if r["td_valid"] and r["slot"] == 0]
+        decay = next(m for m, v in enumerate(first) if v < 5000 / np.e)
+        dut._log.info(f"N {n}: DC step at 1/e after {decay} groups ({decay / n:.3f} N)")
+        assert abs(decay / n - 1.0) < 0.05, f"N {n}: DC step at 1/e after {decay} groups"
