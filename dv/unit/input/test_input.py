@@ -448,11 +448,11 @@ async def dc_shift_zero_short(dut):
     # zero holds, each followed by another non-zero value halfway to the next
     zeros = []
     for number, (length, phase) in enumerate(holds):
-        start = 800 + spacing * number
-        start += (phase - start) % 4
-        stim.dc_shift[start: start + length] = 0
-        zeros.append((start, start + length - 1))
-        stim.dc_shift[start + length + spacing // 2:] = [shift, 5, 3, shift][number % 4]
+        first = 800 + spacing * number
+        first += (phase - first) % 4
+        stim.dc_shift[first: first + length] = 0
+        zeros.append((first, first + length - 1))
+        stim.dc_shift[first + length + spacing // 2:] = [shift, 5, 3, shift][number % 4]
     exp, groups = im.model(stim, ants)
 
     # the first read of every antenna after a zero finds a cleared integrator
