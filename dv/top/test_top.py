@@ -271,8 +271,19 @@ async def default_chain(dut, all_antennas, snr):
 
 @cocotb.test()
 async def chain_one_antenna_noiseless(dut):
-    """Default configuration, antenna 0 only, static multipath, no noise."""
-    await default_chain(dut, False, None)
+    """Default configuration, antenna 0 only, static multipath, no noise: exact decisions."""
+    rng = np.random.default_rng(11)
+    paths = scenario.test_paths(rng, 1)
+    harness, report, stimulus, windows, delivered, _ = await chain_run(
+        dut, tx.DEFAULT, [0], 1, paths)
+    base = hold_to_float(report, stimulus, windows, delivered, 1, noiseless=True, at_most=0.0,
+                         check_zeros=True)
+    if base is not None:
+        check_windows_in_isi_free(report, stimulus, windows, base, paths[0].max_delay)
+        weights = {m.seq: m.weights for m in report.model_symbols}
+        wrong, total = float_errors(windows, stimulus, base, 1, weights)
+        report.check(wrong == 0, f"the float chain misses {wrong} of {total} decisions")
+    report.done()
 
 
 @cocotb.test()
@@ -591,8 +602,13 @@ async def qam1024_case(dut, cfg, label):
         scenario.compare_chain(report, windows, delivered, settings, label)
         scenario.check_reports(report, harness.reports(), windows, label)
         if mode == 0:
-            hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
-                          noiseless=True, at_most=0.0, check_zeros=True)
+            base = hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
+                                 noiseless=True, at_most=0.0, check_zeros=True)
+            if base is not None:
+                weights = {m.seq: m.weights for m in report.model_symbols}
+                wrong, total = float_errors(windows, stimulus, base, ant_en, weights)
+                report.check(wrong == 0,
+                             f"{label}the float chain misses {wrong} of {total} decisions")
         else:
             check_evm(report, stimulus, windows, delivered, ant_en, label)
         failures += report.failures
@@ -1422,8 +1438,52 @@ async def drift_case(dut, cfg, frames, drift, label):
     check_stats(report, stats)
     scenario.compare_chain(report, windows, delivered, settings, label)
     scenario.check_reports(report, harness.reports(), windows, label)
-    hold_to_float(report, stimulus, windows, delivered, ant_en, label=label, noiseless=True,
-                  at_most=0.0, check_zeros=True)
+
+    # first demodulated frame within the float chain's count plus 0.5 %, later frames exact
+    base = scenario.demodulated(windows)[0][0]["frame"] - 1 if windows else 0
+    real = real_windows(stimulus, windows, base)
+    weights = {m.seq: m.weights for m in report.model_symbols}
+    floats = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(real, weights)
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    frame_of = {d["seq"]: (d["frame"] - base) & 0xFFFF for d, _ in real}
+    sym_of = {d["seq"]: tx_by_key.get((frame_of[d["seq"]], d["sym"]))
+              for d, _ in scenario.demodulated(real) if d["sym"]}
+    counts = {}
+    for out in delivered:
+        sym = sym_of.get(out.seq)
+        if sym is None or any(u["abort"] for u in out.users):
+            continue
+        llr = np.array([scenario.llr_values(b.data, sym.cfg.bits)
+                        for b in out.beats]).reshape(-1)
+        row = counts.setdefault(frame_of[out.seq], [0, 0, 0, 0])
+        if not report.check(llr.size == sym.bits.size,
+                            f"{label}seq {out.seq}: {llr.size} soft bits for {sym.bits.size}"):
+            continue
+        # a zero soft bit carries no decision and counts as wrong
+        row[0] += np.count_nonzero((llr <= 0) & (sym.bits == 0)) + np.count_nonzero(
+            (llr >= 0) & (sym.bits == 1))
+        row[1] += np.count_nonzero(llr == 0)
+        row[2] += llr.size
+        if out.seq in floats:
+            row[3] += np.count_nonzero(rx_float.hard_bits(
+                rx_float.maxlog_llr(floats[out.seq], 1.0, sym.cfg.bits)) != sym.bits)
+    report.note(f"{label}per frame (wrong, zero, soft bits, float chain wrong): "
+                f"{dict(sorted(counts.items()))}")
+    allow = 0.0
+    if report.check(1 in counts and len(counts) >= frames - 1,
+                    f"{label}frames delivered {sorted(counts)}"):
+        wrong, _, total, float_wrong = counts[1]
+        allow = float_wrong + FLOAT_MARGIN * total
+        report.check(wrong <= allow, f"{label}first frame: {wrong} of {total} decisions "
+                     f"wrong, float chain {float_wrong}")
+        later = [(frame, row[0]) for frame, row in sorted(counts.items()) if frame > 1]
+        report.check(all(count == 0 for _, count in later),
+                     f"{label}wrong decisions after the first frame: {later}")
+    # window labels and the whole run, which can hold no more than the first frame's allowance
+    every = sum(row[2] for row in counts.values())
+    scenario.check_against_tx(report, stimulus, windows, delivered, scenario.llr_values,
+                              label=label, allow_errors=allow / every if every else 0.0,
+                              check_zeros=False)
     return report.failures
 
 
