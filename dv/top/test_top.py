@@ -1460,13 +1460,13 @@ async def drift_case(dut, cfg, frames, drift, label):
                             f"{label}seq {out.seq}: {llr.size} soft bits for {sym.bits.size}"):
             continue
         # a zero soft bit carries no decision and counts as wrong
-        row[0] += np.count_nonzero((llr <= 0) & (sym.bits == 0)) + np.count_nonzero(
-            (llr >= 0) & (sym.bits == 1))
-        row[1] += np.count_nonzero(llr == 0)
+        row[0] += int(np.count_nonzero((llr <= 0) & (sym.bits == 0))
+                      + np.count_nonzero((llr >= 0) & (sym.bits == 1)))
+        row[1] += int(np.count_nonzero(llr == 0))
         row[2] += llr.size
         if out.seq in floats:
-            row[3] += np.count_nonzero(rx_float.hard_bits(
-                rx_float.maxlog_llr(floats[out.seq], 1.0, sym.cfg.bits)) != sym.bits)
+            row[3] += int(np.count_nonzero(rx_float.hard_bits(
+                rx_float.maxlog_llr(floats[out.seq], 1.0, sym.cfg.bits)) != sym.bits))
     report.note(f"{label}per frame (wrong, zero, soft bits, float chain wrong): "
                 f"{dict(sorted(counts.items()))}")
     allow = 0.0
@@ -1489,7 +1489,7 @@ async def drift_case(dut, cfg, frames, drift, label):
 
 @cocotb.test()
 async def drift_converged_from_lock(dut):
-    """5 ppm sampling offset, noiseless, 1024-QAM: exact decisions from the first symbol."""
+    """5 ppm sampling offset, noiseless, 1024-QAM: first frame near the float chain, then exact."""
     cases = [(Config(n=256, l=32, b=16, d=12, bits=10, k=8), 4)]
     if int(dut.LOG2_NMAX.value) >= 12:
         cases.append((Config(n=4096, l=512, b=16, d=12, bits=10, k=2), 4))
