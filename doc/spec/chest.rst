@@ -18,10 +18,11 @@ The unit accepts one item in every cycle and never stalls its input. It is
 split into ``vz_chest_est`` (pilot update and item output), which holds
 ``vz_chest_frame`` (item count, kind, reference product) and
 ``vz_chest_align`` (estimate RAM, alignment), ``vz_chest_stats`` (pilot
-sums), ``vz_chest_track`` (trackers, noise, weights, SNR), which holds
-``vz_chest_seed`` (rate seeds) and ``vz_chest_angle`` (normalization
-and CORDIC of the pilot sums), ``vz_chest_interp`` (grid-span delay,
-interpolation) and four generated constant tables.
+sums), ``vz_chest_track`` (trackers, alignment set), which holds
+``vz_chest_seed`` (rate seeds), ``vz_chest_angle`` (normalization and
+CORDIC of the pilot sums) and ``vz_chest_noise`` (noise, weights, SNR),
+``vz_chest_interp`` (grid-span delay, interpolation) and four generated
+constant tables.
 
 Ports
 -----
@@ -202,7 +203,7 @@ Phase and Slope Trackers
 ------------------------
 
 Per data symbol the unit sums over the pilots z = Σa LS·conj(h) and
-Sφ = Σk z(k). Each z(k) is truncated to Zt = sat18(z >> 16), and
+Sφ = Σk z(k). Each z(k) is rounded to Zt = sat18((z + 2^15) >> 16), and
 Sd = Σk Zt(k)·conj(Zt(k - λ)) pairs pilots λ = D·2^q subcarriers apart, with
 q = log2 N - log2 G - 5 (λ is about N/10, so the slope is measured over a
 tenth of the band). The pair across subcarrier 0 in stagger phase 0 is
@@ -306,7 +307,7 @@ the power centroid of the channel in k, the slope change eR. The slope is
 removed to first order before the angle is taken, because
 z(g)·(1 - j·2π·g·eR·2^-32) has the phase ΔP alone.
 
-Over the grid points g of the seed the unit sums z(g) and the truncated
+Over the grid points g of the seed the unit sums z(g) and the rounded
 values Zt(g) of Slope Rate Seed:
 
 - Z0 = Σg z(g),
@@ -319,8 +320,8 @@ seed before the shift by log2 d,
 - Ur = Re(Z0)·2^13 + c·Im(Z1),
 - Ui = Im(Z0)·2^13 - c·Re(Z1),
 
-in exact integer arithmetic. Z0 is summed at full precision, because the
-truncation of Zt turns a sum of some hundred values by about 10^-4 rad. For a
+in exact integer arithmetic. Z0 is summed at full precision, because it
+carries the phase itself, while Z1 enters only through the correction. For a
 seed within the bound of Slope Rate Seed \|e\| < 2^18, so c lies within
 ±205,888 and U fits 58 bits. U is normalized
 so that neither part reaches 2^21 (shift by the bit length of the larger part
@@ -398,9 +399,9 @@ processed normally.
 The input must leave at least 16 cycles between ``fft_eos`` and the next
 ``fft_sos`` (the shortest prefix gives 28), and at most one subcarrier per
 four cycles, as the FD bus guarantees. The trackers take 63 cycles after the
-statistics of a symbol are complete, which is 80 cycles after the fourth
-subcarrier above Ku has entered. At N 256 the next symbol starts no earlier
-than 92 cycles after that subcarrier.
+statistics of a symbol are complete and finish 82 cycles after the fourth
+subcarrier above Ku has entered. At N 256 the next symbol cannot start
+within 94 cycles of that subcarrier.
 
 Registers
 ---------
@@ -421,35 +422,43 @@ The unit tests drive the estimator and the combiner together from a file
 player and compare every item, weight, exponent and SNR report with the
 bit-exact model. The table lists what each test checks, on both builds.
 
-==========================  ==================================================================
-Test                        Checks
-==========================  ==================================================================
-preamble_every_d            preamble initialization and pilot updates at D = 6, 12, 24
-window_moves                moves of ±1 between pilot updates, +3 and -2, a move of 17 at lock
-dc_slope_pure_delay         1024-QAM, pure delay plus backoff at D = 6, 12, 24 with moves, worst
-                            estimate error next to subcarrier 0 within 1 dB of the band's worst
-pure_delay_interpolation    noiseless pure delay with the window m samples early at N 256 D 24
-                            m 8 and at the largest N, D 24 (m 32 at N 4,096, m 16 at N 2,048),
-                            every estimate within the bound of Frequency Interpolation plus
-                            the weighted errors of its four grid values and of R
-cubic_stencils_every_g      noiseless 3-sample echo 6 to 10 dB down, N 256, backoff 32, D 6,
-                            12 and 24, every estimate within the same bound, and the worst
-                            error next to subcarrier 0, at the band edges and elsewhere at
-                            most -40 dB of \|H\|
-common_phase_drift          0.03 rad per symbol of common phase, EVM after convergence
-clock_drift_second_order    5 ppm at the largest N, EVM printed, first-order model compared
-drift_seed_from_lock        noiseless two-path channel, 5 ppm, K 2, one tracking-only symbol, then
-                            two frames at N 256 and N 4,096 (large build), every 1024-QAM
-                            decision from the unit's H right
-drift_seed_variants         N 1,024 at 5 ppm: seed over two symbols through an aborted
-                            tracking-only symbol with a move, and from stagger phase 0 with
-                            another block exponent, seed within 5 % and decisions right
-seed_bound                  N 1,024, K 2: the seed of a 5 dB tracking-only symbol without drift
-                            and of a noiseless 40 ppm offset lie beyond the bound and leave
-                            ρR at 0, a 10 ppm seed is taken and lies within 5 %
-block_exponent_changes      exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
-snr_accuracy                SNR within 1 dB (mean) and 2 dB (each symbol) at 10, 20, 30 dB
-disabled_antennas           zero weights, EVM within 3 dB of the known-channel combiner
-reset_mid_symbol            reset inside a symbol, data before a preamble, restart
-config_change               N and D changes at preambles, a data symbol of a foreign size
-==========================  ==================================================================
+============================  ==================================================================
+Test                          Checks
+============================  ==================================================================
+preamble_every_d              preamble initialization and pilot updates at D = 6, 12, 24
+window_moves                  moves of ±1 between pilot updates, +3 and -2, a move of 17 at lock
+dc_slope_pure_delay           1024-QAM, pure delay plus backoff at D = 6, 12, 24 with moves, worst
+                              estimate error next to subcarrier 0 within 1 dB of the band's worst
+pure_delay_interpolation      noiseless pure delay with the window m samples early at N 256 D 24
+                              m 8 and at the largest N, D 24 (m 32 at N 4,096, m 16 at N 2,048),
+                              every estimate within the bound of Frequency Interpolation plus
+                              the weighted errors of its four grid values and of R
+cubic_stencils_every_g        noiseless 3-sample echo 6 to 10 dB down, N 256, backoff 32, D 6,
+                              12 and 24, every estimate within the same bound, and the worst
+                              error next to subcarrier 0, at the band edges and elsewhere at
+                              most -40 dB of \|H\|
+common_phase_drift            0.03 rad per symbol of common phase, EVM after convergence
+clock_drift_second_order      5 ppm at the largest N, EVM printed, first-order model compared
+drift_seed_from_lock          noiseless two-path channel, 5 ppm, K 2, one tracking-only symbol, then
+                              two frames at N 256 and N 4,096 (large build), every 1024-QAM
+                              decision from the unit's H right
+drift_seed_variants           N 1,024 at 5 ppm: seed over two symbols through an aborted
+                              tracking-only symbol with a move, and from stagger phase 0 with
+                              another block exponent, seed within 5 % and decisions right
+seed_bound                    N 1,024, K 2: the seed of a 5 dB tracking-only symbol without drift
+                              and of a noiseless 40 ppm offset lie beyond the bound and leave
+                              ρR at 0, a 10 ppm seed is taken and lies within 5 %
+common_phase_seed_from_lock   0.03 rad of common phase per symbol and 5 ppm, K 2, one tracking-only
+                              symbol, N 1,024 and N 4,096 (large build): seed within 2 % of the
+                              common-phase step, every 1024-QAM decision right
+common_phase_seed_not_taken   distance 3, an aborted tracking-only symbol and 40 ppm: neither rate
+                              seeded
+move_field_beyond_127         moves of 128, -129, 2,047, -2,048, 1,000 and -1,500, a tracking-only
+                              symbol aborted with a move of -700 and a preamble moved by 300 at
+                              the largest N, bit-exact, decisions right
+block_exponent_changes        exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
+snr_accuracy                  SNR within 1 dB (mean) and 2 dB (each symbol) at 10, 20, 30 dB
+disabled_antennas             zero weights, EVM within 3 dB of the known-channel combiner
+reset_mid_symbol              reset inside a symbol, data before a preamble, restart
+config_change                 N and D changes at preambles, a data symbol of a foreign size
+============================  ==================================================================
