@@ -13,7 +13,7 @@ TRACK_KP = 2          # posterior gain 2^-2
 TRACK_KI = 4          # rate gain 2^-4
 NOISE_KS = 2          # noise smoothing 2^-2
 G_TARGET = 11         # mean combined gain near 2^11
-ZT_SHIFT = 16         # pilot correlation truncation
+ZT_SHIFT = 16         # pilot correlation rounded to 18 bits
 CORDIC_NORM = 21      # CORDIC input below 2^21
 SEED_LIMIT = 1 << 16  # seeded slope rate within [-2^16, 2^16)
 TWO_PI_Q13 = 51472    # round(2 pi 2^13)
@@ -385,8 +385,8 @@ class Chest:
             zi = (li[sel] * ai[sel] + lq[sel] * aq[sel]).sum(axis=1)
             zq = (lq[sel] * ai[sel] - li[sel] * aq[sel]).sum(axis=1)
             sp_re, sp_im = int(zi.sum()), int(zq.sum())
-            ti = _sat(zi >> ZT_SHIFT, 18)
-            tq = _sat(zq >> ZT_SHIFT, 18)
+            ti = _sat((zi + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
+            tq = _sat((zq + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
             sd_re = sd_im = 0
             pk = grid[sel]
             lag = dsp << max(0, log2n - log2g - 5)
@@ -569,8 +569,8 @@ class Chest:
         lq = ls_q[gidx[sel]]
         zi = (li * ai + lq * aq).sum(axis=1)
         zq = (lq * ai - li * aq).sum(axis=1)
-        ti = _sat(zi >> ZT_SHIFT, 18)
-        tq = _sat(zq >> ZT_SHIFT, 18)
+        ti = _sat((zi + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
+        tq = _sat((zq + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
         lag = 3 * gsp << max(0, log2n - log2g - 5)
         pk = grid[sel]
         pos = {int(kv): m for m, kv in enumerate(pk)}
