@@ -47,13 +47,14 @@ class Stream:
 
     def frame_symbols(self, count=None, drift=0.0, cpe=0.0, moves=None,
                       bexp_bump=None, abort=None, noise_db=None, first=0, train=False,
-                      drift_preamble=False):
+                      drift_preamble=False, preamble_move=0):
         """Append one frame: preamble then `count` data symbols.
 
         `first` drops the symbols before it (the part of a lock frame that has
         passed), `train` marks the kept ones tracking-only, and
-        `drift_preamble` lets the drift advance at the preamble too, as it
-        does on air.
+        `drift_preamble` lets the drift and the common phase advance at the
+        preamble too, as they do on air. `preamble_move` moves the preamble's
+        window.
         """
         cfg = self.cfg
         count = cfg.k if count is None else count
@@ -71,10 +72,14 @@ class Stream:
             move = 0
             if j < first:
                 self.tau += drift if (j > 0 or drift_preamble) else 0.0
-                self.phase += cpe if j > 0 else 0.0
+                self.phase += cpe if (j > 0 or drift_preamble) else 0.0
                 continue
             if j == 0 and drift_preamble:
                 self.tau += drift
+                self.phase += cpe
+            if j == 0:
+                move = preamble_move
+                self.tau += move
             if j > 0:
                 self.tau += drift
                 self.phase += cpe
@@ -146,4 +151,4 @@ def pack_desc(desc, layout):
 DESC_LAYOUT = dict(seq=(0, 16), frame=(16, 16), sym=(32, 8), tag=(40, 4),
                    n_code=(44, 3), l_code=(47, 8), b_code=(55, 2),
                    d_code=(57, 2), m_code=(59, 3), k=(62, 8),
-                   move=(70, 8), flags=(78, 8), bexp=(86, 6))
+                   move=(70, 12), flags=(82, 8), bexp=(90, 6))
