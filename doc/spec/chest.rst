@@ -268,9 +268,15 @@ record is valid for d = 1, 2 or 4 only, which divide by a shift. The move sum
 M is cleared. Every later symbol other than a preamble adds
 move·2^(32-log2 N) to M, an aborted tracking-only symbol included.
 
-A preamble seeds when it is not aborted, the record is valid and N and D
-equal the recorded ones. It reads the stored value at every grid point g of
-phase s other than 0 and aligns it as described in Alignment, with
+The record also holds the symbol's sequence number (descriptor field seq)
+plus d, modulo 2^16. A preamble seeds when it is not aborted, the record is
+valid, its own sequence number equals the recorded one, and N and D equal the
+recorded ones. Window control numbers every issued symbol, windowed or not, so
+a record is used only by the preamble it was measured for. When that preamble
+is issued without a window, a later one does not take the stale record.
+
+A seeding preamble reads the stored value at every grid point g of phase s
+other than 0 and aligns it as described in Alignment, with
 
 - dR = M + move·2^(32-log2 N), the preamble's own move included,
 - dP = 0,
