@@ -24,6 +24,10 @@ module vz_chest_sva #(
   input wire                    sym_train,
   input wire [`VZ_SEQ_W-1:0]    sym_seq,
   input wire                    sym_pre,
+  input wire                    trk_pre,
+  input wire                    desc_abort,
+  input wire [7:0]              desc_sym,
+  input wire [7:0]              desc_k,
   input wire                    ram_read,
   input wire                    trk_seed,
   input wire                    pre_rate_step,
@@ -173,6 +177,33 @@ module vz_chest_sva #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // A seed comes from the record of the preamble's own sequence number
+  // ---------------------------------------------------------------------------
+  reg                  rec_open;
+  reg  [`VZ_SEQ_W-1:0] rec_target;
+  reg                  sos_abort;
+  reg  [7:0]           sos_distance;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_open <= 1'b0;
+    end else begin
+      if (est_sos_p0) begin
+        sos_abort    <= desc_abort;
+        sos_distance <= desc_k + 8'd1 - desc_sym;
+      end
+      if (setup_q && trk_pre) rec_open <= 1'b0;
+      if (setup_q && sym_train && !sos_abort) begin
+        rec_open   <= 1'b1;
+        rec_target <= sym_seq + {{(`VZ_SEQ_W-8){1'b0}}, sos_distance};
+      end
+    end
+  end
+
+  a_seed_seq: assert property (@(posedge clk) disable iff (!rst_n)
+    (setup_q && trk_pre && trk_seed) |-> (rec_open && (sym_seq == rec_target)));
+
   a_train_no_item: assert property (@(posedge clk) disable iff (!rst_n)
     (ce_valid && ce_sos && have_train) |-> (ce_seq != train_seq));
   a_train_no_snr: assert property (@(posedge clk) disable iff (!rst_n)
@@ -204,6 +235,10 @@ bind vz_chest vz_chest_sva #(
   .sym_train    (u_track.s_train),
   .sym_seq      (u_track.s_seq),
   .sym_pre      (u_est.sym_pre),
+  .trk_pre      (u_track.s_pre),
+  .desc_abort   (u_track.u_seed.d_abort),
+  .desc_sym     (u_track.u_seed.d_sym),
+  .desc_k       (u_track.u_seed.d_kdata),
   .ram_read     (u_est.u_align.rd_req),
   .trk_seed     (trk_seed),
   .pre_rate_step (u_track.fin_busy && (u_track.fin_step == 6'd38) && u_track.s_pre),

@@ -10,7 +10,7 @@ module vz_chest_seed (
 
   // symbol start
   input  wire                     est_sos_p0,
-  // only the symbol, size, flag and exponent fields are used
+  // only the sequence, symbol, size, flag and exponent fields are used
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire [`VZ_DESC_W-1:0]    est_desc_p0,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -56,6 +56,7 @@ module vz_chest_seed (
   // ===========================================================================
   // Descriptor fields
   // ===========================================================================
+  wire [SEQ_W-1:0]       d_seq   = est_desc_p0[DESC_SEQ_LSB+:SEQ_W];
   wire [NCODE_W-1:0]     d_ncode = est_desc_p0[DESC_N_LSB+:NCODE_W];
   wire [DCODE_W-1:0]     d_dcode = est_desc_p0[DESC_D_LSB+:DCODE_W];
   wire [SYMIDX_W-1:0]    d_sym   = est_desc_p0[DESC_SYM_LSB+:SYMIDX_W];
@@ -71,6 +72,7 @@ module vz_chest_seed (
   wire                   distance_ok    = (distance == 8'd1) | (distance == 8'd2)
                                           | (distance == 8'd4);
   wire [1:0]             distance_shift = distance[2] ? 2'd2 : (distance[1] ? 2'd1 : 2'd0);
+  wire [SEQ_W-1:0]       seq_target     = d_seq + {{(SEQ_W-3){1'b0}}, distance[2:0]};
 
   // ===========================================================================
   // Record of the last tracking-only symbol
@@ -82,6 +84,7 @@ module vz_chest_seed (
   reg  [5:0]             train_bexp;
   reg  [1:0]             train_shift;
   reg  [31:0]            train_moves;
+  reg  [SEQ_W-1:0]       train_target;
   reg  [1:0]             seed_shift;
 
   always @(posedge clk or negedge rst_n) begin
@@ -99,11 +102,15 @@ module vz_chest_seed (
       train_bexp    <= 6'd0;
       train_shift   <= 2'd0;
       train_moves   <= 32'd0;
+      train_target  <= {SEQ_W{1'b0}};
     end else if (est_sos_p0) begin
       sym_train <= d_train & ~d_pre;
       seed      <= 1'b0;
+      // A symbol issued without a window leaves a gap in the sequence
+      // numbers, so only the preamble exactly d numbers on may seed.
       if (d_pre) begin
-        seed         <= ~d_abort & train_valid & (d_ncode == train_ncode) & (d_dcode == train_dcode);
+        seed         <= ~d_abort & train_valid & (d_seq == train_target)
+                        & (d_ncode == train_ncode) & (d_dcode == train_dcode);
         seed_stagger <= train_stagger;
         seed_moves   <= train_moves + sos_move;
         seed_bexp    <= train_bexp;
@@ -117,6 +124,7 @@ module vz_chest_seed (
         train_bexp    <= d_bexp;
         train_shift   <= distance_shift;
         train_moves   <= 32'd0;
+        train_target  <= seq_target;
       end else begin
         train_moves <= train_moves + sos_move;
       end
