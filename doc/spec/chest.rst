@@ -273,7 +273,10 @@ plus d, modulo 2^16. A preamble seeds when it is not aborted, the record is
 valid, its own sequence number equals the recorded one, and N and D equal the
 recorded ones. Window control numbers every issued symbol, windowed or not, so
 a record is used only by the preamble it was measured for. When that preamble
-is issued without a window, a later one does not take the stale record.
+is issued without a window, a later one does not take the stale record. A
+data symbol issued without a window between the two still passes the check,
+and its move is missing from M. Window control gives such a symbol a move
+only as a part of a lock step larger than STEP_MAX.
 
 A seeding preamble reads the stored value at every grid point g of phase s
 other than 0 and aligns it as described in Alignment, with
