@@ -48,6 +48,8 @@ sbc/vz_sbc_thresh.v
 win/vz_win.v
 win/vz_win_est.v
 win/vz_win_fwd.v
+win/vz_win_dec.v
+win/vz_win_place.v
 win/vz_win_sched.v
 
 // seq

@@ -230,8 +230,8 @@ bind vz_win vz_win_sva #(
   .step_done     (u_sched.step_done),
   .iss_desc      (iss_desc),
   .tgt_valid     (u_sched.state_q == u_sched.ST_LIMIT),
-  .tgt_raw       (u_sched.target_raw_q),
-  .tgt_guard     (u_sched.guard_q),
+  .tgt_raw       (u_sched.u_place.target_raw_q),
+  .tgt_guard     (u_sched.u_place.guard_q),
   .tgt_spread    (u_sched.spread_q),
   .tgt_l         (u_sched.frame_l_ext)
 );

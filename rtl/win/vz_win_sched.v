@@ -91,7 +91,6 @@ module vz_win_sched #(
   localparam ISSUE_LEAD   = 72;
   localparam FIRST_MARGIN = 8;
   localparam TRAIN_MARGIN = 4;
-  localparam STEP_MAX     = 120;
   localparam SYM_W        = 14;
   localparam NLEN_W       = LOG2_NMAX + 1;
   localparam OFS_W        = `VZ_OFFSET_W;
@@ -172,51 +171,31 @@ module vz_win_sched #(
   reg                 scan_q;
   reg                 need_first_q;
   reg                 lock_first_q;
-  reg                 step_pend_q;
-  reg  [OFS_W-1:0]    step_val_q;
-  reg  [SEQ_W-1:0]    step_min_q;
-  reg  [OFS_W-1:0]    step_spread_q;
-  reg                 step_noisi_q;
   reg                 step_hit_q;
   reg  [OFS_W-1:0]    step_move_q;
-  reg  [OFS_W-1:0]    step_part_q;
-  reg  [OFS_W-1:0]    step_rest_q;
-  reg                 step_last_q;
-  reg                 step_ready_q;
 
-  // decisions, one slot per sequence parity
-  reg  [1:0]          slot_valid_q;
-  reg  [SEQ_W-1:0]    slot_seq_q    [0:1];
-  reg  [1:0]          slot_mv_q     [0:1];
-  reg  [1:0]          slot_upd_q;
-  reg  [OFS_W-1:0]    slot_spread_q [0:1];
-  reg  [1:0]          slot_noisi_q;
+  // decisions and step from vz_win_dec
+  wire                slot_ok;
+  wire                slot_upd;
+  wire [1:0]          slot_mv;
+  wire [OFS_W-1:0]    slot_spread;
+  wire                slot_noisi;
+  wire                step_eligible;
+  wire [OFS_W-1:0]    step_part_q;
+  wire [OFS_W-1:0]    step_spread_q;
+  wire                step_noisi_q;
 
   // window placement
+  wire [OFS_W-1:0]    offset_q;
+  wire [OFS_W-1:0]    move_sum_q;
   reg  [OFS_W-1:0]    spread_q;
   reg                 noisi_q;
-  reg  [OFS_W-1:0]    offset_prev_q;
-  reg  [OFS_W-1:0]    offset_q;
-  reg  [9:0]          backoff_q;
-  reg  [10:0]         backoff_wide_q;
   reg                 margin_q;
-  reg                 margin_use_q;
   reg  [1:0]          sched_move_q;
-  reg                 offset_jump_q;
   reg                 first_rgn_q;
-  reg  [OFS_W-1:0]    backoff_point_q;
-  reg  [OFS_W-1:0]    margin_point_q;
-  reg  [OFS_W-1:0]    spread_half_q;
-  reg  [OFS_W-1:0]    spread_mid_q;
-  reg  [OFS_W-1:0]    guard_q;
-  reg  [OFS_W-1:0]    target_raw_q;
-  reg  [OFS_W-1:0]    target_q;
   reg  [12:0]         rgn_before_q;
   reg  [12:0]         rgn_after_q;
   reg  [TIME_W-1:0]   win_start_q;
-  reg  [OFS_W-1:0]    offset_step_q;
-  reg  [OFS_W-1:0]    sched_move_sum_q;
-  reg  [OFS_W-1:0]    move_sum_q;
   reg                 train_q;
 
   // ===========================================================================
@@ -256,27 +235,14 @@ module vz_win_sched #(
   wire [4:0]       m_limited     = (reg_sbc_avg == 5'd0) ? 5'd1 :
                                    (reg_sbc_avg > 5'd16) ? 5'd16 : reg_sbc_avg;
   wire             preamble_now  = (sym_idx_q == {SYMIDX_W{1'b0}});
-  wire             slot_now      = seq_q[0];
-  wire             slot_ok       = slot_valid_q[slot_now] && (slot_seq_q[slot_now] == seq_q);
   wire             m_change      = (m_limited != epoch_m);
   wire             cfg_epoch     = preamble_now && frame_reshape_q;
   wire             epoch_now     = step_hit_q || cfg_epoch || lock_first_q;
-  wire [SEQ_W-1:0] step_distance = seq_q - step_min_q;
   wire             first_now     = need_first_q && !preamble_now;
-  wire             step_eligible = step_pend_q && step_ready_q && !step_distance[SEQ_W-1];
-  wire             slot_used     = slot_ok && slot_upd_q[slot_now];
+  wire             slot_used     = slot_ok && slot_upd;
   wire             margin_now    = margin_q && !slot_used;
 
-  wire [OFS_W-1:0] sched_move_ext      = {{(OFS_W-1){sched_move_q[1]}}, sched_move_q[0]};
-  wire [OFS_W-1:0] frame_l_ext         = {{(OFS_W-11){1'b0}}, frame_l};
-  wire [OFS_W-1:0] point_minus_guard   = backoff_point_q - guard_q;
-  wire [OFS_W-1:0] half_minus_mid      = spread_half_q - spread_mid_q;
-  wire [OFS_W-1:0] half_minus_margin   = spread_half_q - margin_point_q;
-  wire [OFS_W-1:0] point_minus_half    = backoff_point_q - spread_half_q;
-  wire             margin_below        = half_minus_margin[OFS_W-1];
-  wire             margin_above        = point_minus_half[OFS_W-1];
-  wire [OFS_W-1:0] target_minus_offset = target_q - offset_prev_q;
-  wire [OFS_W-1:0] l_minus_target      = frame_l_ext - target_raw_q;
+  wire [OFS_W-1:0] frame_l_ext = {{(OFS_W-11){1'b0}}, frame_l};
 
   wire [TIME_W-1:0] start_lead  = win_start_q - now_q - TRAIN_MARGIN[TIME_W-1:0];
   wire [OFS_W-1:0]  move_room   = move_sum_q + frame_l_ext - 1'b1;
@@ -376,7 +342,6 @@ module vz_win_sched #(
       step_move_q     <= {OFS_W{1'b0}};
       spread_q        <= {OFS_W{1'b0}};
       noisi_q         <= 1'b0;
-      offset_prev_q   <= {OFS_W{1'b0}};
       epoch_seq       <= {SEQ_W{1'b0}};
     end else begin
       // The step moves the issue time too, so it is applied before the issue
@@ -435,13 +400,10 @@ module vz_win_sched #(
       // The lock step overrides a decision for the same symbol.
       if (lock_start || spread_take) begin
         spread_q <= lock_start ? {OFS_W{1'b0}} :
-                    step_hit_q ? step_spread_q : slot_spread_q[slot_now];
+                    step_hit_q ? step_spread_q : slot_spread;
         noisi_q  <= lock_start ? 1'b0 :
-                    step_hit_q ? step_noisi_q : slot_noisi_q[slot_now];
+                    step_hit_q ? step_noisi_q : slot_noisi;
       end
-
-      if (lock_start || at_strobe)
-        offset_prev_q <= at_strobe ? offset_q : {OFS_W{1'b0}};
 
       if (epoch_decide || epoch_strobe)
         epoch_seq <= epoch_decide ? seq_q : iss_seq;
@@ -449,31 +411,69 @@ module vz_win_sched #(
   end
 
   // ===========================================================================
-  // Lock step parts
+  // Decisions and lock step
   // ===========================================================================
-  // A step beyond STEP_MAX is taken in parts on consecutive symbols, so that
-  // every move field stays exact for the channel estimator. The part is
-  // registered, so a step is not taken in the cycle after step_val_q changed.
-  wire [OFS_W-1:0] step_max_pos  = STEP_MAX[OFS_W-1:0];
-  wire [OFS_W-1:0] step_max_neg  = {OFS_W{1'b0}} - STEP_MAX[OFS_W-1:0];
-  wire [OFS_W-1:0] step_over_pos = step_max_pos - step_val_q;
-  wire [OFS_W-1:0] step_over_neg = step_val_q - step_max_neg;
+  vz_win_dec u_dec (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dec_wr        (dec_wr),
+    .dec_seq       (dec_seq),
+    .dec_mv        (dec_mv),
+    .dec_upd       (dec_upd),
+    .dec_spread    (dec_spread),
+    .dec_noisi     (dec_noisi),
+    .dec_epoch     (dec_epoch),
+    .step_wr       (step_wr),
+    .step_val      (step_val),
+    .step_min      (step_min),
+    .step_spread   (step_spread),
+    .step_noisi    (step_noisi),
+    .seq           (seq_q),
+    .epoch_seq     (epoch_seq),
+    .clear_all     (unlock || lock_start),
+    .clear_used    (at_decide && slot_ok),
+    .clear_other   (at_decide && epoch_now),
+    .clear_next    (epoch_strobe),
+    .step_take     (step_take),
+    .slot_ok       (slot_ok),
+    .slot_upd      (slot_upd),
+    .slot_mv       (slot_mv),
+    .slot_spread   (slot_spread),
+    .slot_noisi    (slot_noisi),
+    .step_eligible (step_eligible),
+    .step_part_q   (step_part_q),
+    .step_spread_q (step_spread_q),
+    .step_noisi_q  (step_noisi_q)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_part_q  <= {OFS_W{1'b0}};
-      step_rest_q  <= {OFS_W{1'b0}};
-      step_last_q  <= 1'b0;
-      step_ready_q <= 1'b0;
-    end else begin
-      step_part_q  <= step_over_pos[OFS_W-1] ? step_max_pos :
-                      step_over_neg[OFS_W-1] ? step_max_neg : step_val_q;
-      step_rest_q  <= step_over_pos[OFS_W-1] ? step_val_q - step_max_pos :
-                      step_over_neg[OFS_W-1] ? step_val_q - step_max_neg : {OFS_W{1'b0}};
-      step_last_q  <= !step_over_pos[OFS_W-1] && !step_over_neg[OFS_W-1];
-      step_ready_q <= !step_wr && !step_take;
-    end
-  end
+  // ===========================================================================
+  // Window offset and move
+  // ===========================================================================
+  vz_win_place u_place (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .place_sample    (at_decide),
+    .place_points    (at_move),
+    .place_guard     (in_run && (state_q == ST_GUARD)),
+    .place_target    (in_run && (state_q == ST_TARGET)),
+    .place_limit     (in_run && (state_q == ST_LIMIT)),
+    .place_offset    (in_run && (state_q == ST_OFFSET)),
+    .place_region    (in_run && (state_q == ST_REGION)),
+    .place_sum       (in_run && (state_q == ST_MOVE_SUM)),
+    .prev_clear      (lock_start),
+    .prev_load       (at_strobe),
+    .reg_win_backoff (reg_win_backoff),
+    .half_b          (frame_b[5:1]),
+    .frame_l_ext     (frame_l_ext),
+    .spread          (spread_q),
+    .noisi           (noisi_q),
+    .margin          (margin_now),
+    .jump            (epoch_now),
+    .sched_move      (sched_move_q),
+    .step_move       (step_move_q),
+    .offset_q        (offset_q),
+    .move_sum_q      (move_sum_q)
+  );
 
   // ===========================================================================
   // Schedule state machine
@@ -499,40 +499,11 @@ module vz_win_sched #(
       issue_time_q     <= {TIME_W{1'b0}};
       skip_time_q      <= {TIME_W{1'b0}};
       compare_wait_q   <= 2'd0;
-      step_pend_q      <= 1'b0;
-      step_val_q       <= {OFS_W{1'b0}};
-      step_min_q       <= {SEQ_W{1'b0}};
-      step_spread_q    <= {OFS_W{1'b0}};
-      step_noisi_q     <= 1'b0;
-      slot_valid_q     <= 2'b00;
-      slot_seq_q[0]    <= {SEQ_W{1'b0}};
-      slot_seq_q[1]    <= {SEQ_W{1'b0}};
-      slot_mv_q[0]     <= 2'b00;
-      slot_mv_q[1]     <= 2'b00;
-      slot_upd_q       <= 2'b00;
-      slot_spread_q[0] <= {OFS_W{1'b0}};
-      slot_spread_q[1] <= {OFS_W{1'b0}};
-      slot_noisi_q     <= 2'b00;
-      offset_q         <= {OFS_W{1'b0}};
-      backoff_q        <= 10'd0;
-      backoff_wide_q   <= 11'd0;
-      margin_use_q     <= 1'b0;
       sched_move_q     <= 2'b00;
-      offset_jump_q    <= 1'b0;
       first_rgn_q      <= 1'b0;
-      backoff_point_q  <= {OFS_W{1'b0}};
-      margin_point_q   <= {OFS_W{1'b0}};
-      spread_half_q    <= {OFS_W{1'b0}};
-      spread_mid_q     <= {OFS_W{1'b0}};
-      guard_q          <= {OFS_W{1'b0}};
-      target_raw_q     <= {OFS_W{1'b0}};
-      target_q         <= {OFS_W{1'b0}};
       rgn_before_q     <= 13'd0;
       rgn_after_q      <= 13'd0;
       win_start_q      <= {TIME_W{1'b0}};
-      offset_step_q    <= {OFS_W{1'b0}};
-      sched_move_sum_q <= {OFS_W{1'b0}};
-      move_sum_q       <= {OFS_W{1'b0}};
       train_q          <= 1'b0;
       epoch_m          <= 5'd1;
       iss_valid        <= 1'b0;
@@ -577,28 +548,8 @@ module vz_win_sched #(
       if (compare_wait_q != 2'd0)
         compare_wait_q <= compare_wait_q - 1'b1;
 
-      // decisions and the lock step from the estimate path
-      // a decision made before the current epoch began is dropped
-      if (dec_wr && dec_epoch == epoch_seq) begin
-        slot_valid_q[dec_seq[0]]  <= 1'b1;
-        slot_seq_q[dec_seq[0]]    <= dec_seq;
-        slot_mv_q[dec_seq[0]]     <= dec_mv;
-        slot_upd_q[dec_seq[0]]    <= dec_upd;
-        slot_spread_q[dec_seq[0]] <= dec_spread;
-        slot_noisi_q[dec_seq[0]]  <= dec_noisi;
-      end
-      if (step_wr) begin
-        step_pend_q   <= 1'b1;
-        step_val_q    <= step_val;
-        step_min_q    <= step_min;
-        step_spread_q <= step_spread;
-        step_noisi_q  <= step_noisi;
-      end
-
       if (!seq_lock && !seq_lock_acq) begin
-        state_q      <= ST_IDLE;
-        step_pend_q  <= 1'b0;
-        slot_valid_q <= 2'b00;
+        state_q <= ST_IDLE;
       end else begin
         case (state_q)
           ST_IDLE: begin
@@ -608,8 +559,6 @@ module vz_win_sched #(
               apply_seen_q    <= 1'b0;
               late_seen_q     <= 1'b0;
               go_seen_q       <= 1'b0;
-              step_pend_q     <= 1'b0;
-              slot_valid_q    <= 2'b00;
               win_frame_start <= 1'b1;
               state_q         <= ST_SIZES;
             end
@@ -645,10 +594,7 @@ module vz_win_sched #(
           ST_COMPARE: begin
             if (compare_wait_q == 2'd0) begin
               if (step_eligible) begin
-                step_pend_q <= !step_last_q;
-                step_val_q  <= step_rest_q;
-                step_min_q  <= seq_q + 1'b1;
-                state_q     <= ST_TIMES;
+                state_q <= ST_TIMES;
               end else if (scan_q && (preamble_now || skip_due_q)) begin
                 state_q <= ST_ADVANCE;
               end else if (issue_due_q) begin
@@ -686,61 +632,29 @@ module vz_win_sched #(
 
           // decisions of earlier estimates, demodulation at the preamble
           ST_DECIDE: begin
-            sched_move_q  <= (slot_ok && !epoch_now) ? slot_mv_q[slot_now] : 2'b00;
-            offset_jump_q <= epoch_now;
+            sched_move_q  <= (slot_ok && !epoch_now) ? slot_mv : 2'b00;
             first_rgn_q   <= first_now;
-            backoff_q      <= reg_win_backoff;
-            backoff_wide_q <= {1'b0, reg_win_backoff} + {6'd0, frame_b[5:1]};
-            margin_use_q   <= margin_now;
-            if (slot_ok)
-              slot_valid_q[slot_now] <= 1'b0;
-            if (epoch_now)
-              slot_valid_q[~slot_now] <= 1'b0;
             state_q <= ST_MOVE;
           end
 
+          // window offset in vz_win_place
           ST_MOVE: begin
-            backoff_point_q <= frame_l_ext - {{(OFS_W-10){1'b0}}, backoff_q};
-            margin_point_q  <= frame_l_ext - {{(OFS_W-11){1'b0}}, backoff_wide_q};
-            spread_half_q   <= spread_q + {{(OFS_W-5){1'b0}}, frame_b[5:1]};
-            spread_mid_q    <= {1'b0, spread_q[OFS_W-1:1]} + {1'b0, frame_l_ext[OFS_W-1:1]};
-            state_q         <= ST_GUARD;
+            state_q <= ST_GUARD;
           end
 
-          // The window keeps B/2 from a measured ISI end, or sits in the middle
-          // of an ISI-free run shorter than B. A backoff as long as the prefix
-          // would otherwise put it on the ISI end with no margin for timing.
           ST_GUARD: begin
-            guard_q <= noisi_q                    ? spread_q      :
-                       half_minus_mid[OFS_W-1]    ? spread_half_q : spread_mid_q;
             state_q <= ST_TARGET;
           end
 
-          // window offset: later of backoff point and guard, within the prefix
           ST_TARGET: begin
-            target_raw_q <= (margin_use_q && margin_below)  ? margin_point_q :
-                            (margin_use_q && !margin_above) ? spread_half_q  :
-                            point_minus_guard[OFS_W-1]      ? guard_q        : backoff_point_q;
-            state_q      <= ST_LIMIT;
+            state_q <= ST_LIMIT;
           end
 
           ST_LIMIT: begin
-            target_q <= target_raw_q[OFS_W-1]   ? {OFS_W{1'b0}} :
-                        l_minus_target[OFS_W-1] ? frame_l_ext   : target_raw_q;
-            state_q  <= ST_OFFSET;
+            state_q <= ST_OFFSET;
           end
 
-          // The offset does not step back together with the schedule, so the
-          // window starts stay at least N + L - 1 groups apart for the FFT.
           ST_OFFSET: begin
-            if (offset_jump_q || target_minus_offset == {OFS_W{1'b0}})
-              offset_q <= target_q;
-            else if (target_minus_offset[OFS_W-1] && sched_move_q == 2'b11)
-              offset_q <= offset_prev_q;
-            else if (target_minus_offset[OFS_W-1])
-              offset_q <= offset_prev_q - 1'b1;
-            else
-              offset_q <= offset_prev_q + 1'b1;
             rgn_before_q <= {6'd0, two_b_q} + (first_rgn_q ? {4'd0, widen_q} : 13'd0);
             rgn_after_q  <= {1'b0, l_plus_2b_q} + (first_rgn_q ? {4'd0, widen_q} : 13'd0);
             state_q      <= ST_REGION;
@@ -750,8 +664,6 @@ module vz_win_sched #(
             win_rgn_start    <= sched_q - {{(TIME_W-13){1'b0}}, rgn_before_q};
             win_rgn_end      <= sched_q + {{(TIME_W-13){1'b0}}, rgn_after_q};
             win_start_q      <= sched_q + {{(TIME_W-OFS_W){offset_q[OFS_W-1]}}, offset_q};
-            offset_step_q    <= offset_q - offset_prev_q;
-            sched_move_sum_q <= step_move_q + sched_move_ext;
             state_q          <= ST_MOVE_SUM;
           end
 
@@ -760,7 +672,6 @@ module vz_win_sched #(
           // first region the next symbol can take the step, which may move it
           // back by up to the widening plus 2B, so a longer prefix is needed.
           ST_MOVE_SUM: begin
-            move_sum_q <= sched_move_sum_q + offset_step_q;
             bnd_time   <= win_start_q + {{(TIME_W-13){1'b0}}, frame_n};
             train_q    <= frame_lock_q && !preamble_now && !start_lead[TIME_W-1] &&
                           (first_rgn_q || train_room_q);
@@ -794,8 +705,6 @@ module vz_win_sched #(
           ST_EPOCH_M: begin
             bnd_push <= 1'b1;
             epoch_m  <= m_limited;
-            if (m_change)
-              slot_valid_q[seq_q[0]] <= 1'b0;
             state_q  <= ST_ADVANCE;
           end
 

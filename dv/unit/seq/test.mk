@@ -11,6 +11,8 @@ TB_FILES         := rtl/common/vz_fifo.v \
                     rtl/regs/vz_regs.v \
                     rtl/regs/vz_regs_cfg.v \
                     rtl/seq/vz_seq.v \
+                    rtl/win/vz_win_dec.v \
+                    rtl/win/vz_win_place.v \
                     rtl/win/vz_win_sched.v \
                     rtl/win/vz_win_est.v \
                     rtl/win/vz_win_fwd.v \
