@@ -113,10 +113,14 @@ as skipped (window control reports it with ``win_frame_start`` and
 
 Window control reports every tracked frame once with ``win_frame_start``, at
 the issue of its preamble, or when its schedule enters a frame whose preamble
-it skips. ``seq_demod`` follows ``win_frame_demod`` at every
-``win_frame_start`` while tracking and is low otherwise. ``seq_frame_skip``
-pulses for every frame start without demodulation while tracking, so exactly
-one frame is counted after a lock.
+it skips. Once it has issued the first region of a lock, it reports the next
+preamble position with ``win_frame_valid`` before the time base reaches that
+position minus 80, so the report precedes the application point.
+``seq_demod`` follows ``win_frame_demod`` at every ``win_frame_start`` while
+tracking and is low otherwise. ``seq_frame_skip`` pulses for every frame start without demodulation while tracking. A lock
+therefore counts the lock frame, and the following frames up to the first
+whose preamble completes the lock step (``doc/spec/win.rst``, Demodulation),
+which is one more frame for every lock with K = 1.
 
 Application Point
 -----------------

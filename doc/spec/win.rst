@@ -61,6 +61,8 @@ Name              Value  Meaning
 ================  =====  ===================================================
 ISSUE_LEAD        72     descriptor issued this far before the prefix start
 APP_LEAD          80     application point before the preamble prefix start
+REPORT_LEAD       88     latest report of a preamble position before its
+                         prefix start
 FIRST_MARGIN      8      a first region is strobed at least this far before
                          its start group plus N
 TRAIN_MARGIN      4      a tracking-only window starts at least this far
@@ -97,11 +99,19 @@ S - ISSUE_LEAD - N/16 for a first region. At the issue the cursor moves by
 N + L of the current frame. After symbol K it reaches the next preamble, and
 window control then
 
-1. pulses ``win_frame_valid`` with ``win_frame_pre`` = the new S, which is
-   therefore computed from the old N, L and K,
-2. waits for ``seq_frame_go`` (the application point of the new frame),
-3. takes ``reg_act_cfg`` and ``reg_act_tag`` as the new frame's configuration
+1. waits for the lock step while the step is expected for this preamble (see
+   First estimate), but not after the time base reaches S - REPORT_LEAD,
+2. pulses ``win_frame_valid`` with ``win_frame_pre`` = S, which is therefore
+   computed from the old N, L and K and includes a step part taken in step 1,
+3. waits for ``seq_frame_go`` (the application point of the new frame),
+4. takes ``reg_act_cfg`` and ``reg_act_tag`` as the new frame's configuration
    and tag and increments the frame number.
+
+The step is expected for the preamble when the first region has been issued,
+no first estimate has arrived since the lock, and the preamble is not the
+symbol issued right after the first region. A step part taken at the report
+moves the application point with the preamble, so the preamble is issued
+ahead of its region like any other symbol.
 
 A preamble descriptor carries ``FLAG_CFG_NEW`` when a configuration was applied
 at its frame's application point and ``FLAG_LATE`` when that application was
@@ -125,10 +135,11 @@ win_rgn_first    0                           1
 The first region after lock is the first issued symbol. It is always a data
 symbol, so that it never precedes an application point. Its descriptor carries
 ``FLAG_LOCK_FIRST`` and a move of 0. It may be strobed after its start (see
-Schedule). Every other region is strobed ahead of its start, except after a
-step of more than about ISSUE_LEAD - 2B groups towards earlier times, and
-every region is strobed at least FIRST_MARGIN groups before its start group
-plus N.
+Schedule). Every other region is strobed ahead of its start, a step part
+included, because its descriptor is issued when the time base reaches
+S - ISSUE_LEAD, ISSUE_LEAD - 2B groups (8 at B 32) before the region start.
+Every region is strobed at least FIRST_MARGIN groups before its start group
+plus N, and the window of every issued symbol starts after its issue.
 
 The descriptor holds the symbol's sequence number (one per issued region,
 counting from 0 after reset and kept across losses of lock), frame number,
@@ -163,13 +174,20 @@ the correlator's latency.
 
 **First estimate.** The estimate of a first region moves the schedule by its
 prefix-end error e, the step. The step is applied to the first symbol
-(preamble or data) with sequence number s + 2 or later, before its issue time
-is computed. A step larger than STEP_MAX either way is split: that symbol
-takes STEP_MAX with the sign of e, and each following symbol takes the rest
-in the same way until it is used up. Every part is then carried exactly in a
-move field, which the channel estimator needs for its alignment and for the
-slope-rate seed (at N 4,096 the acquisition timing error can exceed 127
-samples). Each symbol that takes a part counts as taking the step below.
+(preamble or data) with sequence number s + 2 or later whose issue time,
+moved by the step part, has not yet passed, that is, S + part - ISSUE_LEAD is
+not before the time base when the part is taken. The part is taken before
+the symbol's issue time is computed. A preamble takes its part before its
+position is reported (see Schedule) when S + part - REPORT_LEAD has not
+passed then, so that the application point moves with it, and is checked
+again against S + part - ISSUE_LEAD otherwise. A symbol whose moved issue
+time has passed is issued without the part, and the part goes to the next
+symbol, which always meets the condition because symbols are N + L apart and
+a part is at most STEP_MAX. A step larger than STEP_MAX either way is split: a
+symbol takes STEP_MAX with the sign of e, and each following symbol takes the
+rest in the same way until it is used up. The step is complete at the symbol
+that takes its last part. Each symbol that takes a part counts as taking the
+step below.
 Because the schedule moves by the whole of e, the stored spread becomes the
 ISI end measured from the stepped schedule, min(L, max(0, i - e)), and the
 no-ISI state takes ``sbc_est_noisi`` of the estimate. A first estimate without an
@@ -177,9 +195,9 @@ ISI-free position therefore steps from the timing maximum, and demodulation
 starts all the same. The report of the first region carries d as for any
 other estimate.
 
-**Epochs.** An epoch starts at the symbol that takes the step, at the preamble
-of a frame whose N, L or B differs from the previous frame, and at a symbol
-whose M differs from the epoch's M. M is ``reg_sbc_avg`` (0 counts as 1, above
+**Epochs.** An epoch starts at each symbol that takes a step part, at the
+preamble of a frame whose N, L or B differs from the previous frame, and at a
+symbol whose M differs from the epoch's M. M is ``reg_sbc_avg`` (0 counts as 1, above
 16 as 16) sampled in the cycle of the symbol's ``win_rgn_valid``, the cycle in
 which the correlator samples it, so both units use the same M for every
 region. At the first symbol of an epoch a decision made for the next symbol is
@@ -263,65 +281,66 @@ symbol is windowed and demodulated like any other, and the lock is kept.
 First-Window Margin
 -------------------
 
-From lock until a symbol takes its first tracking decision, the backoff
-point b = L - backoff is replaced by
+From lock until a symbol takes its first tracking decision, the target is
+limited to L - B (B <= L, so the limit is never negative):
 
-    b' = min(b, max(b - B/2, d + B/2))
+    w_target' = min(w_target, L - B)
 
-with d the stored spread, and the target is the later of b' and g. The
-window thus starts up to B/2 deeper in the prefix, but no closer than B/2 to
-the measured ISI end unless the backoff point already is. The margin covers the first estimate, whose prefix end
-comes from a single symbol on the B/2 grid and can be late by more than B/2
-at the default threshold (12 samples with B 16 at N 1,024, L 256 and
-20 dB). The step moves the schedule late by that error, and until the
-averaged estimates can move the schedule back, only the margin keeps the
-window inside the prefix. It is a window offset and not a schedule move, so
-the stored spread and the reported delay spread are not biased by it. The
-symbol that takes the first decision drops the margin, and from there w
-moves to the new target one sample per symbol.
+The schedule is then placed by the step alone, that is, by the prefix end of
+a single estimate. Its last above-threshold subblock overlaps the prefix, so
+that end is less than B late, and a window that starts at most at L - B
+therefore starts before the true prefix end. Every window placed from the
+step is covered: the demodulated windows and the tracking-only windows that
+take or follow the complete step. The windows placed from the acquisition
+timing alone (see Tracking-Only Symbols) are not. Where the guard point lies past
+L - B (a measured ISI end later than L - 3B/2), the limit takes precedence
+over the guard, and the window starts closer than B/2 to the ISI end, or
+inside the ISI, until the first decision.
 
-With the default backoff of B/2 and a first prefix-end error late by at most
-B, the first windows after lock lie in the ISI-free region whenever that
-region is at least B/2 long and the ISI end is measured without error.
-The B/2 kept to the ISI end is what protects the windows against sampling
-drift while the schedule cannot move.
+The limit is a window offset and not a schedule move, so the stored spread
+and the reported delay spread are not biased by it. The symbol that takes
+the first decision drops the limit, and from there w moves to the new target
+one sample per symbol. At the default backoff of B/2 the limit moves the
+window B/2 deeper into the prefix than the backoff point.
 
 Move Field
 ----------
 
 The move field of symbol q is the change of window start from the previous
-issued symbol beyond the nominal spacing: the step or schedule move applied to
-q plus w(q) - w(q-1), saturated to -128 to +127. It is 0 for the first symbol
-after lock. Within a frame it is at most one sample for the schedule plus one
-for the offset, and never below -1, because the offset does not move back in
-a symbol whose schedule moves back. Window starts within a frame are
-therefore at least N + L - 1 groups apart, as the FFT requires. A data
-symbol that takes the step or a part of it is the exception, and it is
-windowed only under the bounds given in Demodulation. At a frame with a new
-N, L or B the field carries the whole offset change (saturated), and the
-channel estimator reinitializes from that preamble.
+issued symbol beyond the nominal spacing: the step part or schedule move
+applied to q plus w(q) - w(q-1). It is 0 for the first symbol after lock. The
+field is DESC_MOVE_W = 12 bits wide and carries the move exactly. The largest
+move is a step part of STEP_MAX plus an offset change of at most L, which
+is 120 + 1,024 = 1,144 in magnitude against the field's limit of 2,047.
+A move outside the field would be saturated to -2,048 to +2,047, and a bound
+assertion checks that this never happens.
+
+Within a demodulated frame the data symbols take no step part, so their
+move is at most one sample for the schedule plus one for the offset, and
+never below -1, because the offset does not move back in a symbol whose
+schedule moves back. Window starts within a demodulated frame are therefore
+at least N + L - 1 groups apart, as the FFT requires. At a frame with a new
+N, L or B the field carries the whole offset change, and the channel
+estimator reinitializes from that preamble.
 
 Demodulation
 ------------
 
 The decision is taken per frame at the issue of its preamble. A frame is
-demodulated when the step has been taken by then, the step of the preamble
-itself included, or when the preamble is the symbol issued right after the
-first region. In the second case the step is taken by the preamble's first
-data symbol at the latest, because the first estimate arrives at least 12
-cycles before the issue of symbol s + 2. The preamble is then windowed from
-the schedule as the acquisition timing left it, and its data symbols carry the
-step in their move field. This case arises with K = 1, and with larger K when
-the first region is the last data symbol of the lock frame.
+demodulated when the lock step is complete by then, the last part taken by
+the preamble itself included. Its preamble and data symbols are then all
+placed from the step, and every data symbol of the frame is windowed for
+demodulation. A bound assertion checks that the data symbols of a
+demodulated frame take no step part and have a move in [-1, 2].
 
-Each data symbol of a demodulated frame is checked again at its issue. It is
-windowed when the step has been taken and its move before saturation lies in
-[-(L - 1), 127]. The upper bound keeps the move exact for the channel
-estimator, which rotates the preamble's estimates by it. The lower bound keeps
-the window starts at least N + L - 1 groups apart. A data symbol that fails
-the check is not windowed, and neither is the rest of its frame, so the
-estimator never sees a move that it cannot follow. Only a data symbol that
-takes the step or a part of it can fail the check. No symbol of a frame that is not
+A frame whose preamble is issued before the step is complete is not
+demodulated. After a lock this is the lock frame, and also the next frame
+when its preamble is issued before the first estimate arrives (the first
+region is the last data symbol of the lock frame, which is every lock with
+K = 1), when a step part of that preamble was deferred (see First estimate),
+or when the step still has parts left for its data symbols (a step of more
+than STEP_MAX). The first demodulated frame thus never starts from a preamble
+windowed from the acquisition timing. No symbol of a frame that is not
 demodulated is windowed, except the tracking-only symbols below, so
 demodulation always starts at a preamble.
 
@@ -329,29 +348,52 @@ Window control pulses ``win_frame_start`` with ``win_frame_demod`` at the
 issue of each preamble. A frame whose preamble the schedule skipped (the lock
 frame, and a frame entered before the first region is issued) is reported
 with ``win_frame_demod`` low when the schedule enters it. The sequencer
-counts every frame reported without demodulation as skipped, so with every K
-only the lock frame is skipped. A frame whose first data symbol fails the
-check above is counted as demodulated.
+counts every frame reported without demodulation as skipped, so a lock
+counts the lock frame as skipped, together with the frames before the one
+whose preamble completes the step (one more frame for every lock with
+K = 1).
 
 Tracking-Only Symbols
 ---------------------
 
-A data symbol of the lock frame is windowed for tracking alone when its
-window start lies at least TRAIN_MARGIN groups after the time base at its
-issue, and when it is the first region or L > N/16 + 2B. The symbol after a
-tracking-only window can take the lock step. While the acquisition error
-lies within the first region's widening, the step moves that symbol back by
-less than N/16 + 2B, and the prefix condition then keeps its window at least
-N + 8 groups after the tracking-only one (both sides are multiples of 8).
-The first region itself is never followed by the step.
+A data symbol of a frame that is not demodulated is windowed for tracking
+alone, while tracking, when its window start lies at least TRAIN_MARGIN
+groups after the time base at its issue and one of the following holds:
+
+* it is the first region,
+* it is issued after the first region, no step part has been taken by it or
+  an earlier symbol, and L > N/16 + 2B,
+* the lock step is complete at its issue, its own last part included.
+
+The first two are placed from the acquisition timing. The symbol after a
+tracking-only window of the second kind can take the lock step. While the
+acquisition error lies within the first region's widening, the step moves
+that symbol back by less than N/16 + 2B, and the prefix condition then keeps
+its window at least N + 8 groups after the tracking-only one (both sides are
+multiples of 8). The first region itself is never followed by the step. A
+symbol of the third kind is placed from the complete step, and no later
+symbol takes a step part.
+
+A lock therefore has a tracking-only window placed from the step whenever a
+data symbol of a frame that is not demodulated is issued at or after the
+symbol that completes the step. This holds for every prefix when the first
+region is data symbol K - 2 or earlier, or the last data symbol of the lock
+frame. When the first region is data symbol K - 1 of the lock frame, the
+next preamble completes the step and starts demodulation, so the lock frame
+holds no data symbol after the step. With L <= N/16 + 2B the symbols before the
+step cannot be windowed either, because the step on the next
+preamble could move that preamble's window closer than N + 8 groups to it,
+and the first region's own window has usually passed at its issue. The
+channel estimator then receives no tracking-only window, and its trackers
+start from a zero rate.
 
 The channel estimator uses these windows to measure the rate of the timing
 slope between them and the first demodulated preamble, and emits nothing for
 them. The descriptor carries ``FLAG_TRAIN``, the move field is formed as for
 any other symbol, and the window is forwarded like any other, so it adds no
 FFT stall. The report half carries ``FLAG_TRAIN`` and ``win_rpt_demod`` low,
-and the lock frame still counts as the skipped frame. ``SYM_IN`` counts
-these windows, ``SYM_OUT`` does not.
+and the frame still counts as skipped. ``SYM_IN`` counts these windows,
+``SYM_OUT`` does not.
 
 FFT Forwarding
 --------------
