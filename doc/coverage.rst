@@ -80,9 +80,9 @@ File                               Range         Reason
                                                  byte is at most 5
 ``rtl/sbc/vz_sbc_dline.v``         142-144       default of a full case on
                                                  the 2-bit slot
-``rtl/seq/vz_seq.v``               367           state default
-``rtl/win/vz_win_est.v``           415           state default
-``rtl/win/vz_win_sched.v``         634           state default
+``rtl/seq/vz_seq.v``               363           state default
+``rtl/win/vz_win_est.v``           474           state default
+``rtl/win/vz_win_sched.v``         780           state default
 =================================  ============  ============================
 
 Cover Points

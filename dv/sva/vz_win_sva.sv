@@ -22,10 +22,14 @@ module vz_win_sva #(
   input wire              sbc_est_valid,
   input wire [SEQ_W-1:0]  sbc_est_seq,
   input wire [TAG_W-1:0]  sbc_est_tag,
+  input wire              win_frame_valid,
+  input wire [TIME_W-1:0] win_frame_pre,
+  input wire              scan,
   input wire              win_rgn_valid,
   input wire [TIME_W-1:0] win_rgn_start,
   input wire [TIME_W-1:0] win_rgn_end,
   input wire [TIME_W-1:0] win_rgn_sched,
+  input wire              win_rgn_first,
   input wire [DESC_W-1:0] win_rgn_desc,
   input wire              win_push,
   input wire              win_valid,
@@ -47,6 +51,8 @@ module vz_win_sva #(
   input wire [12:0]       iss_len,
   input wire              step_done,
   input wire [DESC_W-1:0] iss_desc,
+  input wire [15:0]       move_sum,
+  input wire              move_sat,
   input wire              tgt_valid,
   input wire [15:0]       tgt_raw,
   input wire [15:0]       tgt_guard,
@@ -123,6 +129,8 @@ module vz_win_sva #(
   wire [TIME_W-1:0] post_end  = win_rgn_end - win_rgn_sched;
   wire [SEQ_W-1:0]  est_age   = next_seq - sbc_est_seq;
   wire [TIME_W-1:0] win_gap   = iss_wstart - last_wstart_q;
+  wire [TIME_W-1:0] win_lead  = iss_wstart - now_q;
+  wire [TIME_W-1:0] app_lead  = win_frame_pre - 32'd80 - now_q;
 
   // Regions are ordered and never overlap. The correlator takes a region up
   // to its start group plus N, but the tap lag switches at the start, so a
@@ -133,6 +141,8 @@ module vz_win_sva #(
     win_rgn_valid |-> !lead_taps[TIME_W-1] && lead_taps > 8);
   a_rgn_ahead_new_n: assert property (@(posedge clk) disable iff (!rst_n)
     win_rgn_valid && have_rgn_q && rgn_ncode != last_ncode_q |-> !lead[TIME_W-1] && lead != 0);
+  a_rgn_ahead: assert property (@(posedge clk) disable iff (!rst_n)
+    win_rgn_valid && !win_rgn_first |-> !lead[TIME_W-1] && lead != 0);
   a_rgn_apart: assert property (@(posedge clk) disable iff (!rst_n)
     win_rgn_valid && have_rgn_q |-> !gap[TIME_W-1]);
   a_rgn_seq: assert property (@(posedge clk) disable iff (!rst_n)
@@ -159,6 +169,21 @@ module vz_win_sva #(
   a_win_apart: assert property (@(posedge clk) disable iff (!rst_n)
     iss_valid && iss_window && have_win_q |->
       !win_gap[TIME_W-1] && win_gap >= {19'd0, last_len_q} && win_gap >= 263);
+
+  // a window is loaded before its start
+  a_win_ahead: assert property (@(posedge clk) disable iff (!rst_n)
+    iss_valid && iss_window |-> !win_lead[TIME_W-1] && win_lead != 0);
+
+  // after the first region, a preamble is reported before its application point
+  a_report_ahead: assert property (@(posedge clk) disable iff (!rst_n)
+    win_frame_valid && seq_lock && !scan |-> !app_lead[TIME_W-1] && app_lead != 0);
+
+  // the move field is exact, and a demodulated data symbol takes no step part
+  a_move_exact: assert property (@(posedge clk) disable iff (!rst_n)
+    iss_valid |-> !move_sat);
+  a_demod_data_move: assert property (@(posedge clk) disable iff (!rst_n)
+    iss_valid && iss_demod && iss_desc[SYM_LSB +: 8] != 8'd0 |->
+      ($signed(move_sum) >= -16'sd1) && ($signed(move_sum) <= 16'sd2));
 
   // no open record overwritten
   a_rec_free: assert property (@(posedge clk) disable iff (!rst_n)
@@ -204,10 +229,14 @@ bind vz_win vz_win_sva #(
   .sbc_est_valid (sbc_est_valid),
   .sbc_est_seq   (sbc_est_seq),
   .sbc_est_tag   (sbc_est_tag),
+  .win_frame_valid (win_frame_valid),
+  .win_frame_pre (win_frame_pre),
+  .scan          (u_sched.scan_q),
   .win_rgn_valid (win_rgn_valid),
   .win_rgn_start (win_rgn_start),
   .win_rgn_end   (win_rgn_end),
   .win_rgn_sched (win_rgn_sched),
+  .win_rgn_first (win_rgn_first),
   .win_rgn_desc  (win_rgn_desc),
   .win_push      (win_push),
   .win_valid     (win_valid),
@@ -229,6 +258,8 @@ bind vz_win vz_win_sva #(
   .iss_len       (iss_len),
   .step_done     (u_sched.step_done),
   .iss_desc      (iss_desc),
+  .move_sum      (u_sched.u_place.move_sum_q),
+  .move_sat      (u_sched.move_high || u_sched.move_low),
   .tgt_valid     (u_sched.state_q == u_sched.ST_LIMIT),
   .tgt_raw       (u_sched.u_place.target_raw_q),
   .tgt_guard     (u_sched.u_place.guard_q),

@@ -30,6 +30,7 @@ module vz_win_dec (
   input  wire                        clear_other,
   input  wire                        clear_next,
   input  wire                        step_take,
+  input  wire                        step_defer,
 
   // decision for the symbol at the cursor
   output wire                        slot_ok,
@@ -41,6 +42,7 @@ module vz_win_dec (
   // lock step
   output wire                        step_eligible,
   output reg  [`VZ_OFFSET_W-1:0]     step_part_q,
+  output reg                         step_last_q,
   output reg  [`VZ_OFFSET_W-1:0]     step_spread_q,
   output reg                         step_noisi_q
 );
@@ -69,7 +71,6 @@ module vz_win_dec (
   reg  [OFS_W-1:0] step_val_q;
   reg  [SEQ_W-1:0] step_min_q;
   reg  [OFS_W-1:0] step_rest_q;
-  reg              step_last_q;
   reg              step_ready_q;
 
   // ===========================================================================
@@ -160,6 +161,8 @@ module vz_win_dec (
         step_pend_q <= !step_last_q;
         step_val_q  <= step_rest_q;
         step_min_q  <= seq + 1'b1;
+      end else if (step_defer) begin
+        step_min_q <= seq + 1'b1;
       end
 
       step_part_q  <= step_over_pos[OFS_W-1] ? step_max_pos :

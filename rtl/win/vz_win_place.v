@@ -48,7 +48,6 @@ module vz_win_place (
   localparam OFS_W = `VZ_OFFSET_W;
 
   reg  [9:0]       backoff_q;
-  reg  [10:0]      backoff_wide_q;
   reg              margin_use_q;
   reg              offset_jump_q;
   reg  [OFS_W-1:0] backoff_point_q;
@@ -68,12 +67,9 @@ module vz_win_place (
   wire [OFS_W-1:0] sched_move_ext      = {{(OFS_W-1){sched_move[1]}}, sched_move[0]};
   wire [OFS_W-1:0] point_minus_guard   = backoff_point_q - guard_q;
   wire [OFS_W-1:0] half_minus_mid      = spread_half_q - spread_mid_q;
-  wire [OFS_W-1:0] half_minus_margin   = spread_half_q - margin_point_q;
-  wire [OFS_W-1:0] point_minus_half    = backoff_point_q - spread_half_q;
-  wire             margin_below        = half_minus_margin[OFS_W-1];
-  wire             margin_above        = point_minus_half[OFS_W-1];
   wire [OFS_W-1:0] target_minus_offset = target_q - offset_prev_q;
   wire [OFS_W-1:0] l_minus_target      = frame_l_ext - target_raw_q;
+  wire [OFS_W-1:0] margin_minus_target = margin_point_q - target_raw_q;
 
   // ===========================================================================
   // Offset pipeline
@@ -81,7 +77,6 @@ module vz_win_place (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       backoff_q        <= 10'd0;
-      backoff_wide_q   <= 11'd0;
       margin_use_q     <= 1'b0;
       offset_jump_q    <= 1'b0;
       backoff_point_q  <= {OFS_W{1'b0}};
@@ -98,15 +93,14 @@ module vz_win_place (
       move_sum_q       <= {OFS_W{1'b0}};
     end else begin
       if (place_sample) begin
-        backoff_q      <= reg_win_backoff;
-        backoff_wide_q <= {1'b0, reg_win_backoff} + {6'd0, half_b};
-        margin_use_q   <= margin;
-        offset_jump_q  <= jump;
+        backoff_q     <= reg_win_backoff;
+        margin_use_q  <= margin;
+        offset_jump_q <= jump;
       end
 
       if (place_points) begin
         backoff_point_q <= frame_l_ext - {{(OFS_W-10){1'b0}}, backoff_q};
-        margin_point_q  <= frame_l_ext - {{(OFS_W-11){1'b0}}, backoff_wide_q};
+        margin_point_q  <= frame_l_ext - {{(OFS_W-6){1'b0}}, half_b, 1'b0};
         spread_half_q   <= spread + {{(OFS_W-5){1'b0}}, half_b};
         spread_mid_q    <= {1'b0, spread[OFS_W-1:1]} + {1'b0, frame_l_ext[OFS_W-1:1]};
       end
@@ -118,15 +112,17 @@ module vz_win_place (
         guard_q <= noisi                   ? spread        :
                    half_minus_mid[OFS_W-1] ? spread_half_q : spread_mid_q;
 
-      // later of backoff point and guard, within the prefix
+      // later of backoff point and guard
       if (place_target)
-        target_raw_q <= (margin_use_q && margin_below)  ? margin_point_q :
-                        (margin_use_q && !margin_above) ? spread_half_q  :
-                        point_minus_guard[OFS_W-1]      ? guard_q        : backoff_point_q;
+        target_raw_q <= point_minus_guard[OFS_W-1] ? guard_q : backoff_point_q;
 
+      // Within the prefix, and no later than L - B until the first decision,
+      // because the single-estimate prefix end that placed the schedule can be
+      // late by up to B.
       if (place_limit)
-        target_q <= target_raw_q[OFS_W-1]   ? {OFS_W{1'b0}} :
-                    l_minus_target[OFS_W-1] ? frame_l_ext   : target_raw_q;
+        target_q <= target_raw_q[OFS_W-1]                       ? {OFS_W{1'b0}}  :
+                    (margin_use_q && margin_minus_target[OFS_W-1]) ? margin_point_q :
+                    l_minus_target[OFS_W-1]                      ? frame_l_ext    : target_raw_q;
 
       // The offset does not step back together with the schedule, so the
       // window starts stay at least N + L - 1 groups apart for the FFT.

@@ -89,6 +89,7 @@ module vz_win_sched #(
   // Constants
   // ===========================================================================
   localparam ISSUE_LEAD   = 72;
+  localparam REPORT_LEAD  = 88;
   localparam FIRST_MARGIN = 8;
   localparam TRAIN_MARGIN = 4;
   localparam SYM_W        = 14;
@@ -113,6 +114,9 @@ module vz_win_sched #(
   localparam [4:0] ST_STROBE     = 5'd15;
   localparam [4:0] ST_EPOCH_M    = 5'd16;
   localparam [4:0] ST_GUARD      = 5'd17;
+  localparam [4:0] ST_HOLD_TIME  = 5'd18;
+  localparam [4:0] ST_HOLD       = 5'd19;
+  localparam [4:0] ST_REPORT     = 5'd20;
 
   // ===========================================================================
   // Time base
@@ -144,7 +148,6 @@ module vz_win_sched #(
   reg                 frame_demod_q;
   reg                 frame_reshape_q;
   reg                 frame_report_q;
-  reg                 frame_lock_q;
   reg                 after_first_q;
   reg                 apply_seen_q;
   reg                 late_seen_q;
@@ -172,6 +175,11 @@ module vz_win_sched #(
   reg                 need_first_q;
   reg                 lock_first_q;
   reg                 step_hit_q;
+  reg                 step_hit_last_q;
+  reg                 step_seen_q;
+  reg                 step_complete_q;
+  reg  [TIME_W-1:0]   step_lead_q;
+  reg  [9:0]          step_slack_q;
   reg  [OFS_W-1:0]    step_move_q;
 
   // decisions and step from vz_win_dec
@@ -182,6 +190,7 @@ module vz_win_sched #(
   wire                slot_noisi;
   wire                step_eligible;
   wire [OFS_W-1:0]    step_part_q;
+  wire                step_last_q;
   wire [OFS_W-1:0]    step_spread_q;
   wire                step_noisi_q;
 
@@ -230,6 +239,35 @@ module vz_win_sched #(
   end
 
   // ===========================================================================
+  // Issue time of a step part
+  // ===========================================================================
+  // A part is taken only by a symbol whose issue time, moved by the part, has
+  // not passed, so that its region and window stay ahead of the time base. A
+  // preamble held for the step checks its report time instead. The slack is
+  // clamped to 10 bits, because a part is at most STEP_MAX either way, which
+  // keeps the check against the part short.
+  wire              hold_now    = (state_q == ST_HOLD_TIME) || (state_q == ST_HOLD);
+  wire [TIME_W-1:0] step_margin = hold_now ? REPORT_LEAD[TIME_W-1:0] : ISSUE_LEAD[TIME_W-1:0];
+  wire [TIME_W-1:0] step_slack  = step_lead_q - now_q;
+  wire              slack_high  = !step_slack[TIME_W-1] && (|step_slack[TIME_W-2:9]);
+  wire              slack_low   = step_slack[TIME_W-1] && !(&step_slack[TIME_W-2:9]);
+  wire [10:0]       step_room   = {step_slack_q[9], step_slack_q} +
+                                  {{3{step_part_q[OFS_W-1]}}, step_part_q[7:0]};
+  wire              step_fit    = !step_room[10];
+  wire              unused_ok   = &{1'b0, step_room[9:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_lead_q  <= {TIME_W{1'b0}};
+      step_slack_q <= 10'd0;
+    end else begin
+      step_lead_q  <= sched_q - step_margin;
+      step_slack_q <= slack_high ? 10'h1FF :
+                      slack_low  ? 10'h200 : step_slack[9:0];
+    end
+  end
+
+  // ===========================================================================
   // Issue arithmetic
   // ===========================================================================
   wire [4:0]       m_limited     = (reg_sbc_avg == 5'd0) ? 5'd1 :
@@ -245,7 +283,6 @@ module vz_win_sched #(
   wire [OFS_W-1:0] frame_l_ext = {{(OFS_W-11){1'b0}}, frame_l};
 
   wire [TIME_W-1:0] start_lead  = win_start_q - now_q - TRAIN_MARGIN[TIME_W-1:0];
-  wire [OFS_W-1:0]  move_room   = move_sum_q + frame_l_ext - 1'b1;
 
   wire                   move_high  = !move_sum_q[OFS_W-1] && (|move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
   wire                   move_low   = move_sum_q[OFS_W-1] && !(&move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
@@ -253,11 +290,9 @@ module vz_win_sched #(
                                       move_low  ? {1'b1, {(DESC_MOVE_W-1){1'b0}}} :
                                       move_sum_q[DESC_MOVE_W-1:0];
 
-  // A data symbol is windowed only after the lock step and with a move that
-  // the channel estimator can follow and that keeps the FFT spacing.
-  wire data_window = (step_done || step_hit_q) && !move_high && !move_low &&
-                     !move_room[OFS_W-1];
-  wire demod_now   = frame_demod_q && (preamble_now || data_window);
+  // The symbols of a demodulated frame take no step part, so every one of
+  // them is windowed.
+  wire demod_now = frame_demod_q;
 
   // descriptor of the symbol being issued
   reg [DESC_W-1:0] desc_now;
@@ -281,11 +316,9 @@ module vz_win_sched #(
   // ===========================================================================
   // First-window margin
   // ===========================================================================
-  // Up to B/2 of extra backoff is held from lock until a symbol takes its
-  // first tracking decision, because the single-symbol prefix end that steps
-  // the schedule lies on the B/2 grid and can be late by more than B/2. The
-  // margin is taken only where it leaves B/2 to the measured ISI end, so
-  // that drift during the frozen average does not reach the ISI.
+  // The window is held at L - B at the latest from lock until a symbol takes
+  // its first tracking decision, because the single-symbol prefix end that
+  // steps the schedule can be late by up to B.
   wire in_lock      = seq_lock || seq_lock_acq;
   wire margin_set   = in_lock && (state_q == ST_IDLE) && seq_lock_acq;
   wire margin_clear = in_lock && (state_q == ST_DECIDE) && slot_used;
@@ -305,7 +338,10 @@ module vz_win_sched #(
   wire in_run        = seq_lock || seq_lock_acq;
   wire unlock        = !in_run;
   wire lock_start    = in_run && (state_q == ST_IDLE) && seq_lock_acq;
-  wire step_take     = in_run && (state_q == ST_COMPARE) && (compare_wait_q == 2'd0) && step_eligible;
+  wire hold_wait     = !need_first_q && !step_seen_q && !after_first_q;
+  wire step_check    = in_run && ((state_q == ST_COMPARE) || (state_q == ST_HOLD)) && (compare_wait_q == 2'd0);
+  wire step_take     = step_check && step_eligible && step_fit;
+  wire step_defer    = step_check && step_eligible && !step_fit && (state_q == ST_COMPARE);
   wire at_advance    = in_run && (state_q == ST_ADVANCE);
   wire frame_take    = in_run && (state_q == ST_FRAME_TAKE);
   wire at_decide     = in_run && (state_q == ST_DECIDE);
@@ -313,7 +349,6 @@ module vz_win_sched #(
   wire at_strobe     = in_run && (state_q == ST_STROBE);
   wire at_epoch_m    = in_run && (state_q == ST_EPOCH_M);
   wire strobe_report = at_strobe && preamble_now && frame_report_q;
-  wire demod_refuse  = at_strobe && frame_demod_q && !demod_now;
   wire first_clear   = at_decide && first_now;
   wire demod_decide  = at_decide && preamble_now;
   wire done_set      = at_decide && step_hit_q;
@@ -331,7 +366,6 @@ module vz_win_sched #(
       frame_reshape_q <= 1'b0;
       frame_demod_q   <= 1'b0;
       frame_report_q  <= 1'b0;
-      frame_lock_q    <= 1'b0;
       after_first_q   <= 1'b0;
       win_frame_demod <= 1'b0;
       scan_q          <= 1'b0;
@@ -339,6 +373,9 @@ module vz_win_sched #(
       lock_first_q    <= 1'b0;
       step_hit_q      <= 1'b0;
       step_done       <= 1'b0;
+      step_complete_q <= 1'b0;
+      step_hit_last_q <= 1'b0;
+      step_seen_q     <= 1'b0;
       step_move_q     <= {OFS_W{1'b0}};
       spread_q        <= {OFS_W{1'b0}};
       noisi_q         <= 1'b0;
@@ -361,13 +398,11 @@ module vz_win_sched #(
         frame_cfg_new_q <= frame_take && apply_seen_q;
         frame_late_q    <= frame_take && late_seen_q;
         frame_reshape_q <= frame_take && act_reshape;
-        frame_lock_q    <= lock_start;
       end
 
-      // The preamble right after the first region is windowed from the
-      // acquisition timing, because the step arrives before its data symbols.
-      if (lock_start || frame_take || demod_decide || demod_refuse)
-        frame_demod_q <= demod_decide && (step_done || step_hit_q || after_first_q);
+      // demodulation from the preamble that completes the step
+      if (lock_start || frame_take || demod_decide)
+        frame_demod_q <= demod_decide && (step_complete_q || (step_hit_q && step_hit_last_q));
 
       if (unlock || lock_start || at_strobe)
         after_first_q <= at_strobe && first_rgn_q;
@@ -393,6 +428,15 @@ module vz_win_sched #(
 
       if (lock_start || done_set)
         step_done <= done_set;
+
+      if (lock_start || (done_set && step_hit_last_q))
+        step_complete_q <= !lock_start;
+
+      if (step_take)
+        step_hit_last_q <= step_last_q;
+
+      if (lock_start || step_wr)
+        step_seen_q <= !lock_start;
 
       if (lock_start || step_take || at_strobe)
         step_move_q <= step_take ? step_part_q : {OFS_W{1'b0}};
@@ -435,6 +479,7 @@ module vz_win_sched #(
     .clear_other   (at_decide && epoch_now),
     .clear_next    (epoch_strobe),
     .step_take     (step_take),
+    .step_defer    (step_defer),
     .slot_ok       (slot_ok),
     .slot_upd      (slot_upd),
     .slot_mv       (slot_mv),
@@ -442,6 +487,7 @@ module vz_win_sched #(
     .slot_noisi    (slot_noisi),
     .step_eligible (step_eligible),
     .step_part_q   (step_part_q),
+    .step_last_q   (step_last_q),
     .step_spread_q (step_spread_q),
     .step_noisi_q  (step_noisi_q)
   );
@@ -593,8 +639,10 @@ module vz_win_sched #(
 
           ST_COMPARE: begin
             if (compare_wait_q == 2'd0) begin
-              if (step_eligible) begin
+              if (step_take) begin
                 state_q <= ST_TIMES;
+              end else if (step_defer) begin
+                state_q <= ST_COMPARE;
               end else if (scan_q && (preamble_now || skip_due_q)) begin
                 state_q <= ST_ADVANCE;
               end else if (issue_due_q) begin
@@ -605,11 +653,30 @@ module vz_win_sched #(
 
           ST_ADVANCE: begin
             if (sym_idx_q == frame_k) begin
-              win_frame_valid <= 1'b1;
-              state_q         <= ST_FRAME_WAIT;
+              state_q <= ST_HOLD_TIME;
             end else begin
               state_q <= ST_TIMES;
             end
+          end
+
+          // The report of a preamble waits for the first estimate when the step
+          // is due at this preamble, so that the application point moves with
+          // the step and the preamble is issued ahead of its region.
+          ST_HOLD_TIME: begin
+            issue_time_q   <= sched_q - REPORT_LEAD[TIME_W-1:0];
+            compare_wait_q <= 2'd3;
+            state_q        <= ST_HOLD;
+          end
+
+          ST_HOLD: begin
+            if (compare_wait_q == 2'd0 &&
+                (step_eligible || !hold_wait || issue_due_q))
+              state_q <= ST_REPORT;
+          end
+
+          ST_REPORT: begin
+            win_frame_valid <= 1'b1;
+            state_q         <= ST_FRAME_WAIT;
           end
 
           // wait until the sequencer has passed this frame's application point
@@ -667,15 +734,17 @@ module vz_win_sched #(
             state_q          <= ST_MOVE_SUM;
           end
 
-          // Data symbols of the lock frame are windowed for the channel
-          // estimator alone when their window start is still ahead. Past the
-          // first region the next symbol can take the step, which may move it
-          // back by up to the widening plus 2B, so a longer prefix is needed.
+          // Data symbols of a frame that is not demodulated are windowed for
+          // the channel estimator alone when their window start is still
+          // ahead: the first region, the symbols placed from the complete
+          // step, and with a long prefix those before any step part. The
+          // prefix condition keeps the next window, which can take the step,
+          // at least N + 8 groups away.
           ST_MOVE_SUM: begin
-            bnd_time   <= win_start_q + {{(TIME_W-13){1'b0}}, frame_n};
-            train_q    <= frame_lock_q && !preamble_now && !start_lead[TIME_W-1] &&
-                          (first_rgn_q || train_room_q);
-            state_q    <= ST_STROBE;
+            bnd_time <= win_start_q + {{(TIME_W-13){1'b0}}, frame_n};
+            train_q  <= !frame_demod_q && !preamble_now && !start_lead[TIME_W-1] &&
+                        (first_rgn_q || step_complete_q || (train_room_q && !step_done));
+            state_q  <= ST_STROBE;
           end
 
           ST_STROBE: begin
