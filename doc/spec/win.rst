@@ -282,20 +282,25 @@ First-Window Margin
 -------------------
 
 From lock until a symbol takes its first tracking decision, the target is
-limited to L - B (B <= L, so the limit is never negative):
+held at the later of L - B and the guard point g:
 
-    w_target' = min(w_target, L - B)
+    w_target' = min(w_target, max(L - B, g))
 
 The schedule is then placed by the step alone, that is, by the prefix end of
 a single estimate. Its last above-threshold subblock overlaps the prefix, so
-that end is less than B late, and a window that starts at most at L - B
-therefore starts before the true prefix end. Every window placed from the
-step is covered: the demodulated windows and the tracking-only windows that
-take or follow the complete step. The windows placed from the acquisition
-timing alone (see Tracking-Only Symbols) are not. Where the guard point lies past
-L - B (a measured ISI end later than L - 3B/2), the limit takes precedence
-over the guard, and the window starts closer than B/2 to the ISI end, or
-inside the ISI, until the first decision.
+that end is less than B late. When the measured ISI end d lies at least 3B/2
+before the prefix end (d <= L - 3B/2), g is at most L - B, and a window that
+starts at most at L - B starts before the true prefix end. This covers every
+window placed from the step: the demodulated windows and the tracking-only
+windows that take or follow the complete step. The windows placed from the
+acquisition timing alone (see Tracking-Only Symbols) are not covered.
+
+With a shorter ISI-free run the window keeps the guard, B/2 from the measured
+ISI end or the middle of the run, because the estimate can also be early by up
+to B/2 when the subblock across the prefix end does not pass. The two errors
+together exceed such a run, and a first estimate late by more than L - g then
+puts the windows past the prefix end until the first decision. With L 8, B 8
+and a flat channel the window starts 4 samples into the prefix.
 
 The limit is a window offset and not a schedule move, so the stored spread
 and the reported delay spread are not biased by it. The symbol that takes

@@ -52,6 +52,7 @@ module vz_win_place (
   reg              offset_jump_q;
   reg  [OFS_W-1:0] backoff_point_q;
   reg  [OFS_W-1:0] margin_point_q;
+  reg  [OFS_W-1:0] limit_q;
   reg  [OFS_W-1:0] spread_half_q;
   reg  [OFS_W-1:0] spread_mid_q;
   reg  [OFS_W-1:0] guard_q;
@@ -69,7 +70,8 @@ module vz_win_place (
   wire [OFS_W-1:0] half_minus_mid      = spread_half_q - spread_mid_q;
   wire [OFS_W-1:0] target_minus_offset = target_q - offset_prev_q;
   wire [OFS_W-1:0] l_minus_target      = frame_l_ext - target_raw_q;
-  wire [OFS_W-1:0] margin_minus_target = margin_point_q - target_raw_q;
+  wire [OFS_W-1:0] margin_minus_guard  = margin_point_q - guard_q;
+  wire [OFS_W-1:0] limit_minus_target  = limit_q - target_raw_q;
 
   // ===========================================================================
   // Offset pipeline
@@ -81,6 +83,7 @@ module vz_win_place (
       offset_jump_q    <= 1'b0;
       backoff_point_q  <= {OFS_W{1'b0}};
       margin_point_q   <= {OFS_W{1'b0}};
+      limit_q          <= {OFS_W{1'b0}};
       spread_half_q    <= {OFS_W{1'b0}};
       spread_mid_q     <= {OFS_W{1'b0}};
       guard_q          <= {OFS_W{1'b0}};
@@ -112,17 +115,19 @@ module vz_win_place (
         guard_q <= noisi                   ? spread        :
                    half_minus_mid[OFS_W-1] ? spread_half_q : spread_mid_q;
 
-      // later of backoff point and guard
-      if (place_target)
+      // Later of backoff point and guard. Until the first decision the target
+      // is also held at the later of L - B and the guard, because the
+      // single-estimate prefix end that placed the schedule can be late by
+      // up to B.
+      if (place_target) begin
         target_raw_q <= point_minus_guard[OFS_W-1] ? guard_q : backoff_point_q;
+        limit_q      <= margin_minus_guard[OFS_W-1] ? guard_q : margin_point_q;
+      end
 
-      // Within the prefix, and no later than L - B until the first decision,
-      // because the single-estimate prefix end that placed the schedule can be
-      // late by up to B.
       if (place_limit)
-        target_q <= target_raw_q[OFS_W-1]                       ? {OFS_W{1'b0}}  :
-                    (margin_use_q && margin_minus_target[OFS_W-1]) ? margin_point_q :
-                    l_minus_target[OFS_W-1]                      ? frame_l_ext    : target_raw_q;
+        target_q <= target_raw_q[OFS_W-1]                      ? {OFS_W{1'b0}} :
+                    (margin_use_q && limit_minus_target[OFS_W-1]) ? limit_q       :
+                    l_minus_target[OFS_W-1]                     ? frame_l_ext   : target_raw_q;
 
       // The offset does not step back together with the schedule, so the
       // window starts stay at least N + L - 1 groups apart for the FFT.
