@@ -118,9 +118,10 @@ preamble position with ``win_frame_valid`` before the time base reaches that
 position minus 80, so the report precedes the application point.
 ``seq_demod`` follows ``win_frame_demod`` at every ``win_frame_start`` while
 tracking and is low otherwise. ``seq_frame_skip`` pulses for every frame start without demodulation while tracking. A lock
-therefore counts the lock frame, and the following frames up to the first
-whose preamble completes the lock step (``doc/spec/win.rst``, Demodulation),
-which is one more frame for every lock with K = 1.
+therefore counts the lock frame and every following frame up to the first
+one whose preamble is issued and windowed with the lock step complete
+(``doc/spec/win.rst``, Demodulation). This is one more frame for every lock
+with K = 1.
 
 Application Point
 -----------------

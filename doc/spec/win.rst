@@ -67,7 +67,8 @@ FIRST_MARGIN      8      a first region is strobed at least this far before
                          its start group plus N
 TRAIN_MARGIN      4      a tracking-only window starts at least this far
                          after the time base at its issue
-STEP_MAX          120    largest part of the lock step taken by one symbol
+STEP_MAX          256    largest part of the lock step taken by one symbol
+WIN_GAP           7      least window spacing beyond the previous window's N
 widening          N/16   first region widening on each side (N >> ACQ_ERR_SHIFT)
 ================  =====  ===================================================
 
@@ -141,6 +142,18 @@ S - ISSUE_LEAD, ISSUE_LEAD - 2B groups (8 at B 32) before the region start.
 Every region is strobed at least FIRST_MARGIN groups before its start group
 plus N, and the window of every issued symbol starts after its issue.
 
+**Correlation order.** The correlator takes a region with start r, end t
+and symbol length N while the groups from r + N to t + N pass its taps, so
+the region of an issued symbol must not start its correlation before the
+previous region's ends: r + N >= t_prev + N_prev. Without a step part this
+holds for every symbol except the one right after a first region, whose
+widening ends its correlation N/16 later. When N falls at that symbol (a
+preamble whose frame takes a smaller N) the condition can fail, and the
+symbol is then skipped like the symbols before the first region: it is not
+issued and takes no sequence number, and when it is a preamble its frame is
+reported with ``win_frame_demod`` low at that point. A step part is taken
+only when the symbol's region still meets the condition with the part.
+
 The descriptor holds the symbol's sequence number (one per issued region,
 counting from 0 after reset and kept across losses of lock), frame number,
 symbol index, tag, the frame's configuration codes, the move, and the flags.
@@ -174,19 +187,24 @@ the correlator's latency.
 
 **First estimate.** The estimate of a first region moves the schedule by its
 prefix-end error e, the step. The step is applied to the first symbol
-(preamble or data) with sequence number s + 2 or later whose issue time,
-moved by the step part, has not yet passed, that is, S + part - ISSUE_LEAD is
-not before the time base when the part is taken. The part is taken before
+(preamble or data) with sequence number s + 2 or later that can take its part
+in order (see Correlation Order below), and whose issue time, moved by the
+part, has not yet passed, that is, S + part - ISSUE_LEAD is not before the
+time base when the part is taken. The part is taken before
 the symbol's issue time is computed. A preamble takes its part before its
 position is reported (see Schedule) when S + part - REPORT_LEAD has not
-passed then, so that the application point moves with it, and is checked
-again against S + part - ISSUE_LEAD otherwise. A symbol whose moved issue
-time has passed is issued without the part, and the part goes to the next
-symbol, which always meets the condition because symbols are N + L apart and
-a part is at most STEP_MAX. A step larger than STEP_MAX either way is split: a
+passed then and the part is not below -128, so that the application point
+moves with it. Its N and B are not known then, and -128 keeps it in order
+for every N and B (N - 4B >= 128). Otherwise it is checked again at its issue
+as any other symbol. A symbol that cannot take the part
+is issued without it, and the part goes to the next symbol, which always
+meets both conditions because symbols are N + L apart. A step larger than STEP_MAX either way is split: a
 symbol takes STEP_MAX with the sign of e, and each following symbol takes the
-rest in the same way until it is used up. The step is complete at the symbol
-that takes its last part. Each symbol that takes a part counts as taking the
+rest in the same way until it is used up. STEP_MAX covers the acquisition
+error bound N/32 + 8 plus 3B/2 at N 4,096 (184), so a step inside the bound
+is taken by one symbol. The step is complete at the symbol that takes its
+last part. A loss of lock drops a step part not yet taken, the held report
+and the wait for ``seq_frame_go``. Each symbol that takes a part counts as taking the
 step below.
 Because the schedule moves by the whole of e, the stored spread becomes the
 ISI end measured from the stepped schedule, min(L, max(0, i - e)), and the
@@ -263,6 +281,18 @@ a frame with a new N, L or B, w takes the target at once. Otherwise w moves by
 at most one sample per symbol towards it (see Move Field for a symbol whose
 schedule moves back).
 
+Every window starts at least N_prev + WIN_GAP groups after the start of the
+previous window of the lock, N_prev being that window's length, as the FFT
+requires (N + 7 is also the shortest spacing of 263 groups at N 256). Only a
+symbol whose w jumps or that takes a step part can come closer. Its w is then
+raised to the least offset that keeps the spacing, and when that offset lies
+past L the symbol is not windowed at all, and a preamble's frame is not
+demodulated (its data symbols can still be tracking-only). For example, with
+N 1,024, B 16 and L 256 changing to 16, a tracking-only window at w 240
+followed by a preamble that takes a step of -48 and jumps to w 0 would start
+992 groups after it. The preamble needs w 39, more than its L, so it is not
+windowed.
+
 The guard matters when the backoff is about as long as the ISI-free run. With
 L 8, B 8, backoff 8 and a flat channel the backoff point is the prefix start,
 where a schedule one sample early already puts the window into the previous
@@ -316,7 +346,7 @@ issued symbol beyond the nominal spacing: the step part or schedule move
 applied to q plus w(q) - w(q-1). It is 0 for the first symbol after lock. The
 field is DESC_MOVE_W = 12 bits wide and carries the move exactly. The largest
 move is a step part of STEP_MAX plus an offset change of at most L, which
-is 120 + 1,024 = 1,144 in magnitude against the field's limit of 2,047.
+is 256 + 1,024 = 1,280 in magnitude against the field's limit of 2,047.
 A move outside the field would be saturated to -2,048 to +2,047, and a bound
 assertion checks that this never happens.
 
@@ -324,7 +354,8 @@ Within a demodulated frame the data symbols take no step part, so their
 move is at most one sample for the schedule plus one for the offset, and
 never below -1, because the offset does not move back in a symbol whose
 schedule moves back. Window starts within a demodulated frame are therefore
-at least N + L - 1 groups apart, as the FFT requires. At a frame with a new
+at least N + L - 1 >= N + WIN_GAP groups apart, and the spacing rule of
+Window Placement never raises them. At a frame with a new
 N, L or B the field carries the whole offset change, and the channel
 estimator reinitializes from that preamble.
 
@@ -333,7 +364,8 @@ Demodulation
 
 The decision is taken per frame at the issue of its preamble. A frame is
 demodulated when the lock step is complete by then, the last part taken by
-the preamble itself included. Its preamble and data symbols are then all
+the preamble itself included, and the preamble is windowed (see the spacing
+rule in Window Placement). Its preamble and data symbols are then all
 placed from the step, and every data symbol of the frame is windowed for
 demodulation. A bound assertion checks that the data symbols of a
 demodulated frame take no step part and have a move in [-1, 2].
@@ -343,20 +375,21 @@ demodulated. After a lock this is the lock frame, and also the next frame
 when its preamble is issued before the first estimate arrives (the first
 region is the last data symbol of the lock frame, which is every lock with
 K = 1), when a step part of that preamble was deferred (see First estimate),
-or when the step still has parts left for its data symbols (a step of more
-than STEP_MAX). The first demodulated frame thus never starts from a preamble
+when the step still has parts left for its data symbols (a step of more
+than STEP_MAX), or when the preamble is skipped for the correlation order or
+not windowed for the spacing. The first demodulated frame thus never starts from a preamble
 windowed from the acquisition timing. No symbol of a frame that is not
 demodulated is windowed, except the tracking-only symbols below, so
 demodulation always starts at a preamble.
 
 Window control pulses ``win_frame_start`` with ``win_frame_demod`` at the
 issue of each preamble. A frame whose preamble the schedule skipped (the lock
-frame, and a frame entered before the first region is issued) is reported
-with ``win_frame_demod`` low when the schedule enters it. The sequencer
+frame, a frame entered before the first region is issued, and a preamble
+skipped for the correlation order) is reported with ``win_frame_demod`` low
+when the schedule enters it or skips the preamble. The sequencer
 counts every frame reported without demodulation as skipped, so a lock
-counts the lock frame as skipped, together with the frames before the one
-whose preamble completes the step (one more frame for every lock with
-K = 1).
+counts the lock frame as skipped, together with the frames before the first
+demodulated one (one more frame for every lock with K = 1).
 
 Tracking-Only Symbols
 ---------------------
@@ -374,8 +407,7 @@ The first two are placed from the acquisition timing. The symbol after a
 tracking-only window of the second kind can take the lock step. While the
 acquisition error lies within the first region's widening, the step moves
 that symbol back by less than N/16 + 2B, and the prefix condition then keeps
-its window at least N + 8 groups after the tracking-only one (both sides are
-multiples of 8). The first region itself is never followed by the step. A
+its window at least N + WIN_GAP groups after the tracking-only one. The first region itself is never followed by the step. A
 symbol of the third kind is placed from the complete step, and no later
 symbol takes a step part.
 
@@ -387,7 +419,8 @@ frame. When the first region is data symbol K - 1 of the lock frame, the
 next preamble completes the step and starts demodulation, so the lock frame
 holds no data symbol after the step. With L <= N/16 + 2B the symbols before the
 step cannot be windowed either, because the step on the next
-preamble could move that preamble's window closer than N + 8 groups to it,
+preamble could move that preamble's window closer than N + WIN_GAP groups to
+it,
 and the first region's own window has usually passed at its issue. The
 channel estimator then receives no tracking-only window, and its trackers
 start from a zero rate.
