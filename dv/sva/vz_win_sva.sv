@@ -125,6 +125,8 @@ module vz_win_sva #(
   wire [TIME_W-1:0] lead      = win_rgn_start - now_q;
   wire [TIME_W-1:0] lead_taps = win_rgn_start + rgn_n - now_q;
   wire [TIME_W-1:0] gap       = win_rgn_start - last_end_q;
+  wire [TIME_W-1:0] last_n    = 32'd256 << last_ncode_q;
+  wire [TIME_W-1:0] tap_order = win_rgn_start + rgn_n - last_end_q - last_n;
   wire [TIME_W-1:0] pre_start = win_rgn_sched - win_rgn_start;
   wire [TIME_W-1:0] post_end  = win_rgn_end - win_rgn_sched;
   wire [SEQ_W-1:0]  est_age   = next_seq - sbc_est_seq;
@@ -145,6 +147,8 @@ module vz_win_sva #(
     win_rgn_valid && !win_rgn_first |-> !lead[TIME_W-1] && lead != 0);
   a_rgn_apart: assert property (@(posedge clk) disable iff (!rst_n)
     win_rgn_valid && have_rgn_q |-> !gap[TIME_W-1]);
+  a_rgn_tap_order: assert property (@(posedge clk) disable iff (!rst_n)
+    win_rgn_valid && have_rgn_q |-> !tap_order[TIME_W-1]);
   a_rgn_seq: assert property (@(posedge clk) disable iff (!rst_n)
     win_rgn_valid && have_rgn_q |-> win_rgn_desc[SEQ_W-1:0] == last_seq_q + 1'b1);
 
@@ -165,10 +169,14 @@ module vz_win_sva #(
   a_demod_after_step: assert property (@(posedge clk) disable iff (!rst_n)
     iss_valid && iss_demod && iss_desc[SYM_LSB +: 8] != 8'd0 |-> step_done);
 
-  // windows never overlap and keep the FFT's shortest spacing of 263 groups
+  // windows start at least N + 7 groups apart (263 at N 256, the FFT's shortest)
   a_win_apart: assert property (@(posedge clk) disable iff (!rst_n)
     iss_valid && iss_window && have_win_q |->
-      !win_gap[TIME_W-1] && win_gap >= {19'd0, last_len_q} && win_gap >= 263);
+      !win_gap[TIME_W-1] && win_gap >= {19'd0, last_len_q} + 32'd7);
+
+  // a demodulated symbol is always windowed
+  a_demod_windowed: assert property (@(posedge clk) disable iff (!rst_n)
+    iss_valid && iss_demod |-> iss_window);
 
   // a window is loaded before its start
   a_win_ahead: assert property (@(posedge clk) disable iff (!rst_n)

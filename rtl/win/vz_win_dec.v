@@ -56,7 +56,7 @@ module vz_win_dec (
   // Registers
   // ===========================================================================
   localparam OFS_W    = `VZ_OFFSET_W;
-  localparam STEP_MAX = 120;
+  localparam STEP_MAX = 256;
 
   // one slot per sequence parity
   reg  [1:0]       slot_valid_q;

@@ -15,7 +15,7 @@ module vz_win_place (
   input  wire                        place_target,
   input  wire                        place_limit,
   input  wire                        place_offset,
-  input  wire                        place_region,
+  input  wire                        place_raise,
   input  wire                        place_sum,
   input  wire                        prev_clear,
   input  wire                        prev_load,
@@ -30,6 +30,7 @@ module vz_win_place (
   input  wire                        jump,
   input  wire [1:0]                  sched_move,
   input  wire [`VZ_OFFSET_W-1:0]     step_move,
+  input  wire [`VZ_OFFSET_W-1:0]     raise,
 
   // offset and move
   output reg  [`VZ_OFFSET_W-1:0]     offset_q,
@@ -142,8 +143,10 @@ module vz_win_place (
           offset_q <= offset_prev_q + 1'b1;
       end
 
-      if (place_region) begin
-        offset_step_q    <= offset_q - offset_prev_q;
+      // raise for the least window spacing, 0 when none is needed
+      if (place_raise) begin
+        offset_q         <= offset_q + raise;
+        offset_step_q    <= offset_q + raise - offset_prev_q;
         sched_move_sum_q <= step_move + sched_move_ext;
       end
 

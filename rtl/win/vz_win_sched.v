@@ -92,6 +92,7 @@ module vz_win_sched #(
   localparam REPORT_LEAD  = 88;
   localparam FIRST_MARGIN = 8;
   localparam TRAIN_MARGIN = 4;
+  localparam WIN_GAP      = 7;
   localparam SYM_W        = 14;
   localparam NLEN_W       = LOG2_NMAX + 1;
   localparam OFS_W        = `VZ_OFFSET_W;
@@ -117,6 +118,9 @@ module vz_win_sched #(
   localparam [4:0] ST_HOLD_TIME  = 5'd18;
   localparam [4:0] ST_HOLD       = 5'd19;
   localparam [4:0] ST_REPORT     = 5'd20;
+  localparam [4:0] ST_SPACE      = 5'd21;
+  localparam [4:0] ST_RAISE      = 5'd22;
+  localparam [4:0] ST_APPLY      = 5'd23;
 
   // ===========================================================================
   // Time base
@@ -180,6 +184,19 @@ module vz_win_sched #(
   reg                 step_complete_q;
   reg  [TIME_W-1:0]   step_lead_q;
   reg  [9:0]          step_slack_q;
+
+  // correlation order and window spacing
+  reg  [12:0]         n_minus_2b_q;
+  reg  [13:0]         n_gap_q;
+  reg  [TIME_W-1:0]   tap_lead_q;
+  reg  [TIME_W-1:0]   tap_end_q;
+  reg  [9:0]          tap_slack_q;
+  reg                 have_rgn_q;
+  reg  [TIME_W-1:0]   next_min_q;
+  reg                 have_win_q;
+  reg  [TIME_W-1:0]   space_q;
+  reg  [OFS_W-1:0]    raise_q;
+  reg                 blocked_q;
   reg  [OFS_W-1:0]    step_move_q;
 
   // decisions and step from vz_win_dec
@@ -251,19 +268,37 @@ module vz_win_sched #(
   wire [TIME_W-1:0] step_slack  = step_lead_q - now_q;
   wire              slack_high  = !step_slack[TIME_W-1] && (|step_slack[TIME_W-2:9]);
   wire              slack_low   = step_slack[TIME_W-1] && !(&step_slack[TIME_W-2:9]);
-  wire [10:0]       step_room   = {step_slack_q[9], step_slack_q} +
-                                  {{3{step_part_q[OFS_W-1]}}, step_part_q[7:0]};
-  wire              step_fit    = !step_room[10];
-  wire              unused_ok   = &{1'b0, step_room[9:0]};
+  wire [10:0]       part_ext    = {{2{step_part_q[OFS_W-1]}}, step_part_q[8:0]};
+  wire [10:0]       step_room   = {step_slack_q[9], step_slack_q} + part_ext;
+  wire              part_low    = step_part_q[OFS_W-1] && !(&step_part_q[OFS_W-2:7]);
+
+  // A region starts its correlation (start + N) no earlier than the previous
+  // region's correlation ends (end + N of that region).
+  wire [TIME_W-1:0] tap_slack   = tap_lead_q - tap_end_q;
+  wire              tap_high    = !tap_slack[TIME_W-1] && (|tap_slack[TIME_W-2:9]);
+  wire              tap_low     = tap_slack[TIME_W-1] && !(&tap_slack[TIME_W-2:9]);
+  wire [10:0]       tap_room    = {tap_slack_q[9], tap_slack_q} + part_ext;
+  wire              tap_clash   = have_rgn_q && tap_slack_q[9];
+
+  // At the held report N and B of the preamble are not known yet, and a part
+  // of at least -128 keeps the order for every N and B.
+  wire              step_fit    = !step_room[10] &&
+                                  (hold_now ? !part_low : (!have_rgn_q || !tap_room[10]));
+  wire              unused_ok   = &{1'b0, step_room[9:0], tap_room[9:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_lead_q  <= {TIME_W{1'b0}};
       step_slack_q <= 10'd0;
+      tap_lead_q   <= {TIME_W{1'b0}};
+      tap_slack_q  <= 10'd0;
     end else begin
       step_lead_q  <= sched_q - step_margin;
       step_slack_q <= slack_high ? 10'h1FF :
                       slack_low  ? 10'h200 : step_slack[9:0];
+      tap_lead_q   <= sched_q + {{(TIME_W-13){1'b0}}, n_minus_2b_q};
+      tap_slack_q  <= tap_high ? 10'h1FF :
+                      tap_low  ? 10'h200 : tap_slack[9:0];
     end
   end
 
@@ -342,6 +377,16 @@ module vz_win_sched #(
   wire step_check    = in_run && ((state_q == ST_COMPARE) || (state_q == ST_HOLD)) && (compare_wait_q == 2'd0);
   wire step_take     = step_check && step_eligible && step_fit;
   wire step_defer    = step_check && step_eligible && !step_fit && (state_q == ST_COMPARE);
+  wire [OFS_W-1:0] space_clamp    = (|space_q[TIME_W-2:11]) ? {{(OFS_W-11){1'b0}}, 11'h7FF} :
+                                                                {{(OFS_W-11){1'b0}}, space_q[10:0]};
+  wire             space_need     = have_win_q && !space_q[TIME_W-1] && (space_q != {TIME_W{1'b0}});
+  wire [OFS_W-1:0] raised         = offset_q + space_clamp;
+  wire [OFS_W-1:0] l_minus_raised = frame_l_ext - raised;
+  wire             raise_over     = l_minus_raised[OFS_W-1];
+  wire order_skip    = in_run && (state_q == ST_COMPARE) && (compare_wait_q == 2'd0) &&
+                       !step_eligible && tap_clash;
+  wire skip_report   = order_skip && preamble_now && frame_report_q;
+  wire demod_block   = in_run && (state_q == ST_APPLY) && preamble_now && blocked_q;
   wire at_advance    = in_run && (state_q == ST_ADVANCE);
   wire frame_take    = in_run && (state_q == ST_FRAME_TAKE);
   wire at_decide     = in_run && (state_q == ST_DECIDE);
@@ -401,16 +446,16 @@ module vz_win_sched #(
       end
 
       // demodulation from the preamble that completes the step
-      if (lock_start || frame_take || demod_decide)
+      if (lock_start || frame_take || demod_decide || demod_block)
         frame_demod_q <= demod_decide && (step_complete_q || (step_hit_q && step_hit_last_q));
 
       if (unlock || lock_start || at_strobe)
         after_first_q <= at_strobe && first_rgn_q;
 
-      if (lock_start || frame_take || strobe_report)
+      if (lock_start || frame_take || strobe_report || skip_report)
         frame_report_q <= frame_take && !scan_q;
 
-      if (lock_start || frame_take || strobe_report)
+      if (lock_start || frame_take || strobe_report || skip_report)
         win_frame_demod <= strobe_report && frame_demod_q;
 
       // lock progress
@@ -504,7 +549,7 @@ module vz_win_sched #(
     .place_target    (in_run && (state_q == ST_TARGET)),
     .place_limit     (in_run && (state_q == ST_LIMIT)),
     .place_offset    (in_run && (state_q == ST_OFFSET)),
-    .place_region    (in_run && (state_q == ST_REGION)),
+    .place_raise     (in_run && (state_q == ST_APPLY)),
     .place_sum       (in_run && (state_q == ST_MOVE_SUM)),
     .prev_clear      (lock_start),
     .prev_load       (at_strobe),
@@ -517,6 +562,7 @@ module vz_win_sched #(
     .jump            (epoch_now),
     .sched_move      (sched_move_q),
     .step_move       (step_move_q),
+    .raise           (raise_q),
     .offset_q        (offset_q),
     .move_sum_q      (move_sum_q)
   );
@@ -551,6 +597,15 @@ module vz_win_sched #(
       rgn_after_q      <= 13'd0;
       win_start_q      <= {TIME_W{1'b0}};
       train_q          <= 1'b0;
+      n_minus_2b_q     <= 13'd0;
+      n_gap_q          <= 14'd0;
+      tap_end_q        <= {TIME_W{1'b0}};
+      have_rgn_q       <= 1'b0;
+      next_min_q       <= {TIME_W{1'b0}};
+      have_win_q       <= 1'b0;
+      space_q          <= {TIME_W{1'b0}};
+      raise_q          <= {OFS_W{1'b0}};
+      blocked_q        <= 1'b0;
       epoch_m          <= 5'd1;
       iss_valid        <= 1'b0;
       iss_seq          <= {SEQ_W{1'b0}};
@@ -606,6 +661,8 @@ module vz_win_sched #(
               late_seen_q     <= 1'b0;
               go_seen_q       <= 1'b0;
               win_frame_start <= 1'b1;
+              have_rgn_q      <= 1'b0;
+              have_win_q      <= 1'b0;
               state_q         <= ST_SIZES;
             end
           end
@@ -625,6 +682,8 @@ module vz_win_sched #(
             first_lead_q  <= {1'b0, widen_q} + ISSUE_LEAD[9:0];
             skip_offset_q <= frame_n - {4'd0, widen_q} - {6'd0, two_b_q} - FIRST_MARGIN[12:0];
             train_room_q  <= ({2'd0, widen_q} + {4'd0, two_b_q}) < frame_l;
+            n_minus_2b_q  <= frame_n - {6'd0, two_b_q};
+            n_gap_q       <= {1'b0, frame_n} + WIN_GAP[13:0];
             state_q       <= ST_TIMES;
           end
 
@@ -643,6 +702,9 @@ module vz_win_sched #(
                 state_q <= ST_TIMES;
               end else if (step_defer) begin
                 state_q <= ST_COMPARE;
+              end else if (order_skip) begin
+                win_frame_start <= skip_report;
+                state_q         <= ST_ADVANCE;
               end else if (scan_q && (preamble_now || skip_due_q)) begin
                 state_q <= ST_ADVANCE;
               end else if (issue_due_q) begin
@@ -731,7 +793,26 @@ module vz_win_sched #(
             win_rgn_start    <= sched_q - {{(TIME_W-13){1'b0}}, rgn_before_q};
             win_rgn_end      <= sched_q + {{(TIME_W-13){1'b0}}, rgn_after_q};
             win_start_q      <= sched_q + {{(TIME_W-OFS_W){offset_q[OFS_W-1]}}, offset_q};
-            state_q          <= ST_MOVE_SUM;
+            state_q          <= ST_SPACE;
+          end
+
+          // A window that would start closer than N + WIN_GAP to the previous
+          // window is moved later in its prefix, or not windowed when that
+          // passes L. Only a jump of the offset or a step part gets here.
+          ST_SPACE: begin
+            space_q <= next_min_q - win_start_q;
+            state_q <= ST_RAISE;
+          end
+
+          ST_RAISE: begin
+            raise_q   <= (space_need && !raise_over) ? space_clamp : {OFS_W{1'b0}};
+            blocked_q <= space_need && raise_over;
+            state_q   <= ST_APPLY;
+          end
+
+          ST_APPLY: begin
+            win_start_q <= win_start_q + {{(TIME_W-OFS_W){1'b0}}, raise_q};
+            state_q     <= ST_MOVE_SUM;
           end
 
           // Data symbols of a frame that is not demodulated are windowed for
@@ -742,7 +823,7 @@ module vz_win_sched #(
           // at least N + 8 groups away.
           ST_MOVE_SUM: begin
             bnd_time <= win_start_q + {{(TIME_W-13){1'b0}}, frame_n};
-            train_q  <= !frame_demod_q && !preamble_now && !start_lead[TIME_W-1] &&
+            train_q  <= !frame_demod_q && !preamble_now && !start_lead[TIME_W-1] && !blocked_q &&
                         (first_rgn_q || step_complete_q || (train_room_q && !step_done));
             state_q  <= ST_STROBE;
           end
@@ -756,8 +837,14 @@ module vz_win_sched #(
             iss_seq       <= seq_q;
             iss_desc      <= desc_now;
             iss_w         <= offset_q;
-            iss_demod     <= demod_now;
-            iss_window    <= demod_now || train_q;
+            iss_demod     <= demod_now && !blocked_q;
+            iss_window    <= (demod_now || train_q) && !blocked_q;
+            tap_end_q     <= win_rgn_end + {{(TIME_W-13){1'b0}}, frame_n};
+            have_rgn_q    <= 1'b1;
+            if ((demod_now || train_q) && !blocked_q) begin
+              next_min_q <= win_start_q + {{(TIME_W-14){1'b0}}, n_gap_q};
+              have_win_q <= 1'b1;
+            end
             iss_first     <= first_rgn_q;
             iss_mv        <= sched_move_q;
             iss_wstart    <= win_start_q;
