@@ -267,7 +267,7 @@ bind vz_win vz_win_sva #(
   .step_done     (u_sched.step_done),
   .iss_desc      (iss_desc),
   .move_sum      (u_sched.u_place.move_sum_q),
-  .move_sat      (u_sched.move_high || u_sched.move_low),
+  .move_sat      (u_sched.u_place.move_high || u_sched.u_place.move_low),
   .tgt_valid     (u_sched.state_q == u_sched.ST_LIMIT),
   .tgt_raw       (u_sched.u_place.target_raw_q),
   .tgt_guard     (u_sched.u_place.guard_q),

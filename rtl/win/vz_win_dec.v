@@ -24,13 +24,39 @@ module vz_win_dec (
 
   // schedule
   input  wire [`VZ_SEQ_W-1:0]        seq,
-  input  wire [`VZ_SEQ_W-1:0]        epoch_seq,
+  input  wire [4:0]                  reg_sbc_avg,
+  input  wire                        epoch_decide,
+  input  wire                        epoch_take,
+  input  wire [`VZ_SEQ_W-1:0]        iss_seq,
   input  wire                        clear_all,
   input  wire                        clear_used,
   input  wire                        clear_other,
-  input  wire                        clear_next,
   input  wire                        step_take,
   input  wire                        step_defer,
+
+  // time base and issue times
+  input  wire                        in_td_valid,
+  input  wire [1:0]                  in_td_slot,
+  input  wire [`VZ_TIME_W-1:0]       in_td_time,
+  input  wire [`VZ_TIME_W-1:0]       issue_time,
+  input  wire [`VZ_TIME_W-1:0]       skip_time,
+
+  // issue time and correlation order of a part
+  input  wire [`VZ_TIME_W-1:0]       sched,
+  input  wire                        hold,
+  input  wire [6:0]                  lead,
+  input  wire [12:0]                 n_minus_2b,
+  input  wire [`VZ_TIME_W-1:0]       tap_end,
+  input  wire                        have_rgn,
+
+  // time base and due issue or skip
+  output reg  [`VZ_TIME_W-1:0]       now_q,
+  output reg                         issue_due_q,
+  output reg                         skip_due_q,
+
+  // epoch of the averaging span
+  output reg  [`VZ_SEQ_W-1:0]        epoch_seq,
+  output reg  [4:0]                  epoch_m,
 
   // decision for the symbol at the cursor
   output wire                        slot_ok,
@@ -41,6 +67,8 @@ module vz_win_dec (
 
   // lock step
   output wire                        step_eligible,
+  output wire                        step_fit,
+  output wire                        tap_clash,
   output reg  [`VZ_OFFSET_W-1:0]     step_part_q,
   output reg                         step_last_q,
   output reg  [`VZ_OFFSET_W-1:0]     step_spread_q,
@@ -71,7 +99,54 @@ module vz_win_dec (
   reg  [OFS_W-1:0] step_val_q;
   reg  [SEQ_W-1:0] step_min_q;
   reg  [OFS_W-1:0] step_rest_q;
+
+  // issue and correlation slack of the symbol at the cursor
+  reg  [TIME_W-1:0] step_lead_q;
+  reg  [9:0]        step_slack_q;
+  reg  [TIME_W-1:0] tap_lead_q;
+  reg  [9:0]        tap_slack_q;
   reg              step_ready_q;
+
+  // ===========================================================================
+  // Time base and issue comparisons
+  // ===========================================================================
+  wire [TIME_W-1:0] issue_diff = now_q - issue_time;
+  wire [TIME_W-1:0] skip_diff  = now_q - skip_time;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q       <= {TIME_W{1'b0}};
+      issue_due_q <= 1'b0;
+      skip_due_q  <= 1'b0;
+    end else begin
+      if (in_td_valid && in_td_slot == 2'd0)
+        now_q <= in_td_time;
+      issue_due_q <= ~issue_diff[TIME_W-1];
+      skip_due_q  <= ~skip_diff[TIME_W-1] && (skip_diff != {TIME_W{1'b0}});
+    end
+  end
+
+  // ===========================================================================
+  // Epochs
+  // ===========================================================================
+  // M is taken with the region strobe, in the cycle the correlator takes it. A
+  // new M starts the epoch at the symbol just issued, whose schedule move is
+  // already applied and stays.
+  wire [4:0] m_limited  = (reg_sbc_avg == 5'd0) ? 5'd1 :
+                          (reg_sbc_avg > 5'd16) ? 5'd16 : reg_sbc_avg;
+  wire       clear_next = epoch_take && (m_limited != epoch_m);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_seq <= {SEQ_W{1'b0}};
+      epoch_m   <= 5'd1;
+    end else begin
+      if (epoch_decide || clear_next)
+        epoch_seq <= epoch_decide ? seq : iss_seq;
+      if (epoch_take)
+        epoch_m <= m_limited;
+    end
+  end
 
   // ===========================================================================
   // Cursor lookup
@@ -171,6 +246,51 @@ module vz_win_dec (
                       step_over_neg[OFS_W-1] ? step_val_q - step_max_neg : {OFS_W{1'b0}};
       step_last_q  <= !step_over_pos[OFS_W-1] && !step_over_neg[OFS_W-1];
       step_ready_q <= !step_wr && !step_take;
+    end
+  end
+
+  // ===========================================================================
+  // Issue time of a step part
+  // ===========================================================================
+  // A part is taken only by a symbol whose issue time (sched - lead), moved by
+  // the part, has not passed, so that its region and window stay ahead of the
+  // time base. A preamble held for the step checks its report time instead.
+  // The slack is clamped to 10 bits, because a part is at most STEP_MAX either
+  // way, which keeps the check against the part short.
+  wire [TIME_W-1:0] step_slack  = step_lead_q - now_q;
+  wire              slack_high  = !step_slack[TIME_W-1] && (|step_slack[TIME_W-2:9]);
+  wire              slack_low   = step_slack[TIME_W-1] && !(&step_slack[TIME_W-2:9]);
+  wire [10:0]       part_ext    = {{2{step_part_q[OFS_W-1]}}, step_part_q[8:0]};
+  wire [10:0]       step_room   = {step_slack_q[9], step_slack_q} + part_ext;
+  wire              part_low    = step_part_q[OFS_W-1] && !(&step_part_q[OFS_W-2:7]);
+
+  // A region starts its correlation (start + N) no earlier than the previous
+  // region's correlation ends (end + N of that region).
+  wire [TIME_W-1:0] tap_slack   = tap_lead_q - tap_end;
+  wire              tap_high    = !tap_slack[TIME_W-1] && (|tap_slack[TIME_W-2:9]);
+  wire              tap_low     = tap_slack[TIME_W-1] && !(&tap_slack[TIME_W-2:9]);
+  wire [10:0]       tap_room    = {tap_slack_q[9], tap_slack_q} + part_ext;
+  assign            tap_clash   = have_rgn && tap_slack_q[9];
+
+  // At the held report N and B of the preamble are not known yet, and a part
+  // of at least -128 keeps the order for every N and B.
+  assign            step_fit    = !step_room[10] &&
+                                  (hold ? !part_low : (!have_rgn || !tap_room[10]));
+  wire              unused_ok   = &{1'b0, step_room[9:0], tap_room[9:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_lead_q  <= {TIME_W{1'b0}};
+      step_slack_q <= 10'd0;
+      tap_lead_q   <= {TIME_W{1'b0}};
+      tap_slack_q  <= 10'd0;
+    end else begin
+      step_lead_q  <= sched - {{(TIME_W-7){1'b0}}, lead};
+      step_slack_q <= slack_high ? 10'h1FF :
+                      slack_low  ? 10'h200 : step_slack[9:0];
+      tap_lead_q   <= sched + {{(TIME_W-13){1'b0}}, n_minus_2b};
+      tap_slack_q  <= tap_high ? 10'h1FF :
+                      tap_low  ? 10'h200 : tap_slack[9:0];
     end
   end
 

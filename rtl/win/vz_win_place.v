@@ -15,6 +15,8 @@ module vz_win_place (
   input  wire                        place_target,
   input  wire                        place_limit,
   input  wire                        place_offset,
+  input  wire                        place_space,
+  input  wire                        place_check,
   input  wire                        place_raise,
   input  wire                        place_sum,
   input  wire                        prev_clear,
@@ -26,15 +28,23 @@ module vz_win_place (
   input  wire [`VZ_OFFSET_W-1:0]     frame_l_ext,
   input  wire [`VZ_OFFSET_W-1:0]     spread,
   input  wire                        noisi,
-  input  wire                        margin,
+  input  wire                        margin_set,
+  input  wire                        decided,
   input  wire                        jump,
   input  wire [1:0]                  sched_move,
   input  wire [`VZ_OFFSET_W-1:0]     step_move,
-  input  wire [`VZ_OFFSET_W-1:0]     raise,
+
+  // least window spacing
+  input  wire                        win_clear,
+  input  wire                        win_done,
+  input  wire [`VZ_TIME_W-1:0]       win_start,
+  input  wire [13:0]                 n_gap,
 
   // offset and move
   output reg  [`VZ_OFFSET_W-1:0]     offset_q,
-  output reg  [`VZ_OFFSET_W-1:0]     move_sum_q
+  output wire [11:0]                 move_field,
+  output reg  [`VZ_OFFSET_W-1:0]     raise_q,
+  output reg                         blocked_q
 );
 
 // The shared include files hold constants for every unit
@@ -49,7 +59,9 @@ module vz_win_place (
   localparam OFS_W = `VZ_OFFSET_W;
 
   reg  [9:0]       backoff_q;
+  reg              margin_q;
   reg              margin_use_q;
+  reg  [OFS_W-1:0] move_sum_q;
   reg              offset_jump_q;
   reg  [OFS_W-1:0] backoff_point_q;
   reg  [OFS_W-1:0] margin_point_q;
@@ -62,6 +74,9 @@ module vz_win_place (
   reg  [OFS_W-1:0] offset_step_q;
   reg  [OFS_W-1:0] sched_move_sum_q;
   reg  [OFS_W-1:0] offset_prev_q;
+  reg  [TIME_W-1:0] next_min_q;
+  reg               have_win_q;
+  reg  [TIME_W-1:0] space_q;
 
   // ===========================================================================
   // Comparisons
@@ -74,12 +89,27 @@ module vz_win_place (
   wire [OFS_W-1:0] margin_minus_guard  = margin_point_q - guard_q;
   wire [OFS_W-1:0] limit_minus_target  = limit_q - target_raw_q;
 
+  wire             move_high = !move_sum_q[OFS_W-1] && (|move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
+  wire             move_low  = move_sum_q[OFS_W-1] && !(&move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
+
+  assign move_field = move_high ? {1'b0, {(DESC_MOVE_W-1){1'b1}}} :
+                      move_low  ? {1'b1, {(DESC_MOVE_W-1){1'b0}}} :
+                      move_sum_q[DESC_MOVE_W-1:0];
+
+  wire [OFS_W-1:0] space_clamp    = (|space_q[TIME_W-2:11]) ? {{(OFS_W-11){1'b0}}, 11'h7FF} :
+                                                              {{(OFS_W-11){1'b0}}, space_q[10:0]};
+  wire             space_need     = have_win_q && !space_q[TIME_W-1] && (space_q != {TIME_W{1'b0}});
+  wire [OFS_W-1:0] raised         = offset_q + space_clamp;
+  wire [OFS_W-1:0] l_minus_raised = frame_l_ext - raised;
+  wire             raise_over     = l_minus_raised[OFS_W-1];
+
   // ===========================================================================
   // Offset pipeline
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       backoff_q        <= 10'd0;
+      margin_q         <= 1'b0;
       margin_use_q     <= 1'b0;
       offset_jump_q    <= 1'b0;
       backoff_point_q  <= {OFS_W{1'b0}};
@@ -95,12 +125,21 @@ module vz_win_place (
       offset_step_q    <= {OFS_W{1'b0}};
       sched_move_sum_q <= {OFS_W{1'b0}};
       move_sum_q       <= {OFS_W{1'b0}};
+      next_min_q       <= {TIME_W{1'b0}};
+      have_win_q       <= 1'b0;
+      space_q          <= {TIME_W{1'b0}};
+      raise_q          <= {OFS_W{1'b0}};
+      blocked_q        <= 1'b0;
     end else begin
       if (place_sample) begin
         backoff_q     <= reg_win_backoff;
-        margin_use_q  <= margin;
+        margin_use_q  <= margin_q && !decided;
         offset_jump_q <= jump;
       end
+
+      // The limit holds from lock until a symbol takes its first decision.
+      if (margin_set || (place_sample && decided))
+        margin_q <= margin_set;
 
       if (place_points) begin
         backoff_point_q <= frame_l_ext - {{(OFS_W-10){1'b0}}, backoff_q};
@@ -143,10 +182,25 @@ module vz_win_place (
           offset_q <= offset_prev_q + 1'b1;
       end
 
-      // raise for the least window spacing, 0 when none is needed
+      // A window that would start closer than N + WIN_GAP to the previous
+      // window is moved later in its prefix, or not windowed when that passes
+      // L. Only a jump of the offset or a step part gets here.
+      if (place_space)
+        space_q <= next_min_q - win_start;
+
+      if (place_check) begin
+        raise_q   <= (space_need && !raise_over) ? space_clamp : {OFS_W{1'b0}};
+        blocked_q <= space_need && raise_over;
+      end
+
+      if (win_clear || win_done) begin
+        next_min_q <= win_start + {{(TIME_W-14){1'b0}}, n_gap};
+        have_win_q <= win_done;
+      end
+
       if (place_raise) begin
-        offset_q         <= offset_q + raise;
-        offset_step_q    <= offset_q + raise - offset_prev_q;
+        offset_q         <= offset_q + raise_q;
+        offset_step_q    <= offset_q + raise_q - offset_prev_q;
         sched_move_sum_q <= step_move + sched_move_ext;
       end
 

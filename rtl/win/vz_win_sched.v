@@ -46,8 +46,8 @@ module vz_win_sched #(
   input  wire                        step_noisi,
 
   // state for the estimate path
-  output reg  [`VZ_SEQ_W-1:0]        epoch_seq,
-  output reg  [4:0]                  epoch_m,
+  output wire [`VZ_SEQ_W-1:0]        epoch_seq,
+  output wire [4:0]                  epoch_m,
   output reg                         step_done,
 
   // issued symbol
@@ -123,18 +123,6 @@ module vz_win_sched #(
   localparam [4:0] ST_APPLY      = 5'd23;
 
   // ===========================================================================
-  // Time base
-  // ===========================================================================
-  reg [TIME_W-1:0] now_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      now_q <= {TIME_W{1'b0}};
-    else if (in_td_valid && in_td_slot == 2'd0)
-      now_q <= in_td_time;
-  end
-
-  // ===========================================================================
   // Registers
   // ===========================================================================
   reg  [4:0]          state_q;
@@ -170,8 +158,9 @@ module vz_win_sched #(
   // issue and skip times
   reg  [TIME_W-1:0]   issue_time_q;
   reg  [TIME_W-1:0]   skip_time_q;
-  reg                 issue_due_q;
-  reg                 skip_due_q;
+  wire [TIME_W-1:0]   now_q;
+  wire                issue_due_q;
+  wire                skip_due_q;
   reg  [1:0]          compare_wait_q;
 
   // lock step
@@ -182,21 +171,14 @@ module vz_win_sched #(
   reg                 step_hit_last_q;
   reg                 step_seen_q;
   reg                 step_complete_q;
-  reg  [TIME_W-1:0]   step_lead_q;
-  reg  [9:0]          step_slack_q;
 
   // correlation order and window spacing
   reg  [12:0]         n_minus_2b_q;
   reg  [13:0]         n_gap_q;
-  reg  [TIME_W-1:0]   tap_lead_q;
+  wire [OFS_W-1:0]    raise_q;
+  wire                blocked_q;
   reg  [TIME_W-1:0]   tap_end_q;
-  reg  [9:0]          tap_slack_q;
   reg                 have_rgn_q;
-  reg  [TIME_W-1:0]   next_min_q;
-  reg                 have_win_q;
-  reg  [TIME_W-1:0]   space_q;
-  reg  [OFS_W-1:0]    raise_q;
-  reg                 blocked_q;
   reg  [OFS_W-1:0]    step_move_q;
 
   // decisions and step from vz_win_dec
@@ -206,6 +188,8 @@ module vz_win_sched #(
   wire [OFS_W-1:0]    slot_spread;
   wire                slot_noisi;
   wire                step_eligible;
+  wire                step_fit;
+  wire                tap_clash;
   wire [OFS_W-1:0]    step_part_q;
   wire                step_last_q;
   wire [OFS_W-1:0]    step_spread_q;
@@ -213,10 +197,9 @@ module vz_win_sched #(
 
   // window placement
   wire [OFS_W-1:0]    offset_q;
-  wire [OFS_W-1:0]    move_sum_q;
+  wire [DESC_MOVE_W-1:0] move_field;
   reg  [OFS_W-1:0]    spread_q;
   reg                 noisi_q;
-  reg                 margin_q;
   reg  [1:0]          sched_move_q;
   reg                 first_rgn_q;
   reg  [12:0]         rgn_before_q;
@@ -240,90 +223,24 @@ module vz_win_sched #(
                      (reg_act_cfg[CFG_B_LSB +: BCODE_W] != frame_bcode);
 
   // ===========================================================================
-  // Issue and skip comparisons
+  // Step check state
   // ===========================================================================
-  wire [TIME_W-1:0] issue_diff = now_q - issue_time_q;
-  wire [TIME_W-1:0] skip_diff  = now_q - skip_time_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_due_q <= 1'b0;
-      skip_due_q  <= 1'b0;
-    end else begin
-      issue_due_q <= ~issue_diff[TIME_W-1];
-      skip_due_q  <= ~skip_diff[TIME_W-1] && (skip_diff != {TIME_W{1'b0}});
-    end
-  end
-
-  // ===========================================================================
-  // Issue time of a step part
-  // ===========================================================================
-  // A part is taken only by a symbol whose issue time, moved by the part, has
-  // not passed, so that its region and window stay ahead of the time base. A
-  // preamble held for the step checks its report time instead. The slack is
-  // clamped to 10 bits, because a part is at most STEP_MAX either way, which
-  // keeps the check against the part short.
-  wire              hold_now    = (state_q == ST_HOLD_TIME) || (state_q == ST_HOLD);
-  wire [TIME_W-1:0] step_margin = hold_now ? REPORT_LEAD[TIME_W-1:0] : ISSUE_LEAD[TIME_W-1:0];
-  wire [TIME_W-1:0] step_slack  = step_lead_q - now_q;
-  wire              slack_high  = !step_slack[TIME_W-1] && (|step_slack[TIME_W-2:9]);
-  wire              slack_low   = step_slack[TIME_W-1] && !(&step_slack[TIME_W-2:9]);
-  wire [10:0]       part_ext    = {{2{step_part_q[OFS_W-1]}}, step_part_q[8:0]};
-  wire [10:0]       step_room   = {step_slack_q[9], step_slack_q} + part_ext;
-  wire              part_low    = step_part_q[OFS_W-1] && !(&step_part_q[OFS_W-2:7]);
-
-  // A region starts its correlation (start + N) no earlier than the previous
-  // region's correlation ends (end + N of that region).
-  wire [TIME_W-1:0] tap_slack   = tap_lead_q - tap_end_q;
-  wire              tap_high    = !tap_slack[TIME_W-1] && (|tap_slack[TIME_W-2:9]);
-  wire              tap_low     = tap_slack[TIME_W-1] && !(&tap_slack[TIME_W-2:9]);
-  wire [10:0]       tap_room    = {tap_slack_q[9], tap_slack_q} + part_ext;
-  wire              tap_clash   = have_rgn_q && tap_slack_q[9];
-
-  // At the held report N and B of the preamble are not known yet, and a part
-  // of at least -128 keeps the order for every N and B.
-  wire              step_fit    = !step_room[10] &&
-                                  (hold_now ? !part_low : (!have_rgn_q || !tap_room[10]));
-  wire              unused_ok   = &{1'b0, step_room[9:0], tap_room[9:0]};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_lead_q  <= {TIME_W{1'b0}};
-      step_slack_q <= 10'd0;
-      tap_lead_q   <= {TIME_W{1'b0}};
-      tap_slack_q  <= 10'd0;
-    end else begin
-      step_lead_q  <= sched_q - step_margin;
-      step_slack_q <= slack_high ? 10'h1FF :
-                      slack_low  ? 10'h200 : step_slack[9:0];
-      tap_lead_q   <= sched_q + {{(TIME_W-13){1'b0}}, n_minus_2b_q};
-      tap_slack_q  <= tap_high ? 10'h1FF :
-                      tap_low  ? 10'h200 : tap_slack[9:0];
-    end
-  end
+  wire       hold_now  = (state_q == ST_HOLD_TIME) || (state_q == ST_HOLD);
+  wire [6:0] step_lead = hold_now ? REPORT_LEAD[6:0] : ISSUE_LEAD[6:0];
 
   // ===========================================================================
   // Issue arithmetic
   // ===========================================================================
-  wire [4:0]       m_limited     = (reg_sbc_avg == 5'd0) ? 5'd1 :
-                                   (reg_sbc_avg > 5'd16) ? 5'd16 : reg_sbc_avg;
   wire             preamble_now  = (sym_idx_q == {SYMIDX_W{1'b0}});
-  wire             m_change      = (m_limited != epoch_m);
   wire             cfg_epoch     = preamble_now && frame_reshape_q;
   wire             epoch_now     = step_hit_q || cfg_epoch || lock_first_q;
   wire             first_now     = need_first_q && !preamble_now;
   wire             slot_used     = slot_ok && slot_upd;
-  wire             margin_now    = margin_q && !slot_used;
 
   wire [OFS_W-1:0] frame_l_ext = {{(OFS_W-11){1'b0}}, frame_l};
 
   wire [TIME_W-1:0] start_lead  = win_start_q - now_q - TRAIN_MARGIN[TIME_W-1:0];
 
-  wire                   move_high  = !move_sum_q[OFS_W-1] && (|move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
-  wire                   move_low   = move_sum_q[OFS_W-1] && !(&move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
-  wire [DESC_MOVE_W-1:0] move_field = move_high ? {1'b0, {(DESC_MOVE_W-1){1'b1}}} :
-                                      move_low  ? {1'b1, {(DESC_MOVE_W-1){1'b0}}} :
-                                      move_sum_q[DESC_MOVE_W-1:0];
 
   // The symbols of a demodulated frame take no step part, so every one of
   // them is windowed.
@@ -349,23 +266,6 @@ module vz_win_sched #(
   assign win_frame_pre = sched_q;
 
   // ===========================================================================
-  // First-window margin
-  // ===========================================================================
-  // The window is held at L - B at the latest from lock until a symbol takes
-  // its first tracking decision, because the single-symbol prefix end that
-  // steps the schedule can be late by up to B.
-  wire in_lock      = seq_lock || seq_lock_acq;
-  wire margin_set   = in_lock && (state_q == ST_IDLE) && seq_lock_acq;
-  wire margin_clear = in_lock && (state_q == ST_DECIDE) && slot_used;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      margin_q <= 1'b0;
-    else if (margin_set || margin_clear)
-      margin_q <= margin_set;
-  end
-
-  // ===========================================================================
   // Schedule and frame registers
   // ===========================================================================
   // Each register below is loaded from exclusive states through one select,
@@ -377,12 +277,6 @@ module vz_win_sched #(
   wire step_check    = in_run && ((state_q == ST_COMPARE) || (state_q == ST_HOLD)) && (compare_wait_q == 2'd0);
   wire step_take     = step_check && step_eligible && step_fit;
   wire step_defer    = step_check && step_eligible && !step_fit && (state_q == ST_COMPARE);
-  wire [OFS_W-1:0] space_clamp    = (|space_q[TIME_W-2:11]) ? {{(OFS_W-11){1'b0}}, 11'h7FF} :
-                                                                {{(OFS_W-11){1'b0}}, space_q[10:0]};
-  wire             space_need     = have_win_q && !space_q[TIME_W-1] && (space_q != {TIME_W{1'b0}});
-  wire [OFS_W-1:0] raised         = offset_q + space_clamp;
-  wire [OFS_W-1:0] l_minus_raised = frame_l_ext - raised;
-  wire             raise_over     = l_minus_raised[OFS_W-1];
   wire order_skip    = in_run && (state_q == ST_COMPARE) && (compare_wait_q == 2'd0) &&
                        !step_eligible && tap_clash;
   wire skip_report   = order_skip && preamble_now && frame_report_q;
@@ -399,7 +293,6 @@ module vz_win_sched #(
   wire done_set      = at_decide && step_hit_q;
   wire spread_take   = at_decide && (slot_used || step_hit_q);
   wire epoch_decide  = at_decide && epoch_now;
-  wire epoch_strobe  = at_epoch_m && m_change;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -424,7 +317,6 @@ module vz_win_sched #(
       step_move_q     <= {OFS_W{1'b0}};
       spread_q        <= {OFS_W{1'b0}};
       noisi_q         <= 1'b0;
-      epoch_seq       <= {SEQ_W{1'b0}};
     end else begin
       // The step moves the issue time too, so it is applied before the issue
       // comparison rather than in the issue pipeline.
@@ -493,9 +385,6 @@ module vz_win_sched #(
         noisi_q  <= lock_start ? 1'b0 :
                     step_hit_q ? step_noisi_q : slot_noisi;
       end
-
-      if (epoch_decide || epoch_strobe)
-        epoch_seq <= epoch_decide ? seq_q : iss_seq;
     end
   end
 
@@ -518,19 +407,39 @@ module vz_win_sched #(
     .step_spread   (step_spread),
     .step_noisi    (step_noisi),
     .seq           (seq_q),
+    .reg_sbc_avg   (reg_sbc_avg),
+    .epoch_decide  (epoch_decide),
+    .epoch_take    (at_epoch_m),
+    .iss_seq       (iss_seq),
     .epoch_seq     (epoch_seq),
+    .epoch_m       (epoch_m),
     .clear_all     (unlock || lock_start),
     .clear_used    (at_decide && slot_ok),
     .clear_other   (at_decide && epoch_now),
-    .clear_next    (epoch_strobe),
     .step_take     (step_take),
     .step_defer    (step_defer),
+    .in_td_valid   (in_td_valid),
+    .in_td_slot    (in_td_slot),
+    .in_td_time    (in_td_time),
+    .issue_time    (issue_time_q),
+    .skip_time     (skip_time_q),
+    .sched         (sched_q),
+    .hold          (hold_now),
+    .lead          (step_lead),
+    .n_minus_2b    (n_minus_2b_q),
+    .tap_end       (tap_end_q),
+    .have_rgn      (have_rgn_q),
     .slot_ok       (slot_ok),
     .slot_upd      (slot_upd),
     .slot_mv       (slot_mv),
     .slot_spread   (slot_spread),
     .slot_noisi    (slot_noisi),
+    .now_q         (now_q),
+    .issue_due_q   (issue_due_q),
+    .skip_due_q    (skip_due_q),
     .step_eligible (step_eligible),
+    .step_fit      (step_fit),
+    .tap_clash     (tap_clash),
     .step_part_q   (step_part_q),
     .step_last_q   (step_last_q),
     .step_spread_q (step_spread_q),
@@ -558,13 +467,21 @@ module vz_win_sched #(
     .frame_l_ext     (frame_l_ext),
     .spread          (spread_q),
     .noisi           (noisi_q),
-    .margin          (margin_now),
+    .margin_set      (lock_start),
+    .decided         (slot_used),
     .jump            (epoch_now),
     .sched_move      (sched_move_q),
     .step_move       (step_move_q),
-    .raise           (raise_q),
+    .place_space     (in_run && (state_q == ST_SPACE)),
+    .place_check     (in_run && (state_q == ST_RAISE)),
+    .win_clear       (lock_start),
+    .win_done        (at_strobe && (demod_now || train_q) && !blocked_q),
+    .win_start       (win_start_q),
+    .n_gap           (n_gap_q),
+    .raise_q         (raise_q),
+    .blocked_q       (blocked_q),
     .offset_q        (offset_q),
-    .move_sum_q      (move_sum_q)
+    .move_field      (move_field)
   );
 
   // ===========================================================================
@@ -601,12 +518,6 @@ module vz_win_sched #(
       n_gap_q          <= 14'd0;
       tap_end_q        <= {TIME_W{1'b0}};
       have_rgn_q       <= 1'b0;
-      next_min_q       <= {TIME_W{1'b0}};
-      have_win_q       <= 1'b0;
-      space_q          <= {TIME_W{1'b0}};
-      raise_q          <= {OFS_W{1'b0}};
-      blocked_q        <= 1'b0;
-      epoch_m          <= 5'd1;
       iss_valid        <= 1'b0;
       iss_seq          <= {SEQ_W{1'b0}};
       iss_desc         <= {DESC_W{1'b0}};
@@ -662,7 +573,6 @@ module vz_win_sched #(
               go_seen_q       <= 1'b0;
               win_frame_start <= 1'b1;
               have_rgn_q      <= 1'b0;
-              have_win_q      <= 1'b0;
               state_q         <= ST_SIZES;
             end
           end
@@ -767,21 +677,10 @@ module vz_win_sched #(
           end
 
           // window offset in vz_win_place
-          ST_MOVE: begin
-            state_q <= ST_GUARD;
-          end
-
-          ST_GUARD: begin
-            state_q <= ST_TARGET;
-          end
-
-          ST_TARGET: begin
-            state_q <= ST_LIMIT;
-          end
-
-          ST_LIMIT: begin
-            state_q <= ST_OFFSET;
-          end
+          ST_MOVE:   state_q <= ST_GUARD;
+          ST_GUARD:  state_q <= ST_TARGET;
+          ST_TARGET: state_q <= ST_LIMIT;
+          ST_LIMIT:  state_q <= ST_OFFSET;
 
           ST_OFFSET: begin
             rgn_before_q <= {6'd0, two_b_q} + (first_rgn_q ? {4'd0, widen_q} : 13'd0);
@@ -796,19 +695,9 @@ module vz_win_sched #(
             state_q          <= ST_SPACE;
           end
 
-          // A window that would start closer than N + WIN_GAP to the previous
-          // window is moved later in its prefix, or not windowed when that
-          // passes L. Only a jump of the offset or a step part gets here.
-          ST_SPACE: begin
-            space_q <= next_min_q - win_start_q;
-            state_q <= ST_RAISE;
-          end
-
-          ST_RAISE: begin
-            raise_q   <= (space_need && !raise_over) ? space_clamp : {OFS_W{1'b0}};
-            blocked_q <= space_need && raise_over;
-            state_q   <= ST_APPLY;
-          end
+          // least window spacing in vz_win_place
+          ST_SPACE: state_q <= ST_RAISE;
+          ST_RAISE: state_q <= ST_APPLY;
 
           ST_APPLY: begin
             win_start_q <= win_start_q + {{(TIME_W-OFS_W){1'b0}}, raise_q};
@@ -841,10 +730,7 @@ module vz_win_sched #(
             iss_window    <= (demod_now || train_q) && !blocked_q;
             tap_end_q     <= win_rgn_end + {{(TIME_W-13){1'b0}}, frame_n};
             have_rgn_q    <= 1'b1;
-            if ((demod_now || train_q) && !blocked_q) begin
-              next_min_q <= win_start_q + {{(TIME_W-14){1'b0}}, n_gap_q};
-              have_win_q <= 1'b1;
-            end
+
             iss_first     <= first_rgn_q;
             iss_mv        <= sched_move_q;
             iss_wstart    <= win_start_q;
@@ -855,12 +741,9 @@ module vz_win_sched #(
             state_q       <= ST_EPOCH_M;
           end
 
-          // M is taken with the region strobe, in the cycle the correlator
-          // takes it. A new M starts the epoch at the symbol just issued, whose
-          // schedule move is already applied and stays.
+          // bound of the symbol, M of the epoch in vz_win_dec
           ST_EPOCH_M: begin
             bnd_push <= 1'b1;
-            epoch_m  <= m_limited;
             state_q  <= ST_ADVANCE;
           end
 
