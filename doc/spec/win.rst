@@ -407,7 +407,8 @@ The first two are placed from the acquisition timing. The symbol after a
 tracking-only window of the second kind can take the lock step. While the
 acquisition error lies within the first region's widening, the step moves
 that symbol back by less than N/16 + 2B, and the prefix condition then keeps
-its window at least N + WIN_GAP groups after the tracking-only one. The first region itself is never followed by the step. A
+its window at least N + WIN_GAP groups after the tracking-only one. A larger
+acquisition error is caught by the spacing rule of Window Placement. The first region itself is never followed by the step. A
 symbol of the third kind is placed from the complete step, and no later
 symbol takes a step part.
 
