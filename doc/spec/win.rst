@@ -8,8 +8,10 @@ places the FFT window from the schedule, and forwards the window's N groups to
 the FFT. Correlator estimates move the schedule by at most one sample per
 symbol and set the window offset inside the prefix. Every move of the window is
 carried in the next descriptor. The unit is split into the schedule
-(``vz_win_sched``), the estimate evaluation and reports (``vz_win_est``) and the
-FFT forwarding (``vz_win_fwd``).
+(``vz_win_sched``), the pending decisions, epochs and lock step
+(``vz_win_dec``), the window offset and move (``vz_win_place``), the estimate
+evaluation and reports (``vz_win_est``) and the FFT forwarding
+(``vz_win_fwd``).
 
 Ports
 -----
