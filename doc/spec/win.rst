@@ -216,8 +216,9 @@ starts all the same. The report of the first region carries d as for any
 other estimate.
 
 **Epochs.** An epoch starts at each symbol that takes a step part, at the
-preamble of a frame whose N, L or B differs from the previous frame, and at a
-symbol whose M differs from the epoch's M. M is ``reg_sbc_avg`` (0 counts as 1, above
+first issued symbol of a frame whose N, L or B differs from the previous frame
+(its preamble, or its first data symbol when the preamble was skipped), and at
+a symbol whose M differs from the epoch's M. M is ``reg_sbc_avg`` (0 counts as 1, above
 16 as 16) sampled in the cycle of the symbol's ``win_rgn_valid``, the cycle in
 which the correlator samples it, so both units use the same M for every
 region. At the first symbol of an epoch a decision made for the next symbol is
@@ -278,8 +279,8 @@ spread then comes from the timing maximum, the window starts no earlier than
 the centre of the best subblock. The backoff is ``reg_win_backoff`` sampled at
 the issue. The window therefore starts at the backoff point unless that lies
 closer to the ISI end than the guard, and never past the prefix end. At the
-first issued symbol, at the symbol that takes the step and at the preamble of
-a frame with a new N, L or B, w takes the target at once. Otherwise w moves by
+first issued symbol, at the symbol that takes the step and at the first
+issued symbol of a frame with a new N, L or B, w takes the target at once. Otherwise w moves by
 at most one sample per symbol towards it (see Move Field for a symbol whose
 schedule moves back).
 

@@ -52,6 +52,7 @@ module vz_win_sva #(
   input wire              step_done,
   input wire [DESC_W-1:0] iss_desc,
   input wire [15:0]       move_sum,
+  input wire [15:0]       iss_w,
   input wire              move_sat,
   input wire              tgt_valid,
   input wire [15:0]       tgt_raw,
@@ -174,6 +175,10 @@ module vz_win_sva #(
     iss_valid && iss_window && have_win_q |->
       !win_gap[TIME_W-1] && win_gap >= {19'd0, last_len_q} + 32'd7);
 
+  // the window offset lies within the symbol's own prefix
+  a_offset_in_prefix: assert property (@(posedge clk) disable iff (!rst_n)
+    iss_valid |-> !iss_w[15] && iss_w <= {5'd0, iss_desc[N_LSB + 3 +: 8], 3'd0});
+
   // a demodulated symbol is always windowed
   a_demod_windowed: assert property (@(posedge clk) disable iff (!rst_n)
     iss_valid && iss_demod |-> iss_window);
@@ -267,6 +272,7 @@ bind vz_win vz_win_sva #(
   .step_done     (u_sched.step_done),
   .iss_desc      (iss_desc),
   .move_sum      (u_sched.u_place.move_sum_q),
+  .iss_w         (u_sched.iss_w),
   .move_sat      (u_sched.u_place.move_high || u_sched.u_place.move_low),
   .tgt_valid     (u_sched.state_q == u_sched.ST_LIMIT),
   .tgt_raw       (u_sched.u_place.target_raw_q),

@@ -232,7 +232,7 @@ module vz_win_sched #(
   // Issue arithmetic
   // ===========================================================================
   wire             preamble_now  = (sym_idx_q == {SYMIDX_W{1'b0}});
-  wire             cfg_epoch     = preamble_now && frame_reshape_q;
+  wire             cfg_epoch     = frame_reshape_q;
   wire             epoch_now     = step_hit_q || cfg_epoch || lock_first_q;
   wire             first_now     = need_first_q && !preamble_now;
   wire             slot_used     = slot_ok && slot_upd;
@@ -334,8 +334,12 @@ module vz_win_sched #(
         frame_num_q     <= lock_start ? seq_frame : frame_num_q + 1'b1;
         frame_cfg_new_q <= frame_take && apply_seen_q;
         frame_late_q    <= frame_take && late_seen_q;
-        frame_reshape_q <= frame_take && act_reshape;
       end
+
+      // A new N, L or B starts an epoch at the first issued symbol of the
+      // frame, which is a data symbol when the preamble was skipped.
+      if (lock_start || frame_take || at_strobe)
+        frame_reshape_q <= frame_take && act_reshape;
 
       // demodulation from the preamble that completes the step
       if (lock_start || frame_take || demod_decide || demod_block)
