@@ -82,7 +82,7 @@ File                               Range         Reason
                                                  the 2-bit slot
 ``rtl/seq/vz_seq.v``               363           state default
 ``rtl/win/vz_win_est.v``           474           state default
-``rtl/win/vz_win_sched.v``         750           state default
+``rtl/win/vz_win_sched.v``         754           state default
 =================================  ============  ============================
 
 Cover Points
