@@ -46,8 +46,8 @@ module vz_win_sched #(
   input  wire                        step_noisi,
 
   // state for the estimate path
-  output reg  [`VZ_SEQ_W-1:0]        epoch_seq,
-  output reg  [4:0]                  epoch_m,
+  output wire [`VZ_SEQ_W-1:0]        epoch_seq,
+  output wire [4:0]                  epoch_m,
   output reg                         step_done,
 
   // issued symbol
@@ -89,9 +89,10 @@ module vz_win_sched #(
   // Constants
   // ===========================================================================
   localparam ISSUE_LEAD   = 72;
+  localparam REPORT_LEAD  = 88;
   localparam FIRST_MARGIN = 8;
   localparam TRAIN_MARGIN = 4;
-  localparam STEP_MAX     = 120;
+  localparam WIN_GAP      = 7;
   localparam SYM_W        = 14;
   localparam NLEN_W       = LOG2_NMAX + 1;
   localparam OFS_W        = `VZ_OFFSET_W;
@@ -114,18 +115,12 @@ module vz_win_sched #(
   localparam [4:0] ST_STROBE     = 5'd15;
   localparam [4:0] ST_EPOCH_M    = 5'd16;
   localparam [4:0] ST_GUARD      = 5'd17;
-
-  // ===========================================================================
-  // Time base
-  // ===========================================================================
-  reg [TIME_W-1:0] now_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      now_q <= {TIME_W{1'b0}};
-    else if (in_td_valid && in_td_slot == 2'd0)
-      now_q <= in_td_time;
-  end
+  localparam [4:0] ST_HOLD_TIME  = 5'd18;
+  localparam [4:0] ST_HOLD       = 5'd19;
+  localparam [4:0] ST_REPORT     = 5'd20;
+  localparam [4:0] ST_SPACE      = 5'd21;
+  localparam [4:0] ST_RAISE      = 5'd22;
+  localparam [4:0] ST_APPLY      = 5'd23;
 
   // ===========================================================================
   // Registers
@@ -145,7 +140,6 @@ module vz_win_sched #(
   reg                 frame_demod_q;
   reg                 frame_reshape_q;
   reg                 frame_report_q;
-  reg                 frame_lock_q;
   reg                 after_first_q;
   reg                 apply_seen_q;
   reg                 late_seen_q;
@@ -164,59 +158,53 @@ module vz_win_sched #(
   // issue and skip times
   reg  [TIME_W-1:0]   issue_time_q;
   reg  [TIME_W-1:0]   skip_time_q;
-  reg                 issue_due_q;
-  reg                 skip_due_q;
+  wire [TIME_W-1:0]   now_q;
+  wire                issue_due_q;
+  wire                skip_due_q;
   reg  [1:0]          compare_wait_q;
 
   // lock step
   reg                 scan_q;
   reg                 need_first_q;
   reg                 lock_first_q;
-  reg                 step_pend_q;
-  reg  [OFS_W-1:0]    step_val_q;
-  reg  [SEQ_W-1:0]    step_min_q;
-  reg  [OFS_W-1:0]    step_spread_q;
-  reg                 step_noisi_q;
   reg                 step_hit_q;
-  reg  [OFS_W-1:0]    step_move_q;
-  reg  [OFS_W-1:0]    step_part_q;
-  reg  [OFS_W-1:0]    step_rest_q;
-  reg                 step_last_q;
-  reg                 step_ready_q;
+  reg                 step_hit_last_q;
+  reg                 step_seen_q;
+  reg                 step_complete_q;
 
-  // decisions, one slot per sequence parity
-  reg  [1:0]          slot_valid_q;
-  reg  [SEQ_W-1:0]    slot_seq_q    [0:1];
-  reg  [1:0]          slot_mv_q     [0:1];
-  reg  [1:0]          slot_upd_q;
-  reg  [OFS_W-1:0]    slot_spread_q [0:1];
-  reg  [1:0]          slot_noisi_q;
+  // correlation order and window spacing
+  reg  [12:0]         n_minus_2b_q;
+  reg  [13:0]         n_gap_q;
+  wire [OFS_W-1:0]    raise_q;
+  wire                blocked_q;
+  reg  [TIME_W-1:0]   tap_end_q;
+  reg                 have_rgn_q;
+  reg  [OFS_W-1:0]    step_move_q;
+
+  // decisions and step from vz_win_dec
+  wire                slot_ok;
+  wire                slot_upd;
+  wire [1:0]          slot_mv;
+  wire [OFS_W-1:0]    slot_spread;
+  wire                slot_noisi;
+  wire                step_eligible;
+  wire                step_fit;
+  wire                tap_clash;
+  wire [OFS_W-1:0]    step_part_q;
+  wire                step_last_q;
+  wire [OFS_W-1:0]    step_spread_q;
+  wire                step_noisi_q;
 
   // window placement
+  wire [OFS_W-1:0]    offset_q;
+  wire [DESC_MOVE_W-1:0] move_field;
   reg  [OFS_W-1:0]    spread_q;
   reg                 noisi_q;
-  reg  [OFS_W-1:0]    offset_prev_q;
-  reg  [OFS_W-1:0]    offset_q;
-  reg  [9:0]          backoff_q;
-  reg  [10:0]         backoff_wide_q;
-  reg                 margin_q;
-  reg                 margin_use_q;
   reg  [1:0]          sched_move_q;
-  reg                 offset_jump_q;
   reg                 first_rgn_q;
-  reg  [OFS_W-1:0]    backoff_point_q;
-  reg  [OFS_W-1:0]    margin_point_q;
-  reg  [OFS_W-1:0]    spread_half_q;
-  reg  [OFS_W-1:0]    spread_mid_q;
-  reg  [OFS_W-1:0]    guard_q;
-  reg  [OFS_W-1:0]    target_raw_q;
-  reg  [OFS_W-1:0]    target_q;
   reg  [12:0]         rgn_before_q;
   reg  [12:0]         rgn_after_q;
   reg  [TIME_W-1:0]   win_start_q;
-  reg  [OFS_W-1:0]    offset_step_q;
-  reg  [OFS_W-1:0]    sched_move_sum_q;
-  reg  [OFS_W-1:0]    move_sum_q;
   reg                 train_q;
 
   // ===========================================================================
@@ -235,63 +223,28 @@ module vz_win_sched #(
                      (reg_act_cfg[CFG_B_LSB +: BCODE_W] != frame_bcode);
 
   // ===========================================================================
-  // Issue and skip comparisons
+  // Step check state
   // ===========================================================================
-  wire [TIME_W-1:0] issue_diff = now_q - issue_time_q;
-  wire [TIME_W-1:0] skip_diff  = now_q - skip_time_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_due_q <= 1'b0;
-      skip_due_q  <= 1'b0;
-    end else begin
-      issue_due_q <= ~issue_diff[TIME_W-1];
-      skip_due_q  <= ~skip_diff[TIME_W-1] && (skip_diff != {TIME_W{1'b0}});
-    end
-  end
+  wire       hold_now  = (state_q == ST_HOLD_TIME) || (state_q == ST_HOLD);
+  wire [6:0] step_lead = hold_now ? REPORT_LEAD[6:0] : ISSUE_LEAD[6:0];
 
   // ===========================================================================
   // Issue arithmetic
   // ===========================================================================
-  wire [4:0]       m_limited     = (reg_sbc_avg == 5'd0) ? 5'd1 :
-                                   (reg_sbc_avg > 5'd16) ? 5'd16 : reg_sbc_avg;
   wire             preamble_now  = (sym_idx_q == {SYMIDX_W{1'b0}});
-  wire             slot_now      = seq_q[0];
-  wire             slot_ok       = slot_valid_q[slot_now] && (slot_seq_q[slot_now] == seq_q);
-  wire             m_change      = (m_limited != epoch_m);
-  wire             cfg_epoch     = preamble_now && frame_reshape_q;
+  wire             cfg_epoch     = frame_reshape_q;
   wire             epoch_now     = step_hit_q || cfg_epoch || lock_first_q;
-  wire [SEQ_W-1:0] step_distance = seq_q - step_min_q;
   wire             first_now     = need_first_q && !preamble_now;
-  wire             step_eligible = step_pend_q && step_ready_q && !step_distance[SEQ_W-1];
-  wire             slot_used     = slot_ok && slot_upd_q[slot_now];
-  wire             margin_now    = margin_q && !slot_used;
+  wire             slot_used     = slot_ok && slot_upd;
 
-  wire [OFS_W-1:0] sched_move_ext      = {{(OFS_W-1){sched_move_q[1]}}, sched_move_q[0]};
-  wire [OFS_W-1:0] frame_l_ext         = {{(OFS_W-11){1'b0}}, frame_l};
-  wire [OFS_W-1:0] point_minus_guard   = backoff_point_q - guard_q;
-  wire [OFS_W-1:0] half_minus_mid      = spread_half_q - spread_mid_q;
-  wire [OFS_W-1:0] half_minus_margin   = spread_half_q - margin_point_q;
-  wire [OFS_W-1:0] point_minus_half    = backoff_point_q - spread_half_q;
-  wire             margin_below        = half_minus_margin[OFS_W-1];
-  wire             margin_above        = point_minus_half[OFS_W-1];
-  wire [OFS_W-1:0] target_minus_offset = target_q - offset_prev_q;
-  wire [OFS_W-1:0] l_minus_target      = frame_l_ext - target_raw_q;
+  wire [OFS_W-1:0] frame_l_ext = {{(OFS_W-11){1'b0}}, frame_l};
 
   wire [TIME_W-1:0] start_lead  = win_start_q - now_q - TRAIN_MARGIN[TIME_W-1:0];
-  wire [OFS_W-1:0]  move_room   = move_sum_q + frame_l_ext - 1'b1;
 
-  wire                   move_high  = !move_sum_q[OFS_W-1] && (|move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
-  wire                   move_low   = move_sum_q[OFS_W-1] && !(&move_sum_q[OFS_W-2:DESC_MOVE_W-1]);
-  wire [DESC_MOVE_W-1:0] move_field = move_high ? {1'b0, {(DESC_MOVE_W-1){1'b1}}} :
-                                      move_low  ? {1'b1, {(DESC_MOVE_W-1){1'b0}}} :
-                                      move_sum_q[DESC_MOVE_W-1:0];
 
-  // A data symbol is windowed only after the lock step and with a move that
-  // the channel estimator can follow and that keeps the FFT spacing.
-  wire data_window = (step_done || step_hit_q) && !move_high && !move_low &&
-                     !move_room[OFS_W-1];
-  wire demod_now   = frame_demod_q && (preamble_now || data_window);
+  // The symbols of a demodulated frame take no step part, so every one of
+  // them is windowed.
+  wire demod_now = frame_demod_q;
 
   // descriptor of the symbol being issued
   reg [DESC_W-1:0] desc_now;
@@ -313,25 +266,6 @@ module vz_win_sched #(
   assign win_frame_pre = sched_q;
 
   // ===========================================================================
-  // First-window margin
-  // ===========================================================================
-  // Up to B/2 of extra backoff is held from lock until a symbol takes its
-  // first tracking decision, because the single-symbol prefix end that steps
-  // the schedule lies on the B/2 grid and can be late by more than B/2. The
-  // margin is taken only where it leaves B/2 to the measured ISI end, so
-  // that drift during the frozen average does not reach the ISI.
-  wire in_lock      = seq_lock || seq_lock_acq;
-  wire margin_set   = in_lock && (state_q == ST_IDLE) && seq_lock_acq;
-  wire margin_clear = in_lock && (state_q == ST_DECIDE) && slot_used;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      margin_q <= 1'b0;
-    else if (margin_set || margin_clear)
-      margin_q <= margin_set;
-  end
-
-  // ===========================================================================
   // Schedule and frame registers
   // ===========================================================================
   // Each register below is loaded from exclusive states through one select,
@@ -339,7 +273,14 @@ module vz_win_sched #(
   wire in_run        = seq_lock || seq_lock_acq;
   wire unlock        = !in_run;
   wire lock_start    = in_run && (state_q == ST_IDLE) && seq_lock_acq;
-  wire step_take     = in_run && (state_q == ST_COMPARE) && (compare_wait_q == 2'd0) && step_eligible;
+  wire hold_wait     = !need_first_q && !step_seen_q && !after_first_q;
+  wire step_check    = in_run && ((state_q == ST_COMPARE) || (state_q == ST_HOLD)) && (compare_wait_q == 2'd0);
+  wire step_take     = step_check && step_eligible && step_fit;
+  wire step_defer    = step_check && step_eligible && !step_fit && (state_q == ST_COMPARE);
+  wire order_skip    = in_run && (state_q == ST_COMPARE) && (compare_wait_q == 2'd0) &&
+                       !step_eligible && tap_clash;
+  wire skip_report   = order_skip && preamble_now && frame_report_q;
+  wire demod_block   = in_run && (state_q == ST_APPLY) && preamble_now && blocked_q;
   wire at_advance    = in_run && (state_q == ST_ADVANCE);
   wire frame_take    = in_run && (state_q == ST_FRAME_TAKE);
   wire at_decide     = in_run && (state_q == ST_DECIDE);
@@ -347,13 +288,11 @@ module vz_win_sched #(
   wire at_strobe     = in_run && (state_q == ST_STROBE);
   wire at_epoch_m    = in_run && (state_q == ST_EPOCH_M);
   wire strobe_report = at_strobe && preamble_now && frame_report_q;
-  wire demod_refuse  = at_strobe && frame_demod_q && !demod_now;
   wire first_clear   = at_decide && first_now;
   wire demod_decide  = at_decide && preamble_now;
   wire done_set      = at_decide && step_hit_q;
   wire spread_take   = at_decide && (slot_used || step_hit_q);
   wire epoch_decide  = at_decide && epoch_now;
-  wire epoch_strobe  = at_epoch_m && m_change;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,7 +304,6 @@ module vz_win_sched #(
       frame_reshape_q <= 1'b0;
       frame_demod_q   <= 1'b0;
       frame_report_q  <= 1'b0;
-      frame_lock_q    <= 1'b0;
       after_first_q   <= 1'b0;
       win_frame_demod <= 1'b0;
       scan_q          <= 1'b0;
@@ -373,11 +311,12 @@ module vz_win_sched #(
       lock_first_q    <= 1'b0;
       step_hit_q      <= 1'b0;
       step_done       <= 1'b0;
+      step_complete_q <= 1'b0;
+      step_hit_last_q <= 1'b0;
+      step_seen_q     <= 1'b0;
       step_move_q     <= {OFS_W{1'b0}};
       spread_q        <= {OFS_W{1'b0}};
       noisi_q         <= 1'b0;
-      offset_prev_q   <= {OFS_W{1'b0}};
-      epoch_seq       <= {SEQ_W{1'b0}};
     end else begin
       // The step moves the issue time too, so it is applied before the issue
       // comparison rather than in the issue pipeline.
@@ -395,22 +334,24 @@ module vz_win_sched #(
         frame_num_q     <= lock_start ? seq_frame : frame_num_q + 1'b1;
         frame_cfg_new_q <= frame_take && apply_seen_q;
         frame_late_q    <= frame_take && late_seen_q;
-        frame_reshape_q <= frame_take && act_reshape;
-        frame_lock_q    <= lock_start;
       end
 
-      // The preamble right after the first region is windowed from the
-      // acquisition timing, because the step arrives before its data symbols.
-      if (lock_start || frame_take || demod_decide || demod_refuse)
-        frame_demod_q <= demod_decide && (step_done || step_hit_q || after_first_q);
+      // A new N, L or B starts an epoch at the first issued symbol of the
+      // frame, which is a data symbol when the preamble was skipped.
+      if (lock_start || frame_take || at_strobe)
+        frame_reshape_q <= frame_take && act_reshape;
+
+      // demodulation from the preamble that completes the step
+      if (lock_start || frame_take || demod_decide || demod_block)
+        frame_demod_q <= demod_decide && (step_complete_q || (step_hit_q && step_hit_last_q));
 
       if (unlock || lock_start || at_strobe)
         after_first_q <= at_strobe && first_rgn_q;
 
-      if (lock_start || frame_take || strobe_report)
+      if (lock_start || frame_take || strobe_report || skip_report)
         frame_report_q <= frame_take && !scan_q;
 
-      if (lock_start || frame_take || strobe_report)
+      if (lock_start || frame_take || strobe_report || skip_report)
         win_frame_demod <= strobe_report && frame_demod_q;
 
       // lock progress
@@ -429,51 +370,123 @@ module vz_win_sched #(
       if (lock_start || done_set)
         step_done <= done_set;
 
+      if (lock_start || (done_set && step_hit_last_q))
+        step_complete_q <= !lock_start;
+
+      if (step_take)
+        step_hit_last_q <= step_last_q;
+
+      if (lock_start || step_wr)
+        step_seen_q <= !lock_start;
+
       if (lock_start || step_take || at_strobe)
         step_move_q <= step_take ? step_part_q : {OFS_W{1'b0}};
 
       // The lock step overrides a decision for the same symbol.
       if (lock_start || spread_take) begin
         spread_q <= lock_start ? {OFS_W{1'b0}} :
-                    step_hit_q ? step_spread_q : slot_spread_q[slot_now];
+                    step_hit_q ? step_spread_q : slot_spread;
         noisi_q  <= lock_start ? 1'b0 :
-                    step_hit_q ? step_noisi_q : slot_noisi_q[slot_now];
+                    step_hit_q ? step_noisi_q : slot_noisi;
       end
-
-      if (lock_start || at_strobe)
-        offset_prev_q <= at_strobe ? offset_q : {OFS_W{1'b0}};
-
-      if (epoch_decide || epoch_strobe)
-        epoch_seq <= epoch_decide ? seq_q : iss_seq;
     end
   end
 
   // ===========================================================================
-  // Lock step parts
+  // Decisions and lock step
   // ===========================================================================
-  // A step beyond STEP_MAX is taken in parts on consecutive symbols, so that
-  // every move field stays exact for the channel estimator. The part is
-  // registered, so a step is not taken in the cycle after step_val_q changed.
-  wire [OFS_W-1:0] step_max_pos  = STEP_MAX[OFS_W-1:0];
-  wire [OFS_W-1:0] step_max_neg  = {OFS_W{1'b0}} - STEP_MAX[OFS_W-1:0];
-  wire [OFS_W-1:0] step_over_pos = step_max_pos - step_val_q;
-  wire [OFS_W-1:0] step_over_neg = step_val_q - step_max_neg;
+  vz_win_dec u_dec (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dec_wr        (dec_wr),
+    .dec_seq       (dec_seq),
+    .dec_mv        (dec_mv),
+    .dec_upd       (dec_upd),
+    .dec_spread    (dec_spread),
+    .dec_noisi     (dec_noisi),
+    .dec_epoch     (dec_epoch),
+    .step_wr       (step_wr),
+    .step_val      (step_val),
+    .step_min      (step_min),
+    .step_spread   (step_spread),
+    .step_noisi    (step_noisi),
+    .seq           (seq_q),
+    .reg_sbc_avg   (reg_sbc_avg),
+    .epoch_decide  (epoch_decide),
+    .epoch_take    (at_epoch_m),
+    .iss_seq       (iss_seq),
+    .epoch_seq     (epoch_seq),
+    .epoch_m       (epoch_m),
+    .clear_all     (unlock || lock_start),
+    .clear_used    (at_decide && slot_ok),
+    .clear_other   (at_decide && epoch_now),
+    .step_take     (step_take),
+    .step_defer    (step_defer),
+    .in_td_valid   (in_td_valid),
+    .in_td_slot    (in_td_slot),
+    .in_td_time    (in_td_time),
+    .issue_time    (issue_time_q),
+    .skip_time     (skip_time_q),
+    .sched         (sched_q),
+    .hold          (hold_now),
+    .lead          (step_lead),
+    .n_minus_2b    (n_minus_2b_q),
+    .tap_end       (tap_end_q),
+    .have_rgn      (have_rgn_q),
+    .slot_ok       (slot_ok),
+    .slot_upd      (slot_upd),
+    .slot_mv       (slot_mv),
+    .slot_spread   (slot_spread),
+    .slot_noisi    (slot_noisi),
+    .now_q         (now_q),
+    .issue_due_q   (issue_due_q),
+    .skip_due_q    (skip_due_q),
+    .step_eligible (step_eligible),
+    .step_fit      (step_fit),
+    .tap_clash     (tap_clash),
+    .step_part_q   (step_part_q),
+    .step_last_q   (step_last_q),
+    .step_spread_q (step_spread_q),
+    .step_noisi_q  (step_noisi_q)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_part_q  <= {OFS_W{1'b0}};
-      step_rest_q  <= {OFS_W{1'b0}};
-      step_last_q  <= 1'b0;
-      step_ready_q <= 1'b0;
-    end else begin
-      step_part_q  <= step_over_pos[OFS_W-1] ? step_max_pos :
-                      step_over_neg[OFS_W-1] ? step_max_neg : step_val_q;
-      step_rest_q  <= step_over_pos[OFS_W-1] ? step_val_q - step_max_pos :
-                      step_over_neg[OFS_W-1] ? step_val_q - step_max_neg : {OFS_W{1'b0}};
-      step_last_q  <= !step_over_pos[OFS_W-1] && !step_over_neg[OFS_W-1];
-      step_ready_q <= !step_wr && !step_take;
-    end
-  end
+  // ===========================================================================
+  // Window offset and move
+  // ===========================================================================
+  vz_win_place u_place (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .place_sample    (at_decide),
+    .place_points    (at_move),
+    .place_guard     (in_run && (state_q == ST_GUARD)),
+    .place_target    (in_run && (state_q == ST_TARGET)),
+    .place_limit     (in_run && (state_q == ST_LIMIT)),
+    .place_offset    (in_run && (state_q == ST_OFFSET)),
+    .place_raise     (in_run && (state_q == ST_APPLY)),
+    .place_sum       (in_run && (state_q == ST_MOVE_SUM)),
+    .prev_clear      (lock_start),
+    .prev_load       (at_strobe),
+    .reg_win_backoff (reg_win_backoff),
+    .half_b          (frame_b[5:1]),
+    .frame_l_ext     (frame_l_ext),
+    .spread          (spread_q),
+    .noisi           (noisi_q),
+    .margin_set      (lock_start),
+    .decided         (slot_used),
+    .jump            (epoch_now),
+    .sched_move      (sched_move_q),
+    .step_move       (step_move_q),
+    .place_space     (in_run && (state_q == ST_SPACE)),
+    .place_check     (in_run && (state_q == ST_RAISE)),
+    .win_clear       (lock_start),
+    .win_done        (at_strobe && (demod_now || train_q) && !blocked_q),
+    .win_start       (win_start_q),
+    .n_gap           (n_gap_q),
+    .raise_q         (raise_q),
+    .blocked_q       (blocked_q),
+    .offset_q        (offset_q),
+    .move_field      (move_field)
+  );
 
   // ===========================================================================
   // Schedule state machine
@@ -499,42 +512,16 @@ module vz_win_sched #(
       issue_time_q     <= {TIME_W{1'b0}};
       skip_time_q      <= {TIME_W{1'b0}};
       compare_wait_q   <= 2'd0;
-      step_pend_q      <= 1'b0;
-      step_val_q       <= {OFS_W{1'b0}};
-      step_min_q       <= {SEQ_W{1'b0}};
-      step_spread_q    <= {OFS_W{1'b0}};
-      step_noisi_q     <= 1'b0;
-      slot_valid_q     <= 2'b00;
-      slot_seq_q[0]    <= {SEQ_W{1'b0}};
-      slot_seq_q[1]    <= {SEQ_W{1'b0}};
-      slot_mv_q[0]     <= 2'b00;
-      slot_mv_q[1]     <= 2'b00;
-      slot_upd_q       <= 2'b00;
-      slot_spread_q[0] <= {OFS_W{1'b0}};
-      slot_spread_q[1] <= {OFS_W{1'b0}};
-      slot_noisi_q     <= 2'b00;
-      offset_q         <= {OFS_W{1'b0}};
-      backoff_q        <= 10'd0;
-      backoff_wide_q   <= 11'd0;
-      margin_use_q     <= 1'b0;
       sched_move_q     <= 2'b00;
-      offset_jump_q    <= 1'b0;
       first_rgn_q      <= 1'b0;
-      backoff_point_q  <= {OFS_W{1'b0}};
-      margin_point_q   <= {OFS_W{1'b0}};
-      spread_half_q    <= {OFS_W{1'b0}};
-      spread_mid_q     <= {OFS_W{1'b0}};
-      guard_q          <= {OFS_W{1'b0}};
-      target_raw_q     <= {OFS_W{1'b0}};
-      target_q         <= {OFS_W{1'b0}};
       rgn_before_q     <= 13'd0;
       rgn_after_q      <= 13'd0;
       win_start_q      <= {TIME_W{1'b0}};
-      offset_step_q    <= {OFS_W{1'b0}};
-      sched_move_sum_q <= {OFS_W{1'b0}};
-      move_sum_q       <= {OFS_W{1'b0}};
       train_q          <= 1'b0;
-      epoch_m          <= 5'd1;
+      n_minus_2b_q     <= 13'd0;
+      n_gap_q          <= 14'd0;
+      tap_end_q        <= {TIME_W{1'b0}};
+      have_rgn_q       <= 1'b0;
       iss_valid        <= 1'b0;
       iss_seq          <= {SEQ_W{1'b0}};
       iss_desc         <= {DESC_W{1'b0}};
@@ -577,28 +564,8 @@ module vz_win_sched #(
       if (compare_wait_q != 2'd0)
         compare_wait_q <= compare_wait_q - 1'b1;
 
-      // decisions and the lock step from the estimate path
-      // a decision made before the current epoch began is dropped
-      if (dec_wr && dec_epoch == epoch_seq) begin
-        slot_valid_q[dec_seq[0]]  <= 1'b1;
-        slot_seq_q[dec_seq[0]]    <= dec_seq;
-        slot_mv_q[dec_seq[0]]     <= dec_mv;
-        slot_upd_q[dec_seq[0]]    <= dec_upd;
-        slot_spread_q[dec_seq[0]] <= dec_spread;
-        slot_noisi_q[dec_seq[0]]  <= dec_noisi;
-      end
-      if (step_wr) begin
-        step_pend_q   <= 1'b1;
-        step_val_q    <= step_val;
-        step_min_q    <= step_min;
-        step_spread_q <= step_spread;
-        step_noisi_q  <= step_noisi;
-      end
-
       if (!seq_lock && !seq_lock_acq) begin
-        state_q      <= ST_IDLE;
-        step_pend_q  <= 1'b0;
-        slot_valid_q <= 2'b00;
+        state_q <= ST_IDLE;
       end else begin
         case (state_q)
           ST_IDLE: begin
@@ -608,9 +575,8 @@ module vz_win_sched #(
               apply_seen_q    <= 1'b0;
               late_seen_q     <= 1'b0;
               go_seen_q       <= 1'b0;
-              step_pend_q     <= 1'b0;
-              slot_valid_q    <= 2'b00;
               win_frame_start <= 1'b1;
+              have_rgn_q      <= 1'b0;
               state_q         <= ST_SIZES;
             end
           end
@@ -630,6 +596,8 @@ module vz_win_sched #(
             first_lead_q  <= {1'b0, widen_q} + ISSUE_LEAD[9:0];
             skip_offset_q <= frame_n - {4'd0, widen_q} - {6'd0, two_b_q} - FIRST_MARGIN[12:0];
             train_room_q  <= ({2'd0, widen_q} + {4'd0, two_b_q}) < frame_l;
+            n_minus_2b_q  <= frame_n - {6'd0, two_b_q};
+            n_gap_q       <= {1'b0, frame_n} + WIN_GAP[13:0];
             state_q       <= ST_TIMES;
           end
 
@@ -644,11 +612,13 @@ module vz_win_sched #(
 
           ST_COMPARE: begin
             if (compare_wait_q == 2'd0) begin
-              if (step_eligible) begin
-                step_pend_q <= !step_last_q;
-                step_val_q  <= step_rest_q;
-                step_min_q  <= seq_q + 1'b1;
-                state_q     <= ST_TIMES;
+              if (step_take) begin
+                state_q <= ST_TIMES;
+              end else if (step_defer) begin
+                state_q <= ST_COMPARE;
+              end else if (order_skip) begin
+                win_frame_start <= skip_report;
+                state_q         <= ST_ADVANCE;
               end else if (scan_q && (preamble_now || skip_due_q)) begin
                 state_q <= ST_ADVANCE;
               end else if (issue_due_q) begin
@@ -659,11 +629,30 @@ module vz_win_sched #(
 
           ST_ADVANCE: begin
             if (sym_idx_q == frame_k) begin
-              win_frame_valid <= 1'b1;
-              state_q         <= ST_FRAME_WAIT;
+              state_q <= ST_HOLD_TIME;
             end else begin
               state_q <= ST_TIMES;
             end
+          end
+
+          // The report of a preamble waits for the first estimate when the step
+          // is due at this preamble, so that the application point moves with
+          // the step and the preamble is issued ahead of its region.
+          ST_HOLD_TIME: begin
+            issue_time_q   <= sched_q - REPORT_LEAD[TIME_W-1:0];
+            compare_wait_q <= 2'd3;
+            state_q        <= ST_HOLD;
+          end
+
+          ST_HOLD: begin
+            if (compare_wait_q == 2'd0 &&
+                (step_eligible || !hold_wait || issue_due_q))
+              state_q <= ST_REPORT;
+          end
+
+          ST_REPORT: begin
+            win_frame_valid <= 1'b1;
+            state_q         <= ST_FRAME_WAIT;
           end
 
           // wait until the sequencer has passed this frame's application point
@@ -686,61 +675,18 @@ module vz_win_sched #(
 
           // decisions of earlier estimates, demodulation at the preamble
           ST_DECIDE: begin
-            sched_move_q  <= (slot_ok && !epoch_now) ? slot_mv_q[slot_now] : 2'b00;
-            offset_jump_q <= epoch_now;
+            sched_move_q  <= (slot_ok && !epoch_now) ? slot_mv : 2'b00;
             first_rgn_q   <= first_now;
-            backoff_q      <= reg_win_backoff;
-            backoff_wide_q <= {1'b0, reg_win_backoff} + {6'd0, frame_b[5:1]};
-            margin_use_q   <= margin_now;
-            if (slot_ok)
-              slot_valid_q[slot_now] <= 1'b0;
-            if (epoch_now)
-              slot_valid_q[~slot_now] <= 1'b0;
             state_q <= ST_MOVE;
           end
 
-          ST_MOVE: begin
-            backoff_point_q <= frame_l_ext - {{(OFS_W-10){1'b0}}, backoff_q};
-            margin_point_q  <= frame_l_ext - {{(OFS_W-11){1'b0}}, backoff_wide_q};
-            spread_half_q   <= spread_q + {{(OFS_W-5){1'b0}}, frame_b[5:1]};
-            spread_mid_q    <= {1'b0, spread_q[OFS_W-1:1]} + {1'b0, frame_l_ext[OFS_W-1:1]};
-            state_q         <= ST_GUARD;
-          end
+          // window offset in vz_win_place
+          ST_MOVE:   state_q <= ST_GUARD;
+          ST_GUARD:  state_q <= ST_TARGET;
+          ST_TARGET: state_q <= ST_LIMIT;
+          ST_LIMIT:  state_q <= ST_OFFSET;
 
-          // The window keeps B/2 from a measured ISI end, or sits in the middle
-          // of an ISI-free run shorter than B. A backoff as long as the prefix
-          // would otherwise put it on the ISI end with no margin for timing.
-          ST_GUARD: begin
-            guard_q <= noisi_q                    ? spread_q      :
-                       half_minus_mid[OFS_W-1]    ? spread_half_q : spread_mid_q;
-            state_q <= ST_TARGET;
-          end
-
-          // window offset: later of backoff point and guard, within the prefix
-          ST_TARGET: begin
-            target_raw_q <= (margin_use_q && margin_below)  ? margin_point_q :
-                            (margin_use_q && !margin_above) ? spread_half_q  :
-                            point_minus_guard[OFS_W-1]      ? guard_q        : backoff_point_q;
-            state_q      <= ST_LIMIT;
-          end
-
-          ST_LIMIT: begin
-            target_q <= target_raw_q[OFS_W-1]   ? {OFS_W{1'b0}} :
-                        l_minus_target[OFS_W-1] ? frame_l_ext   : target_raw_q;
-            state_q  <= ST_OFFSET;
-          end
-
-          // The offset does not step back together with the schedule, so the
-          // window starts stay at least N + L - 1 groups apart for the FFT.
           ST_OFFSET: begin
-            if (offset_jump_q || target_minus_offset == {OFS_W{1'b0}})
-              offset_q <= target_q;
-            else if (target_minus_offset[OFS_W-1] && sched_move_q == 2'b11)
-              offset_q <= offset_prev_q;
-            else if (target_minus_offset[OFS_W-1])
-              offset_q <= offset_prev_q - 1'b1;
-            else
-              offset_q <= offset_prev_q + 1'b1;
             rgn_before_q <= {6'd0, two_b_q} + (first_rgn_q ? {4'd0, widen_q} : 13'd0);
             rgn_after_q  <= {1'b0, l_plus_2b_q} + (first_rgn_q ? {4'd0, widen_q} : 13'd0);
             state_q      <= ST_REGION;
@@ -750,21 +696,29 @@ module vz_win_sched #(
             win_rgn_start    <= sched_q - {{(TIME_W-13){1'b0}}, rgn_before_q};
             win_rgn_end      <= sched_q + {{(TIME_W-13){1'b0}}, rgn_after_q};
             win_start_q      <= sched_q + {{(TIME_W-OFS_W){offset_q[OFS_W-1]}}, offset_q};
-            offset_step_q    <= offset_q - offset_prev_q;
-            sched_move_sum_q <= step_move_q + sched_move_ext;
-            state_q          <= ST_MOVE_SUM;
+            state_q          <= ST_SPACE;
           end
 
-          // Data symbols of the lock frame are windowed for the channel
-          // estimator alone when their window start is still ahead. Past the
-          // first region the next symbol can take the step, which may move it
-          // back by up to the widening plus 2B, so a longer prefix is needed.
+          // least window spacing in vz_win_place
+          ST_SPACE: state_q <= ST_RAISE;
+          ST_RAISE: state_q <= ST_APPLY;
+
+          ST_APPLY: begin
+            win_start_q <= win_start_q + {{(TIME_W-OFS_W){1'b0}}, raise_q};
+            state_q     <= ST_MOVE_SUM;
+          end
+
+          // Data symbols of a frame that is not demodulated are windowed for
+          // the channel estimator alone when their window start is still
+          // ahead: the first region, the symbols placed from the complete
+          // step, and with a long prefix those before any step part. The
+          // prefix condition keeps the next window, which can take the step,
+          // at least N + 8 groups away.
           ST_MOVE_SUM: begin
-            move_sum_q <= sched_move_sum_q + offset_step_q;
-            bnd_time   <= win_start_q + {{(TIME_W-13){1'b0}}, frame_n};
-            train_q    <= frame_lock_q && !preamble_now && !start_lead[TIME_W-1] &&
-                          (first_rgn_q || train_room_q);
-            state_q    <= ST_STROBE;
+            bnd_time <= win_start_q + {{(TIME_W-13){1'b0}}, frame_n};
+            train_q  <= !frame_demod_q && !preamble_now && !start_lead[TIME_W-1] && !blocked_q &&
+                        (first_rgn_q || step_complete_q || (train_room_q && !step_done));
+            state_q  <= ST_STROBE;
           end
 
           ST_STROBE: begin
@@ -776,8 +730,11 @@ module vz_win_sched #(
             iss_seq       <= seq_q;
             iss_desc      <= desc_now;
             iss_w         <= offset_q;
-            iss_demod     <= demod_now;
-            iss_window    <= demod_now || train_q;
+            iss_demod     <= demod_now && !blocked_q;
+            iss_window    <= (demod_now || train_q) && !blocked_q;
+            tap_end_q     <= win_rgn_end + {{(TIME_W-13){1'b0}}, frame_n};
+            have_rgn_q    <= 1'b1;
+
             iss_first     <= first_rgn_q;
             iss_mv        <= sched_move_q;
             iss_wstart    <= win_start_q;
@@ -788,14 +745,9 @@ module vz_win_sched #(
             state_q       <= ST_EPOCH_M;
           end
 
-          // M is taken with the region strobe, in the cycle the correlator
-          // takes it. A new M starts the epoch at the symbol just issued, whose
-          // schedule move is already applied and stays.
+          // bound of the symbol, M of the epoch in vz_win_dec
           ST_EPOCH_M: begin
             bnd_push <= 1'b1;
-            epoch_m  <= m_limited;
-            if (m_change)
-              slot_valid_q[seq_q[0]] <= 1'b0;
             state_q  <= ST_ADVANCE;
           end
 
