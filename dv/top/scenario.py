@@ -371,15 +371,17 @@ def window_offsets(stimulus, windows, base):
 
 def decode_report(beats):
     b0, b1, b2 = (b.data for b in beats)
+    move_w = HDL["DESC_MOVE_W"]
     return dict(
         seq=field_of(b0, 0, 16), frame=field_of(b0, 16, 16), sym=field_of(b0, 32, 8),
         tag=field_of(b0, 40, 4), flags=field_of(b0, 44, 8), snr_present=field_of(b0, 52, 1),
         demod=field_of(b0, 53, 1), timing=signed(field_of(b1, 0, 16), 16),
         spread=signed(field_of(b1, 16, 16), 16), snr=field_of(b1, 32, 16),
-        move=signed(field_of(b1, 48, 8), 8), cfo=signed(field_of(b2, 0, 32), 32),
+        move=signed(field_of(b1, 48, move_w), move_w), cfo=signed(field_of(b2, 0, 32), 32),
         n_code=field_of(b2, 32, 3), l_code=field_of(b2, 35, 8), b_code=field_of(b2, 43, 2),
         d_code=field_of(b2, 45, 2), m_code=field_of(b2, 47, 3),
-        reserved=field_of(b0, 54, 10) | field_of(b1, 56, 8) | field_of(b2, 50, 14))
+        reserved=(field_of(b0, 54, 10) | field_of(b1, 48 + move_w, 16 - move_w)
+                  | field_of(b2, 50, 14)))
 
 
 def check_spreads(report, decoded, windows=(), label=""):

@@ -9,8 +9,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 # descriptor fields
-D_SEQ, D_FRAME, D_SYM, D_TAG, D_N, D_L, D_B, D_D, D_M, D_K, D_MOVE, D_FLAG = (
-    0, 16, 32, 40, 44, 47, 55, 57, 59, 62, 70, 78)
+MOVE_W = 12
+D_SEQ, D_FRAME, D_SYM, D_TAG, D_N, D_L, D_B, D_D, D_M, D_K, D_MOVE = (
+    0, 16, 32, 40, 44, 47, 55, 57, 59, 62, 70)
+D_FLAG = D_MOVE + MOVE_W
 FLAG_FFT_SAT = 1
 FLAG_TRAIN = 6
 EARLY_DEPTH = {11: 17, 12: 33}
@@ -32,7 +34,7 @@ class Half:
         self.codes = dict(n=rng.randrange(5), l=rng.getrandbits(8), b=rng.randrange(3),
                           d=rng.randrange(3), m=rng.randrange(5))
         self.k = rng.getrandbits(8)
-        self.move = rng.getrandbits(8)
+        self.move = rng.getrandbits(MOVE_W)
         # a tracking-only symbol is never demodulated
         self.flags = rng.getrandbits(8) & ~(1 << FLAG_FFT_SAT) & 0xFF
         if demod:
@@ -64,6 +66,10 @@ class Half:
         b2 = (self.cfo | self.codes["n"] << 32 | self.codes["l"] << 35
               | self.codes["b"] << 43 | self.codes["d"] << 45 | self.codes["m"] << 47)
         return [b0, b1, b2]
+
+
+def move_word(move):
+    return move & ((1 << MOVE_W) - 1)
 
 
 class Bench:
@@ -311,3 +317,26 @@ async def reset_mid_traffic(dut):
     assert not [v for v in bench.valid if 41 <= v < 44]
     after = [b for b in bench.beats if b[0] >= 44]
     assert [b[1] for b in after] == fresh.beats()
+
+
+@cocotb.test()
+async def move_field_twelve_bits(dut):
+    """Moves of the whole 12-bit range reach beat 1 bits 59:48 exactly, 63:60 zero."""
+    bench = await start(dut)
+    rng = random.Random(14)
+    moves = [0, 1, -1, 120, -120, 127, -128, 128, -129, 255, -256, 1023, -1024, 2047, -2048]
+    halves = []
+    for i, move in enumerate(moves):
+        half = Half(rng, 300 + i, demod=i % 2 == 0)
+        half.move = move_word(move)
+        halves.append(half)
+    end = schedule_stream(bench, rng, halves, spacing=60, latency=600)
+    await bench.run(end)
+    check_reports(bench, halves)
+    packets, _ = bench.packets()
+    for packet, move in zip(packets, moves):
+        beat1 = packet[1][1]
+        seen = field(beat1, 48, MOVE_W)
+        seen -= (seen >> (MOVE_W - 1)) << MOVE_W
+        assert seen == move, f"move {move} reported as {seen}"
+        assert field(beat1, 48 + MOVE_W, 64 - 48 - MOVE_W) == 0, f"move {move}: bits 63:60 set"
