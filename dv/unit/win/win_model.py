@@ -15,7 +15,7 @@ import numpy as np
 SEQ_W, FRAME_W, SYMIDX_W, TAG_W = 16, 16, 8, 4
 NCODE_W, LCODE_W, BCODE_W, DCODE_W, MCODE_W, KDATA_W = 3, 8, 2, 2, 3, 8
 CFG_W = NCODE_W + LCODE_W + BCODE_W + DCODE_W + MCODE_W + KDATA_W
-MOVE_W, FLAG_W, BEXP_W = 8, 8, 6
+MOVE_W, FLAG_W, BEXP_W = 12, 8, 6
 DESC_FIELDS = [("seq", SEQ_W), ("frame", FRAME_W), ("sym", SYMIDX_W), ("tag", TAG_W),
                ("n", NCODE_W), ("l", LCODE_W), ("b", BCODE_W), ("d", DCODE_W),
                ("m", MCODE_W), ("k", KDATA_W), ("move", MOVE_W), ("flags", FLAG_W),
@@ -98,7 +98,7 @@ def desc_unpack(v):
         f[name] = (v >> pos) & ((1 << w) - 1)
         pos += w
     m = f["move"]
-    f["move_s"] = m - 256 if m & 0x80 else m
+    f["move_s"] = m - (1 << MOVE_W) if m >> (MOVE_W - 1) else m
     return f
 
 
@@ -133,7 +133,7 @@ class Sym:
         c = self.cfg
         return desc_pack(dict(seq=self.seq, frame=self.frame, sym=self.idx, tag=self.tag,
                               n=c.n, l=c.l, b=c.b, d=c.d, m=c.m, k=c.k,
-                              move=self.move & 0xFF, flags=self.flags))
+                              move=self.move & ((1 << MOVE_W) - 1), flags=self.flags))
 
 
 @dataclass
