@@ -3,7 +3,7 @@
 # =============================================================================
 
 TB_TOP          := tb_top
-TB_MODULE       := test_top
+TB_MODULE       := test_top,test_top_sched
 TB_DUT          := vz_ofdmrx
 TB_RTL          := $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/macros/*.v) \
                      $(filter-out $(ROOT)/rtl/top/%,$(wildcard $(ROOT)/rtl/*/vz_*.v)))) \
@@ -33,7 +33,7 @@ TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
 TOP_PARTS                := frames decisions reconfiguration acquisition all one \
-                           resets drift throughput
+                           resets drift throughput lockstep spread
 TOP_PART_frames          := frame_skip
 TOP_PART_decisions       := hard_decisions
 TOP_PART_reconfiguration := (reconfiguration_run|commit_race)
@@ -43,6 +43,8 @@ TOP_PART_one             := chain_one_antenna
 TOP_PART_resets          := (reset_mid|enabled_antennas)
 TOP_PART_drift           := (drift_|signal_loss)
 TOP_PART_throughput      := throughput
+TOP_PART_lockstep        := (lock_step_|first_windows_|k1_dispersive)
+TOP_PART_spread          := (delay_spread_shares|acquisition_isi_free)
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \

@@ -1,0 +1,654 @@
+# =============================================================================
+# test_top_sched.py : top-level tests of the lock step and window schedule
+# =============================================================================
+
+import numpy as np
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from vzmodel import channel, rx_float, tx
+from vzmodel.tx import Config, Transmitter
+
+import scenario
+from scenario import Report
+from test_top import (FLOAT_MARGIN, acquisition_case, check_stats, collect, float_errors,
+                      play, setup, start)
+from vztop import HDL, Harness
+
+
+# -----------------------------------------------------------------------------
+# Stimulus with timing jumps
+# -----------------------------------------------------------------------------
+# The lock step is the prefix-end error of the first estimate, which the
+# tests set by changing the link near the lock preamble, so the step reaches
+# a chosen size without searching for a channel realization. A jump of the
+# link delay after an intact preamble moves the symbols after it late by all
+# of the jump. A jump back to no delay at the end of the lock preamble cuts
+# its last samples, which ends the acquisition run early and so times the
+# preamble late by part of the jump, as the acquisition model below gives.
+# Each test checks that its step was reached.
+
+
+def delayed(paths, delay):
+    return [channel.Multipath(p.delays + delay, p.taps) for p in paths]
+
+
+def symbol_starts(configs, seed):
+    _, symbols = Transmitter(seed).frames(configs)
+    return {(s.frame, s.index): s.start for s in symbols}
+
+
+def jump_build(configs, num_ant, paths, changes, snr=None, seed=1):
+    """Frames whose link changes near symbol starts.
+
+    changes holds (frame, symbol, samples after the symbol start, delay) in
+    time order; the first entry holds from the start of the run.
+    A jump to a shorter delay drops samples before the change, a jump to a
+    longer one repeats them. A symbol takes the delay in force at its body.
+    """
+    connected = list(range(num_ant))
+    starts = symbol_starts(configs, seed)
+    marks = [(starts[(f, j)] + after, delay) for f, j, after, delay in changes]
+    switches = [(first, delayed(paths, delay)) for first, delay in marks[1:]]
+    stimulus = scenario.build(configs, num_ant, connected, paths=delayed(paths, marks[0][1]),
+                              snr=snr, seed=seed, switches=switches)
+
+    def delay_of(symbol):
+        current = marks[0][1]
+        for first, delay in marks:
+            if symbol.body_start >= first:
+                current = delay
+        return current
+
+    return stimulus, delay_of
+
+
+def late_lock(jump):
+    """Changes that delay the lock preamble alone by jump."""
+    return [(0, 0, 0, jump), (0, 1, 0, 0)]
+
+
+def acquisition_late(stimulus, cfg, plateau=16):
+    """Lateness of the acquisition timing against the symbols after the preamble.
+
+    The run-midpoint rule of the acquisition specification in floating point
+    on the received samples: |P| >= Ta·R over the last N/2 samples, the first
+    run of plateau to 2N samples, acq_pre_time = m - (N - 1) - L/2.
+    """
+    n, half = cfg.n, cfg.n // 2
+    ta = HDL["RV_ACQ_THRESH"] / 65536
+    size = stimulus.rows.shape[1]
+    p = np.zeros(size, complex)
+    e_cur = np.zeros(size)
+    e_half = np.zeros(size)
+
+    def window_sum(x):
+        total = np.cumsum(np.concatenate([np.zeros(half, x.dtype), x]))
+        return total - np.concatenate([np.zeros(half, x.dtype), total[:-half]])
+
+    for row in stimulus.rows:
+        p += window_sum(row[half:] * np.conj(row[:-half]))
+        e_cur += window_sum(np.abs(row[half:]) ** 2)
+        e_half += window_sum(np.abs(row[:-half]) ** 2)
+    energy = np.maximum(e_cur, e_half)
+    above = (energy > 0) & (np.abs(p) >= ta * energy)
+    above[:n] = False
+    edges = np.flatnonzero(np.diff(np.concatenate([[0], above.astype(np.int8), [0]])))
+    for first, end in zip(edges[::2], edges[1::2]):
+        if plateau <= end - first <= 2 * n:
+            middle = first + (end - 1 - first) // 2
+            return middle - (n - 1) - cfg.l // 2 - stimulus.lead
+    return None
+
+
+def jump_after_lock(delay):
+    """Changes that move every symbol after the lock preamble late by delay."""
+    return [(0, 0, 0, 0), (0, 1, 0, delay)]
+
+
+def window_starts(stimulus, windows, base, delay_of, reach=160):
+    """Window start minus body start of the symbol as received, every window.
+
+    Returns {seq: (desc, offset, absolute start in received samples)}.
+    """
+    row = stimulus.rows[0]
+    antenna = stimulus.connected[0]
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    found = {}
+    for desc, samples in windows:
+        sym = tx_by_key.get(((desc["frame"] - base) & 0xFFFF, desc["sym"]))
+        if sym is None:
+            continue
+        n, l = sym.cfg.n, sym.cfg.l
+        body = stimulus.lead + sym.body_start + delay_of(sym)
+        first = max(body - l - reach, 0)
+        segment = row[first: body + n + reach]
+        window = samples[antenna] - samples[antenna].mean()
+        if segment.size < window.size:
+            continue
+        corr = np.abs(np.correlate(segment, window, mode="valid"))
+        start = first + int(np.argmax(corr))
+        found[desc["seq"]] = (desc, start - body, start)
+    return found
+
+
+def lock_base(report, decoded, label=""):
+    """Frame number of the lock frame, from the report of the first region."""
+    first = [r for r in decoded if r["flags"] >> HDL["FLAG_LOCK_FIRST"] & 1]
+    if not report.check(bool(first), f"{label}no report of a first region"):
+        return None, None
+    return first[0]["frame"], first[0]["seq"]
+
+
+def judge_decisions(report, stimulus, windows, delivered, base, frames, ant_en, label=""):
+    """Hard decisions of the given transmitted frames, held to the float chain."""
+    chosen = [(d, x) for d, x in windows if ((d["frame"] - base) & 0xFFFF) in frames]
+    weights = {m.seq: m.weights for m in report.model_symbols}
+    float_wrong, _ = float_errors(chosen, stimulus, base, ant_en, weights)
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    data = {d["seq"]: d for d, _ in scenario.demodulated(chosen) if d["sym"]}
+    wrong = zeros = total = 0
+    for out in delivered:
+        desc = data.get(out.seq)
+        if desc is None or any(u["abort"] for u in out.users):
+            continue
+        sym = tx_by_key.get(((desc["frame"] - base) & 0xFFFF, desc["sym"]))
+        if sym is None:
+            continue
+        llr = np.array([scenario.llr_values(b.data, sym.cfg.bits) for b in out.beats]).reshape(-1)
+        if not report.check(llr.size == sym.bits.size,
+                            f"{label}seq {out.seq}: {llr.size} soft bits for {sym.bits.size}"):
+            continue
+        wrong += np.count_nonzero(((llr < 0) & (sym.bits == 0)) | ((llr > 0) & (sym.bits == 1)))
+        zeros += np.count_nonzero(llr == 0)
+        total += llr.size
+    allow = 0 if float_wrong == 0 else float_wrong + FLOAT_MARGIN * total
+    report.note(f"{label}frames {sorted(frames)}: {wrong} of {total} decisions wrong, "
+                f"{zeros} zero, float chain {float_wrong}")
+    report.check(total > 0, f"{label}no decision in frames {sorted(frames)}")
+    report.check(wrong <= allow, f"{label}{wrong} of {total} decisions wrong in frames "
+                                 f"{sorted(frames)}, float chain {float_wrong}")
+    if float_wrong == 0:
+        report.check(zeros == 0, f"{label}{zeros} soft bits zero on an exact channel")
+
+
+def check_frames_whole(report, decoded, windows, base, configs, stats, label=""):
+    """Every tracked frame is windowed whole or counted in FRAME_SKIP.
+
+    A frame counted as skipped has none of its data symbols windowed and
+    reports them as not demodulated.
+    """
+    reports = {((r["frame"] - base) & 0xFFFF, r["sym"]): r for r in decoded}
+    windowed = {((d["frame"] - base) & 0xFFFF, d["sym"]) for d, _ in scenario.demodulated(windows)}
+    skipped = []
+    for frame in range(1, len(configs)):
+        data = range(1, configs[frame].k + 1)
+        missing = [j for j in range(configs[frame].k + 1) if (frame, j) not in reports]
+        if not report.check(not missing, f"{label}frame {frame}: no report of symbols {missing}"):
+            continue
+        cut = [j for j in data if (frame, j) not in windowed]
+        demod = [reports[(frame, j)]["demod"] for j in data]
+        if not cut and (frame, 0) in windowed and all(demod):
+            continue
+        if len(cut) == len(data) and not any(demod):
+            skipped.append(frame)
+            continue
+        report.check(False, f"{label}frame {frame}: preamble windowed "
+                            f"{(frame, 0) in windowed}, data symbols {sorted(cut)} not "
+                            f"windowed, reported demodulated {demod}")
+    report.note(f"{label}frames counted as skipped after the lock frame: {skipped}")
+    report.check(stats["FRAME_SKIP"] == 1 + len(skipped),
+                 f"{label}FRAME_SKIP {stats['FRAME_SKIP']}, expected the lock frame and "
+                 f"{len(skipped)} frames not windowed whole")
+    return skipped
+
+
+async def commit_after_lock(harness, cfg, frames_ahead, result):
+    """A commit of cfg for the frame frames_ahead after the lock frame."""
+    dut = harness.dut
+    for _ in range(2000):
+        await ClockCycles(dut.clk, 64)
+        status = await harness.read("STATUS")
+        if Harness.field(status, "STATUS", "LOCK"):
+            break
+    else:
+        result["error"] = "no lock"
+        return
+    frame = Harness.field(status, "STATUS", "FRAME")
+    await harness.configure(cfg, frame=frame + frames_ahead, immediate=False)
+    result["frame"] = frame
+    result["cycle"] = int(dut.cycle.value)
+
+
+async def write_during(harness, stimulus, actions):
+    """Register writes once the player passes given transmitted samples."""
+    dut = harness.dut
+    while not int(dut.player_busy.value):
+        await ClockCycles(dut.clk, 4)
+    for position, name, value in actions:
+        while int(dut.player_position.value) < 4 * (stimulus.lead + position):
+            await ClockCycles(dut.clk, 8)
+        await harness.write(name, value)
+
+
+async def jump_run(dut, configs, paths, changes, label, snr=None, writes=(), commit=None,
+                   during=()):
+    harness = await start(dut)
+    report = Report(dut._log)
+    num_ant = harness.num_ant
+    ant_en = (1 << num_ant) - 1
+    stimulus, delay_of = jump_build(configs, num_ant, paths, changes, snr=snr,
+                                    seed=configs[0].n + len(configs))
+    for name, value in writes:
+        await harness.write(name, value)
+    settings = await setup(harness, configs[0], ant_en)
+    committed = {}
+    if commit is not None:
+        cocotb.start_soon(commit_after_lock(harness, commit[0], commit[1], committed))
+    if during:
+        cocotb.start_soon(write_during(harness, stimulus, during))
+    stats = await play(harness, stimulus)
+    windows, delivered, _ = collect(harness, report)
+    if commit is not None:
+        report.check("frame" in committed, f"{label}commit not made: {committed}")
+    report.note(f"{label}statistics at the end of the frames: {stats}")
+    scenario.compare_chain(report, windows, delivered, settings, label)
+    decoded = scenario.check_reports(report, harness.reports(), windows, label)
+    base, first_seq = lock_base(report, decoded, label)
+    return dict(harness=harness, report=report, stimulus=stimulus, delay_of=delay_of,
+                windows=windows, delivered=delivered, decoded=decoded, stats=stats,
+                base=base, first_seq=first_seq, ant_en=ant_en)
+
+
+def note_timing(run, label, located):
+    base = run["base"]
+    lines = [f"{(d['frame'] - base) & 0xFFFF}.{d['sym']}:{o}/{d['move']}"
+             for _, (d, o, _) in sorted(located.items())]
+    run["report"].note(f"{label}window start from the body (frame.symbol:offset/move): "
+                       + " ".join(lines[:24]))
+
+
+def note_reports(run, label, count=16):
+    """Reports from the first region on: frame.symbol, move, timing, spread, flags."""
+    if run["base"] is None:
+        return
+    first = run["first_seq"]
+    lines = [f"{(r['frame'] - run['base']) & 0xFFFF}.{r['sym']}:{r['move']}/{r['timing']}/"
+             f"{r['spread']}/{r['flags']:02x}{'' if r['demod'] else '-'}"
+             for r in run["decoded"] if ((r["seq"] - first) & 0xFFFF) < count]
+    run["report"].note(f"{label}reports (frame.symbol:move/timing/spread/flags, - not "
+                       "demodulated): " + " ".join(lines))
+
+
+def move_steps(decoded, after_seq, until_seq):
+    return sum(r["move"] for r in decoded
+               if 0 < ((r["seq"] - after_seq) & 0xFFFF) <= ((until_seq - after_seq) & 0xFFFF))
+
+
+# -----------------------------------------------------------------------------
+# Lock step back of L or more on a data symbol
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def lock_step_back_data_symbol(dut):
+    """K 1, first estimate 24 samples early against L 16: frames whole or counted skipped."""
+    cfg = Config(n=256, l=16, b=8, d=12, bits=4, k=1)
+    configs = [cfg] * 6
+    step = 24
+    num_ant = int(dut.NUM_ANT.value)
+    paths = scenario.flat_gains(np.random.default_rng(301), num_ant)
+    run = await jump_run(dut, configs, paths, late_lock(2 * step), "")
+    note_reports(run, "")
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    stats = run["stats"]
+    report.check(stats["LOCK_ACQ"] == 1 and stats["LOCK_LOST"] == 0,
+                 f"lock acquired {stats['LOCK_ACQ']} times, lost {stats['LOCK_LOST']} times")
+    if base is None:
+        report.done()
+    pre1 = next((r for r in decoded if ((r["frame"] - base) & 0xFFFF, r["sym"]) == (1, 0)), None)
+    pre3 = next((r for r in decoded if ((r["frame"] - base) & 0xFFFF, r["sym"]) == (3, 0)), None)
+    if report.check(pre1 is not None and pre3 is not None, "no report of frames 1 and 3"):
+        # the whole step back is taken between the two preambles
+        step = move_steps(decoded, pre1["seq"], pre3["seq"])
+        report.note(f"moves after frame 1's preamble up to frame 3's: {step}")
+        report.check(step <= -cfg.l, f"the schedule moved by {step} after frame 1's preamble, "
+                                     f"so the step back of {step} was not reached")
+    located = window_starts(run["stimulus"], windows, base, run["delay_of"])
+    note_timing(run, "", located)
+    check_frames_whole(report, decoded, windows, base, configs, stats)
+    judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                    set(range(2, len(configs))), run["ant_en"])
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Lock step at the acquisition bound with a change of N at the next preamble
+# -----------------------------------------------------------------------------
+
+
+async def step_new_n_case(dut, cfg, new, jump, label):
+    step = cfg.n // 32 + 8 + cfg.b // 2
+    configs = [cfg] + [new] * 3
+    num_ant = int(dut.NUM_ANT.value)
+    paths = scenario.flat_gains(np.random.default_rng(cfg.n + 7), num_ant)
+    run = await jump_run(dut, configs, paths, late_lock(jump), label, commit=(new, 1))
+    late = acquisition_late(run["stimulus"], cfg)
+    run["report"].note(f"{label}acquisition late by {late} in the model, step {step} sought")
+    run["report"].check(late is not None and step - cfg.b // 2 <= late <= step + cfg.b // 2,
+                        f"{label}the model times the lock preamble late by {late}, not about "
+                        f"the step of {step}")
+    note_reports(run, label)
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    stats = run["stats"]
+    check_stats(report, stats)
+    report.check(stats["CFG_LATE"] == 0 and stats["PRE_MISS"] == 0,
+                 f"{label}{stats['CFG_LATE']} late commits, {stats['PRE_MISS']} missed preambles")
+    if base is None:
+        return report.failures
+    located = window_starts(run["stimulus"], windows, base, run["delay_of"], reach=2 * step)
+    note_timing(run, label, located)
+    # the schedule before the step, where a tracking-only window shows it
+    train = [(d, o) for d, o, _ in located.values() if scenario.is_train(d)]
+    if train:
+        d, o = train[-1]
+        timing = next((r["timing"] for r in decoded if r["seq"] == d["seq"]), None)
+        late = None if timing is None else o + cfg.l - timing
+        report.note(f"{label}schedule late by {late} before the lock step")
+        report.check(late is not None and late >= step - cfg.b // 2,
+                     f"{label}schedule late by {late} before the lock step, not the bound of "
+                     f"{step - cfg.b // 2} plus B/2")
+    outside = [((d["frame"] - base) & 0xFFFF, d["sym"], o) for d, o, _ in located.values()
+               if ((d["frame"] - base) & 0xFFFF) >= 1 and not scenario.is_train(d)
+               and not -(8 * d["l_code"]) <= o <= 0]
+    report.check(not outside, f"{label}{len(outside)} windows outside the prefix, first "
+                              f"(frame, symbol, offset) {outside[:3]}")
+    for frame in range(1, len(configs) - 1):
+        got = sorted(d["sym"] for d, _ in scenario.demodulated(windows)
+                     if ((d["frame"] - base) & 0xFFFF) == frame and d["n_code"] == new.n_code)
+        report.check(got == list(range(new.k + 1)),
+                     f"{label}frame {frame} windowed at the new N: symbols {got}")
+    judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                    set(range(1, len(configs))), run["ant_en"], label)
+    return report.failures
+
+
+@cocotb.test()
+async def lock_step_early_new_n(dut):
+    """Step N/32 + 8 + B/2 early onto a preamble that changes N: issued ahead, symbols right."""
+    # At N 1,024 the prefix leaves a tracking-only window that shows the
+    # step. The jumps give the step in the acquisition model.
+    cases = [(Config(n=1024, l=128, b=16, d=12, bits=4, k=2),
+              Config(n=512, l=64, b=16, d=12, bits=4, k=2), 176)]
+    if int(dut.LOG2_NMAX.value) >= 12:
+        cases.append((Config(n=4096, l=32, b=16, d=12, bits=4, k=2),
+                       Config(n=1024, l=32, b=16, d=12, bits=4, k=2), 624))
+    failures = []
+    for cfg, new, jump in cases:
+        failures += await step_new_n_case(dut, cfg, new, jump, f"N{cfg.n} to N{new.n}: ")
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Step part of STEP_MAX with an offset change
+# -----------------------------------------------------------------------------
+
+
+async def step_part_case(dut, cfg, frames, backoff, paths, rewrite, label):
+    """A step of 128 from a jump of the link delay after the lock preamble.
+
+    rewrite is a backoff written once frame 1's preamble is issued, or None.
+    """
+    configs = [cfg] * frames
+    jump = 128
+    during = ()
+    if rewrite is not None:
+        starts = symbol_starts(configs, cfg.n + len(configs))
+        during = [(starts[(1, 0)] + cfg.symbol_len // 2, "WIN_BACKOFF", rewrite)]
+    run = await jump_run(dut, configs, paths, jump_after_lock(jump), label,
+                         writes=[("WIN_BACKOFF", backoff)], during=during)
+    note_reports(run, label)
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    check_stats(report, run["stats"])
+    if base is None:
+        return report.failures
+    located = window_starts(run["stimulus"], windows, base, run["delay_of"], reach=jump + 64)
+    note_timing(run, label, located)
+    by_seq = {r["seq"]: r for r in decoded}
+    parts = [r for r in decoded if r["move"] > 127]
+    report.check(bool(parts), f"{label}no move above 127 (moves "
+                              f"{sorted({r['move'] for r in decoded})}), so the case of a "
+                              "step part of 120 with an offset change was not reached")
+    exact = 0
+    for r in parts:
+        # window starts are N + L plus the move apart, summed back to the
+        # nearest earlier window found in the samples
+        here = located.get(r["seq"])
+        back = next((k for k in range(1, 4) if (r["seq"] - k) & 0xFFFF in located), None)
+        if here is None or back is None:
+            report.check(False, f"{label}seq {r['seq']} (frame {(r['frame'] - base) & 0xFFFF} "
+                                f"symbol {r['sym']}) with move {r['move']} not windowed")
+            continue
+        between = [by_seq.get((r["seq"] - k) & 0xFFFF) for k in range(1, back)]
+        if None in between:
+            continue
+        before = located[(r["seq"] - back) & 0xFFFF]
+        prev = by_seq.get((r["seq"] - 1) & 0xFFFF)
+        moved = (here[2] - before[2] - back * (cfg.n + cfg.l)
+                 - sum(b["move"] for b in between))
+        report.note(f"{label}seq {r['seq']} (frame {(r['frame'] - base) & 0xFFFF} symbol "
+                    f"{r['sym']}): move {r['move']}, window start moved {moved} beyond the "
+                    f"spacing, offset {prev['timing'] if prev else None} to {r['timing']}")
+        report.check(r["move"] == moved, f"{label}seq {r['seq']}: move field {r['move']}, "
+                                         f"window start moved {moved}")
+        exact += 1
+    report.check(exact > 0, f"{label}no step part between two located windows")
+    check_frames_whole(report, decoded, windows, base, configs, run["stats"], label)
+    judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                    set(range(1, len(configs))), run["ant_en"], label)
+    return report.failures
+
+
+@cocotb.test()
+async def lock_step_part_offset_change(dut):
+    """Step of 128 whose part of 120 comes with an offset change: exact move, decisions right."""
+    num_ant = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(303)
+    failures = []
+    # K 2: frame 1's preamble takes the part. An echo at the backoff point
+    # raises the guard above it once the first estimate has measured it, so
+    # the offset grows at that preamble.
+    backoff = 128
+    paths = []
+    for _ in range(num_ant):
+        phases = np.exp(2j * np.pi * rng.uniform(size=2))
+        paths.append(channel.Multipath(np.array([0, backoff]), np.array([0.8, 0.6]) * phases))
+    cfg = Config(n=2048, l=256, b=16, d=12, bits=4, k=2)
+    failures += await step_part_case(dut, cfg, 4, backoff, paths, None, "preamble: ")
+    # K 1: the data symbol after the preamble takes the part, and a smaller
+    # backoff written before its issue sets its offset at once.
+    cfg = Config(n=2048, l=256, b=16, d=12, bits=4, k=1)
+    failures += await step_part_case(dut, cfg, 5, 64, scenario.flat_gains(rng, num_ant), 8,
+                                     "data symbol: ")
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# First windows after a late first estimate
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def first_windows_late_estimate(dut):
+    """N 1,024, L 256, 20 dB, first prefix end 28 late: no window past the prefix end."""
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=4, k=4)
+    configs = [cfg] * 3
+    late = 28
+    rng = np.random.default_rng(304)
+    num_ant = int(dut.NUM_ANT.value)
+    paths = scenario.test_paths(rng, num_ant)
+    # The first region alone arrives late, so its prefix end is found late by
+    # that much, as a noisy first estimate can be. Its successor loses its
+    # first prefix samples and rejoins the schedule.
+    run = await jump_run(dut, configs, paths,
+                         jump_after_lock(late) + [(0, 2, late, 0)], "", snr=20.0)
+    note_reports(run, "")
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    check_stats(report, run["stats"])
+    if base is None:
+        report.done()
+    # the first decision comes from the estimate M - 1 symbols after the
+    # step, which is two after the first region, and acts two symbols later
+    avg = HDL["RV_SBC_AVG"]
+    decision = (run["first_seq"] + 2 + avg - 1 + 2) & 0xFFFF
+    located = window_starts(run["stimulus"], windows, base, run["delay_of"])
+    note_timing(run, "", located)
+    early = [(s, d, o) for s, (d, o, _) in located.items()
+             if 1 < ((s - run["first_seq"]) & 0xFFFF) < ((decision - run["first_seq"]) & 0xFFFF)]
+    report.check(bool(early), "no window between the first region and the first decision")
+    past = [((d["frame"] - base) & 0xFFFF, d["sym"], o) for _, d, o in early if o > 0]
+    report.note(f"{len(early)} windows before the first decision, offsets "
+                f"{[o for _, _, o in early]}")
+    report.check(not past, f"{len(past)} windows before the first tracking decision start past "
+                           f"the prefix end, (frame, symbol, samples past) {past}")
+    judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                    set(range(1, len(configs))), run["ant_en"])
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# K 1 on a dispersive channel at every N
+# -----------------------------------------------------------------------------
+
+
+def float_evm_by_frame(report, stimulus, windows, base, ant_en):
+    """EVM of the float chain against the transmitted points, per frame."""
+    weights = {m.seq: m.weights for m in report.model_symbols}
+    real = [(d, x) for d, x in windows if ((d["frame"] - base) & 0xFFFF) < len(stimulus.configs)]
+    zs = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(real, weights)
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    per_frame = {}
+    for desc, _ in real:
+        sym = tx_by_key.get(((desc["frame"] - base) & 0xFFFF, desc["sym"]))
+        if desc["sym"] == 0 or sym is None or desc["seq"] not in zs:
+            continue
+        z = zs[desc["seq"]]
+        if z.size == sym.points.size:
+            per_frame.setdefault(sym.frame, ([], []))
+            per_frame[sym.frame][0].append(z)
+            per_frame[sym.frame][1].append(sym.points)
+    return {f: rx_float.evm_db(np.concatenate(m), np.concatenate(p))
+            for f, (m, p) in per_frame.items()}
+
+
+@cocotb.test()
+async def k1_dispersive_every_n(dut):
+    """K 1, echo at B: the preamble after the first region is windowed ISI-free at every N."""
+    nmax = 1 << int(dut.LOG2_NMAX.value)
+    failures = []
+    for n in tx.N_VALUES:
+        if n > nmax:
+            continue
+        harness = await start(dut)
+        report = Report(dut._log)
+        label = f"N{n}: "
+        cfg = Config(n=n, l=n // 8, b=16, d=12, bits=4, k=1)
+        num_ant = harness.num_ant
+        ant_en = (1 << num_ant) - 1
+        rng = np.random.default_rng(n + 41)
+        echo = cfg.b
+        paths = []
+        for _ in range(num_ant):
+            phases = np.exp(2j * np.pi * rng.uniform(size=2))
+            paths.append(channel.Multipath(np.array([0, echo]), np.array([0.85, 0.5]) * phases))
+        stimulus = scenario.build([cfg] * 4, num_ant, list(range(num_ant)), paths=paths,
+                                  seed=n + 41)
+        settings = await setup(harness, cfg, ant_en)
+        stats = await play(harness, stimulus)
+        windows, delivered, _ = collect(harness, report)
+        check_stats(report, stats, frame_skip=1)
+        scenario.compare_chain(report, windows, delivered, settings, label)
+        decoded = scenario.check_reports(report, harness.reports(), windows, label)
+        base, _ = lock_base(report, decoded, label)
+        if base is not None:
+            located = scenario.window_offsets(stimulus, windows, base)
+            bad = [((d["frame"] - base) & 0xFFFF, d["sym"], o) for d, o in located
+                   if not -(cfg.l - echo) <= o <= 0]
+            report.note(f"{label}window starts from the body: "
+                        f"{[((d['frame'] - base) & 0xFFFF, d['sym'], o) for d, o in located]}")
+            report.check(bool(located), f"{label}no window located")
+            report.check(not bad, f"{label}{len(bad)} windows outside the ISI-free region "
+                                  f"[{echo - cfg.l}, 0] from the body, first {bad[:3]}")
+            judge_decisions(report, stimulus, windows, delivered, base, {1, 2, 3}, ant_en, label)
+            evms = float_evm_by_frame(report, stimulus, windows, base, ant_en)
+            report.note(f"{label}float chain EVM per frame: "
+                        + ", ".join(f"{f}: {e:.1f} dB" for f, e in sorted(evms.items())))
+            later = [e for f, e in evms.items() if f >= 2]
+            if report.check(1 in evms and bool(later), f"{label}no EVM of frames 1 and 2"):
+                report.check(evms[1] <= max(later) + 3.0,
+                             f"{label}frame 1 EVM {evms[1]:.1f} dB against {max(later):.1f} dB "
+                             "later: its preamble window holds ISI")
+        failures += report.failures
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Reported delay spread against D_ref at three SNRs
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def delay_spread_shares(dut):
+    """Test channel at 5, 15, 30 dB, default programming: no spread below D_ref at 30 dB."""
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=4, k=8)
+    rng = np.random.default_rng(306)
+    path = scenario.test_paths(rng, 1)[0]
+    d_ref = path.residual_delay(10 ** -1.3)
+    failures = []
+    for snr in (5.0, 15.0, 30.0):
+        harness = await start(dut)
+        report = Report(dut._log)
+        label = f"{snr:.0f} dB: "
+        stimulus = scenario.build([cfg] * 4, harness.num_ant, [0], paths=[path], snr=snr,
+                                  seed=306)
+        settings = await setup(harness, cfg, 1)
+        stats = await play(harness, stimulus)
+        windows, delivered, _ = collect(harness, report)
+        report.note(f"{label}statistics at the end of the frames: {stats}")
+        scenario.compare_chain(report, windows, delivered, settings, label)
+        decoded = scenario.check_reports(report, harness.reports(), windows, label)
+        base, _ = lock_base(report, decoded, label)
+        if base is None:
+            failures += report.failures
+            continue
+        # frames 2 and 3, once the average of M symbols holds only tracked ones
+        abort = 1 << HDL["FLAG_ABORT"]
+        spreads = [r["spread"] for r in decoded
+                   if ((r["frame"] - base) & 0xFFFF) in (2, 3) and r["demod"]
+                   and not r["flags"] & abort]
+        below = sum(d < d_ref for d in spreads)
+        inside = sum(d_ref <= d <= d_ref + cfg.b for d in spreads)
+        share = (lambda c: 100.0 * c / len(spreads)) if spreads else (lambda c: 0.0)
+        report.note(f"{label}D_ref {d_ref}, largest path {path.max_delay}: {len(spreads)} "
+                    f"spreads, {share(below):.1f} % below D_ref, {share(inside):.1f} % in "
+                    f"[D_ref, D_ref + B], values {sorted(set(spreads))}")
+        report.check(len(spreads) >= 2 * cfg.k, f"{label}only {len(spreads)} spreads judged")
+        if snr >= 30.0:
+            report.check(below == 0, f"{label}{below} of {len(spreads)} spreads below D_ref "
+                                     f"{d_ref}")
+        failures += report.failures
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Acquisition at 5 dB, N 1,024, L 256
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def acquisition_isi_free_5db(dut):
+    """Lock at 5 dB, N 1,024, L 256: every window in the ISI-free region (long-run seed)."""
+    # the seed of this case in the long selection of acquisition_from_search
+    failures = await acquisition_case(dut, Config(n=1024, l=256, b=8, k=6), 5.0, 36)
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
