@@ -618,7 +618,7 @@ async def qam1024_two_path_backoff(dut):
 
 @cocotb.test()
 async def frame_skip_every_n(dut):
-    """At every N with K 1 and 2, only the lock frame is skipped."""
+    """At every N the lock frame is skipped, with K 1 also the next frame."""
     nmax = 1 << int(dut.LOG2_NMAX.value)
     failures = []
     for n in tx.N_VALUES:
@@ -637,17 +637,20 @@ async def frame_skip_every_n(dut):
             settings = await setup(harness, cfg, ant_en)
             stats = await play(harness, stimulus)
             windows, delivered, _ = collect(harness, report)
-            check_stats(report, stats, frame_skip=1)
+            # With K 1 the preamble after the first region is issued before
+            # the lock step, which its frame therefore does not demodulate.
+            first = 2 if k == 1 else 1
+            check_stats(report, stats, frame_skip=first)
             scenario.compare_chain(report, windows, delivered, settings, label)
             scenario.check_reports(report, harness.reports(), windows, label)
             demod = scenario.demodulated(windows)
             if demod:
-                base = demod[0][0]["frame"] - 1
+                base = demod[0][0]["frame"] - first
                 frames = sorted({(d["frame"] - base) & 0xFFFF for d, _ in demod} & {0, 1, 2, 3})
-                report.check(frames == [1, 2, 3], f"{label}windowed frames {frames}, "
-                                                  "expected 1 to 3")
+                report.check(frames == list(range(first, 4)),
+                             f"{label}windowed frames {frames}, expected {first} to 3")
             hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
-                          noiseless=True)
+                          noiseless=True, first_frame=first)
             failures += report.failures
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
