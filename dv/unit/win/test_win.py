@@ -205,9 +205,9 @@ async def first_noisi_step(dut):
 @cocotb.test()
 async def first_window_margin(dut):
     """A first estimate whose prefix end is 12 samples late (more than B/2)
-    steps the schedule late. The extra B/2 of backoff keeps every demodulated
-    window in the ISI-free region until tracking has pulled the schedule
-    back, and the window returns to L - backoff afterwards."""
+    steps the schedule late. The limit of L - B until the first decision keeps
+    every demodulated window in the ISI-free region until tracking has pulled
+    the schedule back, and the window returns to L - backoff afterwards."""
     env = Env(dut, "first_window_margin")
     await env.start(BASE, backoff=8, hyst=2, avg=4)
     state = {"n": 0}
@@ -224,7 +224,7 @@ async def first_window_margin(dut):
     assert len(steps) == 1, f"one lock step expected: {steps}"
     true, _, _, _ = ch.nearest(steps[0].sched)
     assert sdiff(steps[0].sched, true) == 12, "step not taken from the late estimate"
-    assert steps[0].w == BASE.L - 8 - BASE.B // 2, "no margin at the step"
+    assert steps[0].w == BASE.L - BASE.B, "no limit at the step"
     assert_isi_free(ch, syms, 12)
     last = syms[-1]
     true, _, _, _ = ch.nearest(last.sched)
@@ -239,9 +239,10 @@ async def first_window_margin(dut):
 async def lock_frame_training(dut):
     """Data symbols of the lock frame whose window start is still ahead at the
     issue are windowed with FLAG_TRAIN and reported without demodulation. With
-    L 64 every such symbol trains. With L 32 only the first region may, because
-    the step may move the next window back by up to N/16 + 2B, and its window
-    has passed when the preamble is found this late, so none trains."""
+    L 64 every such symbol trains. With L 32 only the first region and the
+    symbols from the one that completes the step may, because the step may
+    move the next window back by up to N/16 + 2B, and the first region's
+    window has passed when the preamble is found this late."""
     for cfg, label in ((Cfg(n=0, l=8, b=1, d=1, m=1, k=4), "L64"), (BASE, "L32")):
         env = Env(dut, f"lock_frame_training_{label}")
         await env.start(cfg, backoff=8, hyst=2, avg=2)
@@ -249,7 +250,10 @@ async def lock_frame_training(dut):
         lock_frame = syms[0].frame
         train = [s for s in syms if s.train]
         if label == "L32":
-            assert not train, f"{label}: tracking-only {train}"
+            # the step is taken two symbols after the first region
+            early = [s for s in train if sdiff(s.seq, syms[0].seq, 16) < 2]
+            assert not early, f"{label}: tracking-only before the step {early}"
+            assert all(s.frame == lock_frame and s.idx != 0 for s in train)
             continue
         assert train and all(s.frame == lock_frame and s.idx != 0 for s in train)
         assert all(s.flags & (1 << wm.FLAG_TRAIN) for s in train)
@@ -289,11 +293,10 @@ async def large_lock_step(dut):
 # =============================================================================
 @cocotb.test()
 async def single_symbol_frames(dut):
-    """K = 1: the preamble after the first region is windowed before the step
-    and its data symbol takes the step, so only the lock frame is skipped. A
-    step back of more than L - 1 would bring that data symbol too close to
-    the preamble window, so the frame is then not demodulated past its
-    preamble."""
+    """K = 1: the preamble after the first region is issued before the step,
+    which its data symbol takes, so that frame is skipped with the lock frame
+    and demodulation starts at the preamble after it. Its data symbol is
+    windowed for tracking alone when its window is still ahead."""
     short = Cfg(n=0, l=4, b=1, d=1, m=1, k=1)
     for err, label in ((-9, "early"), (+5, "late"), (+40, "far")):
         env = Env(dut, f"single_symbol_frames_{label}")
@@ -304,15 +307,13 @@ async def single_symbol_frames(dut):
         nxt = [s for s in syms if s.frame == (lock_frame + 1) % (1 << 16)]
         assert [s.idx for s in nxt] == [0, 1], f"{label}: next frame {nxt}"
         windowed = {wm.desc_unpack(w["desc"])["seq"] for w in env.windows}
-        assert nxt[0].demod and nxt[0].seq in windowed, f"{label}: next preamble not windowed"
-        if label == "far":
-            assert not nxt[1].demod and nxt[1].seq not in windowed, \
-                f"{label}: data symbol windowed after a step of {err} back"
-        else:
-            assert nxt[1].demod and nxt[1].seq in windowed, f"{label}: next data symbol"
-            assert nxt[1].move == sdiff(nxt[1].wstart, nxt[0].wstart) - short.N - short.L
-            assert_isi_free(ch, [s for s in syms if s.seq != nxt[0].seq], 12)
-        assert len(env.log_events("skip")) == 1, f"{label}: more than the lock frame skipped"
+        assert not nxt[0].demod and nxt[0].seq not in windowed, \
+            f"{label}: preamble before the step windowed"
+        assert not nxt[1].demod, f"{label}: data symbol of a skipped frame demodulated"
+        assert (nxt[1].seq in windowed) == nxt[1].train, f"{label}: tracking-only window"
+        assert_isi_free(ch, syms, 12)
+        assert len(env.log_events("skip")) == 2, f"{label}: skipped frames " \
+                                                 f"{len(env.log_events('skip'))}, expected 2"
         later = [s for s in syms if sdiff(s.frame, nxt[0].frame, 16) > 0]
         assert later and all(s.demod for s in later), f"{label}: later frames not demodulated"
 
@@ -543,11 +544,11 @@ async def lock_scan_crossing(dut):
     assert syms[0].first and syms[0].idx == 1 and syms[0].frame == lock["args"][0] + 1
     go = env.log_events("go")
     assert go and go[0]["cycle"] - lock["cycle"] < 64, "passed application point not taken at once"
-    # the preamble after the first region is windowed from the acquisition
-    # timing, 9 samples early here, so it is left out of the ISI check
+    # the preamble after the first region is issued before the step, so
+    # demodulation starts at the preamble after it
     early = [s for s in syms if s.demod][0]
-    assert early.idx == 0 and early.seq == syms[0].seq + 1
-    assert_isi_free(ch, [s for s in syms if s.seq != early.seq], 12)
+    assert early.idx == 0 and sdiff(early.seq, syms[0].seq, 16) > 1
+    assert_isi_free(ch, syms, 12)
 
 
 # =============================================================================

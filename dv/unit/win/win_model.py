@@ -185,9 +185,8 @@ class WinModel:
         self.lock_first = True
         self.step = None            # (value, min seq, spread, no-ISI)
         self.report_frame = False
-        self.lock_frame = True
-        self.after_first = False
         self.step_done = False
+        self.step_complete = False
         self.margin = True
         self.slots = {}
         self.spread, self.noisi = 0, False
@@ -209,7 +208,6 @@ class WinModel:
             self.fchg = (ncfg.n, ncfg.l, ncfg.b) != (c.n, c.l, c.b)
             self.cfg = ncfg
             self.fdemod = False
-            self.lock_frame = False
             # a frame entered while scanning loses its preamble and is
             # reported at once, otherwise at its preamble's issue
             self.report_frame = not self.scan
@@ -236,15 +234,21 @@ class WinModel:
         smove_acc = 0
         step_hit = False
         if self.step and sdiff(q, self.step[1], 16) >= 0:
-            # at most STEP_MAX per symbol, so that the move field stays exact
+            # at most STEP_MAX per symbol, and only while the moved issue time
+            # is still ahead, otherwise the next symbol takes the part
             value = self.step[0]
-            smove_acc = max(-STEP_MAX, min(STEP_MAX, value))
-            self.sched = (self.sched + smove_acc) % TIME_MOD
-            spread_step, noisi_step = self.step[2], self.step[3]
-            self.step = None
-            if smove_acc != value:
-                self.step = (value - smove_acc, (q + 1) % (1 << SEQ_W), spread_step, noisi_step)
-            step_hit = True
+            part = max(-STEP_MAX, min(STEP_MAX, value))
+            if now is not None and sdiff(self.sched + part - ISSUE_LEAD, now) < 0:
+                self.step = (value, (q + 1) % (1 << SEQ_W), self.step[2], self.step[3])
+            else:
+                smove_acc = part
+                self.sched = (self.sched + smove_acc) % TIME_MOD
+                spread_step, noisi_step = self.step[2], self.step[3]
+                self.step = None
+                if smove_acc != value:
+                    self.step = (value - smove_acc, (q + 1) % (1 << SEQ_W), spread_step,
+                                 noisi_step)
+                step_hit = True
         backoff, _, avg = self.regs(q)
         m_eff = min(max(avg, 1), 16)
         cfg_epoch = self.idx == 0 and self.fchg
@@ -259,10 +263,10 @@ class WinModel:
             self.noisi, self.spread = slot.noisi, slot.spread
         if step_hit:
             self.spread, self.noisi, self.step_done = spread_step, noisi_step, True
+            self.step_complete = self.step is None
         if self.idx == 0:
-            # the preamble right after the first region is windowed before
-            # the step, which its data symbols take
-            self.fdemod = self.step_done or self.after_first
+            # a frame is demodulated from the preamble that completes the step
+            self.fdemod = self.step_complete
             if self.report_frame:
                 self.frame_starts.append((self.fnum, self.fdemod, self.sched))
                 self.report_frame = False
@@ -275,15 +279,14 @@ class WinModel:
             self.slots.pop(q + 1, None)
         self.sched = (self.sched + smv) % TIME_MOD
         lb = c.L - backoff
-        if margin:
-            # up to B/2 deeper, keeping B/2 to the measured ISI end
-            half = c.B // 2
-            lb = min(max(self.spread + half, lb - half), lb)
         # B/2 from a measured ISI end, or the middle of a shorter ISI-free run
         guard = (self.spread if self.noisi else
                  min(self.spread + c.B // 2, (self.spread + c.L) >> 1))
         t1 = lb if lb >= guard else guard
         wt = 0 if t1 < 0 else min(t1, c.L)
+        if margin:
+            # no later than L - B until the first decision, unless the guard is
+            wt = min(wt, max(c.L - c.B, guard))
         jump = step_hit or cfg_epoch or self.lock_first
         if jump or wt == self.w_prev:
             w = wt
@@ -295,12 +298,6 @@ class WinModel:
         ext = widen if first else 0
         raw_move = smove_acc + smv + w - self.w_prev
         move = 0 if self.lock_first else sat(raw_move, MOVE_W)
-        # a data symbol is windowed after the step with a move that fits the
-        # field and keeps the window spacing, otherwise its frame stops here
-        if self.fdemod and self.idx != 0:
-            fits = -(1 << (MOVE_W - 1)) <= raw_move < (1 << (MOVE_W - 1))
-            if not (self.step_done and fits and raw_move >= -(c.L - 1)):
-                self.fdemod = False
         flags = 0
         if self.noisi:
             flags |= 1 << FLAG_NOISI
@@ -310,12 +307,13 @@ class WinModel:
             flags |= 1 << FLAG_CFG_NEW
         if first:
             flags |= 1 << FLAG_LOCK_FIRST
-        # data symbols of the lock frame are windowed for the channel
-        # estimator when their window start is still ahead at the issue
+        # data symbols of a frame that is not demodulated are windowed for
+        # the channel estimator when their window start is still ahead
         wstart = (self.sched + w) % TIME_MOD
-        train = (self.lock_frame and self.idx != 0 and now is not None
+        train = (not self.fdemod and self.idx != 0 and now is not None
                  and sdiff(wstart, now) >= TRAIN_MARGIN
-                 and (first or widen + 2 * c.B < c.L))
+                 and (first or self.step_complete
+                      or (widen + 2 * c.B < c.L and not self.step_done)))
         if train:
             flags |= 1 << FLAG_TRAIN
         sym = Sym(seq=q, frame=self.fnum, idx=self.idx, tag=self.tag, cfg=c,
@@ -326,7 +324,6 @@ class WinModel:
         self.syms[q] = sym
         self.mv_hist[q] = smv
         self.w_prev = w
-        self.after_first = first
         self.seq = (q + 1) % (1 << SEQ_W)
         self.scan = False
         self.lock_first = False
