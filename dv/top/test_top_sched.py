@@ -335,8 +335,10 @@ async def step_new_n_case(dut, cfg, new, jump, label):
         return report.failures
     located = window_starts(run["stimulus"], windows, base, run["delay_of"], reach=2 * step)
     note_timing(run, label, located)
-    # the schedule before the step, where a tracking-only window shows it
-    train = [(d, o) for d, o, _ in located.values() if scenario.is_train(d)]
+    # the schedule before the step, which is taken two symbols after the
+    # first region, where a tracking-only window shows it
+    train = [(d, o) for seq, (d, o, _) in located.items()
+             if scenario.is_train(d) and ((seq - run["first_seq"]) & 0xFFFF) < 2]
     if train:
         d, o = train[-1]
         timing = next((r["timing"] for r in decoded if r["seq"] == d["seq"]), None)
