@@ -33,7 +33,7 @@ TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
 TOP_PARTS                := frames decisions reconfiguration acquisition all one \
-                           resets drift throughput lockstep spread
+                           resets drift throughput lockstep newn spread
 TOP_PART_frames          := frame_skip
 TOP_PART_decisions       := hard_decisions
 TOP_PART_reconfiguration := (reconfiguration_run|commit_race)
@@ -43,7 +43,8 @@ TOP_PART_one             := chain_one_antenna
 TOP_PART_resets          := (reset_mid|enabled_antennas)
 TOP_PART_drift           := (drift_|signal_loss)
 TOP_PART_throughput      := throughput
-TOP_PART_lockstep        := (lock_step_|first_windows_|k1_dispersive)
+TOP_PART_lockstep        := (lock_step_back|lock_step_part|first_windows_|k1_dispersive)
+TOP_PART_newn            := lock_step_early_new_n
 TOP_PART_spread          := (delay_spread_shares|acquisition_isi_free)
 TOP_PART_long            := acquisition_from_search
 
