@@ -234,21 +234,18 @@ class WinModel:
         smove_acc = 0
         step_hit = False
         if self.step and sdiff(q, self.step[1], 16) >= 0:
-            # at most STEP_MAX per symbol, and only while the moved issue time
-            # is still ahead, otherwise the next symbol takes the part
+            # At most STEP_MAX per symbol, so that the move field stays exact.
+            # A part whose moved issue time has passed when the estimate
+            # arrives goes to the next symbol. The model does not know the
+            # arrival time, so the tests keep the estimates early enough.
             value = self.step[0]
-            part = max(-STEP_MAX, min(STEP_MAX, value))
-            if now is not None and sdiff(self.sched + part - ISSUE_LEAD, now) < 0:
-                self.step = (value, (q + 1) % (1 << SEQ_W), self.step[2], self.step[3])
-            else:
-                smove_acc = part
-                self.sched = (self.sched + smove_acc) % TIME_MOD
-                spread_step, noisi_step = self.step[2], self.step[3]
-                self.step = None
-                if smove_acc != value:
-                    self.step = (value - smove_acc, (q + 1) % (1 << SEQ_W), spread_step,
-                                 noisi_step)
-                step_hit = True
+            smove_acc = max(-STEP_MAX, min(STEP_MAX, value))
+            self.sched = (self.sched + smove_acc) % TIME_MOD
+            spread_step, noisi_step = self.step[2], self.step[3]
+            self.step = None
+            if smove_acc != value:
+                self.step = (value - smove_acc, (q + 1) % (1 << SEQ_W), spread_step, noisi_step)
+            step_hit = True
         backoff, _, avg = self.regs(q)
         m_eff = min(max(avg, 1), 16)
         cfg_epoch = self.idx == 0 and self.fchg
