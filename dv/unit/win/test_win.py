@@ -459,9 +459,11 @@ async def backoff_slew(dut):
     # backoff 14 puts the backoff point 6 after the ISI end, inside the guard
     guard = min(12 + BASE.B // 2, (12 + BASE.L) // 2)
     assert BASE.L - 4 in ws and max(BASE.L - 14, guard) in ws
+    # the symbol that takes a lock step part takes its offset at once
     for a, b in zip(syms, syms[1:]):
-        if a.frame == b.frame and a.w != b.w:
-            assert abs(a.w - b.w) == 1
+        step_part = abs(b.move - (b.w - a.w)) > 1
+        if a.frame == b.frame and a.w != b.w and not step_part:
+            assert abs(a.w - b.w) == 1, f"seq {b.seq}: offset {a.w} to {b.w}"
     assert_isi_free(ch, syms, 12)
 
 
