@@ -618,7 +618,7 @@ async def qam1024_two_path_backoff(dut):
 
 @cocotb.test()
 async def frame_skip_every_n(dut):
-    """At every N the lock frame is skipped, with K 1 also the next frame."""
+    """At every N the frames before the one that completes the lock step are skipped."""
     nmax = 1 << int(dut.LOG2_NMAX.value)
     failures = []
     for n in tx.N_VALUES:
@@ -637,15 +637,22 @@ async def frame_skip_every_n(dut):
             settings = await setup(harness, cfg, ant_en)
             stats = await play(harness, stimulus)
             windows, delivered, _ = collect(harness, report)
-            # With K 1 the preamble after the first region is issued before
-            # the lock step, which its frame therefore does not demodulate.
-            first = 2 if k == 1 else 1
-            check_stats(report, stats, frame_skip=first)
             scenario.compare_chain(report, windows, delivered, settings, label)
-            scenario.check_reports(report, harness.reports(), windows, label)
+            decoded = scenario.check_reports(report, harness.reports(), windows, label)
+            # The step is taken two symbols after the first region. When that
+            # region is the last data symbol of the lock frame, as always with
+            # K 1, the next preamble is issued before the step and its frame
+            # is skipped with the lock frame.
+            lock = [r for r in decoded if r["flags"] >> HDL["FLAG_LOCK_FIRST"] & 1]
+            if not report.check(bool(lock), f"{label}no report of a first region"):
+                failures += report.failures
+                continue
+            first = 2 if lock[0]["sym"] == k else 1
+            report.note(f"{label}first region is data symbol {lock[0]['sym']}")
+            check_stats(report, stats, frame_skip=first)
             demod = scenario.demodulated(windows)
             if demod:
-                base = demod[0][0]["frame"] - first
+                base = lock[0]["frame"]
                 frames = sorted({(d["frame"] - base) & 0xFFFF for d, _ in demod} & {0, 1, 2, 3})
                 report.check(frames == list(range(first, 4)),
                              f"{label}windowed frames {frames}, expected {first} to 3")
