@@ -33,7 +33,7 @@ TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
 TOP_PARTS                := frames decisions reconfiguration acquisition all one \
-                           resets drift throughput lockstep newn spread
+                           resets drift throughput lockstep newn spacing shortn seed spread
 TOP_PART_frames          := frame_skip
 TOP_PART_decisions       := hard_decisions
 TOP_PART_reconfiguration := (reconfiguration_run|commit_race)
@@ -46,6 +46,9 @@ TOP_PART_throughput      := throughput
 TOP_PART_lockstep        := (lock_step_back|lock_step_part|first_windows_|k1_dispersive)
 TOP_PART_newn            := lock_step_early_new_n
 TOP_PART_spread          := (delay_spread_shares|acquisition_isi_free)
+TOP_PART_spacing         := tracking_window_spacing
+TOP_PART_shortn          := first_region_then_short_n
+TOP_PART_seed            := split_step_seed
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \

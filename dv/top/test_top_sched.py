@@ -39,7 +39,7 @@ def symbol_starts(configs, seed):
     return {(s.frame, s.index): s.start for s in symbols}
 
 
-def jump_build(configs, num_ant, paths, changes, snr=None, seed=1):
+def jump_build(configs, num_ant, paths, changes, snr=None, seed=1, drift=0.0):
     """Frames whose link changes near symbol starts.
 
     changes holds (frame, symbol, samples after the symbol start, delay) in
@@ -52,7 +52,7 @@ def jump_build(configs, num_ant, paths, changes, snr=None, seed=1):
     marks = [(starts[(f, j)] + after, delay) for f, j, after, delay in changes]
     switches = [(first, delayed(paths, delay)) for first, delay in marks[1:]]
     stimulus = scenario.build(configs, num_ant, connected, paths=delayed(paths, marks[0][1]),
-                              snr=snr, seed=seed, switches=switches)
+                              snr=snr, drift=drift, seed=seed, switches=switches)
 
     def delay_of(symbol):
         current = marks[0][1]
@@ -221,13 +221,14 @@ async def commit_after_lock(harness, cfg, frames_ahead, result):
     result["cycle"] = int(dut.cycle.value)
 
 
-async def jump_run(dut, configs, paths, changes, label, snr=None, writes=(), commit=None):
+async def jump_run(dut, configs, paths, changes, label, snr=None, writes=(), commit=None,
+                   drift=0.0):
     harness = await start(dut)
     report = Report(dut._log)
     num_ant = harness.num_ant
     ant_en = (1 << num_ant) - 1
     stimulus, delay_of = jump_build(configs, num_ant, paths, changes, snr=snr,
-                                    seed=configs[0].n + len(configs))
+                                    seed=configs[0].n + len(configs), drift=drift)
     for name, value in writes:
         await harness.write(name, value)
     settings = await setup(harness, configs[0], ant_en)
@@ -643,4 +644,128 @@ async def acquisition_isi_free_5db(dut):
     """Lock at 5 dB, N 1,024, L 256: every window in the ISI-free region (long-run seed)."""
     # the seed of this case in the long selection of acquisition_from_search
     failures = await acquisition_case(dut, Config(n=1024, l=256, b=8, k=6), 5.0, 36)
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Window spacing at a step onto a preamble with a new prefix
+# -----------------------------------------------------------------------------
+
+
+WIN_GAP = 7
+
+
+def check_spacing(report, windows, located, base, label=""):
+    """Consecutive windows, tracking-only ones included, start N_prev + WIN_GAP apart."""
+    starts = sorted((start, d) for _, (d, _, start) in located.items())
+    if not report.check(len(starts) == len(windows),
+                        f"{label}{len(windows) - len(starts)} windows not located"):
+        return
+    close = [(((a["frame"] - base) & 0xFFFF, a["sym"]), ((b["frame"] - base) & 0xFFFF, b["sym"]),
+              second - first) for (first, a), (second, b) in zip(starts, starts[1:])
+             if second - first < (256 << a["n_code"]) + WIN_GAP]
+    report.check(not close, f"{label}windows closer than N + {WIN_GAP}: (previous, next, spacing) "
+                            f"{close[:3]}")
+
+
+@cocotb.test()
+async def tracking_window_spacing_new_l(dut):
+    """Step of -48 onto a preamble whose prefix falls from 256 to 16: no window overlap."""
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=4, k=2)
+    new = cfg.with_changes(l=16)
+    configs = [cfg] + [new] * 3
+    num_ant = int(dut.NUM_ANT.value)
+    paths = scenario.flat_gains(np.random.default_rng(cfg.n + 11), num_ant)
+    # a jump of 176 gives a lock preamble 50 late in the acquisition model
+    run = await jump_run(dut, configs, paths, late_lock(176), "", commit=(new, 1))
+    note_reports(run, "")
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    stats = run["stats"]
+    late = acquisition_late(run["stimulus"], cfg)
+    report.note(f"acquisition late by {late} in the model")
+    report.check(late is not None and 40 <= late <= 56,
+                 f"the model times the lock preamble late by {late}, not about 48")
+    check_stats(report, stats, frame_skip=stats["FRAME_SKIP"])
+    if base is None:
+        report.done()
+    located = window_starts(run["stimulus"], windows, base, run["delay_of"], reach=192)
+    note_timing(run, "", located)
+    check_spacing(report, windows, located, base)
+    check_frames_whole(report, decoded, windows, base, configs, stats)
+    judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                    set(range(1, len(configs))), run["ant_en"])
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Lock at N 4,096 with K 1 and N 256 committed for the next frame
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def first_region_then_short_n(dut):
+    """K 1, lock at N 4,096, N 256 L 8 from the next frame: every symbol reported in order."""
+    cfg = Config(n=4096, l=512, b=8, d=12, bits=4, k=1)
+    new = Config(n=256, l=8, b=8, d=12, bits=4, k=1)
+    configs = [cfg] + [new] * 8
+    num_ant = int(dut.NUM_ANT.value)
+    if int(dut.LOG2_NMAX.value) < 12:
+        cfg = cfg.with_changes(n=2048, l=256)
+        configs = [cfg] + [new] * 8
+    paths = scenario.flat_gains(np.random.default_rng(cfg.n + 12), num_ant)
+    run = await jump_run(dut, configs, paths, [(0, 0, 0, 0)], "", commit=(new, 1))
+    note_reports(run, "", count=24)
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    stats = run["stats"]
+    check_stats(report, stats, frame_skip=2)
+    if base is None:
+        report.done()
+    # one report per issued symbol from the first region on, none missing
+    seqs = sorted((r["seq"] - run["first_seq"]) & 0xFFFF for r in decoded
+                  if not r["flags"] & (1 << HDL["FLAG_ABORT"]))
+    gaps = sorted(set(range(seqs[-1] + 1)) - set(seqs)) if seqs else []
+    report.note(f"{len(seqs)} reports from the first region on")
+    report.check(bool(seqs) and not gaps, f"symbols issued without a report, first offsets "
+                                          f"from the first region {gaps[:5]}")
+    last = max((((r["frame"] - base) & 0xFFFF) for r in decoded), default=0)
+    report.check(last >= len(configs) - 1, f"reports stop at frame {last} of {len(configs) - 1}")
+    check_frames_whole(report, decoded, windows, base, configs, stats)
+    judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                    set(range(2, len(configs))), run["ant_en"])
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Lock step beyond STEP_MAX at N 4,096 under sampling drift
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def split_step_seed_n4096(dut):
+    """N 4,096, L 1,024, 5 ppm, lock step of about 136 either way, K 1 and 3: decisions exact."""
+    if int(dut.LOG2_NMAX.value) < 12:
+        return
+    failures = []
+    for k in (1, 3):
+        cfg = Config(n=4096, l=1024, b=16, d=12, bits=4, k=k)
+        configs = [cfg] * (6 if k == 1 else 4)
+        paths = scenario.flat_gains(np.random.default_rng(cfg.n + k), int(dut.NUM_ANT.value))
+        # Acquisition times this preamble about 150 early in the model, and a
+        # jump of 576 at its end makes it about 140 late.
+        for changes, sign in (([(0, 0, 0, 0)], -1), (late_lock(576), 1)):
+            label = f"K{k} {'late' if sign > 0 else 'early'}: "
+            run = await jump_run(dut, configs, paths, changes, label, drift=5e-6)
+            note_reports(run, label)
+            report, windows, base = run["report"], run["windows"], run["base"]
+            late = acquisition_late(run["stimulus"], cfg)
+            report.note(f"{label}acquisition late by {late} in the model")
+            report.check(late is not None and 120 < sign * late <= 184,
+                         f"{label}the model times the lock preamble late by {late}")
+            check_stats(report, run["stats"], frame_skip=run["stats"]["FRAME_SKIP"])
+            if base is not None:
+                check_frames_whole(report, run["decoded"], windows, base, configs,
+                                   run["stats"], label)
+                judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                                set(range(1, len(configs))), run["ant_en"], label)
+            failures += report.failures
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
