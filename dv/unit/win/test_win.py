@@ -273,18 +273,21 @@ async def lock_frame_training(dut):
 # =============================================================================
 @cocotb.test()
 async def large_lock_step(dut):
-    """N 2,048: a first prefix-end error of 140 samples either way is taken as
-    120 and then 20 on the next symbol, so no move field saturates."""
+    """N 2,048: a first prefix-end error of 140 samples either way is taken
+    whole by one symbol, below STEP_MAX, and carried exactly in the move field.
+    A preamble takes no part below -128, so a data symbol takes that one and
+    its frame is not demodulated."""
     cfg = Cfg(n=3, l=32, b=1, d=1, m=1, k=2)
     for err in (+140, -140):
         env = Env(dut, f"large_lock_step_{'late' if err > 0 else 'early'}")
         await env.start(cfg, backoff=8, hyst=2, avg=2)
         syms, ch, _ = await tracked_run(env, cfg, {}, 3, err=err, avg=2)
         big = [s for s in syms if abs(s.move) > 2]
-        assert len(big) == 2 and big[1].seq == big[0].seq + 1, f"step parts {big}"
-        assert abs(big[0].move) in range(118, 123) and abs(big[1].move) in range(18, 23), \
-            f"step parts {[s.move for s in big]}"
-        assert all(-128 < s.move < 127 for s in syms)
+        assert len(big) == 1 and abs(big[0].move) in range(138, 143), \
+            f"step parts {[(s.seq, s.idx, s.move) for s in big]}"
+        if big[0].move < wm.PRE_PART_MIN:
+            assert big[0].idx != 0, "a preamble took a part below -128"
+            assert not any(s.demod for s in syms if s.frame == big[0].frame)
         assert any(s.demod for s in syms)
 
 

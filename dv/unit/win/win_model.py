@@ -27,7 +27,9 @@ ISSUE_LEAD = 72
 APP_LEAD = 80
 FIRST_MARGIN = 8
 TRAIN_MARGIN = 4
-STEP_MAX = 120
+STEP_MAX = 256
+WIN_GAP = 7
+PRE_PART_MIN = -128
 ACQ_ERR_SHIFT = 4
 TIME_MOD = 1 << 32
 
@@ -187,6 +189,7 @@ class WinModel:
         self.report_frame = False
         self.step_done = False
         self.step_complete = False
+        self.last_window = None     # (start, N) of the last window of the lock
         self.margin = True
         self.slots = {}
         self.spread, self.noisi = 0, False
@@ -239,13 +242,20 @@ class WinModel:
             # arrives goes to the next symbol. The model does not know the
             # arrival time, so the tests keep the estimates early enough.
             value = self.step[0]
-            smove_acc = max(-STEP_MAX, min(STEP_MAX, value))
-            self.sched = (self.sched + smove_acc) % TIME_MOD
-            spread_step, noisi_step = self.step[2], self.step[3]
-            self.step = None
-            if smove_acc != value:
-                self.step = (value - smove_acc, (q + 1) % (1 << SEQ_W), spread_step, noisi_step)
-            step_hit = True
+            part = max(-STEP_MAX, min(STEP_MAX, value))
+            if self.idx == 0 and part < PRE_PART_MIN:
+                # not taken at the preamble report, and its issue time has
+                # passed by then, so the next symbol takes the part
+                self.step = (value, (q + 1) % (1 << SEQ_W), self.step[2], self.step[3])
+            else:
+                smove_acc = part
+                self.sched = (self.sched + smove_acc) % TIME_MOD
+                spread_step, noisi_step = self.step[2], self.step[3]
+                self.step = None
+                if smove_acc != value:
+                    self.step = (value - smove_acc, (q + 1) % (1 << SEQ_W), spread_step,
+                                 noisi_step)
+                step_hit = True
         backoff, _, avg = self.regs(q)
         m_eff = min(max(avg, 1), 16)
         cfg_epoch = self.idx == 0 and self.fchg
@@ -292,6 +302,26 @@ class WinModel:
             w = self.w_prev
         else:
             w = self.w_prev + (1 if wt > self.w_prev else -1)
+        # data symbols of a frame that is not demodulated are windowed for
+        # the channel estimator when their window start is still ahead
+        wstart = (self.sched + w) % TIME_MOD
+        train = (not self.fdemod and self.idx != 0 and now is not None
+                 and sdiff(wstart, now) >= TRAIN_MARGIN
+                 and (first or self.step_complete
+                      or (widen + 2 * c.B < c.L and not self.step_done)))
+        # a jump or a step part keeps N + WIN_GAP from the last window, by a
+        # later offset or else without a window
+        if (self.fdemod or train) and jump and self.last_window is not None:
+            short = self.last_window[1] + WIN_GAP - sdiff(wstart, self.last_window[0])
+            if short > 0 and w + short <= c.L:
+                w += short
+                wstart = (self.sched + w) % TIME_MOD
+            elif short > 0:
+                train = False
+                if self.idx == 0:
+                    self.fdemod = False
+        if self.fdemod or train:
+            self.last_window = (wstart, c.N)
         ext = widen if first else 0
         raw_move = smove_acc + smv + w - self.w_prev
         move = 0 if self.lock_first else sat(raw_move, MOVE_W)
@@ -304,13 +334,6 @@ class WinModel:
             flags |= 1 << FLAG_CFG_NEW
         if first:
             flags |= 1 << FLAG_LOCK_FIRST
-        # data symbols of a frame that is not demodulated are windowed for
-        # the channel estimator when their window start is still ahead
-        wstart = (self.sched + w) % TIME_MOD
-        train = (not self.fdemod and self.idx != 0 and now is not None
-                 and sdiff(wstart, now) >= TRAIN_MARGIN
-                 and (first or self.step_complete
-                      or (widen + 2 * c.B < c.L and not self.step_done)))
         if train:
             flags |= 1 << FLAG_TRAIN
         sym = Sym(seq=q, frame=self.fnum, idx=self.idx, tag=self.tag, cfg=c,
