@@ -750,9 +750,10 @@ async def split_step_seed_n4096(dut):
         cfg = Config(n=4096, l=1024, b=16, d=12, bits=4, k=k)
         configs = [cfg] * (6 if k == 1 else 4)
         paths = scenario.flat_gains(np.random.default_rng(cfg.n + k), int(dut.NUM_ANT.value))
-        # Acquisition times this preamble about 150 early in the model, and a
-        # jump of 576 at its end makes it about 140 late.
-        for changes, sign in (([(0, 0, 0, 0)], -1), (late_lock(576), 1)):
+        # In the acquisition model a jump of 16 after the preamble repeats its
+        # last samples and times it about 150 early, and a jump of 576 at its
+        # end cuts it and times it about 140 late.
+        for changes, sign in ((jump_after_lock(16), -1), (late_lock(576), 1)):
             label = f"K{k} {'late' if sign > 0 else 'early'}: "
             run = await jump_run(dut, configs, paths, changes, label, drift=5e-6)
             note_reports(run, label)
