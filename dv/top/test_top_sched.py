@@ -655,11 +655,15 @@ async def acquisition_isi_free_5db(dut):
 WIN_GAP = 7
 
 
-def check_spacing(report, windows, located, base, label=""):
-    """Consecutive windows, tracking-only ones included, start N_prev + WIN_GAP apart."""
+def check_spacing(report, windows, located, base, frames, label=""):
+    """Consecutive windows, tracking-only ones included, start N_prev + WIN_GAP apart.
+
+    Windows placed in the silence after the frames are not located and left out.
+    """
     starts = sorted((start, d) for _, (d, _, start) in located.items())
-    if not report.check(len(starts) == len(windows),
-                        f"{label}{len(windows) - len(starts)} windows not located"):
+    real = [d for d, _ in windows if ((d["frame"] - base) & 0xFFFF) < frames]
+    if not report.check(len(starts) == len(real),
+                        f"{label}{len(real) - len(starts)} windows of the frames not located"):
         return
     close = [(((a["frame"] - base) & 0xFFFF, a["sym"]), ((b["frame"] - base) & 0xFFFF, b["sym"]),
               second - first) for (first, a), (second, b) in zip(starts, starts[1:])
@@ -690,7 +694,7 @@ async def tracking_window_spacing_new_l(dut):
         report.done()
     located = window_starts(run["stimulus"], windows, base, run["delay_of"], reach=192)
     note_timing(run, "", located)
-    check_spacing(report, windows, located, base)
+    check_spacing(report, windows, located, base, len(configs))
     check_frames_whole(report, decoded, windows, base, configs, stats)
     judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
                     set(range(1, len(configs))), run["ant_en"])
