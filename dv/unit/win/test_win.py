@@ -578,7 +578,8 @@ async def prefix_down_up_long_average(dut):
         for s in syms:
             if c.seq < s.seq <= c.seq + 16:
                 prev = model.syms[s.seq - 1]
-                assert s.move == wm.sat(s.w - prev.w, wm.MOVE_W), f"schedule moved at {s.seq} in the freeze"
+                assert s.move == wm.sat(s.w - prev.w, wm.MOVE_W), \
+                    f"schedule moved at {s.seq} in the freeze"
     assert any(s.move == 1 for s in syms if s.seq > changes[-1].seq + 16) or \
         syms[-1].seq <= changes[-1].seq + 17
 
