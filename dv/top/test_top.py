@@ -634,7 +634,7 @@ async def qam1024_two_path_backoff(dut):
 
 @cocotb.test()
 async def frame_skip_every_n(dut):
-    """At every N with K 1 and 2, only the lock frame is skipped."""
+    """At every N the frames before the one that completes the lock step are skipped."""
     nmax = 1 << int(dut.LOG2_NMAX.value)
     failures = []
     for n in tx.N_VALUES:
@@ -653,17 +653,27 @@ async def frame_skip_every_n(dut):
             settings = await setup(harness, cfg, ant_en)
             stats = await play(harness, stimulus)
             windows, delivered, _ = collect(harness, report)
-            check_stats(report, stats, frame_skip=1)
             scenario.compare_chain(report, windows, delivered, settings, label)
-            scenario.check_reports(report, harness.reports(), windows, label)
+            decoded = scenario.check_reports(report, harness.reports(), windows, label)
+            # The step is taken two symbols after the first region. When that
+            # region is the last data symbol of the lock frame, as always with
+            # K 1, the next preamble is issued before the step and its frame
+            # is skipped with the lock frame.
+            lock = [r for r in decoded if r["flags"] >> HDL["FLAG_LOCK_FIRST"] & 1]
+            if not report.check(bool(lock), f"{label}no report of a first region"):
+                failures += report.failures
+                continue
+            first = 2 if lock[0]["sym"] == k else 1
+            report.note(f"{label}first region is data symbol {lock[0]['sym']}")
+            check_stats(report, stats, frame_skip=first)
             demod = scenario.demodulated(windows)
             if demod:
-                base = demod[0][0]["frame"] - 1
+                base = lock[0]["frame"]
                 frames = sorted({(d["frame"] - base) & 0xFFFF for d, _ in demod} & {0, 1, 2, 3})
-                report.check(frames == [1, 2, 3], f"{label}windowed frames {frames}, "
-                                                  "expected 1 to 3")
+                report.check(frames == list(range(first, 4)),
+                             f"{label}windowed frames {frames}, expected {first} to 3")
             hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
-                          noiseless=True)
+                          noiseless=True, first_frame=first)
             failures += report.failures
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 

@@ -15,7 +15,7 @@ import numpy as np
 SEQ_W, FRAME_W, SYMIDX_W, TAG_W = 16, 16, 8, 4
 NCODE_W, LCODE_W, BCODE_W, DCODE_W, MCODE_W, KDATA_W = 3, 8, 2, 2, 3, 8
 CFG_W = NCODE_W + LCODE_W + BCODE_W + DCODE_W + MCODE_W + KDATA_W
-MOVE_W, FLAG_W, BEXP_W = 8, 8, 6
+MOVE_W, FLAG_W, BEXP_W = 12, 8, 6
 DESC_FIELDS = [("seq", SEQ_W), ("frame", FRAME_W), ("sym", SYMIDX_W), ("tag", TAG_W),
                ("n", NCODE_W), ("l", LCODE_W), ("b", BCODE_W), ("d", DCODE_W),
                ("m", MCODE_W), ("k", KDATA_W), ("move", MOVE_W), ("flags", FLAG_W),
@@ -27,7 +27,9 @@ ISSUE_LEAD = 72
 APP_LEAD = 80
 FIRST_MARGIN = 8
 TRAIN_MARGIN = 4
-STEP_MAX = 120
+STEP_MAX = 256
+WIN_GAP = 7
+PRE_PART_MIN = -128
 ACQ_ERR_SHIFT = 4
 TIME_MOD = 1 << 32
 
@@ -98,7 +100,7 @@ def desc_unpack(v):
         f[name] = (v >> pos) & ((1 << w) - 1)
         pos += w
     m = f["move"]
-    f["move_s"] = m - 256 if m & 0x80 else m
+    f["move_s"] = m - (1 << MOVE_W) if m >> (MOVE_W - 1) else m
     return f
 
 
@@ -133,7 +135,7 @@ class Sym:
         c = self.cfg
         return desc_pack(dict(seq=self.seq, frame=self.frame, sym=self.idx, tag=self.tag,
                               n=c.n, l=c.l, b=c.b, d=c.d, m=c.m, k=c.k,
-                              move=self.move & 0xFF, flags=self.flags))
+                              move=self.move & ((1 << MOVE_W) - 1), flags=self.flags))
 
 
 @dataclass
@@ -185,9 +187,9 @@ class WinModel:
         self.lock_first = True
         self.step = None            # (value, min seq, spread, no-ISI)
         self.report_frame = False
-        self.lock_frame = True
-        self.after_first = False
         self.step_done = False
+        self.step_complete = False
+        self.last_window = None     # (start, N) of the last window of the lock
         self.margin = True
         self.slots = {}
         self.spread, self.noisi = 0, False
@@ -209,7 +211,6 @@ class WinModel:
             self.fchg = (ncfg.n, ncfg.l, ncfg.b) != (c.n, c.l, c.b)
             self.cfg = ncfg
             self.fdemod = False
-            self.lock_frame = False
             # a frame entered while scanning loses its preamble and is
             # reported at once, otherwise at its preamble's issue
             self.report_frame = not self.scan
@@ -236,15 +237,25 @@ class WinModel:
         smove_acc = 0
         step_hit = False
         if self.step and sdiff(q, self.step[1], 16) >= 0:
-            # at most STEP_MAX per symbol, so that the move field stays exact
+            # At most STEP_MAX per symbol, so that the move field stays exact.
+            # A part whose moved issue time has passed when the estimate
+            # arrives goes to the next symbol. The model does not know the
+            # arrival time, so the tests keep the estimates early enough.
             value = self.step[0]
-            smove_acc = max(-STEP_MAX, min(STEP_MAX, value))
-            self.sched = (self.sched + smove_acc) % TIME_MOD
-            spread_step, noisi_step = self.step[2], self.step[3]
-            self.step = None
-            if smove_acc != value:
-                self.step = (value - smove_acc, (q + 1) % (1 << SEQ_W), spread_step, noisi_step)
-            step_hit = True
+            part = max(-STEP_MAX, min(STEP_MAX, value))
+            if self.idx == 0 and part < PRE_PART_MIN:
+                # not taken at the preamble report, and its issue time has
+                # passed by then, so the next symbol takes the part
+                self.step = (value, (q + 1) % (1 << SEQ_W), self.step[2], self.step[3])
+            else:
+                smove_acc = part
+                self.sched = (self.sched + smove_acc) % TIME_MOD
+                spread_step, noisi_step = self.step[2], self.step[3]
+                self.step = None
+                if smove_acc != value:
+                    self.step = (value - smove_acc, (q + 1) % (1 << SEQ_W), spread_step,
+                                 noisi_step)
+                step_hit = True
         backoff, _, avg = self.regs(q)
         m_eff = min(max(avg, 1), 16)
         cfg_epoch = self.idx == 0 and self.fchg
@@ -259,10 +270,10 @@ class WinModel:
             self.noisi, self.spread = slot.noisi, slot.spread
         if step_hit:
             self.spread, self.noisi, self.step_done = spread_step, noisi_step, True
+            self.step_complete = self.step is None
         if self.idx == 0:
-            # the preamble right after the first region is windowed before
-            # the step, which its data symbols take
-            self.fdemod = self.step_done or self.after_first
+            # a frame is demodulated from the preamble that completes the step
+            self.fdemod = self.step_complete
             if self.report_frame:
                 self.frame_starts.append((self.fnum, self.fdemod, self.sched))
                 self.report_frame = False
@@ -275,15 +286,14 @@ class WinModel:
             self.slots.pop(q + 1, None)
         self.sched = (self.sched + smv) % TIME_MOD
         lb = c.L - backoff
-        if margin:
-            # up to B/2 deeper, keeping B/2 to the measured ISI end
-            half = c.B // 2
-            lb = min(max(self.spread + half, lb - half), lb)
         # B/2 from a measured ISI end, or the middle of a shorter ISI-free run
         guard = (self.spread if self.noisi else
                  min(self.spread + c.B // 2, (self.spread + c.L) >> 1))
         t1 = lb if lb >= guard else guard
         wt = 0 if t1 < 0 else min(t1, c.L)
+        if margin:
+            # no later than L - B until the first decision, unless the guard is
+            wt = min(wt, max(c.L - c.B, guard))
         jump = step_hit or cfg_epoch or self.lock_first
         if jump or wt == self.w_prev:
             w = wt
@@ -292,15 +302,29 @@ class WinModel:
             w = self.w_prev
         else:
             w = self.w_prev + (1 if wt > self.w_prev else -1)
+        # data symbols of a frame that is not demodulated are windowed for
+        # the channel estimator when their window start is still ahead
+        wstart = (self.sched + w) % TIME_MOD
+        train = (not self.fdemod and self.idx != 0 and now is not None
+                 and sdiff(wstart, now) >= TRAIN_MARGIN
+                 and (first or self.step_complete
+                      or (widen + 2 * c.B < c.L and not self.step_done)))
+        # a jump or a step part keeps N + WIN_GAP from the last window, by a
+        # later offset or else without a window
+        if (self.fdemod or train) and jump and self.last_window is not None:
+            short = self.last_window[1] + WIN_GAP - sdiff(wstart, self.last_window[0])
+            if short > 0 and w + short <= c.L:
+                w += short
+                wstart = (self.sched + w) % TIME_MOD
+            elif short > 0:
+                train = False
+                if self.idx == 0:
+                    self.fdemod = False
+        if self.fdemod or train:
+            self.last_window = (wstart, c.N)
         ext = widen if first else 0
         raw_move = smove_acc + smv + w - self.w_prev
         move = 0 if self.lock_first else sat(raw_move, MOVE_W)
-        # a data symbol is windowed after the step with a move that fits the
-        # field and keeps the window spacing, otherwise its frame stops here
-        if self.fdemod and self.idx != 0:
-            fits = -(1 << (MOVE_W - 1)) <= raw_move < (1 << (MOVE_W - 1))
-            if not (self.step_done and fits and raw_move >= -(c.L - 1)):
-                self.fdemod = False
         flags = 0
         if self.noisi:
             flags |= 1 << FLAG_NOISI
@@ -310,12 +334,6 @@ class WinModel:
             flags |= 1 << FLAG_CFG_NEW
         if first:
             flags |= 1 << FLAG_LOCK_FIRST
-        # data symbols of the lock frame are windowed for the channel
-        # estimator when their window start is still ahead at the issue
-        wstart = (self.sched + w) % TIME_MOD
-        train = (self.lock_frame and self.idx != 0 and now is not None
-                 and sdiff(wstart, now) >= TRAIN_MARGIN
-                 and (first or widen + 2 * c.B < c.L))
         if train:
             flags |= 1 << FLAG_TRAIN
         sym = Sym(seq=q, frame=self.fnum, idx=self.idx, tag=self.tag, cfg=c,
@@ -326,7 +344,6 @@ class WinModel:
         self.syms[q] = sym
         self.mv_hist[q] = smv
         self.w_prev = w
-        self.after_first = first
         self.seq = (q + 1) % (1 << SEQ_W)
         self.scan = False
         self.lock_first = False
