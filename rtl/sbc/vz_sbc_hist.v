@@ -55,8 +55,11 @@ module vz_sbc_hist #(
   localparam MAN_W = 16;
   localparam EXP_W = 5;
   localparam SUM_W = 44;
+  localparam LO_W = 22;
+  localparam HI_W = SUM_W - LO_W;
   localparam CNT_W = 5;
   localparam SIDE_W = 2 + POS_W + OFFSET_W;
+  localparam FLAG_W = 2 + OFFSET_W;
   localparam HWORD_W = 4 * MAN_W + EXP_W;
   localparam SWORD_W = 4 * SUM_W;
   localparam J_MAX = (1 << LOG2_NMAX) / 16 + 7;
@@ -180,17 +183,17 @@ module vz_sbc_hist #(
   // History and sum RAMs
   // ---------------------------------------------------------------------------
   // Stage 2 reads both RAMs, stage 3 writes the new entry into the history and
-  // stage 5 writes the running sum back.
+  // the running sum is written back while it leaves stage 5.
   reg                h2_valid;
   reg                h3_valid;
   reg                h4_valid;
-  reg                h5_valid;
 
   reg  [HADDR_W-1:0] h2_wr_addr;
   reg  [HWORD_W-1:0] h2_word;
-  reg  [SADDR_W-1:0] h4_sum_addr;
-  reg  [SADDR_W-1:0] h3_sum_addr;
   reg  [SADDR_W-1:0] h2_sum_addr;
+  reg  [SADDR_W-1:0] h3_sum_addr;
+  reg  [SADDR_W-1:0] h4_sum_addr;
+  reg  [SADDR_W-1:0] sum_addr;
 
   wire               hist_ram_en;
   wire               hist_ram_we;
@@ -204,9 +207,9 @@ module vz_sbc_hist #(
   assign hist_ram_en = ctx_use_hist && (h1_valid || h2_valid);
   assign hist_ram_we = h2_valid;
   assign hist_ram_addr = h2_valid ? h2_wr_addr : h1_rd_addr;
-  assign sum_ram_en = ctx_use_hist && (h1_valid || h5_valid);
-  assign sum_ram_we = h5_valid;
-  assign sum_ram_addr = h5_valid ? h4_sum_addr : h1_pos[SADDR_W-1:0];
+  assign sum_ram_en = ctx_use_hist && (h1_valid || sum_valid);
+  assign sum_ram_we = sum_valid;
+  assign sum_ram_addr = sum_valid ? sum_addr : h1_pos[SADDR_W-1:0];
 
   vz_ram_sp #(
       .DEPTH(HDEPTH),
@@ -246,12 +249,10 @@ module vz_sbc_hist #(
       h2_valid <= 1'b0;
       h3_valid <= 1'b0;
       h4_valid <= 1'b0;
-      h5_valid <= 1'b0;
     end else begin
       h2_valid <= h1_valid;
       h3_valid <= h2_valid;
       h4_valid <= h3_valid;
-      h5_valid <= h4_valid && ctx_use_hist;
     end
   end
 
@@ -270,24 +271,65 @@ module vz_sbc_hist #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: add the new entry, expand the old one
+  // Running-sum update over three stages
   // ---------------------------------------------------------------------------
+  // S = S_old + new - old is formed in low and high halves, the carry and the
+  // borrow of the low half passed on, because one 44-bit add per stage does
+  // not meet the clock of the full build.
+  function [LO_W:0] add_lo;
+    input [LO_W-1:0] a;
+    input [LO_W-1:0] b;
+    begin
+      add_lo = {1'b0, a} + {1'b0, b};
+    end
+  endfunction
+
+  function [LO_W:0] sub_lo;
+    input [LO_W-1:0] a;
+    input [LO_W-1:0] b;
+    begin
+      sub_lo = {1'b0, a} - {1'b0, b};
+    end
+  endfunction
+
+  function [SUM_W-1:0] join_hi;
+    input [HI_W-1:0] sum_hi;
+    input [HI_W-1:0] old_hi;
+    input [LO_W:0] lo;
+    begin
+      join_hi = {sum_hi - old_hi - {{(HI_W - 1) {1'b0}}, lo[LO_W]}, lo[LO_W-1:0]};
+    end
+  endfunction
+
   wire [SUM_W-1:0] old_sum_cr;
   wire [SUM_W-1:0] old_sum_ci;
   wire [SUM_W-1:0] old_sum_p1;
   wire [SUM_W-1:0] old_sum_p2;
+  wire [EXP_W-1:0] old_exp;
 
   assign {old_sum_p2, old_sum_p1, old_sum_ci, old_sum_cr} = h2_use_sum ? sum_ram_rd : {SWORD_W{1'b0}};
+  assign old_exp = hist_ram_rd[4*MAN_W+:EXP_W];
 
+  // ---------------------------------------------------------------------------
+  // Stage 3: low halves of S_old + new, expand the old entry
+  // ---------------------------------------------------------------------------
   reg              h3_last;
   // the position field has been used for the addresses by now
   /* verilator lint_off UNUSEDSIGNAL */
   reg [SIDE_W-1:0] h3_side;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [ SUM_W-1:0] h3_cr;
-  reg [ SUM_W-1:0] h3_ci;
-  reg [ SUM_W-1:0] h3_p1;
-  reg [ SUM_W-1:0] h3_p2;
+  reg [    LO_W:0] h3_lo_cr;
+  reg [    LO_W:0] h3_lo_ci;
+  reg [    LO_W:0] h3_lo_p1;
+  reg [    LO_W:0] h3_lo_p2;
+  reg [  HI_W-1:0] h3_sum_hi_cr;
+  reg [  HI_W-1:0] h3_sum_hi_ci;
+  reg [  HI_W-1:0] h3_sum_hi_p1;
+  reg [  HI_W-1:0] h3_sum_hi_p2;
+  reg [  HI_W-1:0] h3_new_hi_cr;
+  reg [  HI_W-1:0] h3_new_hi_ci;
+  reg [  HI_W-1:0] h3_new_hi_p1;
+  reg [  HI_W-1:0] h3_new_hi_p2;
   reg [ SUM_W-1:0] h3_new_cr;
   reg [ SUM_W-1:0] h3_new_ci;
   reg [ SUM_W-1:0] h3_new_p2;
@@ -297,21 +339,29 @@ module vz_sbc_hist #(
   reg [ SUM_W-1:0] h3_old_p2;
 
   always @(posedge clk) begin
-    h3_last     <= h2_last;
-    h3_side     <= h2_side;
-    h3_sum_addr <= h2_sum_addr;
-    h3_cr       <= old_sum_cr + h2_cr;
-    h3_ci       <= old_sum_ci + h2_ci;
-    h3_p1       <= old_sum_p1 + h2_p1;
-    h3_p2       <= old_sum_p2 + h2_p2;
-    h3_new_cr   <= h2_cr;
-    h3_new_ci   <= h2_ci;
-    h3_new_p2   <= h2_p2;
+    h3_last      <= h2_last;
+    h3_side      <= h2_side;
+    h3_sum_addr  <= h2_sum_addr;
+    h3_lo_cr     <= add_lo(old_sum_cr[LO_W-1:0], h2_cr[LO_W-1:0]);
+    h3_lo_ci     <= add_lo(old_sum_ci[LO_W-1:0], h2_ci[LO_W-1:0]);
+    h3_lo_p1     <= add_lo(old_sum_p1[LO_W-1:0], h2_p1[LO_W-1:0]);
+    h3_lo_p2     <= add_lo(old_sum_p2[LO_W-1:0], h2_p2[LO_W-1:0]);
+    h3_sum_hi_cr <= old_sum_cr[SUM_W-1:LO_W];
+    h3_sum_hi_ci <= old_sum_ci[SUM_W-1:LO_W];
+    h3_sum_hi_p1 <= old_sum_p1[SUM_W-1:LO_W];
+    h3_sum_hi_p2 <= old_sum_p2[SUM_W-1:LO_W];
+    h3_new_hi_cr <= h2_cr[SUM_W-1:LO_W];
+    h3_new_hi_ci <= h2_ci[SUM_W-1:LO_W];
+    h3_new_hi_p1 <= h2_p1[SUM_W-1:LO_W];
+    h3_new_hi_p2 <= h2_p2[SUM_W-1:LO_W];
+    h3_new_cr    <= h2_cr;
+    h3_new_ci    <= h2_ci;
+    h3_new_p2    <= h2_p2;
     if (h2_use_old) begin
-      h3_old_cr <= expand(hist_ram_rd[0*MAN_W+:MAN_W], hist_ram_rd[4*MAN_W+:EXP_W]);
-      h3_old_ci <= expand(hist_ram_rd[1*MAN_W+:MAN_W], hist_ram_rd[4*MAN_W+:EXP_W]);
-      h3_old_p1 <= expand(hist_ram_rd[2*MAN_W+:MAN_W], hist_ram_rd[4*MAN_W+:EXP_W]);
-      h3_old_p2 <= expand(hist_ram_rd[3*MAN_W+:MAN_W], hist_ram_rd[4*MAN_W+:EXP_W]);
+      h3_old_cr <= expand(hist_ram_rd[0*MAN_W+:MAN_W], old_exp);
+      h3_old_ci <= expand(hist_ram_rd[1*MAN_W+:MAN_W], old_exp);
+      h3_old_p1 <= expand(hist_ram_rd[2*MAN_W+:MAN_W], old_exp);
+      h3_old_p2 <= expand(hist_ram_rd[3*MAN_W+:MAN_W], old_exp);
     end else begin
       h3_old_cr <= {SUM_W{1'b0}};
       h3_old_ci <= {SUM_W{1'b0}};
@@ -321,23 +371,63 @@ module vz_sbc_hist #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: remove the entry M symbols old
+  // Stage 4: low halves less old, high halves of S_old + new
+  // ---------------------------------------------------------------------------
+  reg [    LO_W:0] h4_lo_cr;
+  reg [    LO_W:0] h4_lo_ci;
+  reg [    LO_W:0] h4_lo_p1;
+  reg [    LO_W:0] h4_lo_p2;
+  reg [  HI_W-1:0] h4_hi_cr;
+  reg [  HI_W-1:0] h4_hi_ci;
+  reg [  HI_W-1:0] h4_hi_p1;
+  reg [  HI_W-1:0] h4_hi_p2;
+  reg [  HI_W-1:0] h4_old_hi_cr;
+  reg [  HI_W-1:0] h4_old_hi_ci;
+  reg [  HI_W-1:0] h4_old_hi_p1;
+  reg [  HI_W-1:0] h4_old_hi_p2;
+  reg [ SUM_W-1:0] h4_new_cr;
+  reg [ SUM_W-1:0] h4_new_ci;
+  reg [ SUM_W-1:0] h4_new_p2;
+  reg [FLAG_W-1:0] h4_flags;
+
+  always @(posedge clk) begin
+    h4_sum_addr  <= h3_sum_addr;
+    h4_flags     <= {h3_side[SIDE_W-1-:2], h3_side[OFFSET_W-1:0]};
+    h4_lo_cr     <= sub_lo(h3_lo_cr[LO_W-1:0], h3_old_cr[LO_W-1:0]);
+    h4_lo_ci     <= sub_lo(h3_lo_ci[LO_W-1:0], h3_old_ci[LO_W-1:0]);
+    h4_lo_p1     <= sub_lo(h3_lo_p1[LO_W-1:0], h3_old_p1[LO_W-1:0]);
+    h4_lo_p2     <= sub_lo(h3_lo_p2[LO_W-1:0], h3_old_p2[LO_W-1:0]);
+    h4_hi_cr     <= h3_sum_hi_cr + h3_new_hi_cr + {{(HI_W - 1) {1'b0}}, h3_lo_cr[LO_W]};
+    h4_hi_ci     <= h3_sum_hi_ci + h3_new_hi_ci + {{(HI_W - 1) {1'b0}}, h3_lo_ci[LO_W]};
+    h4_hi_p1     <= h3_sum_hi_p1 + h3_new_hi_p1 + {{(HI_W - 1) {1'b0}}, h3_lo_p1[LO_W]};
+    h4_hi_p2     <= h3_sum_hi_p2 + h3_new_hi_p2 + {{(HI_W - 1) {1'b0}}, h3_lo_p2[LO_W]};
+    h4_old_hi_cr <= h3_old_cr[SUM_W-1:LO_W];
+    h4_old_hi_ci <= h3_old_ci[SUM_W-1:LO_W];
+    h4_old_hi_p1 <= h3_old_p1[SUM_W-1:LO_W];
+    h4_old_hi_p2 <= h3_old_p2[SUM_W-1:LO_W];
+    h4_new_cr    <= h3_new_cr;
+    h4_new_ci    <= h3_new_ci;
+    h4_new_p2    <= h3_new_p2;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: high halves less old
   // ---------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sum_valid <= 1'b0;
-    else sum_valid <= h3_valid;
+    else sum_valid <= h4_valid;
   end
 
   always @(posedge clk) begin
-    h4_sum_addr                    <= h3_sum_addr;
-    sum_cr                         <= h3_cr - h3_old_cr;
-    sum_ci                         <= h3_ci - h3_old_ci;
-    sum_p1                         <= h3_p1 - h3_old_p1;
-    sum_p2                         <= h3_p2 - h3_old_p2;
-    cur_cr                         <= h3_new_cr;
-    cur_ci                         <= h3_new_ci;
-    cur_p2                         <= h3_new_p2;
-    {sum_first, sum_last, sum_off} <= {h3_side[SIDE_W-1-:2], h3_side[OFFSET_W-1:0]};
+    sum_addr                       <= h4_sum_addr;
+    sum_cr                         <= join_hi(h4_hi_cr, h4_old_hi_cr, h4_lo_cr);
+    sum_ci                         <= join_hi(h4_hi_ci, h4_old_hi_ci, h4_lo_ci);
+    sum_p1                         <= join_hi(h4_hi_p1, h4_old_hi_p1, h4_lo_p1);
+    sum_p2                         <= join_hi(h4_hi_p2, h4_old_hi_p2, h4_lo_p2);
+    cur_cr                         <= h4_new_cr;
+    cur_ci                         <= h4_new_ci;
+    cur_p2                         <= h4_new_p2;
+    {sum_first, sum_last, sum_off} <= h4_flags;
   end
 
   // ---------------------------------------------------------------------------
