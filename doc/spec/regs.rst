@@ -47,7 +47,7 @@ irq_w1c             16                   out   bits cleared this cycle (one cycl
 reg_rx_enable       1                    out   CTRL.RX_ENABLE
 reg_srst_req        1                    out   CTRL.SOFT_RESET
 reg_rx_hold         1                    out   holds the receive path in reset
-reg_<parameter>     see section 2        out   parameter registers (ANT_EN to LOL_COUNT)
+reg_<parameter>     see section 2        out   parameter registers (ANT_EN to LOL_COUNT, SBC_MODE)
 reg_act_cfg         CFG_W                out   active configuration (``vz_defs.vh`` layout)
 reg_act_tag         TAG_W                out   active tag
 reg_pend_cfg        CFG_W                out   pending configuration

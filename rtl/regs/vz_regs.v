@@ -75,6 +75,7 @@ module vz_regs #(
   output wire [7:0]                      reg_llr_scale,
   output wire                            reg_out_mode,
   output wire [3:0]                      reg_lol_count,
+  output wire                            reg_sbc_mode,
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -170,14 +171,16 @@ module vz_regs #(
   wire dec_llr       = (apb_paddr == RA_LLR_SCALE);
   wire dec_out_mode  = (apb_paddr == RA_OUT_MODE);
   wire dec_lol       = (apb_paddr == RA_LOL_COUNT);
+  wire dec_sbc_mode  = (apb_paddr == RA_SBC_MODE);
   wire dec_irq_stat  = (apb_paddr == RA_IRQ_STATUS);
   wire dec_irq_en    = (apb_paddr == RA_IRQ_ENABLE);
   wire dec_stat_ctrl = (apb_paddr == RA_STAT_CTRL);
 
   // Write targets are decoded with the read word and held for the ACCESS cycle
-  localparam SEL_N = 23;
+  localparam SEL_N = 24;
   reg  [SEL_N-1:0] sel_q;
-  wire [SEL_N-1:0] dec_all = {dec_stat_ctrl,
+  wire [SEL_N-1:0] dec_all = {dec_sbc_mode,
+                              dec_stat_ctrl,
                               dec_irq_en,
                               dec_irq_stat,
                               dec_lol,
@@ -223,8 +226,10 @@ module vz_regs #(
   wire sel_irq_stat;
   wire sel_irq_en;
   wire sel_stat_ctrl;
+  wire sel_sbc_mode;
 
-  assign {sel_stat_ctrl,
+  assign {sel_sbc_mode,
+          sel_stat_ctrl,
           sel_irq_en,
           sel_irq_stat,
           sel_lol,
@@ -319,6 +324,7 @@ module vz_regs #(
   reg [7:0]         llr_scale_q;
   reg               out_mode_q;
   reg [3:0]         lol_count_q;
+  reg               sbc_mode_q;
   reg [15:0]        irq_enable_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -339,6 +345,7 @@ module vz_regs #(
       llr_scale_q   <= RV_LLR_SCALE[7:0];
       out_mode_q    <= RV_OUT_MODE[0];
       lol_count_q   <= RV_LOL_COUNT[3:0];
+      sbc_mode_q    <= RV_SBC_MODE[RF_SBC_MODE_REL_LSB];
       irq_enable_q  <= RV_IRQ_ENABLE[15:0];
     end else if (apb_wr) begin
       if (sel_ant_en)
@@ -376,6 +383,9 @@ module vz_regs #(
         out_mode_q <= (out_mode_q & ~wr_mask[0]) | (apb_pwdata[0] & wr_mask[0]);
       if (sel_lol)
         lol_count_q <= (lol_count_q & ~wr_mask[3:0]) | (apb_pwdata[3:0] & wr_mask[3:0]);
+      if (sel_sbc_mode)
+        sbc_mode_q <= (sbc_mode_q & ~wr_mask[RF_SBC_MODE_REL_LSB]) |
+                      (apb_pwdata[RF_SBC_MODE_REL_LSB] & wr_mask[RF_SBC_MODE_REL_LSB]);
       if (sel_irq_en)
         irq_enable_q <= (irq_enable_q & ~wr_mask[15:0]) |
                         (apb_pwdata[15:0] & wr_mask[15:0]);
@@ -398,6 +408,7 @@ module vz_regs #(
   assign reg_llr_scale      = llr_scale_q;
   assign reg_out_mode       = out_mode_q;
   assign reg_lol_count      = lol_count_q;
+  assign reg_sbc_mode       = sbc_mode_q;
 
   // ===========================================================================
   // Interrupt and statistics strobes
@@ -574,6 +585,7 @@ module vz_regs #(
       RA_LLR_SCALE:      rd_data[7:0] = llr_scale_q;
       RA_OUT_MODE:       rd_data[0] = out_mode_q;
       RA_LOL_COUNT:      rd_data[3:0] = lol_count_q;
+      RA_SBC_MODE:       rd_data[RF_SBC_MODE_REL_LSB] = sbc_mode_q;
       RA_IRQ_STATUS:     rd_data[15:0] = irq_status;
       RA_IRQ_ENABLE:     rd_data[15:0] = irq_enable_q;
       RA_STAT_CTRL:      rd_data = {DATA_W{1'b0}};

@@ -55,6 +55,7 @@ PARAMS = {
     "LLR_SCALE":      (0x0B4, 8, 0x10),
     "OUT_MODE":       (0x0B8, 1, 0),
     "LOL_COUNT":      (0x0BC, 4, 3),
+    "SBC_MODE":       (0x0C8, 1, 0),
 }
 
 # Port of each parameter word on the register block
@@ -67,6 +68,7 @@ PARAM_PORTS = {
     "WIN_HYST": "reg_win_hyst", "CE_TF_SHIFT": "reg_ce_tf_shift",
     "CE_NOISE_FLOOR": "reg_ce_noise_floor", "LLR_SCALE": "reg_llr_scale",
     "OUT_MODE": "reg_out_mode", "LOL_COUNT": "reg_lol_count",
+    "SBC_MODE": "reg_sbc_mode",
 }
 
 # -----------------------------------------------------------------------------
