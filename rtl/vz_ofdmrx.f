@@ -41,6 +41,7 @@ sbc/vz_sbc_eval.v
 sbc/vz_sbc_floor.v
 sbc/vz_sbc_hist.v
 sbc/vz_sbc_norm.v
+sbc/vz_sbc_ref.v
 sbc/vz_sbc_rgn.v
 sbc/vz_sbc_thresh.v
 

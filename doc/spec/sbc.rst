@@ -17,10 +17,15 @@ and position sequencer (``vz_sbc_rgn``), the correlator banks
 evaluator (``vz_sbc_eval``). ``vz_sbc_norm`` is the shared mantissa and
 exponent normalizer. The evaluator places ``vz_sbc_confirm``, which forms and
 tests the guarded three-position sums, and ``vz_sbc_floor``, which holds the
-energy sums and the floor test of the CFO estimate. The threshold test is
-written once, in ``vz_sbc_thresh``, which the evaluator places for the
-averaged sums and ``vz_sbc_confirm`` for the guarded sums. It has the same
-latency of six cycles in both.
+energy sums and the floor test of the CFO estimate, and ``vz_sbc_ref``, which
+holds the plateau reference and forms the constants of the relative test once
+per region. The threshold test is written once, in ``vz_sbc_thresh``, which
+the evaluator places for the averaged sums and ``vz_sbc_confirm`` for the
+guarded sums. It gives the absolute and the relative outcome of the threshold
+and guard levels with the same latency of eight cycles in both. The region
+takes its mode and reference in the cycle after its correlation starts (the
+tap-bus cycle that carries slot 0 of group s + N), so a reference strobed in
+or before that cycle applies to the region.
 
 Ports
 -----
@@ -342,7 +347,7 @@ used because the later sample of each pair is the first to go silent. While
 the history holds fewer than M symbols the floor is lower, and a first region
 meets it whenever E_cur is nonzero.
 
-The estimate strobe comes 42 cycles after the tap-bus cycle that carries slot
+The estimate strobe comes 44 cycles after the tap-bus cycle that carries slot
 NUM_ANT - 1 of the last group of the region's last complete half-subblock
 (measured in simulation). Consecutive regions are at least N - 4B >= 128
 groups apart on the tap bus, so the estimate always leaves before the next

@@ -30,7 +30,10 @@ module vz_sbc_sva (
   input wire        ctx_start,
   input wire [4:0]  ctx_avg,
   input wire        eval_busy,
-  input wire [4:0]  hist_count
+  input wire [4:0]  hist_count,
+  input wire        seq_lock,
+  input wire        acq_ref_valid,
+  input wire        ref_valid
 );
 
   // taps repeat the TD bus eight cycles later
@@ -65,6 +68,18 @@ module vz_sbc_sva (
   // M taken at the strobe is already limited to 1 to 16
   a_avg_range: assert property (@(posedge clk) disable iff (!rst_n)
     ctx_start |-> (ctx_avg >= 5'd1) && (ctx_avg <= 5'd16));
+
+  // region constants of the threshold test settle within four cycles of the
+  // region start, before any position of the region
+  a_const_settled: assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_start |=> !sum_valid [*4]);
+
+  // the plateau reference is emptied by a fall of seq_lock without a strobe
+  // in the same cycle, and taken only from an acquisition strobe
+  a_ref_empty_on_unlock: assert property (@(posedge clk) disable iff (!rst_n)
+    ($fell(seq_lock) && !acq_ref_valid) |=> !ref_valid);
+  a_ref_source: assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(ref_valid) |-> $past(acq_ref_valid));
 
   // history depth
   a_hist_count: assert property (@(posedge clk) disable iff (!rst_n)
@@ -110,17 +125,24 @@ bind vz_sbc vz_sbc_sva u_vz_sbc_sva (
   .ctx_start         (ctx_start),
   .ctx_avg           (ctx_avg),
   .eval_busy         (eval_busy),
-  .hist_count        (hist_count)
+  .hist_count        (hist_count),
+  .seq_lock          (seq_lock),
+  .acq_ref_valid     (acq_ref_valid),
+  .ref_valid         (ref_valid)
 );
 
 module vz_sbc_eval_sva (
   input wire clk,
   input wire rst_n,
-  input wire e7_done,
+  input wire e9_done,
   input wire confirm_valid,
   input wire confirm_last,
   input wire cordic_valid,
-  input wire res_pending
+  input wire res_pending,
+  input wire rgn_rel,
+  input wire rgn_floor,
+  input wire sbc_est_valid,
+  input wire sbc_est_noisi
 );
 
   // the ISI end of the last position is written while its estimate is pending
@@ -129,33 +151,43 @@ module vz_sbc_eval_sva (
 
   // the energy floor (three cycles after the region result) precedes the angle
   a_floor_ready: assert property (@(posedge clk) disable iff (!rst_n)
-    e7_done |=> !cordic_valid [*4]);
+    e9_done |=> !cordic_valid [*4]);
+
+  // a region below the reference floor has no position above the threshold
+  a_ref_floor: assert property (@(posedge clk) disable iff (!rst_n)
+    (sbc_est_valid && rgn_floor) |-> sbc_est_noisi);
+  a_floor_relative: assert property (@(posedge clk) disable iff (!rst_n)
+    rgn_floor |-> rgn_rel);
 
 endmodule
 
 bind vz_sbc_eval vz_sbc_eval_sva u_vz_sbc_eval_sva (
   .clk           (clk),
   .rst_n         (rst_n),
-  .e7_done       (e7_done),
+  .e9_done       (e9_done),
   .confirm_valid (confirm_valid),
   .confirm_last  (confirm_last),
   .cordic_valid  (cordic_valid),
-  .res_pending   (res_pending)
+  .res_pending   (res_pending),
+  .rgn_rel       (rgn_rel),
+  .rgn_floor     (rgn_floor),
+  .sbc_est_valid (sbc_est_valid),
+  .sbc_est_noisi (sbc_est_noisi)
 );
 
 module vz_sbc_thresh_sva (
   input wire clk,
   input wire rst_n,
   input wire in_valid,
-  input wire t4_valid
+  input wire t6_valid
 );
 
-  // both users rely on the six-cycle latency of the threshold test
+  // both users rely on the eight-cycle latency of the threshold test
   a_thresh_latency: assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> ##6 t4_valid);
+    in_valid |-> ##8 t6_valid);
 
   a_thresh_source: assert property (@(posedge clk) disable iff (!rst_n)
-    t4_valid |-> $past(in_valid, 6));
+    t6_valid |-> $past(in_valid, 8));
 
 endmodule
 
@@ -163,5 +195,5 @@ bind vz_sbc_thresh vz_sbc_thresh_sva u_vz_sbc_thresh_sva (
   .clk      (clk),
   .rst_n    (rst_n),
   .in_valid (in_valid),
-  .t4_valid (t4_valid)
+  .t6_valid (t6_valid)
 );

@@ -27,7 +27,17 @@ module vz_sbc #(
     input wire                 seq_lock,
     input wire [`VZ_CFG_W-1:0] reg_act_cfg,
     input wire [         15:0] reg_sbc_thresh,
+    input wire                 reg_sbc_mode,
     input wire [          4:0] reg_sbc_avg,
+
+    // ---------------------------------------------------------------------------
+    // Plateau reference
+    // ---------------------------------------------------------------------------
+    input wire        acq_ref_valid,
+    input wire [15:0] acq_ref_num,
+    input wire [ 7:0] acq_ref_num_exp,
+    input wire [15:0] acq_ref_den,
+    input wire [ 7:0] acq_ref_den_exp,
 
     // ---------------------------------------------------------------------------
     // Region descriptor
@@ -94,6 +104,7 @@ module vz_sbc #(
 
   wire                ctx_start;
   wire [        15:0] ctx_thresh;
+  wire                ctx_mode;
   wire [         4:0] ctx_avg;
   wire                ctx_use_hist;
   wire                ctx_hist_clear;
@@ -135,6 +146,7 @@ module vz_sbc #(
   wire                rgn_pop_unstarted;
   wire [         4:0] hist_count;
   wire                eval_busy;
+  wire                ref_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -184,6 +196,7 @@ module vz_sbc #(
       .seq_lock         (seq_lock),
       .reg_act_cfg      (reg_act_cfg),
       .reg_sbc_thresh   (reg_sbc_thresh),
+      .reg_sbc_mode     (reg_sbc_mode),
       .reg_sbc_avg      (reg_sbc_avg),
       .win_rgn_valid    (win_rgn_valid),
       .win_rgn_start    (win_rgn_start),
@@ -203,6 +216,7 @@ module vz_sbc #(
       .grp_off          (grp_off),
       .ctx_start        (ctx_start),
       .ctx_thresh       (ctx_thresh),
+      .ctx_mode         (ctx_mode),
       .ctx_avg          (ctx_avg),
       .ctx_use_hist     (ctx_use_hist),
       .ctx_hist_clear   (ctx_hist_clear),
@@ -310,7 +324,15 @@ module vz_sbc #(
       .sum_first      (sum_first),
       .sum_last       (sum_last),
       .sum_off        (sum_off),
+      .seq_lock       (seq_lock),
+      .ctx_start      (ctx_start),
       .ctx_thresh     (ctx_thresh),
+      .ctx_mode       (ctx_mode),
+      .acq_ref_valid  (acq_ref_valid),
+      .acq_ref_num    (acq_ref_num),
+      .acq_ref_num_exp(acq_ref_num_exp),
+      .acq_ref_den    (acq_ref_den),
+      .acq_ref_den_exp(acq_ref_den_exp),
       .ctx_avg        (ctx_avg),
       .ctx_ncode      (ctx_ncode),
       .ctx_lcode      (ctx_lcode),
@@ -326,7 +348,8 @@ module vz_sbc #(
       .sbc_est_noisi  (sbc_est_noisi),
       .sbc_est_cfo_ok (sbc_est_cfo_ok),
       .sbc_est_cfo_inc(sbc_est_cfo_inc),
-      .eval_busy      (eval_busy)
+      .eval_busy      (eval_busy),
+      .ref_valid      (ref_valid)
   );
 
 endmodule

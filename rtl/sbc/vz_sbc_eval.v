@@ -25,7 +25,16 @@ module vz_sbc_eval #(
     input wire                    sum_last,
     input wire [`VZ_OFFSET_W-1:0] sum_off,
 
-    input wire [         15:0] ctx_thresh,
+    input wire        seq_lock,
+    input wire        ctx_start,
+    input wire [15:0] ctx_thresh,
+    input wire        ctx_mode,
+
+    input wire                 acq_ref_valid,
+    input wire [         15:0] acq_ref_num,
+    input wire [          7:0] acq_ref_num_exp,
+    input wire [         15:0] acq_ref_den,
+    input wire [          7:0] acq_ref_den_exp,
     input wire [          4:0] ctx_avg,
     input wire [          2:0] ctx_ncode,
     input wire [          7:0] ctx_lcode,
@@ -43,7 +52,8 @@ module vz_sbc_eval #(
     output reg                    sbc_est_cfo_ok,
     output reg [   `VZ_NCO_W-1:0] sbc_est_cfo_inc,
 
-    output wire eval_busy
+    output wire eval_busy,
+    output wire ref_valid
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -55,9 +65,9 @@ module vz_sbc_eval #(
   localparam SUM_W = 44;
   localparam MAN_W = 16;
   localparam NUM_W = 32;
-  localparam DEN_W = 30;
   localparam BLEN_W = 6;
   localparam DX_W = 8;
+  localparam FX_W = 12;
   localparam CFO_W = 50;
   localparam HALF_W = 25;
   localparam CIN_W = 18;
@@ -66,17 +76,58 @@ module vz_sbc_eval #(
   localparam SIDE_W = 2 + OFFSET_W + 7 * SUM_W;
 
   // ---------------------------------------------------------------------------
-  // Stages 1 to 4: threshold test of the averaged triple
+  // Region reference and threshold constants
   // ---------------------------------------------------------------------------
-  wire [ NUM_W-1:0] t2_num;
-  wire [ DEN_W-1:0] t2_den;
-  wire [ NUM_W-1:0] t3_num;
-  wire [ DEN_W-1:0] t3_den;
-  wire              e4_valid;
-  wire [SIDE_W-1:0] e4_side;
-  wire [ NUM_W-1:0] e4_num;
-  wire              e4_den_zero;
-  wire              e4_above;
+  wire [MAN_W-1:0] rgn_guard;
+  wire             rgn_rel;
+  wire             rgn_floor;
+  wire [MAN_W-1:0] rgn_ref_den;
+  wire             rgn_ref_den_zero;
+  wire [NUM_W-1:0] rgn_thr_k;
+  wire [ FX_W-1:0] rgn_thr_c;
+  wire             rgn_thr_zero;
+  wire [NUM_W-1:0] rgn_guard_k;
+  wire [ FX_W-1:0] rgn_guard_c;
+  wire             rgn_guard_zero;
+
+  vz_sbc_ref u_ref (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_lock        (seq_lock),
+      .acq_ref_valid   (acq_ref_valid),
+      .acq_ref_num     (acq_ref_num),
+      .acq_ref_num_exp (acq_ref_num_exp),
+      .acq_ref_den     (acq_ref_den),
+      .acq_ref_den_exp (acq_ref_den_exp),
+      .ctx_start       (ctx_start),
+      .ctx_mode        (ctx_mode),
+      .ctx_thresh      (ctx_thresh),
+      .rgn_guard       (rgn_guard),
+      .rgn_rel         (rgn_rel),
+      .rgn_floor       (rgn_floor),
+      .rgn_ref_den     (rgn_ref_den),
+      .rgn_ref_den_zero(rgn_ref_den_zero),
+      .rgn_thr_k       (rgn_thr_k),
+      .rgn_thr_c       (rgn_thr_c),
+      .rgn_thr_zero    (rgn_thr_zero),
+      .rgn_guard_k     (rgn_guard_k),
+      .rgn_guard_c     (rgn_guard_c),
+      .rgn_guard_zero  (rgn_guard_zero),
+      .ref_valid       (ref_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stages 1 to 6: threshold and guard tests of the averaged triple
+  // ---------------------------------------------------------------------------
+  wire              e6_valid;
+  wire [SIDE_W-1:0] e6_side;
+  wire              e6_zero;
+  wire [ MAN_W-1:0] e6_num_man;
+  wire [ MAN_W-1:0] e6_den_man;
+  wire [BLEN_W-1:0] e6_num_len;
+  wire [BLEN_W-1:0] e6_den_len;
+  wire              e6_above;
+  wire              e6_near;
   wire [SIDE_W-1:0] side_in;
 
   assign side_in = {
@@ -87,89 +138,38 @@ module vz_sbc_eval #(
       .IN_W  (SUM_W),
       .SIDE_W(SIDE_W)
   ) u_thresh (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (sum_valid),
-      .in_cr      (sum_cr),
-      .in_ci      (sum_ci),
-      .in_p1      (sum_p1),
-      .in_p2      (sum_p2),
-      .in_side    (side_in),
-      .ctx_thresh (ctx_thresh),
-      .t2_num     (t2_num),
-      .t2_den     (t2_den),
-      .t3_num     (t3_num),
-      .t3_den     (t3_den),
-      .t4_valid   (e4_valid),
-      .t4_side    (e4_side),
-      .t4_num     (e4_num),
-      .t4_den_zero(e4_den_zero),
-      .t4_above   (e4_above)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (sum_valid),
+      .in_cr           (sum_cr),
+      .in_ci           (sum_ci),
+      .in_p1           (sum_p1),
+      .in_p2           (sum_p2),
+      .in_side         (side_in),
+      .ctx_thresh      (ctx_thresh),
+      .ctx_guard       (rgn_guard),
+      .ctx_rel         (rgn_rel),
+      .ctx_ref_den     (rgn_ref_den),
+      .ctx_ref_den_zero(rgn_ref_den_zero),
+      .ctx_thr_k       (rgn_thr_k),
+      .ctx_thr_c       (rgn_thr_c),
+      .ctx_thr_zero    (rgn_thr_zero),
+      .ctx_guard_k     (rgn_guard_k),
+      .ctx_guard_c     (rgn_guard_c),
+      .ctx_guard_zero  (rgn_guard_zero),
+      .t6_valid        (e6_valid),
+      .t6_side         (e6_side),
+      .t6_zero         (e6_zero),
+      .t6_num_man      (e6_num_man),
+      .t6_den_man      (e6_den_man),
+      .t6_num_len      (e6_num_len),
+      .t6_den_len      (e6_den_len),
+      .t6_above        (e6_above),
+      .t6_near         (e6_near)
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 3: guard products and bit lengths
-  // ---------------------------------------------------------------------------
-  function [BLEN_W-1:0] bit_length;
-    input [NUM_W-1:0] value;
-    integer b;
-    begin
-      bit_length = {BLEN_W{1'b0}};
-      for (b = 0; b < NUM_W; b = b + 1) if (value[b]) bit_length = b[BLEN_W-1:0] + 1'b1;
-    end
-  endfunction
-
-  reg  [  DEN_W-1:0] e3_guard_hi;
-  reg  [2*MAN_W-1:0] e3_guard_lo;
-  reg  [ BLEN_W-1:0] e3_num_len;
-  reg  [ BLEN_W-1:0] e3_den_len;
-
-  // The guard level 2·T2 - 2^16 is negative below T2 = 2^15, where every
-  // position with den > 0 meets it, so it is clamped to zero there.
-  wire [  MAN_W-1:0] guard_thresh;
-
-  assign guard_thresh = ctx_thresh[MAN_W-1] ? {ctx_thresh[MAN_W-2:0], 1'b0} : {MAN_W{1'b0}};
-
-  always @(posedge clk) begin
-    e3_guard_hi <= guard_thresh * t2_den[DEN_W-1:MAN_W];
-    e3_guard_lo <= guard_thresh * t2_den[MAN_W-1:0];
-    e3_num_len  <= bit_length(t2_num);
-    e3_den_len  <= bit_length({{(NUM_W - DEN_W) {1'b0}}, t2_den});
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 4: guard sum and leading-one mantissas
-  // ---------------------------------------------------------------------------
-  // The guard sum is formed as the threshold sum is, low product bits rounded up.
-  reg  [ NUM_W-1:0] e4_guard;
-  reg               e4_zero;
-  reg  [ MAN_W-1:0] e4_num_man;
-  reg  [ MAN_W-1:0] e4_den_man;
-  reg  [BLEN_W-1:0] e4_num_len;
-  reg  [BLEN_W-1:0] e4_den_len;
-
-  // only the top sixteen bits form the mantissa
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ NUM_W-1:0] num_shift;
-  wire [ NUM_W-1:0] den_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign num_shift = t3_num << (NUM_W[BLEN_W-1:0] - e3_num_len);
-  assign den_shift = {{(NUM_W - DEN_W) {1'b0}}, t3_den} << (NUM_W[BLEN_W-1:0] - e3_den_len);
-
-  always @(posedge clk) begin
-    e4_guard    <= {{(NUM_W-DEN_W){1'b0}}, e3_guard_hi} +
-                   {{(NUM_W-MAN_W){1'b0}}, e3_guard_lo[2*MAN_W-1:MAN_W]} +
-                   {{(NUM_W-1){1'b0}}, (e3_guard_lo[MAN_W-1:0] != {MAN_W{1'b0}})};
-    e4_zero <= (t3_den == {DEN_W{1'b0}}) || (t3_num == {NUM_W{1'b0}});
-    e4_num_man <= num_shift[NUM_W-1-:MAN_W];
-    e4_den_man <= den_shift[NUM_W-1-:MAN_W];
-    e4_num_len <= e3_num_len;
-    e4_den_len <= e3_den_len;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 5: threshold test and cross products
+  // Stage 7: threshold tests and cross products
   // ---------------------------------------------------------------------------
   reg        [   MAN_W-1:0] best_num_man;
   reg        [   MAN_W-1:0] best_den_man;
@@ -178,76 +178,76 @@ module vz_sbc_eval #(
   reg                       best_zero;
   reg        [OFFSET_W-1:0] best_off;
 
-  reg                       e5_valid;
-  reg        [  SIDE_W-1:0] e5_side;
-  reg                       e5_above;
-  reg                       e5_near;
-  reg                       e5_zero;
-  reg        [ 2*MAN_W-1:0] e5_cross_cur;
-  reg        [ 2*MAN_W-1:0] e5_cross_best;
-  reg signed [    DX_W-1:0] e5_dx;
-  reg        [   MAN_W-1:0] e5_num_man;
-  reg        [   MAN_W-1:0] e5_den_man;
-  reg        [  BLEN_W-1:0] e5_num_len;
-  reg        [  BLEN_W-1:0] e5_den_len;
+  reg                       e7_valid;
+  reg        [  SIDE_W-1:0] e7_side;
+  reg                       e7_above;
+  reg                       e7_near;
+  reg                       e7_zero;
+  reg        [ 2*MAN_W-1:0] e7_cross_cur;
+  reg        [ 2*MAN_W-1:0] e7_cross_best;
+  reg signed [    DX_W-1:0] e7_dx;
+  reg        [   MAN_W-1:0] e7_num_man;
+  reg        [   MAN_W-1:0] e7_den_man;
+  reg        [  BLEN_W-1:0] e7_num_len;
+  reg        [  BLEN_W-1:0] e7_den_len;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) e5_valid <= 1'b0;
-    else e5_valid <= e4_valid;
+    if (!rst_n) e7_valid <= 1'b0;
+    else e7_valid <= e6_valid;
   end
 
   always @(posedge clk) begin
-    e5_side <= e4_side;
-    e5_above <= e4_above;
-    e5_near <= !e4_den_zero && (e4_num >= e4_guard);
-    e5_zero <= e4_zero;
-    e5_cross_cur <= e4_num_man * best_den_man;
-    e5_cross_best <= best_num_man * e4_den_man;
-    e5_dx <= ($signed(
-        {2'b00, e4_num_len}
+    e7_side <= e6_side;
+    e7_above <= e6_above && !rgn_floor;
+    e7_near <= e6_near;
+    e7_zero <= e6_zero;
+    e7_cross_cur <= e6_num_man * best_den_man;
+    e7_cross_best <= best_num_man * e6_den_man;
+    e7_dx <= ($signed(
+        {2'b00, e6_num_len}
     ) + $signed(
         {2'b00, best_den_len}
     )) - ($signed(
         {2'b00, best_num_len}
     ) + $signed(
-        {2'b00, e4_den_len}
+        {2'b00, e6_den_len}
     ));
-    e5_num_man <= e4_num_man;
-    e5_den_man <= e4_den_man;
-    e5_num_len <= e4_num_len;
-    e5_den_len <= e4_den_len;
+    e7_num_man <= e6_num_man;
+    e7_den_man <= e6_den_man;
+    e7_num_len <= e6_num_len;
+    e7_den_len <= e6_den_len;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: maximum, threshold crossings, CFO sum low half
+  // Stage 8: maximum, threshold crossings, CFO sum low half
   // ---------------------------------------------------------------------------
-  wire                e5_first;
-  wire                e5_last;
-  wire [OFFSET_W-1:0] e5_off;
-  wire [   CFO_W-1:0] e5_cfo_cr;
-  wire [   CFO_W-1:0] e5_cfo_ci;
-  wire [   SUM_W-1:0] e5_cur_p2;
-  wire [   SUM_W-1:0] e5_avg_p2;
-  wire [   SUM_W-1:0] e5_avg_cr;
-  wire [   SUM_W-1:0] e5_avg_ci;
-  wire [   SUM_W-1:0] e5_avg_p1;
+  wire                e7_first;
+  wire                e7_last;
+  wire [OFFSET_W-1:0] e7_off;
+  wire [   CFO_W-1:0] e7_cfo_cr;
+  wire [   CFO_W-1:0] e7_cfo_ci;
+  wire [   SUM_W-1:0] e7_cur_p2;
+  wire [   SUM_W-1:0] e7_avg_p2;
+  wire [   SUM_W-1:0] e7_avg_cr;
+  wire [   SUM_W-1:0] e7_avg_ci;
+  wire [   SUM_W-1:0] e7_avg_p1;
   reg                 greater;
 
-  assign {e5_first, e5_last, e5_off} = e5_side[SIDE_W-1-:2+OFFSET_W];
-  assign e5_cfo_cr = {{(CFO_W - SUM_W) {e5_side[SUM_W-1]}}, e5_side[0+:SUM_W]};
-  assign e5_cfo_ci = {{(CFO_W - SUM_W) {e5_side[2*SUM_W-1]}}, e5_side[SUM_W+:SUM_W]};
-  assign e5_cur_p2 = e5_side[2*SUM_W+:SUM_W];
-  assign e5_avg_p2 = e5_side[3*SUM_W+:SUM_W];
-  assign e5_avg_cr = e5_side[4*SUM_W+:SUM_W];
-  assign e5_avg_ci = e5_side[5*SUM_W+:SUM_W];
-  assign e5_avg_p1 = e5_side[6*SUM_W+:SUM_W];
+  assign {e7_first, e7_last, e7_off} = e7_side[SIDE_W-1-:2+OFFSET_W];
+  assign e7_cfo_cr = {{(CFO_W - SUM_W) {e7_side[SUM_W-1]}}, e7_side[0+:SUM_W]};
+  assign e7_cfo_ci = {{(CFO_W - SUM_W) {e7_side[2*SUM_W-1]}}, e7_side[SUM_W+:SUM_W]};
+  assign e7_cur_p2 = e7_side[2*SUM_W+:SUM_W];
+  assign e7_avg_p2 = e7_side[3*SUM_W+:SUM_W];
+  assign e7_avg_cr = e7_side[4*SUM_W+:SUM_W];
+  assign e7_avg_ci = e7_side[5*SUM_W+:SUM_W];
+  assign e7_avg_p1 = e7_side[6*SUM_W+:SUM_W];
 
   always @(*) begin
-    case (e5_dx)
-      8'sd1:   greater = {e5_cross_cur, 1'b0} > {1'b0, e5_cross_best};
-      8'sd0:   greater = e5_cross_cur > e5_cross_best;
-      -8'sd1:  greater = {1'b0, e5_cross_cur} > {e5_cross_best, 1'b0};
-      default: greater = (e5_dx > 8'sd1);
+    case (e7_dx)
+      8'sd1:   greater = {e7_cross_cur, 1'b0} > {1'b0, e7_cross_best};
+      8'sd0:   greater = e7_cross_cur > e7_cross_best;
+      -8'sd1:  greater = {1'b0, e7_cross_cur} > {e7_cross_best, 1'b0};
+      default: greater = (e7_dx > 8'sd1);
     endcase
   end
 
@@ -265,87 +265,87 @@ module vz_sbc_eval #(
   wire [    HALF_W:0] add_lo_r;
   wire [    HALF_W:0] add_lo_i;
 
-  assign take_best = e5_first || (!e5_zero && (best_zero || greater));
-  assign take_cfo  = e5_above || (any_above && !e5_first);
-  assign base_lo_r = e5_first ? {HALF_W{1'b0}} : cfo_lo_r;
-  assign base_lo_i = e5_first ? {HALF_W{1'b0}} : cfo_lo_i;
-  assign add_lo_r  = {1'b0, base_lo_r} + {1'b0, e5_cfo_cr[HALF_W-1:0]};
-  assign add_lo_i  = {1'b0, base_lo_i} + {1'b0, e5_cfo_ci[HALF_W-1:0]};
+  assign take_best = e7_first || (!e7_zero && (best_zero || greater));
+  assign take_cfo  = e7_above || (any_above && !e7_first);
+  assign base_lo_r = e7_first ? {HALF_W{1'b0}} : cfo_lo_r;
+  assign base_lo_i = e7_first ? {HALF_W{1'b0}} : cfo_lo_i;
+  assign add_lo_r  = {1'b0, base_lo_r} + {1'b0, e7_cfo_cr[HALF_W-1:0]};
+  assign add_lo_i  = {1'b0, base_lo_i} + {1'b0, e7_cfo_ci[HALF_W-1:0]};
 
-  reg              e6_valid;
-  reg              e6_first;
-  reg              e6_last;
-  reg              e6_take;
-  reg              e6_above;
-  reg              e6_carry_r;
-  reg              e6_carry_i;
-  reg [HALF_W-1:0] e6_hi_r;
-  reg [HALF_W-1:0] e6_hi_i;
+  reg              e8_valid;
+  reg              e8_first;
+  reg              e8_last;
+  reg              e8_take;
+  reg              e8_above;
+  reg              e8_carry_r;
+  reg              e8_carry_i;
+  reg [HALF_W-1:0] e8_hi_r;
+  reg [HALF_W-1:0] e8_hi_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e6_valid  <= 1'b0;
+      e8_valid  <= 1'b0;
       any_above <= 1'b0;
     end else begin
-      e6_valid <= e5_valid;
-      if (e5_valid) any_above <= e5_above || (any_above && !e5_first);
+      e8_valid <= e7_valid;
+      if (e7_valid) any_above <= e7_above || (any_above && !e7_first);
     end
   end
 
   always @(posedge clk) begin
-    if (e5_valid) begin
+    if (e7_valid) begin
       if (take_best) begin
-        best_num_man <= e5_num_man;
-        best_den_man <= e5_den_man;
-        best_num_len <= e5_num_len;
-        best_den_len <= e5_den_len;
-        best_zero    <= e5_zero;
-        best_off     <= e5_off;
+        best_num_man <= e7_num_man;
+        best_den_man <= e7_den_man;
+        best_num_len <= e7_num_len;
+        best_den_len <= e7_den_len;
+        best_zero    <= e7_zero;
+        best_off     <= e7_off;
       end
-      if (e5_above) last_off <= e5_off;
+      if (e7_above) last_off <= e7_off;
       cfo_lo_r <= take_cfo ? add_lo_r[HALF_W-1:0] : base_lo_r;
       cfo_lo_i <= take_cfo ? add_lo_i[HALF_W-1:0] : base_lo_i;
     end
-    e6_first   <= e5_first;
-    e6_last    <= e5_last;
-    e6_take    <= take_cfo;
-    e6_above   <= e5_above;
-    e6_carry_r <= take_cfo && add_lo_r[HALF_W];
-    e6_carry_i <= take_cfo && add_lo_i[HALF_W];
-    e6_hi_r    <= e5_cfo_cr[CFO_W-1:HALF_W];
-    e6_hi_i    <= e5_cfo_ci[CFO_W-1:HALF_W];
+    e8_first   <= e7_first;
+    e8_last    <= e7_last;
+    e8_take    <= take_cfo;
+    e8_above   <= e7_above;
+    e8_carry_r <= take_cfo && add_lo_r[HALF_W];
+    e8_carry_i <= take_cfo && add_lo_i[HALF_W];
+    e8_hi_r    <= e7_cfo_cr[CFO_W-1:HALF_W];
+    e8_hi_i    <= e7_cfo_ci[CFO_W-1:HALF_W];
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: CFO sum high half and snapshot
+  // Stage 9: CFO sum high half and snapshot
   // ---------------------------------------------------------------------------
   reg  [ CFO_W-1:0] snap_r;
   reg  [ CFO_W-1:0] snap_i;
-  reg               e7_done;
+  reg               e9_done;
 
   wire [HALF_W-1:0] base_hi_r;
   wire [HALF_W-1:0] base_hi_i;
   wire [HALF_W-1:0] next_hi_r;
   wire [HALF_W-1:0] next_hi_i;
 
-  assign base_hi_r = e6_first ? {HALF_W{1'b0}} : cfo_hi_r;
-  assign base_hi_i = e6_first ? {HALF_W{1'b0}} : cfo_hi_i;
-  assign next_hi_r = e6_take ? base_hi_r + e6_hi_r + {{(HALF_W-1){1'b0}}, e6_carry_r} : base_hi_r;
-  assign next_hi_i = e6_take ? base_hi_i + e6_hi_i + {{(HALF_W-1){1'b0}}, e6_carry_i} : base_hi_i;
+  assign base_hi_r = e8_first ? {HALF_W{1'b0}} : cfo_hi_r;
+  assign base_hi_i = e8_first ? {HALF_W{1'b0}} : cfo_hi_i;
+  assign next_hi_r = e8_take ? base_hi_r + e8_hi_r + {{(HALF_W-1){1'b0}}, e8_carry_r} : base_hi_r;
+  assign next_hi_i = e8_take ? base_hi_i + e8_hi_i + {{(HALF_W-1){1'b0}}, e8_carry_i} : base_hi_i;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) e7_done <= 1'b0;
-    else e7_done <= e6_valid && e6_last;
+    if (!rst_n) e9_done <= 1'b0;
+    else e9_done <= e8_valid && e8_last;
   end
 
   always @(posedge clk) begin
-    if (e6_valid) begin
+    if (e8_valid) begin
       cfo_hi_r <= next_hi_r;
       cfo_hi_i <= next_hi_i;
-      if (e6_above) begin
+      if (e8_above) begin
         snap_r <= {next_hi_r, cfo_lo_r};
         snap_i <= {next_hi_i, cfo_lo_i};
-      end else if (e6_first) begin
+      end else if (e8_first) begin
         snap_r <= {CFO_W{1'b0}};
         snap_i <= {CFO_W{1'b0}};
       end
@@ -355,7 +355,7 @@ module vz_sbc_eval #(
   // ---------------------------------------------------------------------------
   // Confirmed position
   // ---------------------------------------------------------------------------
-  // The guarded test of the last position lands six cycles after the region
+  // The guarded test of the last position lands nine cycles after the region
   // result, still well ahead of the CORDIC angle, so the ISI end is written
   // then and the estimate strobe does not move.
   wire                confirm_valid;
@@ -369,24 +369,30 @@ module vz_sbc_eval #(
   wire [OFFSET_W-1:0] confirm_now_off;
 
   vz_sbc_confirm u_confirm (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pos_valid    (e5_valid),
-      .pos_first    (e5_first),
-      .pos_last     (e5_last),
-      .pos_off      (e5_off),
-      .pos_cr       (e5_avg_cr),
-      .pos_ci       (e5_avg_ci),
-      .pos_p1       (e5_avg_p1),
-      .pos_p2       (e5_avg_p2),
-      .pos_above    (e5_above),
-      .pos_near     (e5_near),
-      .ctx_thresh   (ctx_thresh),
-      .confirm_valid(confirm_valid),
-      .confirm_first(confirm_first),
-      .confirm_last (confirm_last),
-      .confirm_pass (confirm_pass),
-      .confirm_off  (confirm_off)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pos_valid       (e7_valid),
+      .pos_first       (e7_first),
+      .pos_last        (e7_last),
+      .pos_off         (e7_off),
+      .pos_cr          (e7_avg_cr),
+      .pos_ci          (e7_avg_ci),
+      .pos_p1          (e7_avg_p1),
+      .pos_p2          (e7_avg_p2),
+      .pos_above       (e7_above),
+      .pos_near        (e7_near),
+      .ctx_thresh      (ctx_thresh),
+      .ctx_rel         (rgn_rel),
+      .ctx_ref_den     (rgn_ref_den),
+      .ctx_ref_den_zero(rgn_ref_den_zero),
+      .ctx_thr_k       (rgn_thr_k),
+      .ctx_thr_c       (rgn_thr_c),
+      .ctx_thr_zero    (rgn_thr_zero),
+      .confirm_valid   (confirm_valid),
+      .confirm_first   (confirm_first),
+      .confirm_last    (confirm_last),
+      .confirm_pass    (confirm_pass),
+      .confirm_off     (confirm_off)
   );
 
   assign confirm_now     = !confirm_first && (confirm_found || confirm_pass);
@@ -425,7 +431,7 @@ module vz_sbc_eval #(
   assign isi_off      = (confirm_now && !confirm_lead[OFFSET_W-1]) ? confirm_now_off : last_off;
 
   always @(posedge clk) begin
-    if (e7_done) begin
+    if (e9_done) begin
       res_noisi  <= !any_above;
       res_cfo_ok <= any_above && ((snap_r != {CFO_W{1'b0}}) || (snap_i != {CFO_W{1'b0}}));
       res_max    <= best_off;
@@ -445,13 +451,13 @@ module vz_sbc_eval #(
   vz_sbc_floor u_floor (
       .clk      (clk),
       .rst_n    (rst_n),
-      .pos_valid(e5_valid),
-      .pos_first(e5_first),
-      .pos_above(e5_above),
+      .pos_valid(e7_valid),
+      .pos_first(e7_first),
+      .pos_above(e7_above),
       .pos_take (take_cfo),
-      .cur_p2   (e5_cur_p2),
-      .avg_p2   (e5_avg_p2),
-      .rgn_done (e7_done),
+      .cur_p2   (e7_cur_p2),
+      .avg_p2   (e7_avg_p2),
+      .rgn_done (e9_done),
       .ctx_avg  (ctx_avg),
       .floor_ok (res_floor_ok)
   );
@@ -472,7 +478,7 @@ module vz_sbc_eval #(
   ) u_cfo_norm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (e7_done),
+      .in_valid (e9_done),
       .in_a     (snap_r),
       .in_b     (snap_i),
       .in_c     ({CFO_W{1'b0}}),
@@ -528,7 +534,7 @@ module vz_sbc_eval #(
       res_pending     <= 1'b0;
     end else begin
       sbc_est_valid <= cordic_valid && res_pending;
-      if (e7_done) res_pending <= 1'b1;
+      if (e9_done) res_pending <= 1'b1;
       else if (cordic_valid) res_pending <= 1'b0;
       if (cordic_valid && res_pending) begin
         sbc_est_seq <= res_seq;

@@ -25,6 +25,7 @@ module vz_sbc_rgn #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`VZ_CFG_W-1:0] reg_act_cfg,
     input wire [         15:0] reg_sbc_thresh,
+    input wire                 reg_sbc_mode,
     input wire [          4:0] reg_sbc_avg,
 
     input wire                  win_rgn_valid,
@@ -49,6 +50,7 @@ module vz_sbc_rgn #(
 
     output reg                 ctx_start,
     output reg [         15:0] ctx_thresh,
+    output reg                 ctx_mode,
     output reg [          4:0] ctx_avg,
     output reg                 ctx_use_hist,
     output reg                 ctx_hist_clear,
@@ -96,6 +98,7 @@ module vz_sbc_rgn #(
   reg  [LCODE_W-1:0] in_lcode;
   reg  [BCODE_W-1:0] in_bcode;
   reg  [       15:0] in_thresh;
+  reg                in_mode;
   reg  [  AVG_W-1:0] in_avg;
 
   wire [  AVG_W-1:0] avg_clamped;
@@ -120,11 +123,12 @@ module vz_sbc_rgn #(
     in_bcode <= win_rgn_desc[DESC_B_LSB+:BCODE_W];
   end
 
-  // Threshold and M are taken with the strobe, the moment window control
-  // samples M, and travel with the region.
+  // Threshold, mode and M are taken with the strobe, the moment window
+  // control samples M, and travel with the region.
   always @(posedge clk) begin
     if (win_rgn_valid) begin
       in_thresh <= reg_sbc_thresh;
+      in_mode   <= reg_sbc_mode;
       in_avg    <= avg_clamped;
     end
   end
@@ -161,6 +165,7 @@ module vz_sbc_rgn #(
   reg  [ LCODE_W-1:0] q_lcode     [0:3];
   reg  [ BCODE_W-1:0] q_bcode     [0:3];
   reg  [        15:0] q_thresh    [0:3];
+  reg                 q_mode      [0:3];
   reg  [   AVG_W-1:0] q_avg       [0:3];
 
   reg  [  QPTR_W-1:0] wr_ptr;
@@ -194,6 +199,7 @@ module vz_sbc_rgn #(
       q_lcode[wr_idx]  <= in_lcode;
       q_bcode[wr_idx]  <= in_bcode;
       q_thresh[wr_idx] <= in_thresh;
+      q_mode[wr_idx]   <= in_mode;
       q_avg[wr_idx]    <= in_avg;
     end
   end
@@ -364,6 +370,7 @@ module vz_sbc_rgn #(
     if (start_now) begin
       key            <= head_key;
       ctx_thresh     <= q_thresh[rd_idx];
+      ctx_mode       <= q_mode[rd_idx];
       ctx_avg        <= q_avg[rd_idx];
       ctx_use_hist   <= head_use_hist;
       ctx_hist_clear <= !head_use_hist || !key_valid || (key != head_key);

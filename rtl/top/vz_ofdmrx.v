@@ -108,6 +108,7 @@ module vz_ofdmrx #(
   wire [7:0]                  reg_llr_scale;
   wire                        reg_out_mode;
   wire [3:0]                  reg_lol_count;
+  wire                        reg_sbc_mode;
   wire [CFG_W-1:0]            reg_act_cfg;
   wire [TAG_W-1:0]            reg_act_tag;
   wire [CFG_W-1:0]            reg_pend_cfg;
@@ -310,7 +311,13 @@ module vz_ofdmrx #(
     .seq_lock         (seq_lock),
     .reg_act_cfg      (reg_act_cfg),
     .reg_sbc_thresh   (reg_sbc_thresh),
+    .reg_sbc_mode     (reg_sbc_mode),
     .reg_sbc_avg      (reg_sbc_avg),
+    .acq_ref_valid    (acq_ref_valid),
+    .acq_ref_num      (acq_ref_num),
+    .acq_ref_num_exp  (acq_ref_num_exp),
+    .acq_ref_den      (acq_ref_den),
+    .acq_ref_den_exp  (acq_ref_den_exp),
     .win_rgn_valid    (win_rgn_valid),
     .win_rgn_start    (win_rgn_start),
     .win_rgn_end      (win_rgn_end),
@@ -743,6 +750,7 @@ module vz_ofdmrx #(
     .reg_llr_scale      (reg_llr_scale),
     .reg_out_mode       (reg_out_mode),
     .reg_lol_count      (reg_lol_count),
+    .reg_sbc_mode       (reg_sbc_mode),
     .reg_act_cfg        (reg_act_cfg),
     .reg_act_tag        (reg_act_tag),
     .reg_pend_cfg       (reg_pend_cfg),

@@ -17,6 +17,7 @@ TB_FILES         := rtl/common/vz_ram_sp.v \
                     rtl/sbc/vz_sbc_rgn.v \
                     rtl/sbc/vz_sbc_bank.v \
                     rtl/sbc/vz_sbc_hist.v \
+                    rtl/sbc/vz_sbc_ref.v \
                     rtl/sbc/vz_sbc_thresh.v \
                     rtl/sbc/vz_sbc_confirm.v \
                     rtl/sbc/vz_sbc_floor.v \
