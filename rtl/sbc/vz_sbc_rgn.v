@@ -36,7 +36,7 @@ module vz_sbc_rgn #(
     input wire [`VZ_DESC_W-1:0] win_rgn_desc,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output reg  [2:0] tap_ncode,
+    output wire [2:0] tap_ncode,
     output wire [2:0] proc_ncode,
 
     output reg                    grp_acc,
@@ -207,7 +207,17 @@ module vz_sbc_rgn #(
   // ---------------------------------------------------------------------------
   // Region starts on the input side (tap lag)
   // ---------------------------------------------------------------------------
+  // The start test and the search value are registered in slot 0 and the lag
+  // is selected from them in slot 1, where the delay line first reads it.
+  // This keeps the input time off a register that also takes seq_lock and
+  // reg_act_cfg, whose hold buffers after layout landed on the long path.
   reg               lock_q;
+  reg               fall_q;
+  reg               grp_q;
+  reg               hit_q;
+  reg [NCODE_W-1:0] act_n_q;
+  reg [NCODE_W-1:0] hit_n_q;
+  reg [NCODE_W-1:0] tap_n_q;
   wire              lock_fall;
   wire              in_grp;
   wire [TIME_W-1:0] start_diff;
@@ -216,18 +226,31 @@ module vz_sbc_rgn #(
   assign lock_fall  = lock_q && !seq_lock;
   assign in_grp     = in_td_valid && (in_td_slot == 2'd0);
   assign start_diff = in_td_time - q_start[start_index];
-  assign start_hit  = in_grp && (start_ptr != wr_ptr) && !start_diff[TIME_W-1];
+  assign start_hit  = grp_q && hit_q && !fall_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_q    <= 1'b0;
-      tap_ncode <= CFG_DEF_N;
+      lock_q  <= 1'b0;
+      fall_q  <= 1'b0;
+      grp_q   <= 1'b0;
+      hit_q   <= 1'b0;
+      act_n_q <= CFG_DEF_N;
+      tap_n_q <= CFG_DEF_N;
     end else begin
-      lock_q <= seq_lock;
-      if (!seq_lock) tap_ncode <= reg_act_cfg[CFG_N_LSB+:NCODE_W];
-      else if (start_hit) tap_ncode <= q_ncode[start_index];
+      lock_q  <= seq_lock;
+      fall_q  <= lock_fall;
+      grp_q   <= in_grp;
+      hit_q   <= (start_ptr != wr_ptr) && !start_diff[TIME_W-1];
+      act_n_q <= reg_act_cfg[CFG_N_LSB+:NCODE_W];
+      tap_n_q <= tap_ncode;
     end
   end
+
+  always @(posedge clk) begin
+    hit_n_q <= q_ncode[start_index];
+  end
+
+  assign tap_ncode = !lock_q ? act_n_q : start_hit ? hit_n_q : tap_n_q;
 
   assign proc_ncode = (rd_ptr != wr_ptr) ? q_ncode[rd_idx] : tap_ncode;
 
