@@ -15,14 +15,18 @@ The unit has five parts: the delay line (``vz_sbc_dline``), the region queue
 and position sequencer (``vz_sbc_rgn``), the correlator banks
 (``vz_sbc_bank``), the history and moving average (``vz_sbc_hist``) and the
 evaluator (``vz_sbc_eval``). ``vz_sbc_norm`` is the shared mantissa and
-exponent normalizer. The evaluator places ``vz_sbc_confirm``, which forms and
-tests the guarded three-position sums, and ``vz_sbc_floor``, which holds the
-energy sums and the floor test of the CFO estimate, and ``vz_sbc_ref``, which
-holds the plateau reference and forms the constants of the relative test once
-per region. The threshold test is written once, in ``vz_sbc_thresh``, which
-the evaluator places for the averaged sums and ``vz_sbc_confirm`` for the
-guarded sums. It gives the absolute and the relative outcome of the threshold
-and guard levels with the same latency of eight cycles in both. The region
+exponent normalizer. The evaluator places three submodules.
+``vz_sbc_confirm`` forms and tests the guarded three-position sums and the
+crossing blends of mode 1. ``vz_sbc_floor`` holds the energy sums and the
+floor test of the CFO estimate. ``vz_sbc_ref`` holds the plateau reference and
+forms the constants of the relative test once per region. The threshold test
+is written once, in ``vz_sbc_thresh``, which the evaluator places for the
+averaged sums and ``vz_sbc_confirm`` for the guarded sums and the blends. It
+gives the absolute and the relative outcome of the threshold and guard levels
+with the same latency of eight cycles in both. The blends of a position enter
+the test in the three cycles after its guarded sum, so the ISI end of a
+region is known 14 cycles after its last position has been evaluated, ahead
+of the CFO angle. The region
 takes its mode and reference in the cycle after its correlation starts (the
 tap-bus cycle that carries slot 0 of group s + N), so a reference strobed in
 or before that cycle applies to the region.

@@ -197,3 +197,32 @@ bind vz_sbc_thresh vz_sbc_thresh_sva u_vz_sbc_thresh_sva (
   .in_valid (in_valid),
   .t6_valid (t6_valid)
 );
+
+module vz_sbc_confirm_sva (
+  input wire       clk,
+  input wire       rst_n,
+  input wire       g1_valid,
+  input wire       feed_now,
+  input wire       confirm_valid,
+  input wire [2:0] confirm_step
+);
+
+  // the blends share the threshold test with the guarded sums and never
+  // meet one in the same cycle
+  a_feed_clear: assert property (@(posedge clk) disable iff (!rst_n)
+    !(g1_valid && feed_now));
+
+  // the crossing step lies in 1 to 4 eighths of B
+  a_step_range: assert property (@(posedge clk) disable iff (!rst_n)
+    confirm_valid |-> (confirm_step >= 3'd1) && (confirm_step <= 3'd4));
+
+endmodule
+
+bind vz_sbc_confirm vz_sbc_confirm_sva u_vz_sbc_confirm_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .g1_valid      (g1_valid),
+  .feed_now      (feed_now),
+  .confirm_valid (confirm_valid),
+  .confirm_step  (confirm_step)
+);

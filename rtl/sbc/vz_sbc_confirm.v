@@ -1,5 +1,5 @@
 // =============================================================================
-// vz_sbc_confirm.v : guarded three-position test of each position
+// vz_sbc_confirm.v : guarded test and crossing blends of each position
 // =============================================================================
 
 `include "vz_ports.vh"
@@ -32,6 +32,7 @@ module vz_sbc_confirm (
     output reg                    confirm_first,
     output reg                    confirm_last,
     output reg                    confirm_pass,
+    output reg [             2:0] confirm_step,
     output reg [`VZ_OFFSET_W-1:0] confirm_off
 );
 
@@ -39,6 +40,8 @@ module vz_sbc_confirm (
   localparam SUM_W = 44;
   localparam GUARD_W = SUM_W + 2;
   localparam SIDE_W = 3 + OFFSET_W;
+  localparam KIND_W = 2;
+  localparam TSIDE_W = KIND_W + SIDE_W;
   localparam LO_W = 22;
   localparam HI_W = SUM_W - LO_W;
 
@@ -55,6 +58,10 @@ module vz_sbc_confirm (
   reg  [   SUM_W-1:0] prev_ci;
   reg  [   SUM_W-1:0] prev_p1;
   reg  [   SUM_W-1:0] prev_p2;
+  reg  [   SUM_W-1:0] prev2_cr;
+  reg  [   SUM_W-1:0] prev2_ci;
+  reg  [   SUM_W-1:0] prev2_p1;
+  reg  [   SUM_W-1:0] prev2_p2;
   reg                 prev_near;
   reg                 prev_above;
   reg  [OFFSET_W-1:0] prev_off;
@@ -137,6 +144,10 @@ module vz_sbc_confirm (
 
   always @(posedge clk) begin
     if (pos_valid) begin
+      prev2_cr      <= prev_cr;
+      prev2_ci      <= prev_ci;
+      prev2_p1      <= prev_p1;
+      prev2_p2      <= prev_p2;
       prev_cr       <= pos_cr;
       prev_ci       <= pos_ci;
       prev_p1       <= pos_p1;
@@ -225,24 +236,174 @@ module vz_sbc_confirm (
   end
 
   // ===========================================================================
-  // G2 to G7: threshold test of the guarded sum
+  // C1 to C4: crossing blends of the previous position
   // ===========================================================================
-  wire              t6_valid;
-  wire [SIDE_W-1:0] t6_side;
-  wire              t6_above;
+  // With a = S(j-1) and b = S(j) for the position j whose guarded sum is
+  // tested, s = a + b gives B1 = s + 2a, B2 = 2s and B3 = s + 2b, each added in
+  // low and high halves. They enter the threshold test in the three cycles
+  // after C4, well clear of the next guarded sum.
+  function [HI_W+1:0] add_blend_hi;
+    input [HI_W:0] a;
+    input [HI_W:0] b;
+    input carry;
+    begin
+      add_blend_hi = {a[HI_W], a} + {b[HI_W], b} + {{(HI_W + 1) {1'b0}}, carry};
+    end
+  endfunction
+
+  reg                   c1_valid;
+  reg                   c2_valid;
+  reg                   c3_valid;
+  reg                   c4_valid;
+  reg [            1:0] feed_count;
+
+  reg [    4*SUM_W-1:0] c1_a;
+  reg [    4*SUM_W-1:0] c1_b;
+  reg [ 4*(LO_W+1)-1:0] c1_lo;
+  reg [    4*SUM_W-1:0] c2_a;
+  reg [    4*SUM_W-1:0] c2_b;
+  reg [4*(SUM_W+1)-1:0] c2_s;
+  reg [ 4*(LO_W+1)-1:0] c3_lo1;
+  reg [ 4*(LO_W+1)-1:0] c3_lo3;
+  reg [ 4*(HI_W+1)-1:0] c3_s_hi;
+  reg [ 4*(HI_W+1)-1:0] c3_a_hi;
+  reg [ 4*(HI_W+1)-1:0] c3_b_hi;
+  reg [4*(SUM_W+1)-1:0] c3_s;
+  reg [  4*GUARD_W-1:0] c4_blend1;
+  reg [  4*GUARD_W-1:0] c4_blend2;
+  reg [  4*GUARD_W-1:0] c4_blend3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_valid   <= 1'b0;
+      c2_valid   <= 1'b0;
+      c3_valid   <= 1'b0;
+      c4_valid   <= 1'b0;
+      feed_count <= 2'd0;
+    end else begin
+      c1_valid <= pos_valid;
+      c2_valid <= c1_valid;
+      c3_valid <= c2_valid;
+      c4_valid <= c3_valid;
+      if (c4_valid) feed_count <= 2'd1;
+      else if (feed_count == 2'd1) feed_count <= 2'd2;
+      else feed_count <= 2'd0;
+    end
+  end
+
+  wire    [4*SUM_W-1:0] prev_all;
+  wire    [4*SUM_W-1:0] prev2_all;
+  integer               c;
+
+  assign prev_all  = {prev_p2, prev_p1, prev_ci, prev_cr};
+  assign prev2_all = {prev2_p2, prev2_p1, prev2_ci, prev2_cr};
+
+  // Each stage loads once per position and holds, so C4 keeps the blends
+  // for the three cycles that feed them.
+  always @(posedge clk) begin
+    if (pos_valid) begin
+      c1_a <= prev2_all;
+      c1_b <= prev_all;
+      for (c = 0; c < 4; c = c + 1) begin
+        c1_lo[c*(LO_W+1)+:LO_W+1] <= add_lo(prev2_all[c*SUM_W+:LO_W], prev_all[c*SUM_W+:LO_W]);
+      end
+    end
+
+    if (c1_valid) begin
+      c2_a <= c1_a;
+      c2_b <= c1_b;
+      for (c = 0; c < 4; c = c + 1) begin
+        c2_s[c*(SUM_W+1)+:SUM_W+1] <= {
+          add_pair_hi(c1_a[c*SUM_W+LO_W+:HI_W], c1_b[c*SUM_W+LO_W+:HI_W], c1_lo[c*(LO_W+1)+LO_W]),
+          c1_lo[c*(LO_W+1)+:LO_W]
+        };
+      end
+    end
+
+    if (c2_valid) begin
+      c3_s <= c2_s;
+      for (c = 0; c < 4; c = c + 1) begin
+        c3_lo1[c*(LO_W+1)+:LO_W+1] <= add_lo(
+            c2_s[c*(SUM_W+1)+:LO_W], {c2_a[c*SUM_W+:LO_W-1], 1'b0}
+        );
+        c3_lo3[c*(LO_W+1)+:LO_W+1] <= add_lo(
+            c2_s[c*(SUM_W+1)+:LO_W], {c2_b[c*SUM_W+:LO_W-1], 1'b0}
+        );
+        c3_s_hi[c*(HI_W+1)+:HI_W+1] <= c2_s[c*(SUM_W+1)+LO_W+:HI_W+1];
+        c3_a_hi[c*(HI_W+1)+:HI_W+1] <= {c2_a[c*SUM_W+SUM_W-1], c2_a[c*SUM_W+LO_W-1+:HI_W]};
+        c3_b_hi[c*(HI_W+1)+:HI_W+1] <= {c2_b[c*SUM_W+SUM_W-1], c2_b[c*SUM_W+LO_W-1+:HI_W]};
+      end
+    end
+
+    if (c3_valid) begin
+      for (c = 0; c < 4; c = c + 1) begin
+        c4_blend1[c*GUARD_W+:GUARD_W] <= {
+          add_blend_hi(
+              c3_s_hi[c*(HI_W+1)+:HI_W+1], c3_a_hi[c*(HI_W+1)+:HI_W+1], c3_lo1[c*(LO_W+1)+LO_W]
+          ),
+          c3_lo1[c*(LO_W+1)+:LO_W]
+        };
+        c4_blend2[c*GUARD_W+:GUARD_W] <= {c3_s[c*(SUM_W+1)+:SUM_W+1], 1'b0};
+        c4_blend3[c*GUARD_W+:GUARD_W] <= {
+          add_blend_hi(
+              c3_s_hi[c*(HI_W+1)+:HI_W+1], c3_b_hi[c*(HI_W+1)+:HI_W+1], c3_lo3[c*(LO_W+1)+LO_W]
+          ),
+          c3_lo3[c*(LO_W+1)+:LO_W]
+        };
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Threshold test input
+  // ===========================================================================
+  // The guarded sum enters as kind 0 and the blends as kinds 1 to 3.
+  reg                  th_valid;
+  reg  [  TSIDE_W-1:0] th_side;
+  reg  [  GUARD_W-1:0] th_cr;
+  reg  [  GUARD_W-1:0] th_ci;
+  reg  [  GUARD_W-1:0] th_p1;
+  reg  [  GUARD_W-1:0] th_p2;
+  wire                 feed_now;
+  wire [4*GUARD_W-1:0] feed_word;
+
+  assign feed_now  = c4_valid || (feed_count != 2'd0);
+  assign feed_word = c4_valid ? c4_blend1 : (feed_count == 2'd1) ? c4_blend2 : c4_blend3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) th_valid <= 1'b0;
+    else th_valid <= g1_valid || feed_now;
+  end
+
+  always @(posedge clk) begin
+    if (g1_valid) begin
+      th_side <= {2'd0, g1_side};
+      {th_p2, th_p1, th_ci, th_cr} <= {g1_p2, g1_p1, g1_ci, g1_cr};
+    end else begin
+      th_side <= {c4_valid ? 2'd1 : (feed_count == 2'd1) ? 2'd2 : 2'd3, {SIDE_W{1'b0}}};
+      {th_p2, th_p1, th_ci, th_cr} <= feed_word;
+    end
+  end
+
+  // ===========================================================================
+  // T1 to T6: threshold test of the guarded sum and the blends
+  // ===========================================================================
+  wire               t6_valid;
+  wire [TSIDE_W-1:0] t6_side;
+  wire               t6_above;
 
   vz_sbc_thresh #(
       .IN_W  (GUARD_W),
-      .SIDE_W(SIDE_W)
+      .SIDE_W(TSIDE_W)
   ) u_thresh (
       .clk             (clk),
       .rst_n           (rst_n),
-      .in_valid        (g1_valid),
-      .in_cr           (g1_cr),
-      .in_ci           (g1_ci),
-      .in_p1           (g1_p1),
-      .in_p2           (g1_p2),
-      .in_side         (g1_side),
+      .in_valid        (th_valid),
+      .in_cr           (th_cr),
+      .in_ci           (th_ci),
+      .in_p1           (th_p1),
+      .in_p2           (th_p2),
+      .in_side         (th_side),
       .ctx_thresh      (ctx_thresh),
       .ctx_guard       (16'd0),
       .ctx_rel         (ctx_rel),
@@ -268,18 +429,45 @@ module vz_sbc_confirm (
   );
 
   // ===========================================================================
-  // G8: threshold test
+  // Result of the position
   // ===========================================================================
+  // The step is the smallest q whose blend passes, or 4. The result of the
+  // position leaves with the last blend.
+  wire [  KIND_W-1:0] t6_kind;
+  reg                 pass_q1;
+  reg                 pass_q2;
+  reg                 g_first;
+  reg                 g_last;
+  reg                 g_pass;
+  reg  [OFFSET_W-1:0] g_off;
+
+  assign t6_kind = t6_side[TSIDE_W-1-:KIND_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) confirm_valid <= 1'b0;
-    else confirm_valid <= t6_valid;
+    else confirm_valid <= t6_valid && (t6_kind == 2'd3);
   end
 
   always @(posedge clk) begin
-    confirm_first <= t6_side[SIDE_W-1];
-    confirm_last  <= t6_side[SIDE_W-2];
-    confirm_pass  <= t6_side[SIDE_W-3] && t6_above;
-    confirm_off   <= t6_side[OFFSET_W-1:0];
+    if (t6_valid) begin
+      case (t6_kind)
+        2'd0: begin
+          g_first <= t6_side[SIDE_W-1];
+          g_last  <= t6_side[SIDE_W-2];
+          g_pass  <= t6_side[SIDE_W-3] && t6_above;
+          g_off   <= t6_side[OFFSET_W-1:0];
+        end
+        2'd1: pass_q1 <= t6_above;
+        2'd2: pass_q2 <= t6_above;
+        default: begin
+          confirm_first <= g_first;
+          confirm_last  <= g_last;
+          confirm_pass  <= g_pass;
+          confirm_off   <= g_off;
+          confirm_step  <= pass_q1 ? 3'd1 : pass_q2 ? 3'd2 : t6_above ? 3'd3 : 3'd4;
+        end
+      endcase
+    end
   end
 
 endmodule

@@ -355,18 +355,21 @@ module vz_sbc_eval #(
   // ---------------------------------------------------------------------------
   // Confirmed position
   // ---------------------------------------------------------------------------
-  // The guarded test of the last position lands nine cycles after the region
-  // result, still well ahead of the CORDIC angle, so the ISI end is written
-  // then and the estimate strobe does not move.
+  // The guarded test and the blends of the last position land fourteen cycles
+  // after the region result, still well ahead of the CORDIC angle, so the ISI
+  // end is written then and the estimate strobe does not move.
   wire                confirm_valid;
   wire                confirm_first;
   wire                confirm_last;
   wire                confirm_pass;
+  wire [         2:0] confirm_step;
   wire [OFFSET_W-1:0] confirm_off;
   reg                 confirm_found;
   reg  [OFFSET_W-1:0] confirm_found_off;
+  reg  [         2:0] confirm_found_step;
   wire                confirm_now;
   wire [OFFSET_W-1:0] confirm_now_off;
+  wire [         2:0] confirm_now_step;
 
   vz_sbc_confirm u_confirm (
       .clk             (clk),
@@ -392,11 +395,13 @@ module vz_sbc_eval #(
       .confirm_first   (confirm_first),
       .confirm_last    (confirm_last),
       .confirm_pass    (confirm_pass),
+      .confirm_step    (confirm_step),
       .confirm_off     (confirm_off)
   );
 
-  assign confirm_now     = !confirm_first && (confirm_found || confirm_pass);
-  assign confirm_now_off = confirm_found ? confirm_found_off : confirm_off;
+  assign confirm_now      = !confirm_first && (confirm_found || confirm_pass);
+  assign confirm_now_off  = confirm_found ? confirm_found_off : confirm_off;
+  assign confirm_now_step = confirm_found ? confirm_found_step : confirm_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) confirm_found <= 1'b0;
@@ -404,7 +409,10 @@ module vz_sbc_eval #(
   end
 
   always @(posedge clk) begin
-    if (confirm_valid && !confirm_found) confirm_found_off <= confirm_off;
+    if (confirm_valid && !confirm_found) begin
+      confirm_found_off  <= confirm_off;
+      confirm_found_step <= confirm_step;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -424,11 +432,19 @@ module vz_sbc_eval #(
   wire [OFFSET_W-1:0] block_off;
   wire [OFFSET_W-1:0] confirm_lead;
   wire [OFFSET_W-1:0] isi_off;
+  wire [OFFSET_W-1:0] cross_step;
+  wire [OFFSET_W-1:0] cross_off;
 
-  assign prefix_off   = {{(OFFSET_W - LCODE_W - 3) {1'b0}}, ctx_lcode, 3'b000};
-  assign block_off    = {{(OFFSET_W - 6) {1'b0}}, 6'd8 << ctx_bcode};
+  assign prefix_off = {{(OFFSET_W - LCODE_W - 3) {1'b0}}, ctx_lcode, 3'b000};
+  assign block_off = {{(OFFSET_W - 6) {1'b0}}, 6'd8 << ctx_bcode};
   assign confirm_lead = last_off - confirm_now_off;
-  assign isi_off      = (confirm_now && !confirm_lead[OFFSET_W-1]) ? confirm_now_off : last_off;
+  assign isi_off = (confirm_now && !confirm_lead[OFFSET_W-1]) ? confirm_now_off : last_off;
+
+  // Mode 1 places the crossing q·B/8 after the first confirmed position,
+  // when that one lies before the last position above the threshold.
+  assign cross_step = {{(OFFSET_W - 3) {1'b0}}, confirm_now_step} << ctx_bcode;
+  assign cross_off    = (confirm_now && !confirm_lead[OFFSET_W-1] &&
+                         (confirm_lead != {OFFSET_W{1'b0}})) ? confirm_now_off + cross_step : last_off;
 
   always @(posedge clk) begin
     if (e9_done) begin
@@ -440,7 +456,8 @@ module vz_sbc_eval #(
       res_tag    <= ctx_tag;
       res_ncode  <= ctx_ncode;
     end
-    if (confirm_valid && confirm_last) res_isi <= any_above ? isi_off : prefix_off;
+    if (confirm_valid && confirm_last)
+      res_isi <= !any_above ? prefix_off : ctx_mode ? cross_off : isi_off;
   end
 
   // ---------------------------------------------------------------------------
