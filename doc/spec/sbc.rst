@@ -352,7 +352,7 @@ used because the later sample of each pair is the first to go silent. While
 the history holds fewer than M symbols the floor is lower, and a first region
 meets it whenever E_cur is nonzero.
 
-The estimate strobe comes 44 cycles after the tap-bus cycle that carries slot
+The estimate strobe comes 45 cycles after the tap-bus cycle that carries slot
 NUM_ANT - 1 of the last group of the region's last complete half-subblock
 (measured in simulation). Consecutive regions are at least N - 4B >= 128
 groups apart on the tap bus, so the estimate always leaves before the next

@@ -203,16 +203,59 @@ module vz_sbc_bank #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: triples
+  // Stages 5 and 6: triples
   // ---------------------------------------------------------------------------
-  reg signed [TRI_W-1:0] prev_cr;
-  reg signed [TRI_W-1:0] prev_ci;
-  reg signed [TRI_W-1:0] prev_e1;
-  reg signed [TRI_W-1:0] prev_e2;
+  // The sum of the two half-subblocks is added in a low half of LO_W bits and
+  // a high half one cycle later, because a 40-bit add behind the accumulators
+  // left no margin in the full build.
+  localparam LO_W = 20;
+  localparam HI_W = TRI_W - LO_W;
+
+  function [LO_W:0] add_lo;
+    input [LO_W-1:0] left;
+    input [LO_W-1:0] right;
+    begin
+      add_lo = {1'b0, left} + {1'b0, right};
+    end
+  endfunction
+
+  function [TRI_W-1:0] join_hi;
+    input [HI_W-1:0] left;
+    input [HI_W-1:0] right;
+    input [LO_W:0] lo;
+    begin
+      join_hi = {left + right + {{(HI_W - 1) {1'b0}}, lo[LO_W]}, lo[LO_W-1:0]};
+    end
+  endfunction
+
+  reg signed [ TRI_W-1:0] prev_cr;
+  reg signed [ TRI_W-1:0] prev_ci;
+  reg signed [ TRI_W-1:0] prev_e1;
+  reg signed [ TRI_W-1:0] prev_e2;
+
+  reg                     b5_emit;
+  reg        [SIDE_W-1:0] b5_side;
+  reg        [    LO_W:0] b5_lo_cr;
+  reg        [    LO_W:0] b5_lo_ci;
+  reg        [    LO_W:0] b5_lo_e1;
+  reg        [    LO_W:0] b5_lo_e2;
+  reg        [  HI_W-1:0] b5_prev_cr;
+  reg        [  HI_W-1:0] b5_prev_ci;
+  reg        [  HI_W-1:0] b5_prev_e1;
+  reg        [  HI_W-1:0] b5_prev_e2;
+  reg        [  HI_W-1:0] b5_acc_cr;
+  reg        [  HI_W-1:0] b5_acc_ci;
+  reg        [  HI_W-1:0] b5_acc_e1;
+  reg        [  HI_W-1:0] b5_acc_e2;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tri_valid <= 1'b0;
-    else tri_valid <= b4_emit;
+    if (!rst_n) begin
+      b5_emit   <= 1'b0;
+      tri_valid <= 1'b0;
+    end else begin
+      b5_emit   <= b4_emit;
+      tri_valid <= b5_emit;
+    end
   end
 
   always @(posedge clk) begin
@@ -223,11 +266,26 @@ module vz_sbc_bank #(
       prev_e2 <= acc_e2;
     end
     if (b4_emit) begin
-      tri_cr <= prev_cr + acc_cr;
-      tri_ci <= prev_ci + acc_ci;
-      tri_p1 <= prev_e1 + acc_e1;
-      tri_p2 <= prev_e2 + acc_e2;
-      {tri_first, tri_last, tri_pos, tri_off} <= b4_side;
+      b5_lo_cr   <= add_lo(prev_cr[LO_W-1:0], acc_cr[LO_W-1:0]);
+      b5_lo_ci   <= add_lo(prev_ci[LO_W-1:0], acc_ci[LO_W-1:0]);
+      b5_lo_e1   <= add_lo(prev_e1[LO_W-1:0], acc_e1[LO_W-1:0]);
+      b5_lo_e2   <= add_lo(prev_e2[LO_W-1:0], acc_e2[LO_W-1:0]);
+      b5_prev_cr <= prev_cr[TRI_W-1:LO_W];
+      b5_prev_ci <= prev_ci[TRI_W-1:LO_W];
+      b5_prev_e1 <= prev_e1[TRI_W-1:LO_W];
+      b5_prev_e2 <= prev_e2[TRI_W-1:LO_W];
+      b5_acc_cr  <= acc_cr[TRI_W-1:LO_W];
+      b5_acc_ci  <= acc_ci[TRI_W-1:LO_W];
+      b5_acc_e1  <= acc_e1[TRI_W-1:LO_W];
+      b5_acc_e2  <= acc_e2[TRI_W-1:LO_W];
+      b5_side    <= b4_side;
+    end
+    if (b5_emit) begin
+      tri_cr <= join_hi(b5_prev_cr, b5_acc_cr, b5_lo_cr);
+      tri_ci <= join_hi(b5_prev_ci, b5_acc_ci, b5_lo_ci);
+      tri_p1 <= join_hi(b5_prev_e1, b5_acc_e1, b5_lo_e1);
+      tri_p2 <= join_hi(b5_prev_e2, b5_acc_e2, b5_lo_e2);
+      {tri_first, tri_last, tri_pos, tri_off} <= b5_side;
     end
   end
 
