@@ -26,10 +26,9 @@ gives the absolute and the relative outcome of the threshold and guard levels
 with the same latency of eight cycles in both. The blends of a position enter
 the test in the three cycles after its guarded sum, so the ISI end of a
 region is known 14 cycles after its last position has been evaluated, ahead
-of the CFO angle. The region
-takes its mode and reference in the cycle after its correlation starts (the
-tap-bus cycle that carries slot 0 of group s + N), so a reference strobed in
-or before that cycle applies to the region.
+of the CFO angle. The region takes its mode and reference in the cycle after
+its correlation starts (the tap-bus cycle that carries slot 0 of group
+s + N), so a reference strobed in or before that cycle applies to the region.
 
 Ports
 -----
@@ -354,7 +353,7 @@ meets it whenever E_cur is nonzero.
 
 The estimate strobe comes 45 cycles after the tap-bus cycle that carries slot
 NUM_ANT - 1 of the last group of the region's last complete half-subblock
-(measured in simulation). Consecutive regions are at least N - 4B >= 128
+(measured in simulation of the worked case on both builds). Consecutive regions are at least N - 4B >= 128
 groups apart on the tap bus, so the estimate always leaves before the next
 correlation starts.
 
