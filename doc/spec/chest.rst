@@ -18,10 +18,11 @@ The unit accepts one item in every cycle and never stalls its input. It is
 split into ``vz_chest_est`` (pilot update and item output), which holds
 ``vz_chest_frame`` (item count, kind, reference product) and
 ``vz_chest_align`` (estimate RAM, alignment), ``vz_chest_stats`` (pilot
-sums), ``vz_chest_track`` (trackers, noise, weights, SNR), which holds
-``vz_chest_seed`` (slope-rate seed) and ``vz_chest_angle`` (normalization
-and CORDIC of the pilot sums), ``vz_chest_interp`` (grid-span delay,
-interpolation) and four generated constant tables.
+sums), ``vz_chest_track`` (trackers, alignment set), which holds
+``vz_chest_seed`` (rate seeds), ``vz_chest_angle`` (normalization and
+CORDIC of the pilot sums) and ``vz_chest_noise`` (noise, weights, SNR),
+``vz_chest_interp`` (grid-span delay, interpolation) and four generated
+constant tables.
 
 Ports
 -----
@@ -90,7 +91,10 @@ Alignment
 ---------
 
 Phases are 32-bit words in units of 2^-32 cycle. R is a phase per subcarrier,
-so a window move of m samples adds m·2^(32-log2 N). A positive move means a
+so a window move of m samples adds m·2^(32-log2 N). The move is the
+descriptor's signed 12-bit field, and the product is taken modulo 2^32, which
+is exact for every move because only multiples of it by integer subcarriers
+are used. A positive move means a
 window placed m samples later, which multiplies the spectrum by
 exp(+j2πkm/N). At the start of a data symbol the unit predicts
 
@@ -199,7 +203,7 @@ Phase and Slope Trackers
 ------------------------
 
 Per data symbol the unit sums over the pilots z = Σa LS·conj(h) and
-Sφ = Σk z(k). Each z(k) is truncated to Zt = sat18(z >> 16), and
+Sφ = Σk z(k). Each z(k) is rounded to Zt = sat18((z + 2^15) >> 16), and
 Sd = Σk Zt(k)·conj(Zt(k - λ)) pairs pilots λ = D·2^q subcarriers apart, with
 q = log2 N - log2 G - 5 (λ is about N/10, so the slope is measured over a
 tenth of the band). The pair across subcarrier 0 in stagger phase 0 is
@@ -221,7 +225,8 @@ N = 4,096 and L = 1,024 this is 0.0256 sample per symbol and limits the
 band-edge EVM near -17 dB, while the second-order loop removes it within
 about 15 symbols. The rates survive a preamble unless N changes or no
 preamble was valid before, in which case they restart from zero. A preamble
-that follows a tracking-only symbol seeds ρR instead (see Slope Rate Seed).
+that follows a tracking-only symbol seeds ρR and ρP instead (see Slope Rate
+Seed and Common-Phase Rate Seed).
 Every preamble sets Rpost to its slope R0 and clears Ppost. The labels of
 phase s take Rpost, Ppost and bexp after the update.
 
@@ -263,9 +268,18 @@ record is valid for d = 1, 2 or 4 only, which divide by a shift. The move sum
 M is cleared. Every later symbol other than a preamble adds
 move·2^(32-log2 N) to M, an aborted tracking-only symbol included.
 
-A preamble seeds when it is not aborted, the record is valid and N and D
-equal the recorded ones. It reads the stored value at every grid point g of
-phase s other than 0 and aligns it as described in Alignment, with
+The record also holds the symbol's sequence number (descriptor field seq)
+plus d, modulo 2^16. A preamble seeds when it is not aborted, the record is
+valid, its own sequence number equals the recorded one, and N and D equal the
+recorded ones. Window control numbers every issued symbol, windowed or not, so
+a record is used only by the preamble it was measured for. When that preamble
+is issued without a window, a later one does not take the stale record. A
+data symbol issued without a window between the two still passes the check,
+and its move is missing from M. Window control gives such a symbol a move
+only as a part of a lock step larger than STEP_MAX.
+
+A seeding preamble reads the stored value at every grid point g of phase s
+other than 0 and aligns it as described in Alignment, with
 
 - dR = M + move·2^(32-log2 N), the preamble's own move included,
 - dP = 0,
@@ -291,9 +305,47 @@ even its sign, so it is dropped rather than clamped. A seed within the bound
 is off by at most the rate of a 12 ppm offset, which the loop removes as it
 would from a zero rate.
 
-ρP is not seeded. The phase of Σz also carries the slope change weighted by
-the channel's power centroid in k, which a seed would put on every later
-symbol.
+Common-Phase Rate Seed
+----------------------
+
+The input stage is still removing the carrier offset error of acquisition
+when the first frame is demodulated, so the common phase turns from symbol to
+symbol (about 0.013 rad per symbol at N 4,096). The same record therefore
+seeds ρP. The phase of Σz(g) carries the common-phase change ΔP and, through
+the power centroid of the channel in k, the slope change eR. The slope is
+removed to first order before the angle is taken, because
+z(g)·(1 - j·2π·g·eR·2^-32) has the phase ΔP alone.
+
+Over the grid points g of the seed the unit sums z(g) and the rounded
+values Zt(g) of Slope Rate Seed:
+
+- Z0 = Σg z(g),
+- Z1 = Σg g·Zt(g),
+
+each part exact in 48 and 40 bits (two's complement). With e the eR of the
+seed before the shift by log2 d,
+
+- c = (e·51472) >> 16 (arithmetic, 51472 = round(2π·2^13)),
+- Ur = Re(Z0)·2^13 + c·Im(Z1),
+- Ui = Im(Z0)·2^13 - c·Re(Z1),
+
+in exact integer arithmetic. Z0 is summed at full precision, because it
+carries the phase itself, while Z1 enters only through the correction. For a
+seed within the bound of Slope Rate Seed \|e\| < 2^18, so c lies within
+±205,888 and U fits 58 bits. U is normalized
+so that neither part reaches 2^21 (shift by the bit length of the larger part
+minus 21, arithmetic) and passed through the shared CORDIC after Sφ and Sd.
+A zero vector gives angle 0. With its angle β in 24-bit units the seed is
+ρP = (β·2^8) >> log2 d (arithmetic, modulo 2^32).
+
+ρP takes the seed exactly when ρR takes its seed, with no bound of its own.
+Otherwise ρP follows the rate rule of Phase and Slope Trackers. The seed is
+written before the next symbol starts (see Mode Changes, Errors and Reset).
+
+The first-order removal leaves a phase error of at most x^3/3 with
+x = 2π·\|e\|·Ku·2^-32, which is below 10^-4 rad for 5 ppm at N 4,096 and
+d = 1. At low SNR the noise of e reaches ρP through the centroid term, as
+it reaches ρR.
 
 Noise, Weights and SNR
 ----------------------
@@ -355,8 +407,10 @@ processed normally.
 
 The input must leave at least 16 cycles between ``fft_eos`` and the next
 ``fft_sos`` (the shortest prefix gives 28), and at most one subcarrier per
-four cycles, as the FD bus guarantees. The trackers finish within 44 cycles
-of the fourth subcarrier above Ku, so every symbol size leaves margin.
+four cycles, as the FD bus guarantees. The trackers take 63 cycles after the
+statistics of a symbol are complete and finish 82 cycles after the fourth
+subcarrier above Ku has entered. At N 256 the next symbol cannot start
+within 94 cycles of that subcarrier.
 
 Registers
 ---------
@@ -377,35 +431,43 @@ The unit tests drive the estimator and the combiner together from a file
 player and compare every item, weight, exponent and SNR report with the
 bit-exact model. The table lists what each test checks, on both builds.
 
-==========================  ==================================================================
-Test                        Checks
-==========================  ==================================================================
-preamble_every_d            preamble initialization and pilot updates at D = 6, 12, 24
-window_moves                moves of ±1 between pilot updates, +3 and -2, a move of 17 at lock
-dc_slope_pure_delay         1024-QAM, pure delay plus backoff at D = 6, 12, 24 with moves, worst
-                            estimate error next to subcarrier 0 within 1 dB of the band's worst
-pure_delay_interpolation    noiseless pure delay with the window m samples early at N 256 D 24
-                            m 8 and at the largest N, D 24 (m 32 at N 4,096, m 16 at N 2,048),
-                            every estimate within the bound of Frequency Interpolation plus
-                            the weighted errors of its four grid values and of R
-cubic_stencils_every_g      noiseless 3-sample echo 6 to 10 dB down, N 256, backoff 32, D 6,
-                            12 and 24, every estimate within the same bound, and the worst
-                            error next to subcarrier 0, at the band edges and elsewhere at
-                            most -40 dB of \|H\|
-common_phase_drift          0.03 rad per symbol of common phase, EVM after convergence
-clock_drift_second_order    5 ppm at the largest N, EVM printed, first-order model compared
-drift_seed_from_lock        noiseless two-path channel, 5 ppm, K 2, one tracking-only symbol, then
-                            two frames at N 256 and N 4,096 (large build), every 1024-QAM
-                            decision from the unit's H right
-drift_seed_variants         N 1,024 at 5 ppm: seed over two symbols through an aborted
-                            tracking-only symbol with a move, and from stagger phase 0 with
-                            another block exponent, seed within 5 % and decisions right
-seed_bound                  N 1,024, K 2: the seed of a 5 dB tracking-only symbol without drift
-                            and of a noiseless 40 ppm offset lie beyond the bound and leave
-                            ρR at 0, a 10 ppm seed is taken and lies within 5 %
-block_exponent_changes      exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
-snr_accuracy                SNR within 1 dB (mean) and 2 dB (each symbol) at 10, 20, 30 dB
-disabled_antennas           zero weights, EVM within 3 dB of the known-channel combiner
-reset_mid_symbol            reset inside a symbol, data before a preamble, restart
-config_change               N and D changes at preambles, a data symbol of a foreign size
-==========================  ==================================================================
+============================  ==================================================================
+Test                          Checks
+============================  ==================================================================
+preamble_every_d              preamble initialization and pilot updates at D = 6, 12, 24
+window_moves                  moves of ±1 between pilot updates, +3 and -2, a move of 17 at lock
+dc_slope_pure_delay           1024-QAM, pure delay plus backoff at D = 6, 12, 24 with moves, worst
+                              estimate error next to subcarrier 0 within 1 dB of the band's worst
+pure_delay_interpolation      noiseless pure delay with the window m samples early at N 256 D 24
+                              m 8 and at the largest N, D 24 (m 32 at N 4,096, m 16 at N 2,048),
+                              every estimate within the bound of Frequency Interpolation plus
+                              the weighted errors of its four grid values and of R
+cubic_stencils_every_g        noiseless 3-sample echo 6 to 10 dB down, N 256, backoff 32, D 6,
+                              12 and 24, every estimate within the same bound, and the worst
+                              error next to subcarrier 0, at the band edges and elsewhere at
+                              most -40 dB of \|H\|
+common_phase_drift            0.03 rad per symbol of common phase, EVM after convergence
+clock_drift_second_order      5 ppm at the largest N, EVM printed, first-order model compared
+drift_seed_from_lock          noiseless two-path channel, 5 ppm, K 2, one tracking-only symbol, then
+                              two frames at N 256 and N 4,096 (large build), every 1024-QAM
+                              decision from the unit's H right
+drift_seed_variants           N 1,024 at 5 ppm: seed over two symbols through an aborted
+                              tracking-only symbol with a move, and from stagger phase 0 with
+                              another block exponent, seed within 5 % and decisions right
+seed_bound                    N 1,024, K 2: the seed of a 5 dB tracking-only symbol without drift
+                              and of a noiseless 40 ppm offset lie beyond the bound and leave
+                              ρR at 0, a 10 ppm seed is taken and lies within 5 %
+common_phase_seed_from_lock   0.03 rad of common phase per symbol and 5 ppm, K 2, one tracking-only
+                              symbol, N 1,024 and N 4,096 (large build): seed within 2 % of the
+                              common-phase step, every 1024-QAM decision right
+common_phase_seed_not_taken   distance 3, an aborted tracking-only symbol and 40 ppm: neither rate
+                              seeded
+move_field_beyond_127         moves of 128, -129, 2,047, -2,048, 1,000 and -1,500, a tracking-only
+                              symbol aborted with a move of -700 and a preamble moved by 300 at
+                              the largest N, bit-exact, decisions right
+block_exponent_changes        exponent steps of -1 to +3 and an aborted symbol, SINR scale kept
+snr_accuracy                  SNR within 1 dB (mean) and 2 dB (each symbol) at 10, 20, 30 dB
+disabled_antennas             zero weights, EVM within 3 dB of the known-channel combiner
+reset_mid_symbol              reset inside a symbol, data before a preamble, restart
+config_change                 N and D changes at preambles, a data symbol of a foreign size
+============================  ==================================================================

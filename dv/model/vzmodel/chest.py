@@ -13,9 +13,11 @@ TRACK_KP = 2          # posterior gain 2^-2
 TRACK_KI = 4          # rate gain 2^-4
 NOISE_KS = 2          # noise smoothing 2^-2
 G_TARGET = 11         # mean combined gain near 2^11
-ZT_SHIFT = 16         # pilot correlation truncation
+ZT_SHIFT = 16         # pilot correlation rounded to 18 bits
 CORDIC_NORM = 21      # CORDIC input below 2^21
 SEED_LIMIT = 1 << 16  # seeded slope rate within [-2^16, 2^16)
+TWO_PI_Q13 = 51472    # round(2 pi 2^13)
+Z0_SCALE = 13         # Z0 against the slope term
 LOG2_K = 737          # log2(1.6467603) in Q.10
 DB_PER_L2 = 771       # 10 log10(2) in Q8.8 per Q.10 unit, scaled by 1024
 SNR_NONE = -32768
@@ -326,13 +328,16 @@ class Chest:
                 self.r_rate = self.p_rate = 0
             if seed:
                 # slope drift since the tracking-only symbol
-                rate = self.seed_rate(ls_i, ls_q, gidx, grid, gphase, addr, move_sh, bexp,
-                                      log2n, log2g, gsp)
+                rate, phase = self.seed_rate(ls_i, ls_q, gidx, grid, gphase, addr, move_sh,
+                                             bexp, log2n, log2g, gsp)
                 rate >>= self.train_shift
+                phase = (phase >> self.train_shift) & M32
                 out["seed_rate"] = rate
+                out["seed_phase"] = _wrap(phase, 32)
                 out["seed_kept"] = -SEED_LIMIT <= rate < SEED_LIMIT
                 if out["seed_kept"]:
                     self.r_rate = rate & M32
+                    self.p_rate = phase
             self.n_pre = desc["n_code"]
             self.d_pre = desc["d_code"]
             self.have_pre = True
@@ -380,8 +385,8 @@ class Chest:
             zi = (li[sel] * ai[sel] + lq[sel] * aq[sel]).sum(axis=1)
             zq = (lq[sel] * ai[sel] - li[sel] * aq[sel]).sum(axis=1)
             sp_re, sp_im = int(zi.sum()), int(zq.sum())
-            ti = _sat(zi >> ZT_SHIFT, 18)
-            tq = _sat(zq >> ZT_SHIFT, 18)
+            ti = _sat((zi + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
+            tq = _sat((zq + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
             sd_re = sd_im = 0
             pk = grid[sel]
             lag = dsp << max(0, log2n - log2g - 5)
@@ -564,8 +569,8 @@ class Chest:
         lq = ls_q[gidx[sel]]
         zi = (li * ai + lq * aq).sum(axis=1)
         zq = (lq * ai - li * aq).sum(axis=1)
-        ti = _sat(zi >> ZT_SHIFT, 18)
-        tq = _sat(zq >> ZT_SHIFT, 18)
+        ti = _sat((zi + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
+        tq = _sat((zq + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
         lag = 3 * gsp << max(0, log2n - log2g - 5)
         pk = grid[sel]
         pos = {int(kv): m for m, kv in enumerate(pk)}
@@ -577,8 +582,17 @@ class Chest:
             sd_re += int(ti[m] * ti[prev] + tq[m] * tq[prev])
             sd_im += int(tq[m] * ti[prev] - ti[m] * tq[prev])
         _, ang_d, _ = angle_of(sd_re, sd_im)
-        e_r = ((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32
-        return _wrap(e_r, 32)
+        e_r = _wrap(((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32, 32)
+
+        # common-phase change with the slope change removed to first order
+        z0_re, z0_im = int(zi.sum()), int(zq.sum())
+        z1_re = int((pk * ti).sum())
+        z1_im = int((pk * tq).sum())
+        c = (e_r * TWO_PI_Q13) >> 16
+        u_re = (z0_re << Z0_SCALE) + c * z1_im
+        u_im = (z0_im << Z0_SCALE) - c * z1_re
+        _, beta, _ = angle_of(u_re, u_im)
+        return e_r, beta << 8
 
     # -------------------------------------------------------------------------
     @staticmethod
