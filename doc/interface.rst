@@ -218,7 +218,7 @@ Offset    Name             Access  Reset           Content
 0x090     CFO_SHIFT        RW      0x00000004      CFO loop gain shift
 0x094     ACQ_THRESH       RW      0x00004000      acquisition threshold Ta²
 0x098     ACQ_PLATEAU      RW      0x00000010      acquisition plateau length
-0x09C     SBC_THRESH       RW      0x0000C000      correlator threshold T²
+0x09C     SBC_THRESH       RW      0x0000F0A4      correlator threshold T²
 0x0A0     SBC_AVG          RW      0x00000004      moving-average length M
 0x0A4     WIN_BACKOFF      RW      0x00000008      window backoff
 0x0A8     WIN_HYST         RW      0x00000002      schedule-move hysteresis
@@ -227,7 +227,7 @@ Offset    Name             Access  Reset           Content
 0x0B4     LLR_SCALE        RW      0x00000010      soft-bit scale
 0x0B8     OUT_MODE         RW      0x00000000      soft bits or symbol mode
 0x0BC     LOL_COUNT        RW      0x00000003      missed preambles before loss of lock
-0x0C8     SBC_MODE         RW      0x00000000      correlator threshold mode
+0x0C8     SBC_MODE         RW      0x00000001      correlator threshold mode
 0x0C0     IRQ_STATUS       W1C     0x00000000      sticky event status
 0x0C4     IRQ_ENABLE       RW      0x00000000      interrupt enable per event
 0x0D0     STAT_CTRL        A       0x00000000      clear all counters
@@ -360,7 +360,7 @@ LOP_LEVEL       15:0    16            loss of power below LOP_LEVEL·256, 0 turn
 CFO_SHIFT       3:0     4             right shift of the fractional CFO into the NCO loop
 ACQ_THRESH      15:0    0x4000        Ta² in Q0.16 (0.25)
 ACQ_PLATEAU     11:0    16            groups the plateau must hold
-SBC_THRESH      15:0    0xC000        T² in Q0.16 (0.75)
+SBC_THRESH      15:0    0xF0A4        T² in Q0.16 (0.94), in mode 1 relative to the plateau reference
 SBC_AVG         4:0     4             moving-average length M, 1 to 16
 WIN_BACKOFF     9:0     8             window backoff in samples
 WIN_HYST        7:0     2             hysteresis of schedule moves in samples
@@ -369,7 +369,7 @@ CE_NOISE_FLOOR  15:0    16            floor of the noise-variance estimate
 LLR_SCALE       7:0     0x10          soft-bit scale
 OUT_MODE        0       0             0 soft bits, 1 symbol mode (y and G)
 LOL_COUNT       3:0     3             missed preambles in a row before loss of lock
-SBC_MODE        0       0             1 tests against T² times the reference coefficient, 0 against T²
+SBC_MODE        0       1             1 tests against T² times the reference coefficient, 0 against T²
 ==============  ======  ============  ===========================================================
 
 DC_SHIFT sets a DC-removal time constant of 2^(k-8) FFT lengths of the active

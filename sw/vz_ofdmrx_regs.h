@@ -174,7 +174,7 @@
 #define VZ_SBC_THRESH_OFFSET            0x09Cu
 #define VZ_SBC_THRESH_VALUE_SHIFT       0u
 #define VZ_SBC_THRESH_VALUE_MASK        0x0000FFFFu
-#define VZ_SBC_THRESH_RESET             0x0000C000u
+#define VZ_SBC_THRESH_RESET             0x0000F0A4u
 
 #define VZ_SBC_AVG_OFFSET               0x0A0u
 #define VZ_SBC_AVG_VALUE_SHIFT          0u
@@ -221,7 +221,7 @@
 #define VZ_SBC_MODE_OFFSET              0x0C8u
 #define VZ_SBC_MODE_REL_SHIFT           0u
 #define VZ_SBC_MODE_REL_MASK            0x00000001u
-#define VZ_SBC_MODE_RESET               0x00000000u
+#define VZ_SBC_MODE_RESET               0x00000001u
 
 /* ----------------------------------------------------------------------------
  * Interrupt (bit n of both words is event n)

@@ -154,7 +154,7 @@ localparam [31:0] RV_ACQ_PLATEAU           = 32'd16;
 localparam [11:0] RA_SBC_THRESH            = 12'h09C;
 localparam        RF_SBC_THRESH_VALUE_LSB  = 0;
 localparam        RF_SBC_THRESH_VALUE_W    = 16;
-localparam [31:0] RV_SBC_THRESH            = 32'h0000_C000;
+localparam [31:0] RV_SBC_THRESH            = 32'h0000_F0A4;
 
 localparam [11:0] RA_SBC_AVG               = 12'h0A0;
 localparam        RF_SBC_AVG_VALUE_LSB     = 0;
@@ -201,7 +201,7 @@ localparam [31:0] RV_LOL_COUNT             = 32'd3;
 localparam [11:0] RA_SBC_MODE              = 12'h0C8;
 localparam        RF_SBC_MODE_REL_LSB      = 0;
 localparam        RF_SBC_MODE_REL_W        = 1;
-localparam [31:0] RV_SBC_MODE              = 32'd0;
+localparam [31:0] RV_SBC_MODE              = 32'd1;
 
 // -----------------------------------------------------------------------------
 // Interrupt

@@ -46,7 +46,7 @@ PARAMS = {
     "CFO_SHIFT":      (0x090, 4, 4),
     "ACQ_THRESH":     (0x094, 16, 0x4000),
     "ACQ_PLATEAU":    (0x098, 12, 16),
-    "SBC_THRESH":     (0x09C, 16, 0xC000),
+    "SBC_THRESH":     (0x09C, 16, 0xF0A4),
     "SBC_AVG":        (0x0A0, 5, 4),
     "WIN_BACKOFF":    (0x0A4, 10, 8),
     "WIN_HYST":       (0x0A8, 8, 2),
@@ -55,7 +55,7 @@ PARAMS = {
     "LLR_SCALE":      (0x0B4, 8, 0x10),
     "OUT_MODE":       (0x0B8, 1, 0),
     "LOL_COUNT":      (0x0BC, 4, 3),
-    "SBC_MODE":       (0x0C8, 1, 0),
+    "SBC_MODE":       (0x0C8, 1, 1),
 }
 
 # Port of each parameter word on the register block

@@ -22,12 +22,6 @@ REGMAP = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "include" / "vz_r
 # -----------------------------------------------------------------------------
 # Reset values of the correlator registers
 # -----------------------------------------------------------------------------
-# Reset values chosen for SBC_MODE and SBC_THRESH. They stand in for the
-# register map's values while the two differ, so that the tests run at the
-# programming the device is to have after reset.
-CHOSEN_DEFAULTS = {"RV_SBC_MODE": 1, "RV_SBC_THRESH": 61604}
-
-
 def register_map_value(name):
     text = REGMAP.read_text()
     match = re.search(rf"localparam\s+\[[^\]]*\]\s*{name}\s*=\s*(\d+)'([hdb])([0-9a-fA-F_]+)", text)
@@ -36,9 +30,8 @@ def register_map_value(name):
 
 
 def default_programming():
-    """SBC_MODE and SBC_THRESH after reset, and whether the register map holds them."""
-    found = {name: register_map_value(name) for name in CHOSEN_DEFAULTS}
-    return CHOSEN_DEFAULTS["RV_SBC_MODE"], CHOSEN_DEFAULTS["RV_SBC_THRESH"], found == CHOSEN_DEFAULTS
+    """SBC_MODE and SBC_THRESH after reset, from the register map."""
+    return register_map_value("RV_SBC_MODE"), register_map_value("RV_SBC_THRESH")
 
 # -----------------------------------------------------------------------------
 # Channels

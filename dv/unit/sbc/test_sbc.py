@@ -10,7 +10,7 @@ import sbc_stim as stim
 from sbc_run import compare, expected, play, read_taps
 
 LEVEL_DB = -13.0
-MODE_DEFAULT, T2_DEFAULT, IN_REGISTER_MAP = stim.default_programming()
+MODE_DEFAULT, T2_DEFAULT = stim.default_programming()
 
 
 def build(dut):
@@ -19,10 +19,6 @@ def build(dut):
 
 def default_programming(dut, plan):
     """SBC_MODE and SBC_THRESH at their reset values for the whole run."""
-    if not IN_REGISTER_MAP:
-        dut._log.warning("register map does not hold the chosen reset values yet: "
-                         "SBC_MODE %d and SBC_THRESH %d are applied explicitly",
-                         MODE_DEFAULT, T2_DEFAULT)
     plan.mode[:] = MODE_DEFAULT
     plan.thresh[:] = T2_DEFAULT
 

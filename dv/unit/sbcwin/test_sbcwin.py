@@ -17,16 +17,15 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "sbc"))
 import sbc_stim as stim  # noqa: E402
 
 # register offsets (rtl/include/vz_regmap.vh)
-RA_CTRL, RA_SBC_THRESH, RA_SBC_AVG = 0x004, 0x09C, 0x0A0
+RA_CTRL, RA_SBC_AVG = 0x004, 0x0A0
 RA_WIN_BACKOFF, RA_WIN_HYST = 0x0A4, 0x0A8
-RA_SBC_MODE = 0x0C8
 
 # default configuration after reset: N 1,024, L 256, B 16, K 16
 N, L, B, K = 1024, 256, 16, 16
 NCODE, LCODE, BCODE = 2, 32, 1
 CFG_N_MASK, CFG_L_SHIFT, CFG_L_MASK, CFG_B_SHIFT = 0x7, 3, 0xFF, 11
 
-MODE_DEFAULT, T2_DEFAULT, IN_REGISTER_MAP = stim.default_programming()
+MODE_DEFAULT, T2_DEFAULT = stim.default_programming()
 AVG, BACKOFF, HYST = 4, 8, 2
 SNR_DB = 15.0
 LEVEL_DB = -13.0
@@ -107,12 +106,6 @@ async def setup(dut, frames):
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     dut.rx_rst_n.value = 1
-    if not IN_REGISTER_MAP:
-        dut._log.warning("register map does not hold the chosen reset values yet: "
-                         "SBC_MODE %d and SBC_THRESH %d are written explicitly",
-                         MODE_DEFAULT, T2_DEFAULT)
-        await apb_write(dut, RA_SBC_MODE, MODE_DEFAULT)
-        await apb_write(dut, RA_SBC_THRESH, T2_DEFAULT)
     await apb_write(dut, RA_SBC_AVG, AVG)
     await apb_write(dut, RA_WIN_BACKOFF, BACKOFF)
     await apb_write(dut, RA_WIN_HYST, HYST)
