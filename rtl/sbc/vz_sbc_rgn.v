@@ -25,6 +25,7 @@ module vz_sbc_rgn #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`VZ_CFG_W-1:0] reg_act_cfg,
     input wire [         15:0] reg_sbc_thresh,
+    input wire                 reg_sbc_mode,
     input wire [          4:0] reg_sbc_avg,
 
     input wire                  win_rgn_valid,
@@ -35,7 +36,7 @@ module vz_sbc_rgn #(
     input wire [`VZ_DESC_W-1:0] win_rgn_desc,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output reg  [2:0] tap_ncode,
+    output wire [2:0] tap_ncode,
     output wire [2:0] proc_ncode,
 
     output reg                    grp_acc,
@@ -49,6 +50,7 @@ module vz_sbc_rgn #(
 
     output reg                 ctx_start,
     output reg [         15:0] ctx_thresh,
+    output reg                 ctx_mode,
     output reg [          4:0] ctx_avg,
     output reg                 ctx_use_hist,
     output reg                 ctx_hist_clear,
@@ -96,6 +98,7 @@ module vz_sbc_rgn #(
   reg  [LCODE_W-1:0] in_lcode;
   reg  [BCODE_W-1:0] in_bcode;
   reg  [       15:0] in_thresh;
+  reg                in_mode;
   reg  [  AVG_W-1:0] in_avg;
 
   wire [  AVG_W-1:0] avg_clamped;
@@ -120,11 +123,12 @@ module vz_sbc_rgn #(
     in_bcode <= win_rgn_desc[DESC_B_LSB+:BCODE_W];
   end
 
-  // Threshold and M are taken with the strobe, the moment window control
-  // samples M, and travel with the region.
+  // Threshold, mode and M are taken with the strobe, the moment window
+  // control samples M, and travel with the region.
   always @(posedge clk) begin
     if (win_rgn_valid) begin
       in_thresh <= reg_sbc_thresh;
+      in_mode   <= reg_sbc_mode;
       in_avg    <= avg_clamped;
     end
   end
@@ -161,6 +165,7 @@ module vz_sbc_rgn #(
   reg  [ LCODE_W-1:0] q_lcode     [0:3];
   reg  [ BCODE_W-1:0] q_bcode     [0:3];
   reg  [        15:0] q_thresh    [0:3];
+  reg                 q_mode      [0:3];
   reg  [   AVG_W-1:0] q_avg       [0:3];
 
   reg  [  QPTR_W-1:0] wr_ptr;
@@ -194,6 +199,7 @@ module vz_sbc_rgn #(
       q_lcode[wr_idx]  <= in_lcode;
       q_bcode[wr_idx]  <= in_bcode;
       q_thresh[wr_idx] <= in_thresh;
+      q_mode[wr_idx]   <= in_mode;
       q_avg[wr_idx]    <= in_avg;
     end
   end
@@ -201,7 +207,17 @@ module vz_sbc_rgn #(
   // ---------------------------------------------------------------------------
   // Region starts on the input side (tap lag)
   // ---------------------------------------------------------------------------
+  // The start test and the search value are registered in slot 0 and the lag
+  // is selected from them in slot 1, where the delay line first reads it.
+  // This keeps the input time off a register that also takes seq_lock and
+  // reg_act_cfg, whose hold buffers after layout landed on the long path.
   reg               lock_q;
+  reg               fall_q;
+  reg               grp_q;
+  reg               hit_q;
+  reg [NCODE_W-1:0] act_n_q;
+  reg [NCODE_W-1:0] hit_n_q;
+  reg [NCODE_W-1:0] tap_n_q;
   wire              lock_fall;
   wire              in_grp;
   wire [TIME_W-1:0] start_diff;
@@ -210,18 +226,31 @@ module vz_sbc_rgn #(
   assign lock_fall  = lock_q && !seq_lock;
   assign in_grp     = in_td_valid && (in_td_slot == 2'd0);
   assign start_diff = in_td_time - q_start[start_index];
-  assign start_hit  = in_grp && (start_ptr != wr_ptr) && !start_diff[TIME_W-1];
+  assign start_hit  = grp_q && hit_q && !fall_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_q    <= 1'b0;
-      tap_ncode <= CFG_DEF_N;
+      lock_q  <= 1'b0;
+      fall_q  <= 1'b0;
+      grp_q   <= 1'b0;
+      hit_q   <= 1'b0;
+      act_n_q <= CFG_DEF_N;
+      tap_n_q <= CFG_DEF_N;
     end else begin
-      lock_q <= seq_lock;
-      if (!seq_lock) tap_ncode <= reg_act_cfg[CFG_N_LSB+:NCODE_W];
-      else if (start_hit) tap_ncode <= q_ncode[start_index];
+      lock_q  <= seq_lock;
+      fall_q  <= lock_fall;
+      grp_q   <= in_grp;
+      hit_q   <= (start_ptr != wr_ptr) && !start_diff[TIME_W-1];
+      act_n_q <= reg_act_cfg[CFG_N_LSB+:NCODE_W];
+      tap_n_q <= tap_ncode;
     end
   end
+
+  always @(posedge clk) begin
+    hit_n_q <= q_ncode[start_index];
+  end
+
+  assign tap_ncode = !lock_q ? act_n_q : start_hit ? hit_n_q : tap_n_q;
 
   assign proc_ncode = (rd_ptr != wr_ptr) ? q_ncode[rd_idx] : tap_ncode;
 
@@ -364,6 +393,7 @@ module vz_sbc_rgn #(
     if (start_now) begin
       key            <= head_key;
       ctx_thresh     <= q_thresh[rd_idx];
+      ctx_mode       <= q_mode[rd_idx];
       ctx_avg        <= q_avg[rd_idx];
       ctx_use_hist   <= head_use_hist;
       ctx_hist_clear <= !head_use_hist || !key_valid || (key != head_key);
