@@ -56,19 +56,28 @@ Results
 =======
 
 The synthesis figures of the small build are given in the table below
-(``make synth-small``, two threads).
+(``make synth-small``, two threads). They are those of the netlist that the
+event-simulator runs below used, synthesized after the RAM wrappers gained
+their reset and the DC removal began to follow N.
 
 ================================  ==============================================
 Figure                            Value
 ================================  ==============================================
-Cells                             265,682
-Registers                         62,557
-Area                              123,227.8 um²
-Setup slack, ideal clock          -192.7 ps (TNS -16,199.0 ps)
-Setup slack, layout estimate      +51 ps
+Cells                             284,398
+Registers                         65,284
+Area                              125,946.0 um²
+Setup slack, ideal clock          -230.7 ps (TNS -18,072.9 ps)
+Setup slack, layout estimate      -17 ps
 Clock relaxed                     no
-Wall time                         137 s
+Wall time                         108 s
 ================================  ==============================================
+
+The layout estimate misses the clock by 17 ps on a path of the correlator's
+running sums (``u_sbc.u_hist``), which neither change touches. A synthesis
+of the same checkout with only the wrapper reset gave +62 ps on the same
+path, so the estimate of that path moves by about 80 ps from run to run.
+The earlier figures of this section (265,682 cells, +51 ps) were taken on an
+older checkout.
 
 The gate-level runs gave the results below.
 
@@ -80,12 +89,20 @@ Reset from X          pass: the seven control outputs (sb_tvalid, sb_tlast,
                       were known in reset and in the 16 cycles after it.
                       sb_tdata, sb_tuser and rp_tdata were partly unknown
                       with their valid low. The run took 9 s.
-One frame on the      no unknown control output: the run was stopped at
-event simulator       2,609 ns (cycle 1,002) with the seven control outputs
-(``gate-top-event``)  known throughout. Before the delay-line change of
-                      section 3, rp_tvalid became unknown at 1,768 ns (cycle
-                      679) and sb_tvalid at 2,656 ns. The simulator advanced
-                      about 1.5 cycles a second with a waveform dump.
+One frame on the      no unknown control output: with
+event simulator       ``GATE_TOP_EVENT_PS=28000000`` the run reached its
+(``gate-top-event``)  time limit at 27,999.5 ns (cycle 10,752) without a
+                      failed assertion of the harness, which requires
+                      sb_tvalid, rp_tvalid, irq and the APB response to be
+                      known and TDATA, TUSER and TLAST to be known while
+                      TVALID is high. The receiver had locked, and the three
+                      reports delivered by then (cycles 7,269 to 9,799) were
+                      known. No soft bit had been delivered. The run took
+                      1,870 s (about 5.7 cycles a second, no waveform dump).
+                      An earlier run on an older netlist was stopped at
+                      cycle 1,002. Before the delay-line change of section
+                      3, rp_tvalid became unknown at 1,768 ns (cycle 679)
+                      and sb_tvalid at 2,656 ns.
 One frame under       pass: one lock, one skipped frame, no overflow or
 Verilator             drop, the 8 data symbols of the frame delivered once
 (``gate-top-frame``)  with matching reports, and 3,056 soft bits with no
@@ -153,11 +170,55 @@ correlator with window control (``make test-sbcwin``) pass with this change.
 The figures of ``target_figures`` are unchanged (window 100.0 %, delay spread
 83.8 %).
 
+Read Data of the RAM Wrappers
+=============================
+
+The RAM wrappers (``vz_ram_sp``, ``vz_ram_dp``) reset their read flag and
+row select with rst_n, and leave the stored words and the held output
+unreset, so rd_data is unknown from reset until the first read. Every
+instance in ``rtl/`` was read for a use of rd_data before its first read.
+None was found, and the table gives what qualifies each use. The form is the
+mapping in the small and the large build.
+
+===========================  =======  =============  =============================================
+Instance                     Wrapper  Form           rd_data taken only
+===========================  =======  =============  =============================================
+``vz_sbc_dline.u_ram``       sp       macro, macro   under half_ok, full_ok or hold_ok, which need
+                                                     fill_q words written since reset (two reads
+                                                     precede each write), else zero is taken
+``vz_sbc_hist.u_hist_ram``   sp       macro, macro   under h2_use_old, set for an entry whose
+                                                     read ran in the cycle before
+``vz_sbc_hist.u_sum_ram``    sp       macro, macro   under h2_use_sum, as above
+``vz_fft_delay_sp.u_ram``    sp       macro, macro   under live_q, set after a full pass of reads
+``vz_fft_delay_rf.u_ram``    dp       flip-flops,    under live_q, as above
+                                      by stage
+``vz_fft_reorder.u_ram``     sp       macro, macro   under og_req, set with the read request
+``vz_obuf.u_ram``            sp       macro, macro   under rd_flight, a read in the cycle before
+``vz_chest_align.u_ram``     sp       macro, macro   for the grid points of a tracked data symbol,
+                                                     after antenna 0's read in the cycle before or
+                                                     an earlier read of the symbol (subcarrier 0).
+                                                     A preamble uses LS values, so the unknown
+                                                     word stays in pipeline registers it ignores
+``vz_chest_stats.u_lag``     dp       flip-flops,    under pair_t4, whose push issued the read in
+                                      macro          the cycle before
+``vz_chest_interp.u_delay``  dp       flip-flops,    under v_q0, a pop in the cycle before
+                                      macro
+``vz_win_est.u_rec``         dp       flip-flops,    in the states after ST_READ and ST_FLUSH_READ
+                                      flip-flops
+``vz_win_est.u_moves``       dp       flip-flops,    in the states after its read in ST_IDLE or
+                                      flip-flops     ST_RECORD
+``vz_fifo.u_ram``            dp       none, macro    under rd_pend, a read in the cycle before
+                                      (report early
+                                      halves)
+===========================  =======  =============  =============================================
+
 Open Items
 ==========
 
-The event simulator was run only to cycle 1,002 of the one-frame test, so an
-unknown that first appears later is not excluded. The one-frame run under
+The event simulator was run only to cycle 10,752 of the one-frame test, which
+ends at cycle 59,472, so an unknown that first appears later, for example in
+the first delivered soft bits, is not excluded. At the measured speed the
+whole test would take about three hours. The one-frame run under
 Verilator is two-state and cannot show one. It also reads the cells through
 their Liberty functions, not the platform's Verilog models, so a difference
 between the two descriptions of a cell would go unseen.
