@@ -128,9 +128,10 @@ at the end of each cycle in which k is 0, whether samples flow or not, and the
 steps of the samples read in that cycle and in the two cycles before it are
 dropped. After the last cycle z with k = 0 every integrator therefore starts
 from zero and takes the steps of exactly the samples read after z. The rule
-covers all antennas because k is one register of the stage: writing 0 clears
-every estimate at once, also when no group is released, and a zero held for
-fewer than four cycles clears the antennas whose samples it misses as well.
+covers all antennas because k is one register for all of them. Writing 0
+clears every estimate at once, also when no group is released, and a zero
+held for fewer than four cycles clears the antennas whose samples it misses
+as well.
 
 The step is shifted in S1 and held in a register of S2, and A takes the sum
 at the end of S2 (cycle r + 2). The next sample of the same antenna is read
