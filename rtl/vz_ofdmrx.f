@@ -30,6 +30,7 @@ acq/vz_acq_cfo.v
 acq/vz_acq_check.v
 acq/vz_acq_metric.v
 acq/vz_acq_plateau.v
+acq/vz_acq_ref.v
 acq/vz_acq_sums.v
 
 // sbc
@@ -75,6 +76,7 @@ chest/vz_chest_frame.v
 chest/vz_chest_interp.v
 chest/vz_chest_log2.v
 chest/vz_chest_logrom.v
+chest/vz_chest_noise.v
 chest/vz_chest_seed.v
 chest/vz_chest_sinrom.v
 chest/vz_chest_stats.v
