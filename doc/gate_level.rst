@@ -88,17 +88,20 @@ Reset from X          pass: the seven control outputs (sb_tvalid, sb_tlast,
 (``gate-top-reset``)  rp_tvalid, rp_tlast, apb_pready, apb_pslverr, irq)
                       were known in reset and in the 16 cycles after it.
                       sb_tdata, sb_tuser and rp_tdata were partly unknown
-                      with their valid low. The run took 9 s.
+                      with their valid low. The run took 9 s, and the
+                      new netlist gave the same result in 8 s.
 One frame on the      no unknown control output: with
-event simulator       ``GATE_TOP_EVENT_PS=28000000`` the run reached its
-(``gate-top-event``)  time limit at 27,999.5 ns (cycle 10,752) without a
+event simulator       ``GATE_TOP_EVENT_PS=64000000`` the run reached its
+(``gate-top-event``)  time limit at 63,999.8 ns (cycle 24,576) without a
                       failed assertion of the harness, which requires
                       sb_tvalid, rp_tvalid, irq and the APB response to be
                       known and TDATA, TUSER and TLAST to be known while
-                      TVALID is high. The receiver had locked, and the three
-                      reports delivered by then (cycles 7,269 to 9,799) were
-                      known. No soft bit had been delivered. The run took
-                      1,870 s (about 5.7 cycles a second, no waveform dump).
+                      TVALID is high. The receiver had locked, and the 12
+                      report beats delivered by then (cycles 7,269 to
+                      11,079) equal those of the same test on the RTL. The
+                      first soft bit follows at cycle 29,039 on the RTL. The
+                      run took 3,404 s (about 7 cycles a second, no
+                      waveform dump), and a run to 28,000 ns gave the same.
                       An earlier run on an older netlist was stopped at
                       cycle 1,002. Before the delay-line change of section
                       3, rp_tvalid became unknown at 1,768 ns (cycle 679)
@@ -215,10 +218,10 @@ Instance                     Wrapper  Form           rd_data taken only
 Open Items
 ==========
 
-The event simulator was run only to cycle 10,752 of the one-frame test, which
+The event simulator was run only to cycle 24,576 of the one-frame test, which
 ends at cycle 59,472, so an unknown that first appears later, for example in
 the first delivered soft bits, is not excluded. At the measured speed the
-whole test would take about three hours. The one-frame run under
+whole test would take two to three hours. The one-frame run under
 Verilator is two-state and cannot show one. It also reads the cells through
 their Liberty functions, not the platform's Verilog models, so a difference
 between the two descriptions of a cell would go unseen.
