@@ -91,21 +91,21 @@ Reset from X          pass: the seven control outputs (sb_tvalid, sb_tlast,
                       with their valid low. The run took 9 s, and the
                       new netlist gave the same result in 8 s.
 One frame on the      no unknown control output: with
-event simulator       ``GATE_TOP_EVENT_PS=64000000`` the run reached its
-(``gate-top-event``)  time limit at 63,999.8 ns (cycle 24,576) without a
+event simulator       ``GATE_TOP_EVENT_PS=90000000`` the run reached its
+(``gate-top-event``)  time limit at 89,999.5 ns (cycle 34,560) without a
                       failed assertion of the harness, which requires
                       sb_tvalid, rp_tvalid, irq and the APB response to be
                       known and TDATA, TUSER and TLAST to be known while
-                      TVALID is high. The receiver had locked, and the 12
-                      report beats delivered by then (cycles 7,269 to
-                      11,079) equal those of the same test on the RTL. The
-                      first soft bit follows at cycle 29,039 on the RTL. The
-                      run took 3,404 s (about 7 cycles a second, no
-                      waveform dump), and a run to 28,000 ns gave the same.
-                      An earlier run on an older netlist was stopped at
-                      cycle 1,002. Before the delay-line change of section
-                      3, rp_tvalid became unknown at 1,768 ns (cycle 679)
-                      and sb_tvalid at 2,656 ns.
+                      TVALID is high. By then the receiver had locked and
+                      delivered 27 report beats and 764 soft-bit beats (4
+                      of the 8 data symbols), each equal to the same beat
+                      of the test on the RTL. The run took 4,505 s (about
+                      7.7 cycles a second, no waveform dump). Runs to
+                      28,000 and 64,000 ns gave the same up to their
+                      limits. An earlier run on an older netlist was
+                      stopped at cycle 1,002. Before the delay-line change
+                      of section 3, rp_tvalid became unknown at 1,768 ns
+                      (cycle 679) and sb_tvalid at 2,656 ns.
 One frame under       pass: one lock, one skipped frame, no overflow or
 Verilator             drop, the 8 data symbols of the frame delivered once
 (``gate-top-frame``)  with matching reports, and 3,056 soft bits with no
@@ -218,10 +218,10 @@ Instance                     Wrapper  Form           rd_data taken only
 Open Items
 ==========
 
-The event simulator was run only to cycle 24,576 of the one-frame test, which
-ends at cycle 59,472, so an unknown that first appears later, for example in
-the first delivered soft bits, is not excluded. At the measured speed the
-whole test would take two to three hours. The one-frame run under
+The event simulator was run only to cycle 34,560 of the one-frame test, which
+ends at cycle 59,472, so an unknown that first appears in the last four data
+symbols or in the tail is not excluded. At the measured speed the whole test
+would take about two hours and ten minutes. The one-frame run under
 Verilator is two-state and cannot show one. It also reads the cells through
 their Liberty functions, not the platform's Verilog models, so a difference
 between the two descriptions of a cell would go unseen.
