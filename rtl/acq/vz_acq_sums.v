@@ -240,11 +240,13 @@ module vz_acq_sums #(
       sum_half_q <= {SUM_W{1'b0}};
       a4_group   <= 1'b0;
     end else begin
+      // The restart selects after the adders, so that the wide fan-out of
+      // a3_clear runs beside the carry chains instead of in front of them.
       if (a3_valid) begin
-        sum_re_q   <= (a3_clear ? {SUM_W{1'b0}} : sum_re_q) + to_sum(a3_d_re);
-        sum_im_q   <= (a3_clear ? {SUM_W{1'b0}} : sum_im_q) + to_sum(a3_d_im);
-        sum_cur_q  <= (a3_clear ? {SUM_W{1'b0}} : sum_cur_q) + to_sum(a3_d_cur);
-        sum_half_q <= (a3_clear ? {SUM_W{1'b0}} : sum_half_q) + to_sum(a3_d_half);
+        sum_re_q   <= a3_clear ? to_sum(a3_d_re) : sum_re_q + to_sum(a3_d_re);
+        sum_im_q   <= a3_clear ? to_sum(a3_d_im) : sum_im_q + to_sum(a3_d_im);
+        sum_cur_q  <= a3_clear ? to_sum(a3_d_cur) : sum_cur_q + to_sum(a3_d_cur);
+        sum_half_q <= a3_clear ? to_sum(a3_d_half) : sum_half_q + to_sum(a3_d_half);
       end
       a4_group <= a3_valid & a3_end;
     end
