@@ -16,6 +16,8 @@ import math
 
 import numpy as np
 
+from . import layout
+
 # -----------------------------------------------------------------------------
 # Formats
 # -----------------------------------------------------------------------------
@@ -31,12 +33,11 @@ MANT_MAX = 2 ** (MANT_W - 1) - 1
 LOG2_NMIN = 8
 TWIDDLE_DELAYS_LOG2 = (10, 8, 6, 4, 2)
 
-# Descriptor fields that the FFT writes (vz_desc.vh)
-DESC_FLAG_LSB = 78
-DESC_BEXP_LSB = 86
-DESC_BEXP_W = 6
-FLAG_FFT_SAT = 1
-FLAG_ABORT = 2
+# Descriptor fields that the FFT writes
+DESC_FLAG_LSB, _ = layout.DESC_FIELDS["flags"]
+DESC_BEXP_LSB, DESC_BEXP_W = layout.DESC_FIELDS["bexp"]
+FLAG_FFT_SAT = layout.FLAG_FFT_SAT
+FLAG_ABORT = layout.FLAG_ABORT
 
 
 def twiddle_octant():

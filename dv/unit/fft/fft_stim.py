@@ -8,10 +8,10 @@ import pathlib
 import numpy as np
 
 from vzmodel import fft as model
+from vzmodel import layout
 
-# Descriptor layout (vz_desc.vh)
-DESC_W = 92
-DESC_N_LSB = 44
+# Descriptor layout
+DESC_W = layout.DESC_W
 DESC_FLAG_LSB = model.DESC_FLAG_LSB
 DESC_BEXP_LSB = model.DESC_BEXP_LSB
 FLAG_FFT_SAT = model.FLAG_FFT_SAT
@@ -67,10 +67,12 @@ class Stimulus:
             assert 0 < abort_at < size
             x = x.copy()
             x[:, abort_at:] = 0
-        desc = int(self.rng.integers(0, 2 ** 62)) | (int(self.rng.integers(0, 2 ** 30)) << 62)
-        desc &= ~(0x7 << DESC_N_LSB)
-        desc |= (n - model.LOG2_NMIN) << DESC_N_LSB
-        desc &= ~(0x3F << DESC_BEXP_LSB)
+        desc = 0
+        for lsb in range(0, DESC_W, 32):
+            desc |= int(self.rng.integers(0, 2 ** 32)) << lsb
+        desc &= (1 << DESC_W) - 1
+        desc = layout.field_set(desc, "n_code", n - model.LOG2_NMIN)
+        desc = layout.field_set(desc, "bexp", 0)
         if sat_flag_in:
             desc |= 1 << (DESC_FLAG_LSB + FLAG_FFT_SAT)
         else:
@@ -118,7 +120,7 @@ class Stimulus:
                 f.write(f"{word:0{digits}x}\n")
         with open(folder / "desc.hex", "w") as f:
             for desc in self.descs or [0]:
-                f.write(f"{desc:023x}\n")
+                f.write(f"{desc:0{(DESC_W + 3) // 4}x}\n")
         return len(self.frames)
 
     # -- expected ------------------------------------------------------------
@@ -207,7 +209,8 @@ def check(stim, items, strays, log, check_bound=True):
             f"symbol {index}: item cycles, first {cyc[0]} expected {want_cyc[0]}")
         desc = got[0][8]
         assert desc == exp["desc"], (
-            f"symbol {index}: descriptor {desc:023x} expected {exp['desc']:023x}")
+            f"symbol {index}: descriptor {desc:0{(DESC_W + 3) // 4}x} "
+            f"expected {exp['desc']:0{(DESC_W + 3) // 4}x}")
         res = exp["res"]
         assert sat[0] == int(res["sat"]) and not sat[1:].any(), f"symbol {index}: sat pulse"
         sat_symbols += int(res["sat"])

@@ -12,9 +12,11 @@ module tb_fft #(
   parameter LONG       = 0
 ) ();
 
-  localparam FRAME_W   = 5 + 32 * NUM_ANT;
-  localparam DESC_W    = `VZ_DESC_W;
-  localparam ABORT_BIT = 80;  // DESC_FLAG_LSB + FLAG_ABORT
+`include "vz_defs.vh"
+`include "vz_desc.vh"
+
+  localparam PLAYER_W  = 5 + 32 * NUM_ANT;
+  localparam ABORT_BIT = DESC_FLAG_LSB + FLAG_ABORT;
 
   // ---------------------------------------------------------------------------
   // Clock and test control
@@ -41,14 +43,14 @@ module tb_fft #(
   // antenna from word[5] up. win_desc holds the descriptor of the last window
   // start until the next one, as window control drives it. The unit is held in
   // reset while no stimulus plays.
-  reg [FRAME_W-1:0] stim  [0:MAX_FRAMES-1];
+  reg [PLAYER_W-1:0] stim  [0:MAX_FRAMES-1];
   reg [DESC_W-1:0]  descs [0:MAX_SYMS-1];
   reg               running;
   reg  [31:0]       frame;
   reg  [1:0]        phase;
   reg  [31:0]       sym_index;
   reg  [31:0]       sym_held;
-  reg  [FRAME_W-1:0] word;
+  reg  [PLAYER_W-1:0] word;
   integer           fd;
 
   wire                     rst_n;
