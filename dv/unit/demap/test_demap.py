@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from vzmodel import demap as model
+from vzmodel import layout
 from vzmodel.rx_float import maxlog_llr
 from vzmodel.tx import constellation
 
@@ -16,21 +17,18 @@ LATENCY = 17
 Y_MAX = (1 << 17) - 1
 G_MAX = (1 << 18) - 1
 
-# descriptor fields
-DESC_SEQ_LSB = 0
-DESC_TAG_LSB = 40
-DESC_M_LSB = 59
-DESC_BEXP_LSB = 86
-GEXP_MASK = 0x3F
+GEXP_MASK = (1 << layout.DESC_FIELDS["bexp"][1]) - 1
 
 
 def descriptor(seq, tag, mcode, gexp=0):
-    return (seq << DESC_SEQ_LSB | tag << DESC_TAG_LSB | mcode << DESC_M_LSB
-            | (gexp & GEXP_MASK) << DESC_BEXP_LSB)
+    # The move comes from its own generator per sequence number, so that the
+    # item stimulus drawn from the test generator stays the same.
+    move = int(np.random.default_rng(seq).integers(0, 1 << layout.DESC_FIELDS["move"][1]))
+    return layout.desc_pack(seq=seq, tag=tag, m_code=mcode, move=move, bexp=gexp)
 
 
 def gexp_of(item):
-    return model.gexp_signed(item["desc"] >> DESC_BEXP_LSB)
+    return model.gexp_signed(layout.field_get(item["desc"], "bexp"))
 
 
 def to_u(value, width):

@@ -7,11 +7,9 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from vzmodel import mrc
+from vzmodel import layout, mrc
 
 KIND_GUARD, KIND_DATA, KIND_PILOT, KIND_PRE = 0, 1, 2, 3
-DESC_SYM_LSB = 32
-DESC_BEXP_LSB = 86
 CLOCK = []
 
 
@@ -34,7 +32,10 @@ def make_symbol(rng, num_ant, sym_idx, seq, n=64, level=12, exp_spread=3, big=Fa
     if big:
         w_exp = [int(rng.integers(0, 6)) for _ in range(num_ant)]
     g_exp = int(rng.integers(-20, 20))
-    desc = (seq & 0xFFFF) | (sym_idx << DESC_SYM_LSB) | (int(rng.integers(0, 64)) << DESC_BEXP_LSB)
+    move_w = layout.DESC_FIELDS["move"][1]
+    bexp_w = layout.DESC_FIELDS["bexp"][1]
+    desc = layout.desc_pack(seq=seq, sym=sym_idx, move=int(rng.integers(0, 1 << move_w)),
+                            bexp=int(rng.integers(0, 1 << bexp_w)))
     return dict(k=k, kind=kind, h=h.astype(np.int64), r=r.astype(np.int64), w_man=w_man,
                 w_exp=w_exp, g_exp=g_exp, desc=desc)
 
@@ -81,11 +82,11 @@ def write_files(symbols, num_ant, rng, dense=True):
 def expected(symbols, ant_en):
     out = []
     for s in symbols:
-        if (s["desc"] >> DESC_SYM_LSB) & 0xFF == 0:
+        if layout.field_get(s["desc"], "sym") == 0:
             continue
         idx, yi, yq, g = mrc.combine(s["kind"], s["h"], s["r"], s["w_man"], s["w_exp"],
                                      ant_en)
-        desc = (s["desc"] & ~(0x3F << DESC_BEXP_LSB)) | ((s["g_exp"] & 0x3F) << DESC_BEXP_LSB)
+        desc = layout.field_set(s["desc"], "bexp", s["g_exp"])
         for m in range(len(idx)):
             out.append((int(m == 0), int(m == len(idx) - 1), int(s["k"][idx[m]]),
                         int(yi[m]), int(yq[m]), int(g[m]), desc))
