@@ -8,13 +8,15 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
+from vzmodel.layout import DESC_FIELDS, HDL
+
 # descriptor fields
-MOVE_W = 12
-D_SEQ, D_FRAME, D_SYM, D_TAG, D_N, D_L, D_B, D_D, D_M, D_K, D_MOVE = (
-    0, 16, 32, 40, 44, 47, 55, 57, 59, 62, 70)
-D_FLAG = D_MOVE + MOVE_W
-FLAG_FFT_SAT = 1
-FLAG_TRAIN = 6
+D_SEQ, D_FRAME, D_SYM, D_TAG, D_N, D_L, D_B, D_D, D_M, D_K, D_MOVE, D_FLAG = (
+    DESC_FIELDS[name][0] for name in ("seq", "frame", "sym", "tag", "n_code", "l_code",
+                                      "b_code", "d_code", "m_code", "k", "move", "flags"))
+MOVE_W = DESC_FIELDS["move"][1]
+FLAG_FFT_SAT = HDL["FLAG_FFT_SAT"]
+FLAG_TRAIN = HDL["FLAG_TRAIN"]
 EARLY_DEPTH = {11: 17, 12: 33}
 OUT_DEPTH = 8
 
