@@ -2,11 +2,13 @@
 // vz_win_sva.sv : bound checks for window control
 // =============================================================================
 
+`include "vz_ports.vh"
+
 module vz_win_sva #(
   parameter NUM_ANT = 4,
   parameter TIME_W  = 32,
   parameter SEQ_W   = 16,
-  parameter DESC_W  = 92,
+  parameter DESC_W  = `VZ_DESC_W,
   parameter TAG_W   = 4,
   parameter TAG_LSB = 40,
   parameter N_LSB   = 44,

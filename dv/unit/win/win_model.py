@@ -11,17 +11,24 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-# Widths and descriptor layout (rtl/include/vz_desc.vh)
-SEQ_W, FRAME_W, SYMIDX_W, TAG_W = 16, 16, 8, 4
-NCODE_W, LCODE_W, BCODE_W, DCODE_W, MCODE_W, KDATA_W = 3, 8, 2, 2, 3, 8
+from vzmodel.layout import DESC_FIELDS as LAYOUT, HDL
+
+# Widths and descriptor layout
+SEQ_W, FRAME_W, SYMIDX_W, TAG_W = (HDL[name] for name in ("SEQ_W", "FRAME_W", "SYMIDX_W",
+                                                           "TAG_W"))
+NCODE_W, LCODE_W, BCODE_W, DCODE_W, MCODE_W, KDATA_W = (
+    HDL[name] for name in ("NCODE_W", "LCODE_W", "BCODE_W", "DCODE_W", "MCODE_W", "KDATA_W"))
 CFG_W = NCODE_W + LCODE_W + BCODE_W + DCODE_W + MCODE_W + KDATA_W
-MOVE_W, FLAG_W, BEXP_W = 12, 8, 6
-DESC_FIELDS = [("seq", SEQ_W), ("frame", FRAME_W), ("sym", SYMIDX_W), ("tag", TAG_W),
-               ("n", NCODE_W), ("l", LCODE_W), ("b", BCODE_W), ("d", DCODE_W),
-               ("m", MCODE_W), ("k", KDATA_W), ("move", MOVE_W), ("flags", FLAG_W),
-               ("bexp", BEXP_W)]
-FLAG_NOISI, FLAG_FFT_SAT, FLAG_ABORT, FLAG_LATE, FLAG_CFG_NEW, FLAG_LOCK_FIRST, FLAG_TRAIN = range(7)
-FLAG_LSB = sum(w for name, w in DESC_FIELDS[:11])
+MOVE_W, FLAG_W, BEXP_W = HDL["DESC_MOVE_W"], HDL["DESC_FLAG_W"], HDL["DESC_BEXP_W"]
+DESC_FIELDS = [("seq", "seq"), ("frame", "frame"), ("sym", "sym"), ("tag", "tag"),
+               ("n", "n_code"), ("l", "l_code"), ("b", "b_code"), ("d", "d_code"),
+               ("m", "m_code"), ("k", "k"), ("move", "move"), ("flags", "flags"),
+               ("bexp", "bexp")]
+DESC_FIELDS = [(name, LAYOUT[field_name]) for name, field_name in DESC_FIELDS]
+FLAG_NOISI, FLAG_FFT_SAT, FLAG_ABORT, FLAG_LATE, FLAG_CFG_NEW, FLAG_LOCK_FIRST, FLAG_TRAIN = (
+    HDL[name] for name in ("FLAG_NOISI", "FLAG_FFT_SAT", "FLAG_ABORT", "FLAG_LATE",
+                           "FLAG_CFG_NEW", "FLAG_LOCK_FIRST", "FLAG_TRAIN"))
+FLAG_LSB = LAYOUT["flags"][0]
 
 ISSUE_LEAD = 72
 APP_LEAD = 80
@@ -87,18 +94,16 @@ class Cfg:
 
 
 def desc_pack(f):
-    v, pos = 0, 0
-    for name, w in DESC_FIELDS:
-        v |= (f.get(name, 0) & ((1 << w) - 1)) << pos
-        pos += w
+    v = 0
+    for name, (lsb, w) in DESC_FIELDS:
+        v |= (f.get(name, 0) & ((1 << w) - 1)) << lsb
     return v
 
 
 def desc_unpack(v):
-    f, pos = {}, 0
-    for name, w in DESC_FIELDS:
-        f[name] = (v >> pos) & ((1 << w) - 1)
-        pos += w
+    f = {}
+    for name, (lsb, w) in DESC_FIELDS:
+        f[name] = (v >> lsb) & ((1 << w) - 1)
     m = f["move"]
     f["move_s"] = m - (1 << MOVE_W) if m >> (MOVE_W - 1) else m
     return f
