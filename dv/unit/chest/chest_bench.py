@@ -5,6 +5,7 @@
 import numpy as np
 
 from vzmodel import chest, mrc
+from vzmodel.layout import DESC_W
 from chest_stim import DESC_LAYOUT, pack_desc
 
 
@@ -43,7 +44,7 @@ def write_stim(symbols, num_ant, gap_frames=None, lead=40, path="."):
     with open(f"{path}/chest_stim.hex", "w") as f:
         f.write("\n".join(f"{w:016x}" for w in words) + "\n")
     with open(f"{path}/chest_desc.hex", "w") as f:
-        f.write("\n".join(f"{d:024x}" for d in descs) + "\n")
+        f.write("\n".join(f"{d:0{(DESC_W + 3) // 4}x}" for d in descs) + "\n")
     # the player stops well inside the trailing zeros
     return starts, len(words) - 300
 

@@ -4,7 +4,7 @@
 
 import numpy as np
 
-from vzmodel import tx
+from vzmodel import layout, tx
 
 D_CODES = {6: 0, 12: 1, 24: 2}
 
@@ -139,16 +139,13 @@ class Stream:
 BEXP_FIELD_OFFSET = 10
 
 
-def pack_desc(desc, layout):
+def pack_desc(desc, fields):
     """Descriptor word from field values and an LSB layout dict."""
     word = 0
-    for name, (lsb, width) in layout.items():
+    for name, (lsb, width) in fields.items():
         value = desc.get(name, 0) & ((1 << width) - 1)
         word |= value << lsb
     return word
 
 
-DESC_LAYOUT = dict(seq=(0, 16), frame=(16, 16), sym=(32, 8), tag=(40, 4),
-                   n_code=(44, 3), l_code=(47, 8), b_code=(55, 2),
-                   d_code=(57, 2), m_code=(59, 3), k=(62, 8),
-                   move=(70, 12), flags=(82, 8), bexp=(90, 6))
+DESC_LAYOUT = layout.DESC_FIELDS
