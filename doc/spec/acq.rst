@@ -50,8 +50,8 @@ submodules listed in the table.
 ==================  ==============================================================
 Module              Function
 ==================  ==============================================================
-``vz_acq_sums``     tap products and the four exact running sums (A0 to A4)
-``vz_acq_metric``   threshold test and reference pair of each group (M1 to M8)
+``vz_acq_sums``     tap products and the four exact running sums (A0 to A5)
+``vz_acq_metric``   threshold test and reference pair of each group (M1 to M7)
 ``vz_acq_plateau``  run length, run bounds and CFO sum of the plateau
 ``vz_acq_check``    preamble check while tracking
 ``vz_acq_cfo``      preamble time and coarse CFO of a finished run (E1 to E3)
@@ -207,8 +207,8 @@ lies in the check window and which are above the threshold. Unlike the
 confirmation, these groups need not end a run of ``reg_acq_plateau`` groups.
 A new descriptor starts a new window.
 
-The metric squares Rm at M5 beside the squares of Pm, counts the leading
-zeros of a and b at M7 and forms the mantissas and exponents at M8, so each
+The metric squares Rm at M4 beside the squares of Pm, counts the leading
+zeros of a and b at M6 and forms the mantissas and exponents at M7, so each
 pair reaches the run logic and the check with its threshold decision.
 ``vz_acq_ref`` keeps the pair of the current run and that of the current
 check window. At R1 it forms the two cross products of the new group against

@@ -51,18 +51,18 @@ endmodule
 module vz_acq_metric_sva (
   input wire        clk,
   input wire        rst_n,
-  input wire        m8_valid,
-  input wire        m8_above,
-  input wire [15:0] m8_num,
-  input wire [7:0]  m8_num_exp,
-  input wire [15:0] m8_den
+  input wire        m7_valid,
+  input wire        m7_above,
+  input wire [15:0] m7_num,
+  input wire [7:0]  m7_num_exp,
+  input wire [15:0] m7_den
 );
 
   // an above group carries a normalized pair
   a_pair_num: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    m8_valid && m8_above |-> (m8_num[15] || (m8_num == 16'd0 && m8_num_exp == 8'd0)));
+    m7_valid && m7_above |-> (m7_num[15] || (m7_num == 16'd0 && m7_num_exp == 8'd0)));
   a_pair_den: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    m8_valid && m8_above |-> m8_den[15]);
+    m7_valid && m7_above |-> m7_den[15]);
 
 endmodule
 
@@ -153,11 +153,11 @@ bind vz_acq_cfo vz_acq_cfo_sva u_vz_acq_cfo_sva (
 bind vz_acq_metric vz_acq_metric_sva u_vz_acq_metric_sva (
   .clk           (clk),
   .rst_n         (rst_n),
-  .m8_valid      (m8_valid),
-  .m8_above      (m8_above),
-  .m8_num        (m8_num),
-  .m8_num_exp    (m8_num_exp),
-  .m8_den        (m8_den)
+  .m7_valid      (m7_valid),
+  .m7_above      (m7_above),
+  .m7_num        (m7_num),
+  .m7_num_exp    (m7_num_exp),
+  .m7_den        (m7_den)
 );
 
 bind vz_acq_ref vz_acq_ref_sva u_vz_acq_ref_sva (

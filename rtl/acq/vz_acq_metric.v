@@ -96,14 +96,25 @@ module vz_acq_metric (
     m2_shift  <= norm_shift(m1_r);
   end
 
-  // coarse and fine shift stages
-  reg                     m3_valid;
-  reg                     m3_metric;
-  reg        [TIME_W-1:0] m3_time;
-  reg signed [ SUM_W-1:0] m3_re;
-  reg signed [ SUM_W-1:0] m3_im;
-  reg        [ SUM_W-1:0] m3_r;
-  reg        [       2:0] m3_fine;
+  // ===========================================================================
+  // M3: mantissas
+  // ===========================================================================
+  reg                      m3_valid;
+  reg                      m3_metric;
+  reg         [TIME_W-1:0] m3_time;
+  reg signed  [  PM_W-1:0] m3_re;
+  reg signed  [  PM_W-1:0] m3_im;
+  reg         [ MAN_W-1:0] m3_r;
+  // after the shift only the mantissa bits can be nonzero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ SUM_W-1:0] m2_re_norm;
+  wire signed [ SUM_W-1:0] m2_im_norm;
+  wire        [ SUM_W-1:0] m2_r_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m2_re_norm = m2_re >>> m2_shift;
+  assign m2_im_norm = m2_im >>> m2_shift;
+  assign m2_r_norm  = m2_r >> m2_shift;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) m3_valid <= 1'b0;
@@ -113,83 +124,75 @@ module vz_acq_metric (
   always @(posedge clk) begin
     m3_metric <= m2_metric;
     m3_time   <= m2_time;
-    m3_re     <= m2_re >>> {m2_shift[SHIFT_W-1:3], 3'b000};
-    m3_im     <= m2_im >>> {m2_shift[SHIFT_W-1:3], 3'b000};
-    m3_r      <= m2_r >> {m2_shift[SHIFT_W-1:3], 3'b000};
-    m3_fine   <= m2_shift[2:0];
+    m3_re     <= m2_re_norm[PM_W-1:0];
+    m3_im     <= m2_im_norm[PM_W-1:0];
+    m3_r      <= m2_r_norm[MAN_W-1:0];
   end
 
-  reg                      m4_valid;
-  reg                      m4_metric;
-  reg         [TIME_W-1:0] m4_time;
-  reg signed  [  PM_W-1:0] m4_re;
-  reg signed  [  PM_W-1:0] m4_im;
-  reg         [ MAN_W-1:0] m4_r;
-  // after the shift only the mantissa bits can be nonzero
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ SUM_W-1:0] m3_re_fine;
-  wire signed [ SUM_W-1:0] m3_im_fine;
-  wire        [ SUM_W-1:0] m3_r_fine;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign m3_re_fine = m3_re >>> m3_fine;
-  assign m3_im_fine = m3_im >>> m3_fine;
-  assign m3_r_fine  = m3_r >> m3_fine;
+  // ===========================================================================
+  // M4 to M7: threshold test without a divider, reference pair alongside
+  // ===========================================================================
+  reg                     m4_valid;
+  reg                     m4_metric;
+  reg        [TIME_W-1:0] m4_time;
+  reg signed [  PM_W-1:0] m4_re;
+  reg signed [  PM_W-1:0] m4_im;
+  reg        [  SQ_W-1:0] m4_re_sq;
+  reg        [  SQ_W-1:0] m4_im_sq;
+  reg        [ DEN_W-1:0] m4_den;
+  // The threshold product is rounded up, so that a group of tiny R needs a
+  // nonzero P. Rounded down, a lone one-LSB sample in silence passed 0 >= 0.
+  reg        [MAN_W+15:0] m4_tr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) m4_valid <= 1'b0;
     else m4_valid <= m3_valid;
   end
 
+  // Without energy in either half the test would read 0 >= 0, so a silent
+  // input is held below the threshold rather than forming a plateau.
   always @(posedge clk) begin
-    m4_metric <= m3_metric;
+    m4_metric <= m3_metric & (|m3_r);
     m4_time   <= m3_time;
-    m4_re     <= m3_re_fine[PM_W-1:0];
-    m4_im     <= m3_im_fine[PM_W-1:0];
-    m4_r      <= m3_r_fine[MAN_W-1:0];
+    m4_re     <= m3_re;
+    m4_im     <= m3_im;
+    m4_re_sq  <= m3_re * m3_re;
+    m4_im_sq  <= m3_im * m3_im;
+    m4_den    <= m3_r * m3_r;
+    m4_tr     <= thresh * m3_r;
   end
 
-  // ===========================================================================
-  // M5 to M8: threshold test without a divider, reference pair alongside
-  // ===========================================================================
   reg                     m5_valid;
   reg                     m5_metric;
   reg        [TIME_W-1:0] m5_time;
   reg signed [  PM_W-1:0] m5_re;
   reg signed [  PM_W-1:0] m5_im;
-  reg        [  SQ_W-1:0] m5_re_sq;
-  reg        [  SQ_W-1:0] m5_im_sq;
+  reg        [ LHS_W-1:0] m5_lhs;
   reg        [ DEN_W-1:0] m5_den;
-  // The threshold product is rounded up, so that a group of tiny R needs a
-  // nonzero P. Rounded down, a lone one-LSB sample in silence passed 0 >= 0.
-  reg        [MAN_W+15:0] m5_tr;
+  reg        [ MAN_W-1:0] m5_x;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) m5_valid <= 1'b0;
     else m5_valid <= m4_valid;
   end
 
-  // Without energy in either half the test would read 0 >= 0, so a silent
-  // input is held below the threshold rather than forming a plateau.
   always @(posedge clk) begin
-    m5_metric <= m4_metric & (|m4_r);
+    m5_metric <= m4_metric;
     m5_time   <= m4_time;
     m5_re     <= m4_re;
     m5_im     <= m4_im;
-    m5_re_sq  <= m4_re * m4_re;
-    m5_im_sq  <= m4_im * m4_im;
-    m5_den    <= m4_r * m4_r;
-    m5_tr     <= thresh * m4_r;
+    m5_lhs    <= {1'b0, m4_re_sq} + {1'b0, m4_im_sq};
+    m5_den    <= m4_den;
+    m5_x      <= m4_tr[MAN_W+15:16] + {{(MAN_W - 1) {1'b0}}, |m4_tr[15:0]};
   end
 
-  reg                     m6_valid;
-  reg                     m6_metric;
-  reg        [TIME_W-1:0] m6_time;
-  reg signed [  PM_W-1:0] m6_re;
-  reg signed [  PM_W-1:0] m6_im;
-  reg        [ LHS_W-1:0] m6_lhs;
-  reg        [ DEN_W-1:0] m6_den;
-  reg        [ MAN_W-1:0] m6_x;
+  reg                      m6_valid;
+  reg                      m6_metric;
+  reg        [ TIME_W-1:0] m6_time;
+  reg signed [   PM_W-1:0] m6_re;
+  reg signed [   PM_W-1:0] m6_im;
+  reg        [  LHS_W-1:0] m6_lhs;
+  reg        [2*MAN_W-1:0] m6_rhs;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) m6_valid <= 1'b0;
@@ -201,34 +204,11 @@ module vz_acq_metric (
     m6_time   <= m5_time;
     m6_re     <= m5_re;
     m6_im     <= m5_im;
-    m6_lhs    <= {1'b0, m5_re_sq} + {1'b0, m5_im_sq};
-    m6_den    <= m5_den;
-    m6_x      <= m5_tr[MAN_W+15:16] + {{(MAN_W - 1) {1'b0}}, |m5_tr[15:0]};
+    m6_lhs    <= m5_lhs;
+    m6_rhs    <= m5_x * m5_x;
   end
 
-  reg                      m7_valid;
-  reg                      m7_metric;
-  reg        [ TIME_W-1:0] m7_time;
-  reg signed [   PM_W-1:0] m7_re;
-  reg signed [   PM_W-1:0] m7_im;
-  reg        [  LHS_W-1:0] m7_lhs;
-  reg        [2*MAN_W-1:0] m7_rhs;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) m7_valid <= 1'b0;
-    else m7_valid <= m6_valid;
-  end
-
-  always @(posedge clk) begin
-    m7_metric <= m6_metric;
-    m7_time   <= m6_time;
-    m7_re     <= m6_re;
-    m7_im     <= m6_im;
-    m7_lhs    <= m6_lhs;
-    m7_rhs    <= m6_x * m6_x;
-  end
-
-  // reference pair: leading zeros at M7, mantissa and exponent at M8
+  // reference pair: leading zeros at M6, mantissa and exponent at M7
   function [LZ_W-1:0] leading_zeros;
     input [LHS_W-1:0] value;
     integer b;
@@ -239,68 +219,68 @@ module vz_acq_metric (
     end
   endfunction
 
-  reg [LHS_W-1:0] m7_den;
-  reg [ LZ_W-1:0] m7_num_lz;
-  reg [ LZ_W-1:0] m7_den_lz;
+  reg [LHS_W-1:0] m6_den;
+  reg [ LZ_W-1:0] m6_num_lz;
+  reg [ LZ_W-1:0] m6_den_lz;
 
   always @(posedge clk) begin
-    m7_den    <= {{(LHS_W - DEN_W) {1'b0}}, m6_den};
-    m7_num_lz <= leading_zeros(m6_lhs);
-    m7_den_lz <= leading_zeros({{(LHS_W - DEN_W) {1'b0}}, m6_den});
+    m6_den    <= {{(LHS_W - DEN_W) {1'b0}}, m5_den};
+    m6_num_lz <= leading_zeros(m5_lhs);
+    m6_den_lz <= leading_zeros({{(LHS_W - DEN_W) {1'b0}}, m5_den});
   end
 
-  reg                     m8_valid;
-  reg                     m8_above;
-  reg        [TIME_W-1:0] m8_time;
-  reg signed [  PM_W-1:0] m8_re;
-  reg signed [  PM_W-1:0] m8_im;
-  reg        [ RED_W-1:0] m8_num;
-  reg        [REXP_W-1:0] m8_num_exp;
-  reg        [ RED_W-1:0] m8_den;
-  reg        [REXP_W-1:0] m8_den_exp;
+  reg                     m7_valid;
+  reg                     m7_above;
+  reg        [TIME_W-1:0] m7_time;
+  reg signed [  PM_W-1:0] m7_re;
+  reg signed [  PM_W-1:0] m7_im;
+  reg        [ RED_W-1:0] m7_num;
+  reg        [REXP_W-1:0] m7_num_exp;
+  reg        [ RED_W-1:0] m7_den;
+  reg        [REXP_W-1:0] m7_den_exp;
   // the bits below the reduced mantissa are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [ LHS_W-1:0] m7_num_norm;
-  wire       [ LHS_W-1:0] m7_den_norm;
+  wire       [ LHS_W-1:0] m6_num_norm;
+  wire       [ LHS_W-1:0] m6_den_norm;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire       [REXP_W-1:0] m7_num_top;
-  wire       [REXP_W-1:0] m7_den_top;
+  wire       [REXP_W-1:0] m6_num_top;
+  wire       [REXP_W-1:0] m6_den_top;
 
   // A value of k significant bits leaves k - 16 as its exponent, and a zero
   // value keeps exponent 0.
-  assign m7_num_norm = m7_lhs << m7_num_lz;
-  assign m7_den_norm = m7_den << m7_den_lz;
-  assign m7_num_top = LHS_W[REXP_W-1:0] - RED_W[REXP_W-1:0] - {{(REXP_W - LZ_W) {1'b0}}, m7_num_lz};
-  assign m7_den_top = LHS_W[REXP_W-1:0] - RED_W[REXP_W-1:0] - {{(REXP_W - LZ_W) {1'b0}}, m7_den_lz};
+  assign m6_num_norm = m6_lhs << m6_num_lz;
+  assign m6_den_norm = m6_den << m6_den_lz;
+  assign m6_num_top = LHS_W[REXP_W-1:0] - RED_W[REXP_W-1:0] - {{(REXP_W - LZ_W) {1'b0}}, m6_num_lz};
+  assign m6_den_top = LHS_W[REXP_W-1:0] - RED_W[REXP_W-1:0] - {{(REXP_W - LZ_W) {1'b0}}, m6_den_lz};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m8_valid <= 1'b0;
-      m8_above <= 1'b0;
+      m7_valid <= 1'b0;
+      m7_above <= 1'b0;
     end else begin
-      m8_valid <= m7_valid;
-      m8_above <= m7_valid & m7_metric & (m7_lhs >= {{(LHS_W - 2 * MAN_W) {1'b0}}, m7_rhs});
+      m7_valid <= m6_valid;
+      m7_above <= m6_valid & m6_metric & (m6_lhs >= {{(LHS_W - 2 * MAN_W) {1'b0}}, m6_rhs});
     end
   end
 
   always @(posedge clk) begin
-    m8_time    <= m7_time;
-    m8_re      <= m7_re;
-    m8_im      <= m7_im;
-    m8_num     <= m7_num_norm[LHS_W-1-:RED_W];
-    m8_num_exp <= (m7_num_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m7_num_top;
-    m8_den     <= m7_den_norm[LHS_W-1-:RED_W];
-    m8_den_exp <= (m7_den_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m7_den_top;
+    m7_time    <= m6_time;
+    m7_re      <= m6_re;
+    m7_im      <= m6_im;
+    m7_num     <= m6_num_norm[LHS_W-1-:RED_W];
+    m7_num_exp <= (m6_num_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m6_num_top;
+    m7_den     <= m6_den_norm[LHS_W-1-:RED_W];
+    m7_den_exp <= (m6_den_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m6_den_top;
   end
 
-  assign result_valid   = m8_valid;
-  assign result_above   = m8_above;
-  assign result_time    = m8_time;
-  assign result_re      = m8_re;
-  assign result_im      = m8_im;
-  assign result_num     = m8_num;
-  assign result_num_exp = m8_num_exp;
-  assign result_den     = m8_den;
-  assign result_den_exp = m8_den_exp;
+  assign result_valid   = m7_valid;
+  assign result_above   = m7_above;
+  assign result_time    = m7_time;
+  assign result_re      = m7_re;
+  assign result_im      = m7_im;
+  assign result_num     = m7_num;
+  assign result_num_exp = m7_num_exp;
+  assign result_den     = m7_den;
+  assign result_den_exp = m7_den_exp;
 
 endmodule

@@ -38,6 +38,8 @@ module vz_acq_sums #(
   localparam PAIR_W = PROD_W + 1;  // sum of two products
   localparam DELTA_W = PAIR_W + 1;  // entering minus leaving
   localparam SUM_W = 46;  // exact window sums
+  localparam LOW_W = 23;
+  localparam HIGH_W = SUM_W - LOW_W;
 
   // ===========================================================================
   // A0: tap register
@@ -214,55 +216,130 @@ module vz_acq_sums #(
     a3_d_half <= a2_half_e - (a2_sub ? a2_full_e : {DELTA_W{1'b0}});
   end
 
-  // ===========================================================================
-  // A4: running sums
-  // ===========================================================================
-  function signed [SUM_W-1:0] to_sum;
+  function [HIGH_W-1:0] high_part;
     input [DELTA_W-1:0] value;
     begin
-      to_sum = {{(SUM_W - DELTA_W) {value[DELTA_W-1]}}, value};
+      high_part = {{(SUM_W - DELTA_W) {value[DELTA_W-1]}}, value[DELTA_W-1:LOW_W]};
     end
   endfunction
 
-  reg signed [ SUM_W-1:0] sum_re_q;
-  reg signed [ SUM_W-1:0] sum_im_q;
-  reg signed [ SUM_W-1:0] sum_cur_q;
-  reg signed [ SUM_W-1:0] sum_half_q;
-  reg                     a4_group;
-  reg                     a4_full;
-  reg        [TIME_W-1:0] a4_time;
+  // ===========================================================================
+  // A4: low halves of the running sums
+  // ===========================================================================
+  // The carry of each low half enters its high half one cycle later, so the
+  // loop carries through 23 bits instead of 46. The sums leave after A5.
+  reg  [ LOW_W-1:0] low_re_q;
+  reg  [ LOW_W-1:0] low_im_q;
+  reg  [ LOW_W-1:0] low_cur_q;
+  reg  [ LOW_W-1:0] low_half_q;
+  reg               carry_re_q;
+  reg               carry_im_q;
+  reg               carry_cur_q;
+  reg               carry_half_q;
+  reg               a4_valid;
+  reg               a4_group;
+  reg               a4_clear;
+  reg               a4_full;
+  reg  [TIME_W-1:0] a4_time;
+  reg  [HIGH_W-1:0] a4_d_re;
+  reg  [HIGH_W-1:0] a4_d_im;
+  reg  [HIGH_W-1:0] a4_d_cur;
+  reg  [HIGH_W-1:0] a4_d_half;
+
+  wire [   LOW_W:0] a3_low_re;
+  wire [   LOW_W:0] a3_low_im;
+  wire [   LOW_W:0] a3_low_cur;
+  wire [   LOW_W:0] a3_low_half;
+
+  assign a3_low_re   = {1'b0, low_re_q} + {1'b0, a3_d_re[LOW_W-1:0]};
+  assign a3_low_im   = {1'b0, low_im_q} + {1'b0, a3_d_im[LOW_W-1:0]};
+  assign a3_low_cur  = {1'b0, low_cur_q} + {1'b0, a3_d_cur[LOW_W-1:0]};
+  assign a3_low_half = {1'b0, low_half_q} + {1'b0, a3_d_half[LOW_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_re_q   <= {SUM_W{1'b0}};
-      sum_im_q   <= {SUM_W{1'b0}};
-      sum_cur_q  <= {SUM_W{1'b0}};
-      sum_half_q <= {SUM_W{1'b0}};
-      a4_group   <= 1'b0;
+      low_re_q     <= {LOW_W{1'b0}};
+      low_im_q     <= {LOW_W{1'b0}};
+      low_cur_q    <= {LOW_W{1'b0}};
+      low_half_q   <= {LOW_W{1'b0}};
+      carry_re_q   <= 1'b0;
+      carry_im_q   <= 1'b0;
+      carry_cur_q  <= 1'b0;
+      carry_half_q <= 1'b0;
+      a4_valid     <= 1'b0;
+      a4_group     <= 1'b0;
     end else begin
       // The restart selects after the adders, so that the wide fan-out of
       // a3_clear runs beside the carry chains instead of in front of them.
       if (a3_valid) begin
-        sum_re_q   <= a3_clear ? to_sum(a3_d_re) : sum_re_q + to_sum(a3_d_re);
-        sum_im_q   <= a3_clear ? to_sum(a3_d_im) : sum_im_q + to_sum(a3_d_im);
-        sum_cur_q  <= a3_clear ? to_sum(a3_d_cur) : sum_cur_q + to_sum(a3_d_cur);
-        sum_half_q <= a3_clear ? to_sum(a3_d_half) : sum_half_q + to_sum(a3_d_half);
+        {carry_re_q, low_re_q}     <= a3_clear ? {1'b0, a3_d_re[LOW_W-1:0]} : a3_low_re;
+        {carry_im_q, low_im_q}     <= a3_clear ? {1'b0, a3_d_im[LOW_W-1:0]} : a3_low_im;
+        {carry_cur_q, low_cur_q}   <= a3_clear ? {1'b0, a3_d_cur[LOW_W-1:0]} : a3_low_cur;
+        {carry_half_q, low_half_q} <= a3_clear ? {1'b0, a3_d_half[LOW_W-1:0]} : a3_low_half;
       end
+      a4_valid <= a3_valid;
       a4_group <= a3_valid & a3_end;
     end
   end
 
   always @(posedge clk) begin
-    a4_full <= a3_full;
-    a4_time <= a3_time;
+    a4_clear  <= a3_clear;
+    a4_full   <= a3_full;
+    a4_time   <= a3_time;
+    a4_d_re   <= high_part(a3_d_re);
+    a4_d_im   <= high_part(a3_d_im);
+    a4_d_cur  <= high_part(a3_d_cur);
+    a4_d_half <= high_part(a3_d_half);
   end
 
-  assign sum_valid = a4_group;
-  assign sum_full  = a4_full;
-  assign sum_time  = a4_time;
-  assign sum_re    = sum_re_q;
-  assign sum_im    = sum_im_q;
-  assign sum_cur   = sum_cur_q;
-  assign sum_half  = sum_half_q;
+  // ===========================================================================
+  // A5: high halves, sums complete
+  // ===========================================================================
+  reg [HIGH_W-1:0] high_re_q;
+  reg [HIGH_W-1:0] high_im_q;
+  reg [HIGH_W-1:0] high_cur_q;
+  reg [HIGH_W-1:0] high_half_q;
+  reg [ LOW_W-1:0] a5_low_re;
+  reg [ LOW_W-1:0] a5_low_im;
+  reg [ LOW_W-1:0] a5_low_cur;
+  reg [ LOW_W-1:0] a5_low_half;
+  reg              a5_group;
+  reg              a5_full;
+  reg [TIME_W-1:0] a5_time;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_re_q   <= {HIGH_W{1'b0}};
+      high_im_q   <= {HIGH_W{1'b0}};
+      high_cur_q  <= {HIGH_W{1'b0}};
+      high_half_q <= {HIGH_W{1'b0}};
+      a5_group    <= 1'b0;
+    end else begin
+      if (a4_valid) begin
+        high_re_q <= a4_clear ? a4_d_re : high_re_q + a4_d_re + {{(HIGH_W - 1) {1'b0}}, carry_re_q};
+        high_im_q <= a4_clear ? a4_d_im : high_im_q + a4_d_im + {{(HIGH_W - 1) {1'b0}}, carry_im_q};
+        high_cur_q  <= a4_clear ? a4_d_cur : high_cur_q + a4_d_cur + {{(HIGH_W - 1) {1'b0}}, carry_cur_q};
+        high_half_q <= a4_clear ? a4_d_half : high_half_q + a4_d_half + {{(HIGH_W - 1) {1'b0}}, carry_half_q};
+      end
+      a5_group <= a4_group;
+    end
+  end
+
+  always @(posedge clk) begin
+    a5_low_re   <= low_re_q;
+    a5_low_im   <= low_im_q;
+    a5_low_cur  <= low_cur_q;
+    a5_low_half <= low_half_q;
+    a5_full     <= a4_full;
+    a5_time     <= a4_time;
+  end
+
+  assign sum_valid = a5_group;
+  assign sum_full  = a5_full;
+  assign sum_time  = a5_time;
+  assign sum_re    = {high_re_q, a5_low_re};
+  assign sum_im    = {high_im_q, a5_low_im};
+  assign sum_cur   = {high_cur_q, a5_low_cur};
+  assign sum_half  = {high_half_q, a5_low_half};
 
 endmodule
