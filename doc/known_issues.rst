@@ -19,153 +19,101 @@ reported by ``make test`` without failing it.
    * - Item
      - Reason
    * - Delay-spread target missed (``sbc/target_figures``)
-     - The estimate lies in [D_ref, D_ref + B] for 83.8 % of symbols against
-       the 95 % target, with the ISI end at the first confirmed position
-       (``make test-sbc``). The crossing of the averaged coefficient scatters
-       from symbol to symbol by about one subblock on the exponential profile.
-       Seven of the eight further realizations of
-       ``target_figures_realizations`` (64 symbols each) are below 95 % too.
-       Seeds 1 to 8 give 68.9, 98.4, 77.0, 91.8, 88.5, 75.4, 67.2 and 75.4 %.
-       The comparison of ISI-end rules on 100 model realizations is given in
-       the correlator specification (``make study-sbc``). The first position
-       above the threshold, the rule before, gave 86.2 % on the target run
-       but a lower mean over those realizations (74.4 % against 76.5 %).
-   * - Worked case at 15 dB
-     - At 30 dB, as in ``sbc/worked_case``, every estimate gives the ISI end
-       of 128. At 15 dB the position before the step sometimes reaches the
-       guard level, its sum with the confirmed position then stays below the
-       threshold, and 7 of 81 model estimates give 136 (``make study-sbc``).
-       The first position above the threshold gives 128 in all 81.
-   * - Noiseless 1024-QAM runs not decoded exactly after lock
-       (``top/qam1024_two_path_backoff``, ``top/drift_converged_from_lock``
-       at N 256, ``top/throughput_decoder_stalls`` at N 4,096)
-     - Frequency interpolation is cubic, and the float chain on the same
-       windows is still not exact, for two causes outside the interpolation.
-       In the first demodulated frame the common phase of the windows keeps
-       turning from symbol to symbol, because the input stage is still
-       removing part of the acquisition's CFO error. The common-phase tracker
-       starts that frame from a zero rate, so the grid values of the other
-       stagger phases lag behind the pilots of the symbol, and the next frame
-       is exact. At N 4,096 the wrong decisions lie at subcarriers ±1, which
-       the DC removal (``reg_dc_shift`` 14) turns against the neighbouring
-       grid points. The table gives the wrong decisions of the float chain
-       and of the design (``make test-top``).
-
-       =============================  ======  ============  ============
-       Test                           N       Small         Large
-       =============================  ======  ============  ============
-       qam1024_two_path_backoff       256     179 / 194     11 / 14
-       qam1024_two_path_backoff       4,096                 3 / 4
-       drift_converged_from_lock      256     55 / 53       57 / 56
-       throughput_decoder_stalls      4,096                 283 / 460
-       =============================  ======  ============  ============
-
-       The qam1024 runs have 23,920 decisions at N 256 and 127,580 at
-       N 4,096, the drift run 45,780 and the throughput run 191,360. The
-       combined EVM against the float chain is -47.4 dB (small) and -52.3
-       and -47.2 dB (large). With linear interpolation the drift run gave
-       41 and 42 on the small build and the throughput run 216 and 308. The
-       cubic weights can enlarge the lag of stale grid values next to fresh
-       pilots by up to an eighth in an inner span, which may explain the
-       rise, but that was not isolated. Each of these tests expects exact
-       decisions on a noiseless channel and fails. The other noiseless runs
-       on such a channel (``chain_one_antenna_noiseless``, 102 float errors
-       of 48,816 on both builds, 440 with linear interpolation) are held to
-       the float chain's count plus 0.5 %.
+     - At the default programming (relative threshold mode, T² 0.94, ISI end
+       interpolated in B/8 steps at the subblock centre) the estimate lies in
+       [D_ref, D_ref + B] for 93.3 % of symbols against the 95 % target, with the
+       window in the ISI-free region for 100 % (``make test-sbc``). The rule and
+       its level were chosen on the 100 study realizations (``make study-sbc``,
+       mean 85.7 %, 25 realizations at 95 % or more), where the crossing of the
+       averaged coefficient still scatters by about one subblock from symbol to
+       symbol. The eight further realizations of ``target_figures_realizations``
+       give 86.9, 98.4, 78.7, 95.1, 96.7, 91.8, 49.2 and 57.4 %. No other rule was
+       tried after the target run.
+   * - Delay spread below D_ref on the study set
+     - On the exponential test channel at 30 dB, 2.2 % of the study estimates
+       lie below D_ref, by up to 8 samples, and at 5 dB 23.4 % do
+       (``make study-sbc``). The fixed 30 dB cases never read low: the echo at 87
+       gives 96 against D_ref 88 (``top/delay_spread_high_snr``), and
+       ``top/delay_spread_shares`` gives no report below D_ref 37 at 30 dB on its
+       channel. At the top level the same channel gives 44.4 % of
+       the reports below D_ref at 15 dB and all 18 below it at 5 dB (8 to
+       32 against 37, ``top/delay_spread_shares``, which prints these shares
+       and checks only 30 dB). The MAC should not shorten the prefix on a
+       report taken at low SNR.
+   * - Worked case in the relative mode
+     - The reference paper's case (paths at 0, 64 and 128) gives an ISI end of
+       128 in the absolute mode and 132 to 136 at the default programming, because
+       the relative mode reports the crossing at the subblock centre. Both lie in
+       the eighth subblock after the first, so the ISI region covers eight
+       subblocks (``worked_case_default_15db``, ``worked_case_default_30db``).
    * - Drift from lock at N 4,096 (``top/drift_converged_from_lock``)
-     - In this test the lock frame's second data symbol is windowed for
-       tracking, and the channel estimator seeds its slope rate from it (25,392 against about
-       24,160 for 5 ppm, in units of 2^-32 turn per subcarrier). From the
-       first demodulated symbol at N 4,096, K 2 and 5 ppm, 1,615 of 183,060
-       decisions are wrong and 18 soft bits are zero on the large build
-       (``make test-top``), against 5,855 for the float chain and 5,868 for
-       the design without the seed. The errors fall from 192 and 1,106 in the
-       first frame to 6 and 26 in the third. The chain model, run on the
-       windows that test captured, gives 1,541 to 1,579 errors with the seed
-       set to 23,000, 24,160 or 26,500, and 5,910 without the seed, so the
-       remaining errors do not come from the slope rate. At the end of the
-       frames the NCO increment is 2,378 (about 0.016 rad per symbol) on this
-       channel without carrier offset. The common phase then moves by about
-       0.013 rad per symbol, and the common-phase rate, which is not seeded,
-       has reached only three quarters of that after eight symbols.
-
-       A seed of the common-phase rate from the same tracking-only symbol,
-       with the measured slope change removed to first order, was specified,
-       modelled and built. With it the float chain and the design decoded
-       ``qam1024_two_path_backoff`` at N 256 without error on both builds,
-       and ``drift_converged_from_lock`` at N 4,096 gave 120 wrong decisions
-       (float chain 106). It was not taken, because its products (20 by 19
-       and 20 by 25 bits) and a 72-bit sum of three terms are not yet split
-       into pipeline stages for the clock, and the control group of the
-       top-level selection was not run on it.
-   * - Delay spread below D_ref at high SNR (``top/delay_spread_high_snr``)
-     - At 30 dB with equal paths at 0 and 87 (D_ref 88), 3 of 27 reports give
-       80 on both builds. On the large build the located window starts show the
-       schedule on the true prefix start from the first demodulated frame on
-       (window offset 248, start 8 samples before the body), also at the three
-       reports of 80, which are symbols 3 to 5 of frame 2 with the prefix end
-       found on time. The schedule is therefore not late there, and the spread
-       formula has nothing to add back. The 80 is the first confirmed position
-       of the correlator, whose subblock holds seven samples of the echo, so
-       the cause lies in the ISI-end estimate of the correlator and not in
-       window control. The correlator model on the received samples of the
-       large build, with the schedule on the true prefix starts and without the
-       input stage, gives the same three estimates. Its squared coefficient at
-       80, averaged over four symbols, is 0.779, 0.765 and 0.762 there and 0.51
-       to 0.73 for every other symbol of frames 1 to 4, because the cross terms
-       of the seven echo samples with the main path vary from symbol to symbol.
-       The neighbour at 72 lies below the guard level, so the guarded sum takes
-       position 80 twice and passes.
+     - @DRIFT@ Both rate seeds of the channel estimator are taken from the
+       tracking-only window of the lock frame. The remaining errors come from the
+       acquisition's coarse CFO, which sums P over the whole above-threshold run,
+       past the plateau, where data cross terms give an error of 0.0012 to 0.0052
+       subcarrier at N 4,096 on noiseless channels (0.0041 in this test). The loop
+       removes it at 2^-4 per estimate, so the residual frequency adds
+       inter-carrier interference at one band edge and a common-phase rate that the
+       estimator's phase loop lags by up to 0.017 rad. Two fixes were measured.
+       The common-phase rate seed is taken. Taking the first loop estimate at full
+       gain made the run worse (615, 839 and 383 wrong in frames 1 to 3), because
+       the step takes force after the windows that seed the common-phase rate, and
+       it was not taken. The float chain on the same windows gives 2, 0 and 1 with
+       an exact increment from the tracking-only window.
+   * - Deep fades on the 15-path channel (``top/chain_one_antenna_noiseless``)
+     - On the noiseless 15-path channel at N 1,024, D 12, the float chain misses
+       100 of 48,816 decisions and the design 43, with 157 soft bits zero, all in
+       fades 25 to 39 dB deep. Cubic interpolation of the pilot grid cannot follow
+       the channel there, and an oracle phase or slope changes nothing. The test
+       requires exact decisions. Interpolation windowed by the measured delay
+       spread is later work.
    * - Acquisition in the long selection (``make test-top-long``)
-     - ``acquisition_from_search`` in its long form passes 18 of 24 cases on
-       the small build and 23 of 30 on the large. Every case of N 256, L 64
-       and N 512, L 128 fails on both builds. The test channel there has its
-       last path at L - 1, on average 23 dB (L 64) or 46 dB (L 128) below
-       the first, so the check accepts a window start of 0 or 1 sample
-       before the body only. The correlator does not see that path and
-       measures an ISI end of 12 to 28 at 15 and 30 dB, and window control
-       places the window at the backoff point L - 8. The window starts lie
-       5 to 13 samples before the body. At 5 dB they lie 4 to 24 samples
-       before it (see the next item). A window of one or two samples cannot
-       be met by placement from these estimates at any backoff, because
-       the timing estimate is on a B/2 grid. The seventh failing case is
-       N 1,024, L 256 at 5 dB on the large build, with window starts 128 to
-       140 samples before the body against the last path at 127 (next
-       item). The two cases of the small build at 5 dB that
-       missed the float chain's count after tracking-only windows were
-       issued (N 1,024, L 256 and N 2,048, L 512) pass with the seed bound
-       of the channel estimator. The run took 47 minutes for both builds.
-   * - No schedule move without an ISI-free region
-     - A decision from an estimate without an ISI-free position moves the
-       schedule by 0, and the lock step of such an estimate is taken from
-       the timing maximum. When every estimate of a run is of that kind, as
-       at 5 dB with the default threshold (the squared coefficient of an
-       ISI-free subblock is about 0.58 against 0.75), the schedule keeps the
-       error of the lock step for the whole lock period. In the long
-       selection at 5 dB the window starts lie 76 to 86 (small build) and
-       128 to 140 (large build) samples before the body at N 1,024, L 256,
-       26 and 62 at N 2,048, L 512, and 216 at N 4,096, L 1,024. Only the
-       large build's N 1,024 case leaves the ISI-free region of the test
-       channel.
-   * - First windows after lock past the prefix end on a very late first
-       estimate
-     - From lock to the first tracking decision the window is held up to
-       B/2 deeper in the prefix (``doc/spec/win.rst``, First-Window Margin).
-       A first prefix-end estimate later than backoff + B/2 (B at the default
-       backoff) still puts these windows past the prefix end until tracking
-       pulls the schedule back. The largest error measured at the default
-       threshold is 12 samples with B 16 (N 1,024, L 256, 20 dB).
-   * - Preamble issued late after a large early lock step
-     - When the lock step (or its first part of at most STEP_MAX, 120) lands
-       on a preamble and moves it more than about ISSUE_LEAD - 2B groups
-       earlier, the preamble is issued at its application point, after its
-       region start. The correlator still takes
-       the region, but a change of N at that preamble would switch its tap
-       lag late (assertion ``a_rgn_ahead_new_n``). A step above
-       ISSUE_LEAD + L - backoff also loads the window after its start. With
-       the acquisition bound N/32 + 8 plus the B/2 of the step, the first
-       case is reachable from N 1,024 on and the second only with short
-       prefixes at N 2,048 and 4,096. Neither was seen in a test.
+     - The long selection was not run again after the changes of the
+       correlator threshold, window control and the input stage. Its last run
+       passed 18 of 24 cases on the small build and 23 of 30 on the large. The
+       case that failed on the large build at N 1,024, L 256 and 5 dB is now part
+       of the normal selection (``top/acquisition_isi_free_5db``) and passes on
+       both builds. The cases of N 256, L 64 and N 512, L 128, where the test
+       channel's last path lies at L - 1, 23 to 46 dB below the first, are not
+       expected to pass at any placement on the B/2 grid.
+   * - No ISI-end estimate below about 0 dB
+     - In the relative mode a preamble coefficient below 1/4 marks every region
+       as without an ISI-free position, and the schedule then keeps the error of
+       its lock step, which is taken from the timing maximum.
+   * - First windows after lock past the prefix end
+     - Until the first tracking decision the window target is limited to the
+       later of L - B and the guard point. With a measured ISI-free run shorter
+       than 3B/2 the guard is kept, and a first estimate late by more than L - g
+       still puts these windows past the prefix end (L 8, B 8, flat channel:
+       offset 4). A first estimate late by more than B lies outside what the limit
+       covers.
+   * - Extra skipped frames at lock
+     - Demodulation starts only at a preamble that is windowed with the lock step
+       complete, so every lock with K = 1 skips two frames (``FRAME_SKIP`` 2). One
+       more frame is skipped when a preamble's step part is deferred, when a step
+       is split beyond STEP_MAX, when the preamble is skipped to keep the
+       correlation order, or when it cannot keep the window spacing.
+   * - Paths without a committed test
+     - The deferral of a step part whose issue time has passed and the report
+       deadline at REPORT_LEAD were reached only by scratch tests. The rule for a
+       plateau reference that arrives near a region's correlation start (it applies
+       to that region when it arrives by slot 0 of group s + N) is not tested.
+   * - Seed record after an unwindowed data symbol
+     - A seed record is used only by the preamble whose sequence number is the
+       record's plus its distance. A data symbol issued without a window between
+       the record and that preamble still passes the check, and its move is missing
+       from the move sum. This needs a lock step split beyond STEP_MAX.
+   * - Cold-start convergence under clock drift
+     - Both rates are seeded from a tracking-only window of a frame that is not
+       demodulated. No such window exists when the first region is data symbol
+       K - 1 and L is at most N/16 + 2B. The second-order trackers then start from
+       zero rates and take about 13 symbols to settle, with band-edge EVM at
+       N 4,096 near -20 dB meanwhile.
+   * - DC removal settling
+     - The DC-removal shift is k + log2 N - 8, so the time constant is 2^k groups
+       times N/256, 64 FFT lengths at every N with the reset value. At N 4,096 a DC
+       step takes about 12.6 ms to settle to 1 %, 16 times longer than with the
+       earlier fixed shift. No test applies a DC offset.
    * - Output buffer proof bounded at beat level
      - Symbol admission, drop outcome, header order and that a refused symbol
        takes no buffer word are proved without a bound, but the claims that
@@ -181,10 +129,6 @@ reported by ``make test`` without failing it.
        delays the estimate by about half the delay spread. A noiseless
        N 4,096 run measured an error of 161, inside the N/16 widening of the
        first region but outside that bound.
-   * - Hold margins below 10 ps
-     - Seven units end between +6.2 ps (vz_sbc) and +9.3 ps of hold slack
-       at the fast corner (``make pnr``), below the 10 ps margin that hold
-       repair aims at. Every hold check passes.
    * - Hold uncertainty 20 ps
      - Hold uses a smaller uncertainty than setup because jitter does not act
        on a hold check. With 50 ps the hold repair of ``vz_report`` ran out of
@@ -192,38 +136,7 @@ reported by ``make test`` without failing it.
    * - Layout of the large build not run
      - ``make pnr`` takes the small build unit by unit. The large build is
        synthesized and timed whole (``make synth``) but not laid out.
-   * - Full large build 3 ps short of the clock in the synthesis estimate
-     - ``make synth`` estimates the layout of the whole large build at
-       -3 ps of setup slack, on the path from ``h3_p1`` to ``sum_p1`` in the
-       correlator history (vz_sbc_hist). The same unit of the small build
-       meets the clock after layout by +206.9 ps (``make pnr``). The path
-       has not been split yet.
-   * - Move field saturates at ±127 samples
-     - A larger offset change happens only at a change of N, L or B, where
-       the channel estimator restarts from the preamble. The lock step is
-       taken in parts of at most 120, and a larger offset change of the
-       symbol taking a part would still saturate. No such case was seen.
-   * - Preamble after the first region windowed from the acquisition timing
-     - When the first region is the last data symbol of the lock frame (every
-       lock with K = 1), the next preamble is issued before the first
-       estimate and is windowed from the acquisition timing with the
-       first-window margin. Its window lies in the ISI region when that
-       timing is early by more than the margin left to the ISI end, and past
-       the prefix end when it is late by more than backoff + B/2, so the
-       frame's channel estimate then starts from a preamble with ISI. The
-       top-level tests that lock with K = 1 use flat channels
-       (``frame_skip_every_n``). In the unit test ``lock_scan_crossing`` the
-       window of that preamble starts 7 samples into a 12-sample ISI region.
-   * - Frame counted as demodulated without its data symbols
-     - A data symbol that takes the lock step or a part of it is windowed
-       only when its move lies in [-(L - 1), 127]. Otherwise the rest of the
-       frame is not windowed, but the frame was reported as demodulated at
-       its preamble and is not counted in ``FRAME_SKIP``. The case needs a
-       step or step part back of L or more, or a part of 120 with a large
-       offset change, and it is tested only at unit level
-       (``single_symbol_frames``).
-   * - Channel estimate next to subcarrier 0 on dispersive channels
-       (``chest/cubic_stencils_every_g`` on the large build)
+   * - Channel estimate next to subcarrier 0 on dispersive channels (``chest/cubic_stencils_every_g`` on the large build)
      - Interpolation removes only the mean-delay slope. The stencils of the
        items within G of subcarrier 0 reach across the missing value at 0,
        and their error bound is about seven times that of an inner span. With
@@ -233,45 +146,28 @@ reported by ``make test`` without failing it.
        -40 dB and -49.1 to -51.4 dB elsewhere (``make test-chest``). Four
        taps cannot do better there, because any 4-point rule exact for
        cubics over those grid points is this one.
-   * - Cold-start convergence under clock drift
-     - The channel estimator seeds the slope rate from a tracking-only symbol
-       of the lock frame (``make test-chest``, ``drift_seed_from_lock``). When
-       no such symbol reaches it, or its distance to the next preamble is 3
-       or more than 4 symbols, the second-order trackers start from a zero
-       rate and take about 13 symbols to settle, with band-edge EVM at
-       N 4,096 near -20 dB meanwhile. Window control issues no tracking-only
-       window past the first region when L is at most N/16 + 2B, and the
-       first region's own window has usually passed at its issue, so such
-       prefixes are seldom seeded. The common-phase rate is never seeded.
    * - Output buffer does not repair a symbol without EOS
      - A symbol whose end never arrives is flagged by an assertion only. The
        units in front of the buffer always close a symbol.
-   * - Read flags of the RAM wrappers not reset
-     - Where ``vz_ram_sp`` and ``vz_ram_dp`` map to macros, the flag of a
-       read in the previous cycle (``read_q``) selects rd_data between the
-       macro output and the held word, and it has no reset because the
-       wrappers have no reset input. rd_data is therefore unknown from reset
-       to the first read. The FFT delay lines, the FFT reorder block and
-       ``vz_fifo`` use rd_data only under a reset flag of their own
-       (``live_q``, ``og_req``, ``rd_pend``). The other users were not
-       checked for it. A reset input would change every instance.
-   * - DC shift held at zero for fewer than four cycles
-     - The design clears every DC integrator in each cycle in which
-       ``reg_dc_shift`` is 0, while the input model clears an antenna's
-       integrator only when the shift is 0 in the cycle of that antenna's
-       sample. The input specification does not say which applies to the
-       other antennas, and the two disagree when the shift is 0 for one to
-       three cycles. ``dc_shift_rewritten`` holds every value for 40 cycles
-       or more and does not reach this case.
    * - Top-level selection runs under Verilator
      - The event simulator runs the top-level selection about five times
        slower than Verilator, past the time budget of a landing. Unit tests
        run on both.
-   * - Gate-level one-frame run checks no unknowns past cycle 1,002
-     - The one-frame test passes on the synthesized small build under
-       Verilator (``make gate-top-frame``), which is two-state and reads the
-       cells through their Liberty functions. On the event simulator with the
-       platform's cell models, from unknown state, the test was run only to
-       cycle 1,002 (``make gate-top-event``), with every control output
-       known. The Verilator run took 33 minutes after flattening, above the
-       30 minutes planned (``doc/gate_level.rst``).
+   * - Hold margins below 10 ps
+     - Seven units end between +7.6 ps and +9.3 ps of hold slack at the fast
+       corner (vz_sbc +7.8 ps, ``make pnr``), below the 10 ps margin that hold
+       repair aims at. Every hold check passes. An input minimum delay of 52 ps
+       against about 300 ps of clock insertion makes hold repair pad every path from
+       an input, and in vz_sbc these buffers had put a path from ``in_td_time`` 2.2
+       ps past the clock until the region start test was registered.
+   * - Layout figures of units changed after their run
+     - @LAYOUT@
+   * - Gate-level one-frame run checks unknowns to cycle 34,560
+     - The one-frame test passes on the synthesized small build under Verilator
+       (``make gate-top-frame``), which is two-state and reads the cells through
+       their Liberty functions. On the event simulator with the platform's cell
+       models, from unknown state, the test ran to cycle 34,560 of 59,472 in 75
+       minutes (``make gate-top-event GATE_TOP_EVENT_PS=90000000``) with every
+       control output known and the 27 report beats and 764 soft-bit beats
+       delivered by then equal to the RTL run. That netlist was synthesized before
+       the window-control and correlator changes were merged.

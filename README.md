@@ -82,23 +82,27 @@ The RAMs above 4,096 bits are tiled from ASAP7 RAM macros by the wrappers in
 ## Measured results
 
 Each figure was measured by the make target named beside it. Top-level tests
-run under Verilator.
+run under Verilator. The correlator figures are at the default programming,
+the relative threshold mode with T² 0.94.
 
 | Requirement | Target | Measured | Target run |
 |---|---|---|---|
-| Window in the ISI-free region (N 1,024, L 256, B 16, 15-path channel, 15 dB, 256 symbols) | ≥ 99 % | 100 % | `make test-sbcwin` (`window_and_spread_figures`) |
-| Delay spread in [reference, reference + B] after four-symbol averaging | ≥ 95 % | 83.8 % (missed) | `make test-sbc` (`target_figures`) |
-| Worked case of the reference paper (delay spread 128) | ISI region of 8 subblocks | 8 subblocks | `make test-sbc` (`worked_case`) |
-| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -53.3 dB small, -52.2 dB large | `make test-top` (`evm_n256`) |
-| Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.4 dB, one skipped frame after lock | `make test-top` (`evm_n4096`) |
-| Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel (float chain exact) | `make test-top` (`reconfiguration_run`) |
-| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); the large-build test fails on 460 wrong decisions at N 4,096, where the float chain also misses 283 (known issue) | `make test-top` (`throughput_decoder_stalls`) |
-| Acquisition from search at every N, L 8 and N/4, 5, 15 and 30 dB | frames 1 to 3 demodulated after the lock frame, every window in the ISI-free region | 18 of 24 cases pass on the small build and 23 of 30 on the large; every case of N 256, L 64 and N 512, L 128 fails, where the test channel's last path lies at L - 1, and N 1,024, L 256 at 5 dB fails on the large build (known issues) | `make test-top-long` (`acquisition_from_search`) |
-| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +65.2 ps, worst hold +6.2 ps; every unit proved equal to its RTL without X freedom | `make pnr` |
-| Full large build, synthesis estimate | no negative slack | -3 ps (missed, known issue), 281,903 cells | `make synth` |
-| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.4 % lines, 96.2 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
-| Synthesized small build from unknown state through reset | every control output known | 7 of 7 known in reset and 16 cycles after | `make gate-top-reset` |
-| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator (two-state, Liberty cell functions), 3,056 soft bits with no wrong sign; no unknown control output to cycle 1,002 on the event simulator from X | `make gate-top-frame`, `make gate-top-event` |
+| Window in the ISI-free region (N 1,024, L 256, B 16, 15-path channel, 15 dB, 256 symbols) | ≥ 99 % | 100 % | `make test-sbc` (`target_figures`), `make test-sbcwin` (`window_and_spread_figures`) |
+| Delay spread in [reference, reference + B] after four-symbol averaging | ≥ 95 % | 93.3 % (missed); 85.7 % mean over the 100 study realizations | `make test-sbc` (`target_figures`), `make study-sbc` |
+| Worked case of the reference paper (delay spread 128) | ISI region of 8 subblocks | 8 subblocks (ISI end 132 to 136 at 15 and 30 dB) | `make test-sbc` (`worked_case_default_15db`, `worked_case_default_30db`) |
+| Delay spread at 30 dB on dispersive channels | never below the reference | none below (96 to 102 against 88 with an echo at 87; none below 37 on the 15-path channel) | `make test-top` (`delay_spread_high_snr`, `delay_spread_shares`) |
+| Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -52.8 dB small, -52.9 dB large | `make test-top` (`evm_n256`) |
+| Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.0 dB (large build, which alone takes N 4,096) | `make test-top` (`evm_n4096`) |
+| Noiseless 1024-QAM on a two-path channel | no wrong decision | none at N 256 and N 4,096 on both builds, float chain exact | `make test-top` (`qam1024_two_path_backoff`) |
+| Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel | `make test-top` (`reconfiguration_run`) |
+| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow, no drop and no wrong decision at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary) | `make test-top` (`throughput_decoder_stalls`) |
+| Lock step, window spacing and preamble placement after lock | every frame windowed whole or counted as skipped, preambles ahead of their regions | passes at N 256 to 4,096, K 1 to 3, steps up to the acquisition bound, N changes at the next preamble | `make test-top` (parts `lockstep`, `newn`, `spacing`, `shortn`, `seed`) |
+| Acquisition at 5 dB, N 1,024, L 256 | every window in the ISI-free region | passes on both builds | `make test-top` (`acquisition_isi_free_5db`) |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | @PNR@ | `make pnr` |
+| Full large build, synthesis estimate | no negative slack | +61 ps, 312,095 cells | `make synth` |
+| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | @COV@ | `make test`, then `make coverage` |
+| Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the input-stage change | `make gate-top-reset` |
+| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the earlier netlist; event simulator from X to cycle 34,560 of 59,472 with every control output known | `make gate-top-frame`, `make gate-top-event` |
 
 The known issues, including the missed delay-spread target and the failing
 top-level tests, are listed in `doc/known_issues.rst`. Layout figures per
