@@ -83,16 +83,21 @@ Delay Line
 The delay line is a one-port RAM of 2^LOG2_NMAX words. Word t mod
 2^LOG2_NMAX holds the sample group with time base t, all antennas
 side by side (NUM_ANT·32 bits). Each four-cycle frame that carries a group
-performs, in this order, a read at lag N_tap/2, a read at lag N_tap, the write
-of the group and, only while N_proc differs from N_tap, a read at lag N_proc.
+performs, in this order, a read at lag N_tap/2, a read at lag N_tap, only
+while N_proc differs from N_tap a read at lag N_proc, and the write of the
+group. Both reads at a full lag come before the write, because at
+N = 2^LOG2_NMAX they address the word that the write replaces.
 The frame of a group is identified by ``in_td_valid`` in slot 0.
 
 N_tap is the lag of the taps. In search (``seq_lock`` low) it follows the N
 field of ``reg_act_cfg``. While tracking it changes only at region starts. The
 group whose time base t satisfies t - start >= 0 for the oldest region not yet
 started (difference taken modulo 2^32 as a signed number) and every later
-group use that region's N. N changes only at a preamble, so in practice the
-lag switches at the preamble region start. N_proc is the N of the oldest
+group use that region's N. N changes only at a frame, so the lag switches at
+the region start of the frame's first issued symbol, which is a data symbol
+when window control skipped the preamble. That start can lie before the
+correlation of the previous region ends, and the previous region then takes
+its pairs from the read at lag N_proc. N_proc is the N of the oldest
 region still waiting for or under correlation (section 3), and N_tap when no
 region is queued.
 

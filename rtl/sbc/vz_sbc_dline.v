@@ -47,8 +47,9 @@ module vz_sbc_dline #(
 
   localparam [SLOT_W-1:0] PH_HALF = 2'd2;
   localparam [SLOT_W-1:0] PH_FULL = 2'd3;
-  localparam [SLOT_W-1:0] PH_WR = 2'd0;
-  localparam [SLOT_W-1:0] PH_LAG = 2'd1;
+  localparam [SLOT_W-1:0] PH_LAG = 2'd0;
+  localparam [SLOT_W-1:0] PH_WR = 2'd1;
+  localparam [SLOT_W-1:0] PH_FILL = 2'd0;
   localparam [SLOT_W-1:0] PH_HOLD = 2'd2;
 
   integer a;
@@ -69,7 +70,8 @@ module vz_sbc_dline #(
   // Address generation
   // ---------------------------------------------------------------------------
   // Slot 0 latches the group, slot 1 forms the addresses; the RAM then runs
-  // half, full, write and lag in slots 2, 3, 0 and 1.
+  // half, full, lag and write in slots 2, 3, 0 and 1. The lag read comes
+  // before the write because at N 2^LOG2_NMAX both address the same word.
   reg               grp_live;
   reg  [ADDR_W-1:0] grp_addr;
   reg               ram_live;
@@ -78,6 +80,7 @@ module vz_sbc_dline #(
   reg  [ADDR_W-1:0] addr_full;
   reg  [ADDR_W-1:0] addr_lag;
   reg  [ADDR_W-1:0] addr_wr;
+  reg  [WORD_W-1:0] wr_word;
   reg  [  ADDR_W:0] fill_q;
   reg               half_ok;
   reg               full_ok;
@@ -85,11 +88,11 @@ module vz_sbc_dline #(
   reg               hold_ok;
 
   wire [  ADDR_W:0] lag_tap;
-  wire [ADDR_W-1:0] lag_proc;
+  wire [  ADDR_W:0] lag_proc;
 
   // N = 2^LOG2_NMAX wraps to zero, which addresses the word about to be written
   assign lag_tap  = {{ADDR_W{1'b0}}, 1'b1} << (LOG2_NMIN + tap_ncode);
-  assign lag_proc = {{(ADDR_W - 1) {1'b0}}, 1'b1} << (LOG2_NMIN + proc_ncode);
+  assign lag_proc = {{ADDR_W{1'b0}}, 1'b1} << (LOG2_NMIN + proc_ncode);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,10 +111,10 @@ module vz_sbc_dline #(
         lag_read <= grp_live && (tap_ncode != proc_ncode);
         half_ok  <= (fill_q >= {1'b0, lag_tap[ADDR_W:1]});
         full_ok  <= (fill_q >= lag_tap);
-        lag_ok   <= (fill_q >= {1'b0, lag_proc});
+        lag_ok   <= (fill_q >= lag_proc);
         hold_ok  <= lag_read ? lag_ok : full_ok;
       end
-      if ((in_td_slot == PH_WR) && ram_live && (fill_q != DEPTH[ADDR_W:0])) fill_q <= fill_q + 1'b1;
+      if ((in_td_slot == PH_FILL) && ram_live && (fill_q != DEPTH[ADDR_W:0])) fill_q <= fill_q + 1'b1;
     end
   end
 
@@ -120,9 +123,15 @@ module vz_sbc_dline #(
     if (in_td_slot == 2'd1) begin
       addr_half <= grp_addr - lag_tap[ADDR_W:1];
       addr_full <= grp_addr - lag_tap[ADDR_W-1:0];
-      addr_lag  <= grp_addr - lag_proc;
+      addr_lag  <= grp_addr - lag_proc[ADDR_W-1:0];
       addr_wr   <= grp_addr;
     end
+  end
+
+  // The next group's first antenna enters the assembly in slot 0, so the
+  // word is held for the write in slot 1.
+  always @(posedge clk) begin
+    if (in_td_slot == PH_FILL) wr_word <= asm_word;
   end
 
   // ---------------------------------------------------------------------------
@@ -169,7 +178,7 @@ module vz_sbc_dline #(
       .en     (ram_en),
       .wr_en  (ram_we),
       .addr   (ram_addr),
-      .wr_data(asm_word),
+      .wr_data(wr_word),
       .rd_data(ram_rd_data)
   );
 
@@ -177,8 +186,8 @@ module vz_sbc_dline #(
   // Read words and frame hold
   // ---------------------------------------------------------------------------
   // The lag word is read straight from the RAM output in the hold slot. When no
-  // lag read ran, the output still holds the full word, because the write
-  // cycle between them leaves it unchanged.
+  // lag read ran, the output still holds the full word, because neither the
+  // idle lag slot nor the write cycle changes it.
   //
   // A tap that reaches further back than the words written since reset reads
   // as zero. The running sums downstream would otherwise take in the RAM's
@@ -191,7 +200,7 @@ module vz_sbc_dline #(
 
   always @(posedge clk) begin
     if (in_td_slot == PH_FULL) half_word <= half_ok ? ram_rd_data : {WORD_W{1'b0}};
-    if (in_td_slot == PH_WR) full_word <= full_ok ? ram_rd_data : {WORD_W{1'b0}};
+    if (in_td_slot == PH_LAG) full_word <= full_ok ? ram_rd_data : {WORD_W{1'b0}};
     if (in_td_slot == PH_HOLD) begin
       hold_half <= half_word;
       hold_full <= full_word;
