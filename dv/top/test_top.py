@@ -361,9 +361,11 @@ async def chain_fft_saturation(dut):
     await check_counts(report, harness, windows, delivered)
 
     # Saturated symbols against the model
-    if not report.check(bool(windows), "no window"):
+    if not report.check(bool(scenario.demodulated(windows)), "no demodulated window"):
         report.done()
-    base = windows[0][0]["frame"] - 1
+    # Tracking-only windows of the lock frame may come first, so the frame
+    # numbering starts from the first demodulated window.
+    base = scenario.demodulated(windows)[0][0]["frame"] - 1
     label_of = {d["seq"]: ((d["frame"] - base) & 0xFFFF, d["sym"]) for d, _ in windows}
     saturated = {m.seq for m in report.model_symbols if m.sat}
     loud_keys = {(s.frame, s.index) for s in loud}

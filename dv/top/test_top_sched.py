@@ -177,7 +177,8 @@ def check_frames_whole(report, decoded, windows, base, configs, stats, label="")
     """Every tracked frame is windowed whole or counted in FRAME_SKIP.
 
     A frame counted as skipped has none of its data symbols windowed and
-    reports them as not demodulated.
+    reports them as not demodulated. Its preamble may have no report, because
+    a preamble skipped to keep the correlation order is not issued.
     """
     reports = {((r["frame"] - base) & 0xFFFF, r["sym"]): r for r in decoded}
     windowed = {((d["frame"] - base) & 0xFFFF, d["sym"]) for d, _ in scenario.demodulated(windows)}
@@ -185,10 +186,19 @@ def check_frames_whole(report, decoded, windows, base, configs, stats, label="")
     for frame in range(1, len(configs)):
         data = range(1, configs[frame].k + 1)
         missing = [j for j in range(configs[frame].k + 1) if (frame, j) not in reports]
-        if not report.check(not missing, f"{label}frame {frame}: no report of symbols {missing}"):
+        unissued_preamble = missing == [0] and (frame, 0) not in windowed
+        if not report.check(not missing or unissued_preamble,
+                            f"{label}frame {frame}: no report of symbols {missing}"):
             continue
         cut = [j for j in data if (frame, j) not in windowed]
         demod = [reports[(frame, j)]["demod"] for j in data]
+        if unissued_preamble:
+            if report.check(len(cut) == len(data) and not any(demod),
+                            f"{label}frame {frame}: preamble not issued, but data symbols "
+                            f"{[j for j in data if j not in cut]} windowed or reported "
+                            f"demodulated {demod}"):
+                skipped.append(frame)
+            continue
         if not cut and (frame, 0) in windowed and all(demod):
             continue
         if len(cut) == len(data) and not any(demod):
