@@ -303,7 +303,10 @@ Estimate
 ~~~~~~~~
 
 The table defines the estimate fields. i_first and i_last are the first and
-last positions above the threshold.
+last positions above the threshold. i_end is i_last in mode 0 and in mode 1
+without a confirmed position. In mode 1 with a confirmed position k, it is
+the last position above the threshold whose offset is at most L - B/2 after
+o(k).
 
 ================  ===========================================================
 Field             Value
@@ -312,7 +315,7 @@ sbc_est_seq/tag   seq and tag fields of the region's descriptor
 sbc_est_max       o(maximum)
 sbc_est_isi       mode 0: o(min(k, i_last)), mode 1: the crossing below, L when no
                   position is above the threshold
-sbc_est_end       o(i_last) + B, or L when no position is above the threshold
+sbc_est_end       o(i_end) + B, or L when no position is above the threshold
 sbc_est_noisi     no position above the threshold, or in mode 1 a reference
                   below the floor
 sbc_est_cfo_ok    a position is above the threshold, the CFO sum is nonzero and
@@ -322,7 +325,7 @@ sbc_est_cfo_inc   -a·2^(8 - ncode) when sbc_est_cfo_ok, else 0
 
 In mode 1 the ISI end is interpolated between the first confirmed position
 and the one before it and placed at the centre of the subblock. When
-k < i_last, the blends
+k < i_end, the blends
 
     B_q = (4 - q)·S(k-1) + q·S(k),  q = 1, 2, 3
 
@@ -330,8 +333,14 @@ are formed component by component as exact 46-bit signed values, normalized
 like S and tested with the threshold test of the region at T2. With q* the
 smallest q whose blend passes, or 4 when none does, sbc_est_isi =
 o(k) + q*·B/8, which lies in (o(k), o(k+1)]. When there is no confirmed
-position, or k = i_last, sbc_est_isi = o(i_last). S(k-1) and S(k) are the
+position, or k = i_end, sbc_est_isi = o(i_end). S(k-1) and S(k) are the
 sums that the evaluator holds when G(k) completes.
+
+The result of k is known before position k + 2 is evaluated, because
+positions are at least 16 cycles apart and the guarded test and blends of k
+end 14 cycles after position k + 1. Position k + 1 always lies within
+L - B/2 of k, because L >= B in every legal configuration, so i_end is
+formed as the positions stream.
 
 sbc_est_isi is never above sbc_est_end - B, except when both are L. Window control forms the delay
 spread reported to the MAC from these fields (``doc/spec/win.rst``) as
@@ -434,6 +443,18 @@ subblock lies above it. Such a neighbour sits across an abrupt ISI end, as in
 the worked case, and is left out so that it cannot move the end by one
 position.
 
+An ISI-free run starts at or after the prefix start and its last passing
+subblock overlaps the prefix end by at most B/2, so a run spans at most
+L - B/2 from its first position. In mode 1 at a low SNR the level comes close
+to the coefficient that a subblock of data alone reaches by chance, mostly in
+a first region, which is evaluated from a single symbol over a widened range.
+Such a position past the run would move the prefix end and with it the lock
+step, so mode 1 ends the run at i_end. At N 256, L 8, B 8, two antennas and
+5 dB on a flat channel, a first region found a data position above the
+threshold 20 samples after the ISI-free one, and the lock step of 28 samples
+instead of 8 left 20 windows past the symbol body (``make test-top``,
+acquisition from search).
+
 In mode 1 the crossing is interpolated and moved to the subblock centre. The
 averaged coefficient of a subblock reflects the residual ISI near its centre
 rather than at its first sample. The level matched to 5 % residual power at
@@ -469,7 +490,9 @@ centre and blends   61,604  85.7 %    88.9 %    25       6.3    8.0    94.1 %   
 ==================  ======  ========  ========  =======  =====  =====  ========  =====  =====
 
 Below and above count the estimates outside [D_ref, D_ref + B] over all
-realizations, in percent. The rule in force is the last row. At 5 dB every
+realizations, in percent. The rule in force is the last row. The study takes
+the prefix end from i_last, so the run end i_end, which was added later, is
+not part of these figures. At 5 dB every
 region of mode 1 finds ISI-free positions (no NOISI), while mode 0 finds
 none. At 30 dB 2.2 % of its estimates lie below D_ref, by 8 samples at most,
 where the profile holds a weak path just above the 5 % level. The two-path

@@ -134,6 +134,7 @@ bind vz_sbc vz_sbc_sva u_vz_sbc_sva (
 module vz_sbc_eval_sva (
   input wire clk,
   input wire rst_n,
+  input wire e7_valid,
   input wire e9_done,
   input wire confirm_valid,
   input wire confirm_last,
@@ -144,6 +145,18 @@ module vz_sbc_eval_sva (
   input wire sbc_est_valid,
   input wire sbc_est_noisi
 );
+
+  // the run end of mode 1 needs the result of k before position k + 2
+  reg confirm_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) confirm_open <= 1'b0;
+    else if (e7_valid) confirm_open <= 1'b1;
+    else if (confirm_valid) confirm_open <= 1'b0;
+  end
+
+  a_confirm_in_time: assert property (@(posedge clk) disable iff (!rst_n)
+    e7_valid |-> !confirm_open);
 
   // the ISI end of the last position is written while its estimate is pending
   a_confirm_pending: assert property (@(posedge clk) disable iff (!rst_n)
@@ -164,6 +177,7 @@ endmodule
 bind vz_sbc_eval vz_sbc_eval_sva u_vz_sbc_eval_sva (
   .clk           (clk),
   .rst_n         (rst_n),
+  .e7_valid      (e7_valid),
   .e9_done       (e9_done),
   .confirm_valid (confirm_valid),
   .confirm_last  (confirm_last),

@@ -265,6 +265,22 @@ module vz_sbc_eval #(
   wire [    HALF_W:0] add_lo_r;
   wire [    HALF_W:0] add_lo_i;
 
+  // Mode 1 ends the run at most L - B/2 after the first confirmed position
+  reg                 confirm_found;
+  reg  [OFFSET_W-1:0] confirm_found_off;
+  wire [OFFSET_W-1:0] run_span;
+  wire [OFFSET_W-1:0] run_lead;
+  wire [OFFSET_W-1:0] run_excess;
+  wire                run_beyond;
+  wire                take_last;
+
+  assign run_span   = {{(OFFSET_W - LCODE_W - 3) {1'b0}}, ctx_lcode, 3'b000} -
+                      {{(OFFSET_W - 6) {1'b0}}, 6'd4 << ctx_bcode};
+  assign run_lead   = e7_off - confirm_found_off;
+  assign run_excess = run_span - run_lead;
+  assign run_beyond = ctx_mode && confirm_found && run_excess[OFFSET_W-1];
+  assign take_last  = e7_above && !run_beyond;
+
   assign take_best = e7_first || (!e7_zero && (best_zero || greater));
   assign take_cfo  = e7_above || (any_above && !e7_first);
   assign base_lo_r = e7_first ? {HALF_W{1'b0}} : cfo_lo_r;
@@ -302,7 +318,7 @@ module vz_sbc_eval #(
         best_zero    <= e7_zero;
         best_off     <= e7_off;
       end
-      if (e7_above) last_off <= e7_off;
+      if (take_last) last_off <= e7_off;
       cfo_lo_r <= take_cfo ? add_lo_r[HALF_W-1:0] : base_lo_r;
       cfo_lo_i <= take_cfo ? add_lo_i[HALF_W-1:0] : base_lo_i;
     end
@@ -364,8 +380,6 @@ module vz_sbc_eval #(
   wire                confirm_pass;
   wire [         2:0] confirm_step;
   wire [OFFSET_W-1:0] confirm_off;
-  reg                 confirm_found;
-  reg  [OFFSET_W-1:0] confirm_found_off;
   reg  [         2:0] confirm_found_step;
   wire                confirm_now;
   wire [OFFSET_W-1:0] confirm_now_off;
