@@ -336,11 +336,12 @@ o(k) + q*·B/8, which lies in (o(k), o(k+1)]. When there is no confirmed
 position, or k = i_end, sbc_est_isi = o(i_end). S(k-1) and S(k) are the
 sums that the evaluator holds when G(k) completes.
 
-The result of k is known before position k + 2 is evaluated, because
-positions are at least 16 cycles apart and the guarded test and blends of k
-end 14 cycles after position k + 1. Position k + 1 always lies within
-L - B/2 of k, because L >= B in every legal configuration, so i_end is
-formed as the positions stream.
+The result of k leaves the guarded test and blends 16 cycles after position
+k + 1 is evaluated. Positions are at least 16 cycles apart, so the result
+arrives at the latest in the cycle of position k + 2, and the evaluator takes
+it in that cycle. Position k + 1 always lies within L - B/2 of k, because
+L >= B in every legal configuration, so i_end is formed as the positions
+stream.
 
 sbc_est_isi is never above sbc_est_end - B, except when both are L. Window control forms the delay
 spread reported to the MAC from these fields (``doc/spec/win.rst``) as

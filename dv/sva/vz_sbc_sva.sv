@@ -146,7 +146,7 @@ module vz_sbc_eval_sva (
   input wire sbc_est_noisi
 );
 
-  // the run end of mode 1 needs the result of k before position k + 2
+  // the run end of mode 1 needs the result of k by position k + 2
   reg confirm_open;
 
   always @(posedge clk or negedge rst_n) begin
@@ -156,7 +156,7 @@ module vz_sbc_eval_sva (
   end
 
   a_confirm_in_time: assert property (@(posedge clk) disable iff (!rst_n)
-    e7_valid |-> !confirm_open);
+    e7_valid |-> (!confirm_open || confirm_valid));
 
   // the ISI end of the last position is written while its estimate is pending
   a_confirm_pending: assert property (@(posedge clk) disable iff (!rst_n)

@@ -265,20 +265,30 @@ module vz_sbc_eval #(
   wire [    HALF_W:0] add_lo_r;
   wire [    HALF_W:0] add_lo_i;
 
-  // Mode 1 ends the run at most L - B/2 after the first confirmed position
+  // Mode 1 ends the run at most L - B/2 after the first confirmed position.
+  // The result of k can arrive in the cycle of position k + 2, so it is also
+  // taken straight from the confirmation output.
+  wire                confirm_valid;
+  wire                confirm_first;
+  wire                confirm_pass;
+  wire [OFFSET_W-1:0] confirm_off;
   reg                 confirm_found;
   reg  [OFFSET_W-1:0] confirm_found_off;
+  wire                run_found;
+  wire [OFFSET_W-1:0] run_origin;
   wire [OFFSET_W-1:0] run_span;
-  wire [OFFSET_W-1:0] run_lead;
+  wire [OFFSET_W-1:0] run_limit;
   wire [OFFSET_W-1:0] run_excess;
   wire                run_beyond;
   wire                take_last;
 
+  assign run_found  = confirm_found || (confirm_valid && confirm_pass && !confirm_first);
+  assign run_origin = confirm_found ? confirm_found_off : confirm_off;
   assign run_span   = {{(OFFSET_W - LCODE_W - 3) {1'b0}}, ctx_lcode, 3'b000} -
                       {{(OFFSET_W - 6) {1'b0}}, 6'd4 << ctx_bcode};
-  assign run_lead   = e7_off - confirm_found_off;
-  assign run_excess = run_span - run_lead;
-  assign run_beyond = ctx_mode && confirm_found && run_excess[OFFSET_W-1];
+  assign run_limit  = run_origin + run_span;
+  assign run_excess = run_limit - e7_off;
+  assign run_beyond = ctx_mode && run_found && run_excess[OFFSET_W-1];
   assign take_last  = e7_above && !run_beyond;
 
   assign take_best = e7_first || (!e7_zero && (best_zero || greater));
@@ -374,12 +384,8 @@ module vz_sbc_eval #(
   // The guarded test and the blends of the last position land fourteen cycles
   // after the region result, still well ahead of the CORDIC angle, so the ISI
   // end is written then and the estimate strobe does not move.
-  wire                confirm_valid;
-  wire                confirm_first;
   wire                confirm_last;
-  wire                confirm_pass;
   wire [         2:0] confirm_step;
-  wire [OFFSET_W-1:0] confirm_off;
   reg  [         2:0] confirm_found_step;
   wire                confirm_now;
   wire [OFFSET_W-1:0] confirm_now_off;
