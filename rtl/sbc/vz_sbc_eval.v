@@ -265,6 +265,32 @@ module vz_sbc_eval #(
   wire [    HALF_W:0] add_lo_r;
   wire [    HALF_W:0] add_lo_i;
 
+  // Mode 1 ends the run at most L - B/2 after the first confirmed position.
+  // The result of k can arrive in the cycle of position k + 2, so it is also
+  // taken straight from the confirmation output.
+  wire                confirm_valid;
+  wire                confirm_first;
+  wire                confirm_pass;
+  wire [OFFSET_W-1:0] confirm_off;
+  reg                 confirm_found;
+  reg  [OFFSET_W-1:0] confirm_found_off;
+  wire                run_found;
+  wire [OFFSET_W-1:0] run_origin;
+  wire [OFFSET_W-1:0] run_span;
+  wire [OFFSET_W-1:0] run_limit;
+  wire [OFFSET_W-1:0] run_excess;
+  wire                run_beyond;
+  wire                take_last;
+
+  assign run_found  = confirm_found || (confirm_valid && confirm_pass && !confirm_first);
+  assign run_origin = confirm_found ? confirm_found_off : confirm_off;
+  assign run_span   = {{(OFFSET_W - LCODE_W - 3) {1'b0}}, ctx_lcode, 3'b000} -
+                      {{(OFFSET_W - 6) {1'b0}}, 6'd4 << ctx_bcode};
+  assign run_limit  = run_origin + run_span;
+  assign run_excess = run_limit - e7_off;
+  assign run_beyond = ctx_mode && run_found && run_excess[OFFSET_W-1];
+  assign take_last  = e7_above && !run_beyond;
+
   assign take_best = e7_first || (!e7_zero && (best_zero || greater));
   assign take_cfo  = e7_above || (any_above && !e7_first);
   assign base_lo_r = e7_first ? {HALF_W{1'b0}} : cfo_lo_r;
@@ -302,7 +328,7 @@ module vz_sbc_eval #(
         best_zero    <= e7_zero;
         best_off     <= e7_off;
       end
-      if (e7_above) last_off <= e7_off;
+      if (take_last) last_off <= e7_off;
       cfo_lo_r <= take_cfo ? add_lo_r[HALF_W-1:0] : base_lo_r;
       cfo_lo_i <= take_cfo ? add_lo_i[HALF_W-1:0] : base_lo_i;
     end
@@ -358,14 +384,8 @@ module vz_sbc_eval #(
   // The guarded test and the blends of the last position land fourteen cycles
   // after the region result, still well ahead of the CORDIC angle, so the ISI
   // end is written then and the estimate strobe does not move.
-  wire                confirm_valid;
-  wire                confirm_first;
   wire                confirm_last;
-  wire                confirm_pass;
   wire [         2:0] confirm_step;
-  wire [OFFSET_W-1:0] confirm_off;
-  reg                 confirm_found;
-  reg  [OFFSET_W-1:0] confirm_found_off;
   reg  [         2:0] confirm_found_step;
   wire                confirm_now;
   wire [OFFSET_W-1:0] confirm_now_off;
