@@ -69,6 +69,17 @@ module vz_acq_check (
     end
   end
 
+  // Both flags are written through one expression each, so that synthesis
+  // leaves no unreachable select default in the reference.
+  wire pending_next;
+  wire seen_next;
+
+  assign pending_next = ~(seq_search_start | seq_search) &
+                        (load_q | (pending_q & ~(judge & past_window)));
+  assign seen_next    = (seq_search_start | seq_search) ? seen_q :
+                        load_q ? 1'b0 :
+                        (seen_q | (judge & in_window & metric_above & run_long));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_q   <= 1'b0;
@@ -79,22 +90,17 @@ module vz_acq_check (
       valid_q  <= 1'b0;
       result_q <= 1'b0;
     end else begin
-      load_q  <= pre_rgn & ~seq_search;
-      valid_q <= 1'b0;
-      if (seq_search_start | seq_search) begin
-        pending_q <= 1'b0;
-      end else if (load_q) begin
-        pending_q <= 1'b1;
-        seen_q    <= 1'b0;
-        low_q     <= sched_q + early_q;
-        high_q    <= sched_q + late_q;
-      end else if (judge) begin
-        if (in_window && metric_above && run_long) seen_q <= 1'b1;
-        if (past_window) begin
-          pending_q <= 1'b0;
-          valid_q   <= 1'b1;
-          result_q  <= seen_q;
-        end
+      load_q    <= pre_rgn & ~seq_search;
+      valid_q   <= 1'b0;
+      pending_q <= pending_next;
+      seen_q    <= seen_next;
+      if (!(seq_search_start || seq_search) && load_q) begin
+        low_q  <= sched_q + early_q;
+        high_q <= sched_q + late_q;
+      end
+      if (judge && past_window) begin
+        valid_q  <= 1'b1;
+        result_q <= seen_q;
       end
     end
   end
