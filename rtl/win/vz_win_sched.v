@@ -265,6 +265,15 @@ module vz_win_sched #(
 
   assign win_frame_pre = sched_q;
 
+  // One expression for the region flag, so that synthesis leaves no
+  // unreachable select default in the reference
+  wire have_rgn_next;
+
+  assign have_rgn_next = (!seq_lock && !seq_lock_acq)         ? have_rgn_q :
+                         (state_q == ST_IDLE && seq_lock_acq) ? 1'b0 :
+                         (state_q == ST_STROBE)               ? 1'b1 :
+                                                                have_rgn_q;
+
   // ===========================================================================
   // Schedule and frame registers
   // ===========================================================================
@@ -564,6 +573,8 @@ module vz_win_sched #(
       if (compare_wait_q != 2'd0)
         compare_wait_q <= compare_wait_q - 1'b1;
 
+      have_rgn_q <= have_rgn_next;
+
       if (!seq_lock && !seq_lock_acq) begin
         state_q <= ST_IDLE;
       end else begin
@@ -576,7 +587,6 @@ module vz_win_sched #(
               late_seen_q     <= 1'b0;
               go_seen_q       <= 1'b0;
               win_frame_start <= 1'b1;
-              have_rgn_q      <= 1'b0;
               state_q         <= ST_SIZES;
             end
           end
@@ -733,7 +743,6 @@ module vz_win_sched #(
             iss_demod     <= demod_now && !blocked_q;
             iss_window    <= (demod_now || train_q) && !blocked_q;
             tap_end_q     <= win_rgn_end + {{(TIME_W-13){1'b0}}, frame_n};
-            have_rgn_q    <= 1'b1;
 
             iss_first     <= first_rgn_q;
             iss_mv        <= sched_move_q;
