@@ -76,7 +76,7 @@ The RAMs above 4,096 bits are tiled from ASAP7 RAM macros by the wrappers in
 | FFT reorder (`vz_fft`) | 8,192 × 144 | 4,096 × 72 |
 | channel estimates (`vz_chest`) | 2,048 × 128 | 1,024 × 64 |
 | output buffer (`vz_obuf`) | 1,859 × 174 | 1,062 × 174 |
-| report early halves (`vz_report`) | 33 × 157 | flip-flops |
+| report early halves (`vz_report`) | 33 × 161 | flip-flops |
 | total of all RAMs and FIFOs | 3.28 Mbit | 1.02 Mbit |
 
 ## Measured results
@@ -98,8 +98,8 @@ the relative threshold mode with T² 0.94.
 | Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow, no drop and no wrong decision at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary) | `make test-top` (`throughput_decoder_stalls`) |
 | Lock step, window spacing and preamble placement after lock | every frame windowed whole or counted as skipped, preambles ahead of their regions | passes at N 256 to 4,096, K 1 to 3, steps up to the acquisition bound, N changes at the next preamble | `make test-top` (parts `lockstep`, `newn`, `spacing`, `shortn`, `seed`) |
 | Acquisition at 5 dB, N 1,024, L 256 | every window in the ISI-free region | passes on both builds | `make test-top` (`acquisition_isi_free_5db`) |
-| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | @PNR@ | `make pnr` |
-| Full large build, synthesis estimate | no negative slack | +61 ps, 312,095 cells | `make synth` |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +109.3 ps (vz_input), worst hold +6.2 ps (vz_sbc); every unit proved equal to its RTL, vz_win with two unreachable unknowns in its reference | `make pnr` |
+| Full large build, synthesis estimate | no negative slack | +62 ps, 312,874 cells | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | @COV@ | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the input-stage change | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the earlier netlist; event simulator from X to cycle 34,560 of 59,472 with every control output known | `make gate-top-frame`, `make gate-top-event` |
