@@ -309,3 +309,28 @@ def test_isi_end_within_its_step():
         else:
             assert e.isi == e.offsets[last]
         assert e.isi <= e.end - B
+
+
+def test_run_end_limited_in_mode_1():
+    # N 256, L 32, B 8: positions 2 to 5 and 11 pass, position 2 is confirmed,
+    # and position 11 lies 36 samples after it, beyond L - B/2 = 28
+    rgn = sbc.Region(start=0, end=56, sched=0, ncode=0, lcode=4, bcode=0)
+    rhos = [0.5, 0.5, 0.99, 0.99, 0.99, 0.99, 0.5, 0.5, 0.5, 0.5, 0.5, 0.99, 0.5]
+    sums = [(int(r * (1 << 24)), 1 << 20, 1 << 24, 1 << 24) for r in rhos]
+    unit = sbc.Sbc(1, 8)
+    unit.take_reference((sbc.leading_one(1), sbc.leading_one(1)))
+    assert sbc.confirmed_crossing(sums, THRESH, unit.ref) == 2
+    rel = unit.evaluate(rgn, sums, sums, THRESH, 1, 1)
+    ab = unit.evaluate(rgn, sums, sums, THRESH, 1, 0)
+    assert rel.end == 5 * 4 + 8 and ab.end == 11 * 4 + 8
+    assert rel.offsets[2] < rel.isi <= rel.offsets[3]
+    assert ab.isi == rel.offsets[2]
+
+    # the CFO sum and the energy floor still run to the last position
+    cfo = sum(s[0] for s in sums[2:12]), sum(s[1] for s in sums[2:12])
+    assert rel.cfo_sum == ab.cfo_sum == cfo
+    assert rel.energy == ab.energy == (sum(s[3] for s in sums[2:12]),) * 2
+
+    # a position exactly L - B/2 after the confirmed one ends the run
+    sums[9], sums[11] = sums[11], sums[9]
+    assert unit.evaluate(rgn, sums, sums, THRESH, 1, 1).end == 9 * 4 + 8

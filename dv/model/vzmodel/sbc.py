@@ -139,10 +139,9 @@ def blend_step(sums, k, thresh, ref=None):
 
 
 def isi_end(sums, offsets, b, k, last, thresh, ref=None):
-    """ISI end from the first confirmed position k and the last position above
-    the threshold: the crossing between positions k - 1 and k in steps of B/8,
+    """ISI end from the first confirmed position k and the run end: the crossing between positions k - 1 and k in steps of B/8,
     moved by B/2 to the centre of the subblock, or o(last) when no position
-    before the last one is confirmed."""
+    before the run end is confirmed."""
     if k >= last:
         return offsets[last]
     return offsets[k] + blend_step(sums, k, thresh, ref) * b // 8
@@ -368,11 +367,15 @@ class Sbc:
             floor_ok = False
         else:
             first, last = hits[0], hits[-1]
+            run_end = last
+            if mode and confirmed < count:
+                limit = offsets[confirmed] + rgn.l - rgn.b // 2
+                run_end = max(j for j in hits if offsets[j] <= limit)
             if mode:
-                isi = isi_end(sums, offsets, rgn.b, confirmed, last, thresh, ref)
+                isi = isi_end(sums, offsets, rgn.b, confirmed, run_end, thresh, ref)
             else:
                 isi = offsets[min(confirmed, last)]
-            end = offsets[last] + rgn.b
+            end = offsets[run_end] + rgn.b
             xr = sum(new[j][0] for j in range(first, last + 1))
             xi = sum(new[j][1] for j in range(first, last + 1))
             xr, xi = wrap(xr, CFO_W), wrap(xi, CFO_W)
