@@ -542,6 +542,41 @@ async def relative_exponent_extremes(dut):
     assert any(floored(e) for e in want) and not all(e.noisi for e in want)
 
 
+@cocotb.test()
+async def relative_run_end_at_l_equal_b(dut):
+    """Mode 1 at N 256, L 8, B 8 on a flat channel at 30 dB. The first body
+    subblock of every symbol is overwritten with the next prefix, so the
+    position two after the confirmed one passes as well. It lies beyond
+    L - B/2 and must not set the prefix end, while mode 0 takes it."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(79)
+    nsym = 10
+    st = stim.build_stream(rng, [(256, 8)] * nsym, num_ant, stim.paths([0], [0]), 30)
+    for p in st.prefix:
+        st.i[p + 8:p + 16] = st.i[p + 264:p + 272]
+        st.q[p + 8:p + 16] = st.q[p + 264:p + 272]
+    plan = stim.Plan(st, t0=0x0000_1000, num_ant=num_ant, log2_nmax=log2_nmax)
+    plan.act_n[:] = 0
+    plan.avg[:] = 2
+    plan.mode[:] = 1
+    plan.thresh[:] = T2_DEFAULT
+    track(plan, 8)
+    plan.reference(plan.issue_frames[0] - 40, plateau(30))
+    got = await play(dut, plan)
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+
+    # the rule is exercised in every region
+    for e in want:
+        k = model.confirmed_crossing(e.sums, T2_DEFAULT, e.ref)
+        assert k + 2 < len(e.sums) and e.offsets[k] == 0
+        assert model.passes(e.sums[k + 2], T2_DEFAULT, e.ref)
+        assert e.end == e.offsets[k + 1] + 8 and e.isi <= e.end - 8
+    plan.mode[:] = 0
+    absolute = expected(plan)
+    assert all(a.end == 16 for a in absolute)
+
+
 async def worked_case_at(dut, snr_db, seed):
     num_ant, log2_nmax = build(dut)
     rng = np.random.default_rng(seed)
