@@ -176,7 +176,7 @@ Findings from the Top-Level Tests
 
 The correlator's target run and the top-level tests found the cases below
 after the units had passed their own tests. TR2, TR4 to TR6, TR8 to TR11
-and TR14 to TR18 were fixed in the specification and the RTL. TR1 and TR7
+TR14 to TR18, TR20 and TR21 were fixed in the specification and the RTL. TR1 and TR7
 were changed in both, and their targets are still missed. TR3 is open,
 although its test passes, TR12 was fixed by the relative threshold (next
 section), and TR13 and TR19 are open with failing cases.
@@ -416,6 +416,30 @@ section), and TR13 and TR19 are open with failing cases.
        its rate, or the acquisition would have to sum P over the plateau only
        (known issue).
      - top ``drift_converged_from_lock`` (known issue)
+   * - TR20
+     - K 1, lock at N 4,096 on the large build, N 256 committed for the next
+       frame (``first_region_then_short_n``). The first region still
+       correlated when the next region switched the lag, and its read at lag
+       N 4,096 came after the write of the same word, so it returned the
+       group itself, the coefficient was 1 and the prefix end 116 samples
+       late. Lock was lost.
+     - high
+     - The delay line reads the lag before the write of each group, and the
+       lag register holds LOG2_NMAX + 1 bits.
+     - top ``first_region_then_short_n``
+   * - TR21
+     - N 256, L 8, 5 dB, relative mode (``acquisition_from_search``, small
+       build). In the single-symbol first region a data subblock 20 samples
+       after the ISI-free one passed by chance and set the prefix end, so the
+       lock step was 28 samples late and 20 windows lay past the body.
+     - high
+     - In the relative mode the prefix end is the last position above the
+       threshold within L - B/2 of the first confirmed position. The CFO sum
+       still runs over the whole above-threshold run. The confirmation result
+       reaches the evaluator by the cycle of position k + 2, which an
+       assertion checks.
+     - top ``acquisition_from_search``, sbc ``relative_run_end_at_l_equal_b``,
+       model ``test_run_end_limited_in_mode_1``
 
 Review of the Relative Threshold
 ================================

@@ -87,6 +87,25 @@ reported by ``make test`` without failing it.
        still puts these windows past the prefix end (L 8, B 8, flat channel:
        offset 4). A first estimate late by more than B lies outside what the limit
        covers.
+   * - Delay spread of the combined testbench
+     - ``sbcwin/window_and_spread_figures`` reports the delay spread taken
+       from the report stream in range for 94.9 % of 256 symbols, below the
+       95 % target, and asserts only the window target (``make test-sbcwin``).
+       The target is measured by ``sbc/target_figures``, which is listed.
+   * - Window margin at L 8 and 5 dB
+     - In the relative mode the first region at N 256, L 8 and 5 dB can still
+       give a prefix end one half-subblock late, which leaves window offsets of
+       -3 to 0 samples from the body against -4 in the absolute mode
+       (``top/acquisition_from_search``).
+   * - Schedule moves at 400 ppm (``top/drift_schedule_moves`` on the large build)
+     - The relative mode fails the subblock that straddles the prefix end by
+       one sample, so the first schedule moves come inside the first
+       demodulated frame. That frame's EVM, -10 to -20 dB on those symbols with
+       or without a move, comes from the rate loops converging from zero
+       beyond the 12 ppm seed bound, and the test's comparison of the EVM after
+       a move with the median fails (-13.0 against -26.0 dB). The windows stay
+       in the ISI-free region and the decisions are within the float chain's
+       count.
    * - Extra skipped frames at lock
      - Demodulation starts only at a preamble that is windowed with the lock step
        complete, so every lock with K = 1 skips two frames (``FRAME_SKIP`` 2). One
@@ -161,7 +180,13 @@ reported by ``make test`` without failing it.
        an input, and in vz_sbc these buffers had put a path from ``in_td_time`` 2.2
        ps past the clock until the region start test was registered.
    * - Layout figures of units changed after their run
-     - @LAYOUT@
+     - The rows of vz_seq, vz_stats and vz_irq in ``syn/results.rst`` come
+       from layout runs before this release's changes, and their RTL is
+       unchanged since. vz_regs was laid out after the SBC_MODE word was
+       added. The other ten units were laid out again on the final RTL. The
+       reference of vz_win holds two unreachable select defaults, on
+       ``issue_time_q`` and ``win_start_q``, so its routed netlist was proved
+       equal with the netlist free at those points (``make pnr``).
    * - Gate-level one-frame run checks unknowns to cycle 34,560
      - The one-frame test passes on the synthesized small build under Verilator
        (``make gate-top-frame``), which is two-state and reads the cells through
