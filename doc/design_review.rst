@@ -175,11 +175,11 @@ Findings from the Top-Level Tests
 =================================
 
 The correlator's target run and the top-level tests found the cases below
-after the units had passed their own tests. TR2, TR4 to TR6, TR8 to TR11
-TR14 to TR18, TR20 and TR21 were fixed in the specification and the RTL. TR1 and TR7
-were changed in both, and their targets are still missed. TR3 is open,
-although its test passes, TR12 was fixed by the relative threshold (next
-section), and TR13 and TR19 are open with failing cases.
+after the units had passed their own tests. TR2, TR4 to TR6, TR8 to TR11,
+TR14 to TR18, TR20 and TR21 were fixed in the specification and the RTL. TR1
+and TR7 were changed in both, and their targets are still missed. TR3 is
+open, although its test passes. TR12 was fixed by the relative threshold
+(next section), and TR13 and TR19 are open with failing cases.
 
 .. list-table::
    :header-rows: 1
