@@ -4,54 +4,21 @@
 
 import os
 import pathlib
-import re
 from dataclasses import dataclass, field
 
 import numpy as np
 
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
+from vzmodel.layout import read_includes
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 # -----------------------------------------------------------------------------
 # Include files
 # -----------------------------------------------------------------------------
-_LITERAL = re.compile(r"(\d*)'([sS]?)([hHdDbBoO])([0-9a-fA-F_xXzZ]+)")
-_BASES = {"h": 16, "d": 10, "b": 2, "o": 8}
-
-
-def _python_expr(text, values):
-    text = _LITERAL.sub(lambda m: str(int(m.group(4).replace("_", ""),
-                                          _BASES[m.group(3).lower()])), text)
-    text = re.sub(r"`(\w+)", lambda m: str(values[m.group(1)]), text)
-    text = re.sub(r"\b([A-Za-z_]\w*)\b",
-                  lambda m: str(values[m.group(1)]) if m.group(1) in values else m.group(1),
-                  text)
-    return text.replace("/", "//")
-
-
-def read_includes(names=("vz_ports.vh", "vz_defs.vh", "vz_desc.vh", "vz_stream.vh",
-                         "vz_events.vh", "vz_regmap.vh")):
-    """Values of every `define and localparam in the shared include files."""
-    values = {}
-    for name in names:
-        path = ROOT / "rtl" / "include" / name
-        if not path.exists():
-            continue
-        text = re.sub(r"//[^\n]*", "", path.read_text())
-        for macro, value in re.findall(r"`define[ \t]+(\w+)[ \t]*([^\n]*)", text):
-            try:
-                values[macro] = eval(_python_expr(value.strip(), values), {"__builtins__": {}})
-            except (NameError, SyntaxError, KeyError):
-                pass
-        for name_, expr in re.findall(r"localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);",
-                                      text):
-            values[name_] = eval(_python_expr(" ".join(expr.split()), values),
-                                 {"__builtins__": {}})
-    return values
-
-
-HDL = read_includes()
+HDL = read_includes(("vz_ports.vh", "vz_defs.vh", "vz_desc.vh", "vz_stream.vh",
+                     "vz_events.vh", "vz_regmap.vh"))
 
 
 def field_of(word, lsb, width):

@@ -28,7 +28,10 @@ def read_includes(names=("vz_ports.vh", "vz_defs.vh", "vz_desc.vh")):
     """Values of every `define and localparam in the named include files."""
     values = {}
     for name in names:
-        text = re.sub(r"//[^\n]*", "", (INCLUDE / name).read_text())
+        path = INCLUDE / name
+        if not path.exists():
+            continue
+        text = re.sub(r"//[^\n]*", "", path.read_text())
         for macro, value in re.findall(r"`define[ \t]+(\w+)[ \t]*([^\n]*)", text):
             try:
                 values[macro] = eval(_python_expr(value.strip(), values), {"__builtins__": {}})
