@@ -149,33 +149,30 @@ unit testbench (every parameter set) and the top-level selection of both
 builds as ``make test`` ran it with coverage, then merged and judged by
 ``make coverage-report``. Every unit's tests passed apart from their listed
 known issues, and the top-level runs failed only tests listed in
-``dv/known_failures.txt``. The data were taken by ``.ci/run`` on a fresh
-clone of the final design state. Its coverage report first failed on three
-exclusion rows that no longer matched the RTL (two moved lines, and the
-default of the interpolation weight table, which is reached by the
-interpolator's unqualified address between items). With those rows
-corrected, ``make coverage-report`` on the same data gave the figures in the
-table.
+``dv/known_failures.txt``. The data were taken by the last ``.ci/run`` on
+a fresh clone of the final design state, and its coverage report gave the
+figures in the table. Three exclusion rows had followed their moved lines in
+the delay line and window control before that run.
 
 ==========================================  =============================
 Figure                                      Value
 ==========================================  =============================
-Line coverage (``--filter-type line``)      95.4 % (6,807 of 7,136)
-Branch coverage (``--filter-type branch``)  96.2 % (9,746 of 10,126)
-Design points kept, excluded                17,262, 31 by 9 rows
+Line coverage (``--filter-type line``)      95.5 % (7,187 of 7,527)
+Branch coverage (``--filter-type branch``)  96.5 % (10,512 of 10,896)
+Design points kept, excluded                18,423, 31 by 9 rows
 Cover points hit                            39 of 39
 ==========================================  =============================
 
 Both figures are above 90 %, so the target passes, and every cover point of
 the plan was hit. The three points that only unit tests reached before
-(``c_ob_drop``, ``c_spread_eq_l`` and ``c_fft_sat``) were hit 10, 8 and 12
-times by the tests of section 3, and ``c_lock_first`` and ``c_abort``, now
-sampled where their flags occur, 87 times and in 145,749 cycles.
+(``c_ob_drop``, ``c_spread_eq_l`` and ``c_fft_sat``) were hit 10, 28 and 12
+times, and ``c_lock_first`` and ``c_abort``, sampled where their flags occur,
+125 times and in 249,668 cycles.
 
 In that run the coverage step, which runs the unit testbenches again under
 Verilator and merges them with the top-level data of ``make test``, took
-2,590 s in the shared job pool of ``.ci/run`` while other jobs loaded the
-machine. The merge, exclusions and cover points took 6 s.
+948 s in the shared job pool of ``.ci/run``. The merge, exclusions and cover
+points took 4 s.
 
 With the coverage counters, the input evaluation of the top level became one
 generated function of 11,600 lines, which the C++ compiler took over 50

@@ -47,7 +47,11 @@ reported by ``make test`` without failing it.
        the eighth subblock after the first, so the ISI region covers eight
        subblocks (``worked_case_default_15db``, ``worked_case_default_30db``).
    * - Drift from lock at N 4,096 (``top/drift_converged_from_lock``)
-     - @DRIFT@ Both rate seeds of the channel estimator are taken from the
+     - From the first demodulated frame at N 4,096, K 2 and 5 ppm the
+       large build misses 32, 43 and 53 of 61,020 decisions in frames 1 to 3,
+       with 4 soft bits zero, against 25, 38 and 43 for the float chain
+       (``make test-top``). Frame 1 is within the float chain's count plus
+       0.5 %, and the goal of no wrong decision from frame 2 on is missed. Both rate seeds of the channel estimator are taken from the
        tracking-only window of the lock frame. The remaining errors come from the
        acquisition's coarse CFO, which sums P over the whole above-threshold run,
        past the plateau, where data cross terms give an error of 0.0012 to 0.0052

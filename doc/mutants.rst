@@ -80,14 +80,18 @@ are relative to ``rtl``, and a killed row names the tests that failed or the
 assertion that stopped the simulator.
 
 The last ``.ci/run`` on a fresh clone of the final design state ran every
-row again with ``make mutants`` and gave the same result for each: 25
-killed, 3 proved equivalent (rows 8, 18 and 25) and 2 waived (rows 11 and
-28), none surviving.
+row again with ``make mutants``: 26 killed, 3 proved equivalent (rows 8, 18
+and 25) and 1 waived (row 11), none surviving. Every row found its line,
+where edits had moved it, by its exact text. Row 28 is now killed: after the
+running-sum adds of the correlator were split over two stages, the stray
+write after reset reaches the first region, which gives one estimate more
+than the model, and assertions of ``vz_sbc_sva`` fail with it. Its waiver was
+removed.
 
 Rows 28 to 30 run the small correlator run without its two figure tests
 (``small_rest``), which take most of that run's time. With that selection
 rows 29 and 30 were killed again (``make mutant-simulate-29`` and ``-30``, 242
-and 234 s), and row 28 survived as with the whole run, so its waiver stands.
+and 234 s), and row 28 survived in that earlier run.
 
 Rows 1 to 4 were redrawn on the same text after the acquisition and the input
 stage were split into submodules, and rows 1 to 5 were run again
@@ -335,7 +339,7 @@ each proof 30 minutes.
      - ``h4_valid <= 1'b0;``
      - ``h4_valid <= 1'b1;``
      - ``test-sbc TB_RUNS=small_rest``
-     - waived (see Survivors)
+     - killed (``taps_and_lag``, ``worked_case`` and others, ``vz_sbc_sva``)
    * - 29
      - sbc
      - control
@@ -392,11 +396,8 @@ The simulation runs left seven survivors. Their handling is as follows.
   subcarrier, resets, and starts the next symbol on that clock. The design
   combines it exactly, and the mutant sends one extra subcarrier.
 * Row 18 (output buffer). Proved equivalent.
-* Row 28 (correlator history). Waived in ``dv/mutants/waivers.tsv``. A reset
-  value of one can cause one stray write of the running-sum RAM just after
-  reset, but the history count starts at zero, so the first symbol of every
-  history epoch writes each running sum before any is read. The argument is
-  by reading the RTL; no equivalence proof was run for this row.
+* Row 28 (correlator history). Survived and was waived in earlier runs. It
+  is killed on the present design (see Results).
 * Row 25 (FFT reorder). Proved equivalent.
 
 Running

@@ -100,7 +100,7 @@ the relative threshold mode with T² 0.94.
 | Acquisition at 5 dB, N 1,024, L 256 | every window in the ISI-free region | passes on both builds | `make test-top` (`acquisition_isi_free_5db`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +109.3 ps (vz_input), worst hold +6.2 ps (vz_sbc); every unit proved equal to its RTL, vz_win with two unreachable unknowns in its reference | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +62 ps, 312,874 cells | `make synth` |
-| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | @COV@ | `make test`, then `make coverage` |
+| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.5 % lines, 96.5 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the input-stage change | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the earlier netlist; event simulator from X to cycle 34,560 of 59,472 with every control output known | `make gate-top-frame`, `make gate-top-event` |
 
@@ -162,7 +162,7 @@ longest first:
 
 - A unit run whose test.mk sets `TB_PARTS_<run>` is split into parts by test
   name, and a last part `<run>_rest` takes every test that no part names.
-  The top-level selection is split into ten parts per build. Under Verilator
+  The top-level selection is split into sixteen parts per build. Under Verilator
   the parts of a run share one model, built once by its own target.
 - The units start longest first (`TEST_FIRST` in the Makefile), the proofs
   longest first (`FORMAL_PROOFS`) and each proof in its own folder.
@@ -171,27 +171,19 @@ longest first:
   longest tests start first (`MUTANT_FIRST`).
 
 The last `.ci/run` on a fresh clone with an empty HOME passed every step in
-2,869 s on eight cores. Other jobs shared the machine during that run (layout
-runs, the long acquisition selection and a full synthesis, load average 13
-to 17), so these are upper figures, and the half-hour aim was not shown on an
-idle machine. The table gives the steps of that run, with their times from
-the start of the job pool.
+1,679 s on eight cores, with layout runs of other units sharing the machine
+at its start. The table gives the steps of that run, with the times of the
+long steps from the start of the job pool.
 
 | Step | Make target | Result | Time |
 |---|---|---|---|
-| lint | `make lint` | passed | 12 s |
+| lint | `make lint` | passed | 9 s |
 | elab | `make elab` | passed | 2 s |
-| test | `make test` | passed, 381 tests, 9 known issues | 2,834 s |
-| mutants | `make mutants` | passed, 25 killed, 3 proved equivalent, 2 waived | 2,629 s |
-| coverage | `make coverage` | passed | 2,590 s |
-| formal | `make formal` | passed, 14 proofs | 1,043 s |
-| coverage report | `make coverage-report` | see below | 6 s |
-
-The coverage report of that run failed on three stale exclusion rows (two
-lines moved by RTL changes, and the weight table's default, which the
-interpolator's unqualified address does reach). With the rows corrected it
-passes on the same data: 95.4 % of lines and 96.2 % of branches, 39 of 39
-cover points.
+| test | `make test` | passed, 453 tests, 6 known issues | 1,650 s |
+| mutants | `make mutants` | passed, 26 killed, 3 proved equivalent, 1 waived | 1,501 s |
+| coverage | `make coverage` | passed | 948 s |
+| formal | `make formal` | passed, 14 proofs | 566 s |
+| coverage report | `make coverage-report` | passed, 95.5 % of lines, 96.5 % of branches, 39 of 39 cover points | 4 s |
 
 The longest single jobs set the shortest possible run. Measured earlier one
 at a time, the proof of mutant row 8 took 325 to 581 s of processor time,
