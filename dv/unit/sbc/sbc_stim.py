@@ -3,13 +3,13 @@
 # =============================================================================
 
 import pathlib
-import re
 import sys
 from dataclasses import dataclass, field
 
 import numpy as np
 
 from vzmodel import sbc as model
+from vzmodel.layout import read_includes
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "acq"))
 import acq_model  # noqa: E402
@@ -17,21 +17,16 @@ import acq_model  # noqa: E402
 SAMPLE_MAX = 2 ** 15 - 1
 RMS = 2.0 ** 11
 TIME_MOD = 1 << 32
-REGMAP = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "include" / "vz_regmap.vh"
 
 # -----------------------------------------------------------------------------
 # Reset values of the correlator registers
 # -----------------------------------------------------------------------------
-def register_map_value(name):
-    text = REGMAP.read_text()
-    match = re.search(rf"localparam\s+\[[^\]]*\]\s*{name}\s*=\s*(\d+)'([hdb])([0-9a-fA-F_]+)", text)
-    assert match, f"{name} not found in {REGMAP.name}"
-    return int(match.group(3).replace("_", ""), {"h": 16, "d": 10, "b": 2}[match.group(2)])
+REGISTER_MAP = read_includes(("vz_regmap.vh",))
 
 
 def default_programming():
     """SBC_MODE and SBC_THRESH after reset, from the register map."""
-    return register_map_value("RV_SBC_MODE"), register_map_value("RV_SBC_THRESH")
+    return REGISTER_MAP["RV_SBC_MODE"], REGISTER_MAP["RV_SBC_THRESH"]
 
 # -----------------------------------------------------------------------------
 # Channels
@@ -87,7 +82,7 @@ def preamble_references(rng, channel, snr_db, n, l, count, num_ant=1, rms=RMS):
     np.add.at(h, channel.delays, channel.taps)
     clean = np.convolve(tx, h)[:tx.size]
     sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
-    thresh = register_map_value("RV_ACQ_THRESH")
+    thresh = REGISTER_MAP["RV_ACQ_THRESH"]
     refs = []
     for _ in range(count):
         i = np.zeros((tx.size, num_ant), dtype=np.int64)
