@@ -52,10 +52,11 @@ Module              Function
 ==================  ==============================================================
 ``vz_acq_sums``     tap products and the four exact running sums (A0 to A5)
 ``vz_acq_metric``   threshold test and reference pair of each group (M1 to M7)
-``vz_acq_plateau``  run length, run bounds and CFO sum of the plateau
+``vz_acq_plateau``  run length and run bounds of the plateau           
 ``vz_acq_check``    preamble check while tracking
 ``vz_acq_cfo``      preamble time and coarse CFO of a finished run (E1 to E3)
-``vz_acq_ref``      reference of a reported run or a confirmed check (R1, R2)
+``vz_acq_ref``      reference of a reported run or a confirmed check (R1, R2),
+                    P of the run's reference group
 ==================  ==============================================================
 
 Running sums
@@ -123,8 +124,7 @@ noiseless source before the first frame or in a gap) would pass the test as
 
 A run is a sequence of consecutive groups above the threshold. It ends at the
 first group that is not. A run longer than 2N groups is not a preamble and is
-never reported. Its P mantissas are summed over its first 2N + 1 groups into
-32-bit sums S.
+never reported.
 
 Preamble position and coarse CFO
 --------------------------------
@@ -138,14 +138,31 @@ the reported position is as follows (L from ``reg_act_cfg``, modulo 2^32).
 
     acq_pre_time = m - (N - 1) - L/2
 
-The coarse CFO is the angle of S, which has the angle of P at the midpoint in
-the absence of noise and a smaller variance. S is shifted right
-(arithmetically) by max(0, bitlen(\|S_re\| OR \|S_im\|) - 16) and vectored by
-the CORDIC (IN_W 18, ANGLE_W 16, 16 stages). The angle a codes pi·eps for a
-CFO of eps subcarriers, so the increment is as follows, with a sign-extended
-to 32 bits.
+The coarse CFO is the angle of the P mantissas (Pm_re, Pm_im of step 1 of
+the threshold test) of the run's reference group, the group of the largest
+coefficient a/b defined in Plateau Reference. That coefficient is largest
+only where both half windows lie inside the preamble, because on the flanks
+of the plateau one half window holds data or silence, and over the first D
+groups of the plateau the echo of the preceding symbol through a channel of
+delay spread D still enters the first half. The reference group therefore
+lies on the plateau as the metric measures it, shortened at its start by the
+channel, and its P carries the angle of the CFO alone when there is no noise.
+A sum over the whole run would take the flanks, where cross terms of data and
+preamble bias the angle by 0.0012 to 0.0052 subcarrier at N 4,096 on
+noiseless channels.
+
+The mantissas are shifted right (arithmetically) by
+max(0, bitlen(\|Pm_re\| OR \|Pm_im\|) - 16) and vectored by the CORDIC
+(IN_W 18, ANGLE_W 16, 16 stages). The angle a codes pi·eps for a CFO of eps
+subcarriers, so the increment is as follows, with a sign-extended to 32 bits.
 
     acq_cfo_inc = a << (17 - log2 N)
+
+One group is taken rather than a sum over the plateau. The midpoint is known
+only when the run ends, up to N groups after the plateau, so a sum centred
+there would need the P of every group of the run in storage, and
+neighbouring groups share all but one of their N/2 products, so such a sum
+lowers the noise variance by at most a sixth (L = N/4).
 
 The range is ±1 subcarrier. ``acq_found`` pulses 36 cycles after the tap
 cycle of the last slot of the group that ends the run. Only one result is in
@@ -218,6 +235,10 @@ of a run that ends is held with the run's time and CFO sum until
 ``acq_found``, and that of a confirmed check is taken at the group that
 decides the check.
 
+The pair of a run carries the P mantissas of its group (Pm_re and Pm_im,
+18 bits each) for the coarse CFO. They replace the pair's P whenever the
+pair is replaced and are taken with the run's time at ``run_done``.
+
 On a noiseless channel the reference is 1 within the mantissa rounding. In
 AWGN it is about (SNR/(1 + SNR))², slightly raised by taking the largest of
 the window's groups, which are averages over N/2 groups each.
@@ -233,7 +254,12 @@ of 16 groups, with the preamble preceded by data symbols or by silence.
 
 This lies within the N/16 (N >> ACQ_ERR_SHIFT) by which the first correlator
 region after lock is widened. The coarse CFO error is below 0.05 subcarrier
-under the same conditions. The table gives the worst errors seen by the unit
+under the same conditions.
+
+On a noiseless channel with one path, or with every path delay below L, the
+coarse CFO error is at most 0.0005 subcarrier at every N for a CFO within
+±0.9 subcarrier. The arithmetic (mantissas of 17 bits, the CORDIC's 16-bit
+angle in steps of 2^-15 subcarrier) accounts for less than 10^-4 of it. The table gives the worst errors seen by the unit
 test on both builds (two or four streams per N and L, two or four antennas)
 with the bound for comparison.
 
