@@ -124,7 +124,8 @@ noiseless source before the first frame or in a gap) would pass the test as
 
 A run is a sequence of consecutive groups above the threshold. It ends at the
 first group that is not. A run longer than 2N groups is not a preamble and is
-never reported.
+never reported. Its P mantissas are summed over its first 2N + 1 groups into
+32-bit sums S.
 
 Preamble position and coarse CFO
 --------------------------------
@@ -138,18 +139,46 @@ the reported position is as follows (L from ``reg_act_cfg``, modulo 2^32).
 
     acq_pre_time = m - (N - 1) - L/2
 
-The coarse CFO is the angle of the P mantissas (Pm_re, Pm_im of step 1 of
-the threshold test) of the run's reference group, the group of the largest
-coefficient a/b defined in Plateau Reference. That coefficient is largest
-only where both half windows lie inside the preamble, because on the flanks
-of the plateau one half window holds data or silence, and over the first D
-groups of the plateau the echo of the preceding symbol through a channel of
-delay spread D still enters the first half. The reference group therefore
-lies on the plateau as the metric measures it, shortened at its start by the
-channel, and its P carries the angle of the CFO alone when there is no noise.
-A sum over the whole run would take the flanks, where cross terms of data and
-preamble bias the angle by 0.0012 to 0.0052 subcarrier at N 4,096 on
-noiseless channels.
+The coarse CFO comes from one of two sources, chosen by the coefficient a/b
+of the run's reference group, the group of the largest coefficient defined in
+Plateau Reference. When a/b >= 3/4 it is the angle of that group's P
+mantissas (Pm_re and Pm_im of step 1 of the threshold test), and otherwise it
+is the angle of S. The comparison is exact on the pair's mantissas and
+exponents. With d = x_a - x_b, a/b >= 3/4 holds when d >= 1, when d = 0 and
+4·m_a >= 3·m_b, and when d = -1 and 2·m_a >= 3·m_b. It never holds for
+d <= -2 or a zero numerator.
+
+The coefficient is largest where both half windows lie inside the preamble,
+because on the flanks of the plateau one half window holds data or silence,
+and over the first D groups of the plateau the echo of the preceding symbol
+through a channel of delay spread D still enters the first half. On a
+noiseless channel, and at high SNR, the reference group therefore lies on the
+plateau as the metric measures it, shortened at its start by the channel, and
+its P carries the angle of the CFO alone. The run sum S takes the flanks,
+where cross terms of data and preamble bias its angle by 0.001 to 0.005
+subcarrier at N 4,096 on noiseless channels. Below an SNR of about 9 dB,
+where a/b falls under 3/4, the noise of one group is larger than that bias,
+and S, which averages about L + 0.7·N/2 groups of products at 5 dB, has
+about 0.6 times the error variance of one group. At 5 dB the reference group
+also lies off the plateau in about one run in ten.
+
+The level 3/4 was chosen on streams that no test uses (``make study-acq``,
+seeds from 70,000): N 256, 1,024 and 4,096, L 8 and N/4, one and two
+streams, one path and the 15-path channel with delays below L (L >= 32),
+5 to 30 dB and noiseless, 1,080 runs per SNR. The table gives the largest
+error in subcarriers of each source and of the rule.
+
+=========  ============  ==========  =========
+SNR        run sum S     group P     rule
+=========  ============  ==========  =========
+5 dB       0.0434        0.0528      0.0434
+10 dB      0.0283        0.0262      0.0277
+12 dB      0.0346        0.0209      0.0209
+15 dB      0.0211        0.0168      0.0168
+20 dB      0.0220        0.0091      0.0091
+30 dB      0.0263        0.0042      0.0042
+noiseless  0.0135        0.0000      0.0000
+=========  ============  ==========  =========
 
 The mantissas are shifted right (arithmetically) by
 max(0, bitlen(\|Pm_re\| OR \|Pm_im\|) - 16) and vectored by the CORDIC
@@ -158,11 +187,9 @@ subcarriers, so the increment is as follows, with a sign-extended to 32 bits.
 
     acq_cfo_inc = a << (17 - log2 N)
 
-One group is taken rather than a sum over the plateau. The midpoint is known
-only when the run ends, up to N groups after the plateau, so a sum centred
-there would need the P of every group of the run in storage, and
-neighbouring groups share all but one of their N/2 products, so such a sum
-lowers the noise variance by at most a sixth (L = N/4).
+A sum over the plateau alone is not formed. The midpoint is known only when
+the run ends, up to N groups after the plateau, so a sum centred there would
+need the P of every group of the run in storage.
 
 The range is ±1 subcarrier. ``acq_found`` pulses 36 cycles after the tap
 cycle of the last slot of the group that ends the run. Only one result is in
@@ -231,13 +258,14 @@ pair reaches the run logic and the check with its threshold decision.
 check window. At R1 it forms the two cross products of the new group against
 each, and at R2 it decides and updates them. Groups arrive at least four
 cycles apart, so a pair is settled before the next group reads it. The pair
-of a run that ends is held with the run's time and CFO sum until
+of a run that ends is held with the run's time and S until
 ``acq_found``, and that of a confirmed check is taken at the group that
 decides the check.
 
-The pair of a run carries the P mantissas of its group (Pm_re and Pm_im,
-18 bits each) for the coarse CFO. They replace the pair's P whenever the
-pair is replaced and are taken with the run's time at ``run_done``.
+The pair of a run also carries the P mantissas of its group (Pm_re and
+Pm_im, 18 bits each) and the outcome of a/b >= 3/4, which is formed at R1
+from the new group's pair. Both are replaced with the pair at R2 and read by
+the CFO stage E1 with the run's time and S.
 
 On a noiseless channel the reference is 1 within the mantissa rounding. In
 AWGN it is about (SNR/(1 + SNR))², slightly raised by taking the largest of
@@ -254,25 +282,28 @@ of 16 groups, with the preamble preceded by data symbols or by silence.
 
 This lies within the N/16 (N >> ACQ_ERR_SHIFT) by which the first correlator
 region after lock is widened. The coarse CFO error is below 0.05 subcarrier
-under the same conditions.
-
-On a noiseless channel with one path, or with every path delay below L, the
-coarse CFO error is at most 0.0005 subcarrier at every N for a CFO within
-±0.9 subcarrier. The arithmetic (mantissas of 17 bits, the CORDIC's 16-bit
-angle in steps of 2^-15 subcarrier) accounts for less than 10^-4 of it. The table gives the worst errors seen by the unit
-test on both builds (two or four streams per N and L, two or four antennas)
-with the bound for comparison.
+under the same conditions with two or more streams. The table gives the
+worst errors seen by the unit test on both builds (two or four streams per N
+and L, two or four antennas) with the bound for comparison.
 
 =======  ==================  ===========  ===================
 N        worst error         bound        worst CFO error
 =======  ==================  ===========  ===================
-256      8                   16           0.0080
-512      14                  24           0.0092
-1,024    19                  40           0.0058
-2,048    25                  72           0.0059
-4,096    36                  136          0.0011
+@TABLE@
 =======  ==================  ===========  ===================
 
-Multipath was not measured. A channel with delay spread D shortens the
-plateau at its start, so the estimate is later by about D/2, which the bound
-above does not include.
+With one stream the CFO bound is not met at 5 dB and N 256. About 0.4 % of
+the errors exceed 0.05 subcarrier at L 8, and about 0.5 % at L 64.
+
+On a noiseless channel with one path, or with every path delay below L, the
+coarse CFO error is at most 0.0005 subcarrier at every N for a CFO within
+±0.9 subcarrier, with the input at about 3,000 rms per stream, no clipped
+sample and no DC offset left at the taps. The arithmetic (mantissas of 17
+bits, the CORDIC's 16-bit angle in steps of 2^-15 subcarrier) accounts for
+less than 10^-4 of it. A DC offset of 3 % of the rms, as left while the DC
+removal settles, raises it to about 0.001, and a low input level (rms 30)
+to about 0.0025.
+
+Multipath was not measured for the position bound. A channel with delay
+spread D shortens the plateau at its start, so the estimate is later by
+about D/2, which the bound above does not include.
