@@ -262,6 +262,9 @@ module vz_acq #(
   wire        [TIME_W-1:0] run_end;
   wire signed [CSUM_W-1:0] run_re;
   wire signed [CSUM_W-1:0] run_im;
+  wire signed [  PM_W-1:0] run_ref_re;
+  wire signed [  PM_W-1:0] run_ref_im;
+  wire                     run_ref_high;
 
   vz_acq_plateau #(
       .LOG2_NMAX(LOG2_NMAX)
@@ -330,6 +333,9 @@ module vz_acq #(
       .run_end     (run_end),
       .run_re      (run_re),
       .run_im      (run_im),
+      .run_ref_re  (run_ref_re),
+      .run_ref_im  (run_ref_im),
+      .run_ref_high(run_ref_high),
       .cfo_launch  (cfo_launch),
       .cfo_found   (cfo_found),
       .acq_found   (acq_found),
@@ -345,6 +351,8 @@ module vz_acq #(
       .rst_n         (rst_n),
       .metric_valid  (metric_valid),
       .metric_above  (metric_above),
+      .metric_re     (metric_re),
+      .metric_im     (metric_im),
       .metric_num    (metric_num),
       .metric_num_exp(metric_num_exp),
       .metric_den    (metric_den),
@@ -356,6 +364,9 @@ module vz_acq #(
       .chk_confirm   (chk_confirm),
       .cfo_launch    (cfo_launch),
       .cfo_found     (cfo_found),
+      .run_ref_re    (run_ref_re),
+      .run_ref_im    (run_ref_im),
+      .run_ref_high  (run_ref_high),
       .ref_valid     (acq_ref_valid),
       .ref_num       (acq_ref_num),
       .ref_num_exp   (acq_ref_num_exp),

@@ -17,6 +17,9 @@ module vz_acq_cfo (
     input wire        [`VZ_TIME_W-1:0] run_end,
     input wire signed [          31:0] run_re,
     input wire signed [          31:0] run_im,
+    input wire signed [          17:0] run_ref_re,
+    input wire signed [          17:0] run_ref_im,
+    input wire                         run_ref_high,
 
     output wire                  cfo_launch,
     output wire                  cfo_found,
@@ -30,27 +33,35 @@ module vz_acq_cfo (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SHIFT_W = 5;
+  localparam PM_W = 18;
   localparam CSUM_W = 32;
   localparam CIN_W = 18;  // CORDIC input
   localparam ANGLE_W = 16;
 
   // ===========================================================================
-  // E1: span and magnitude
+  // E1: span, CFO source and magnitude
   // ===========================================================================
-  reg                      e1_valid;
-  reg        [ TIME_W-1:0] e1_start;
-  reg        [ TIME_W-1:0] e1_span;
-  reg        [ TIME_W-1:0] e1_offset;
-  reg        [NCODE_W-1:0] e1_ncode;
-  reg signed [ CSUM_W-1:0] e1_re;
-  reg signed [ CSUM_W-1:0] e1_im;
-  reg        [ CSUM_W-1:0] e1_mag;
-  wire       [ CSUM_W-1:0] abs_re;
-  wire       [ CSUM_W-1:0] abs_im;
-  wire       [ TIME_W-1:0] n_force;
+  // Above the level the reference group's own P is taken, because the run sum
+  // holds the flanks, whose cross terms of data and preamble bias its angle.
+  // Below it noise dominates that bias and the sum averages more products.
+  reg                       e1_valid;
+  reg         [ TIME_W-1:0] e1_start;
+  reg         [ TIME_W-1:0] e1_span;
+  reg         [ TIME_W-1:0] e1_offset;
+  reg         [NCODE_W-1:0] e1_ncode;
+  reg signed  [ CSUM_W-1:0] e1_re;
+  reg signed  [ CSUM_W-1:0] e1_im;
+  reg         [ CSUM_W-1:0] e1_mag;
+  wire signed [ CSUM_W-1:0] cfo_re;
+  wire signed [ CSUM_W-1:0] cfo_im;
+  wire        [ CSUM_W-1:0] abs_re;
+  wire        [ CSUM_W-1:0] abs_im;
+  wire        [ TIME_W-1:0] n_force;
 
-  assign abs_re  = run_re[CSUM_W-1] ? -run_re : run_re;
-  assign abs_im  = run_im[CSUM_W-1] ? -run_im : run_im;
+  assign cfo_re  = run_ref_high ? {{(CSUM_W - PM_W) {run_ref_re[PM_W-1]}}, run_ref_re} : run_re;
+  assign cfo_im  = run_ref_high ? {{(CSUM_W - PM_W) {run_ref_im[PM_W-1]}}, run_ref_im} : run_im;
+  assign abs_re  = cfo_re[CSUM_W-1] ? -cfo_re : cfo_re;
+  assign abs_im  = cfo_im[CSUM_W-1] ? -cfo_im : cfo_im;
   assign n_force = {{(TIME_W - 1) {1'b0}}, 1'b1} << (LOG2_NMIN + ncode);
 
   always @(posedge clk or negedge rst_n) begin
@@ -64,8 +75,8 @@ module vz_acq_cfo (
     e1_span   <= run_end - run_start;
     e1_offset <= n_force - 1'b1 + {{(TIME_W - LCODE_W - 2) {1'b0}}, act_lcode, 2'b00};
     e1_ncode  <= ncode;
-    e1_re     <= run_re;
-    e1_im     <= run_im;
+    e1_re     <= cfo_re;
+    e1_im     <= cfo_im;
     e1_mag    <= abs_re | abs_im;
   end
 
@@ -134,7 +145,7 @@ module vz_acq_cfo (
   end
 
   // ===========================================================================
-  // Angle of the run sum
+  // Angle of the CFO source
   // ===========================================================================
   // The result registers hold one run in flight; a run that ends while the
   // CORDIC is busy is dropped, which needs runs shorter than five groups.
@@ -159,8 +170,7 @@ module vz_acq_cfo (
       hold_ncode_q <= {NCODE_W{1'b0}};
     end else begin
       // a launch needs an idle counter, so one select covers both cases
-      if (launch | (busy_q != 5'd0))
-        busy_q <= launch ? 5'd20 : busy_q - 1'b1;
+      if (launch | (busy_q != 5'd0)) busy_q <= launch ? 5'd20 : busy_q - 1'b1;
       if (launch) begin
         hold_pre_q   <= e3_pre;
         hold_ncode_q <= e3_ncode;

@@ -10,6 +10,8 @@ module vz_acq_ref (
 
     input wire               metric_valid,
     input wire               metric_above,
+    input wire signed [17:0] metric_re,
+    input wire signed [17:0] metric_im,
     input wire        [15:0] metric_num,
     input wire signed [ 7:0] metric_num_exp,
     input wire        [15:0] metric_den,
@@ -23,6 +25,10 @@ module vz_acq_ref (
     input wire cfo_launch,
     input wire cfo_found,
 
+    output wire signed [17:0] run_ref_re,
+    output wire signed [17:0] run_ref_im,
+    output wire               run_ref_high,
+
     output wire               ref_valid,
     output wire        [15:0] ref_num,
     output wire signed [ 7:0] ref_num_exp,
@@ -30,6 +36,7 @@ module vz_acq_ref (
     output wire signed [ 7:0] ref_den_exp
 );
 
+  localparam PM_W = 18;
   localparam MAN_W = 16;
   localparam EXP_W = 8;
   localparam PAIR_W = 2 * (MAN_W + EXP_W);
@@ -79,6 +86,32 @@ module vz_acq_ref (
     end
   endfunction
 
+  // Coefficient at or above 3/4, where the coarse CFO takes the group's own P.
+  // The coefficient never exceeds one, so a numerator exponent two or more
+  // below the denominator's always lies under the level.
+  localparam LEVEL_NUM = 3;
+  localparam LEVEL_SHIFT = 2;
+
+  function high_level;
+    input [MAN_W-1:0] num;
+    input [EXP_W-1:0] num_exp;
+    input [MAN_W-1:0] den;
+    input [EXP_W-1:0] den_exp;
+    reg [DIFF_W-1:0] diff;
+    reg [MAN_W+LEVEL_SHIFT-1:0] scaled;
+    reg [MAN_W+LEVEL_SHIFT-1:0] bar;
+    begin
+      diff   = {{(DIFF_W - EXP_W) {num_exp[EXP_W-1]}}, num_exp} -
+               {{(DIFF_W - EXP_W) {den_exp[EXP_W-1]}}, den_exp};
+      scaled = (diff == {DIFF_W{1'b1}}) ? {1'b0, num, 1'b0} : {num, 2'b00};
+      bar = LEVEL_NUM * {{LEVEL_SHIFT{1'b0}}, den};
+      if (num == {MAN_W{1'b0}}) high_level = 1'b0;
+      else if (!diff[DIFF_W-1] && diff != {DIFF_W{1'b0}}) high_level = 1'b1;
+      else if (diff == {DIFF_W{1'b0}} || diff == {DIFF_W{1'b1}}) high_level = scaled >= bar;
+      else high_level = 1'b0;
+    end
+  endfunction
+
   // best pair of the run and of the check window
   reg  [PAIR_W-1:0] run_best_q;
   reg  [PAIR_W-1:0] chk_best_q;
@@ -107,20 +140,23 @@ module vz_acq_ref (
   // ===========================================================================
   // R1: cross products against both windows
   // ===========================================================================
-  reg              r1_run_cand;
-  reg              r1_run_first;
-  reg              r1_chk_arm;
-  reg              r1_chk_take;
-  reg [PAIR_W-1:0] r1_pair;
-  reg              r1_cand_zero;
-  reg [PROD_W-1:0] r1_run_cand_prod;
-  reg [PROD_W-1:0] r1_run_best_prod;
-  reg [DIFF_W-1:0] r1_run_diff;
-  reg              r1_run_zero;
-  reg [PROD_W-1:0] r1_chk_cand_prod;
-  reg [PROD_W-1:0] r1_chk_best_prod;
-  reg [DIFF_W-1:0] r1_chk_diff;
-  reg              r1_chk_zero;
+  reg                     r1_run_cand;
+  reg                     r1_run_first;
+  reg signed [  PM_W-1:0] r1_re;
+  reg signed [  PM_W-1:0] r1_im;
+  reg                     r1_high;
+  reg                     r1_chk_arm;
+  reg                     r1_chk_take;
+  reg        [PAIR_W-1:0] r1_pair;
+  reg                     r1_cand_zero;
+  reg        [PROD_W-1:0] r1_run_cand_prod;
+  reg        [PROD_W-1:0] r1_run_best_prod;
+  reg        [DIFF_W-1:0] r1_run_diff;
+  reg                     r1_run_zero;
+  reg        [PROD_W-1:0] r1_chk_cand_prod;
+  reg        [PROD_W-1:0] r1_chk_best_prod;
+  reg        [DIFF_W-1:0] r1_chk_diff;
+  reg                     r1_chk_zero;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,6 +172,9 @@ module vz_acq_ref (
 
   always @(posedge clk) begin
     r1_run_first     <= run_first;
+    r1_re            <= metric_re;
+    r1_im            <= metric_im;
+    r1_high          <= high_level(metric_num, metric_num_exp, metric_den, metric_den_exp);
     r1_pair          <= metric_pair;
     r1_cand_zero     <= (metric_num == {MAN_W{1'b0}});
     r1_run_cand_prod <= metric_num * run_den;
@@ -164,13 +203,25 @@ module vz_acq_ref (
   );
 
   // the earliest group of a window keeps a tie
+  reg signed [PM_W-1:0] run_best_re_q;
+  reg signed [PM_W-1:0] run_best_im_q;
+  reg                   run_best_high_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_best_q  <= {PAIR_W{1'b0}};
-      chk_best_q  <= {PAIR_W{1'b0}};
-      chk_empty_q <= 1'b1;
+      run_best_q      <= {PAIR_W{1'b0}};
+      run_best_re_q   <= {PM_W{1'b0}};
+      run_best_im_q   <= {PM_W{1'b0}};
+      run_best_high_q <= 1'b0;
+      chk_best_q      <= {PAIR_W{1'b0}};
+      chk_empty_q     <= 1'b1;
     end else begin
-      if (r1_run_cand && (r1_run_first || run_greater)) run_best_q <= r1_pair;
+      if (r1_run_cand && (r1_run_first || run_greater)) begin
+        run_best_q      <= r1_pair;
+        run_best_re_q   <= r1_re;
+        run_best_im_q   <= r1_im;
+        run_best_high_q <= r1_high;
+      end
       if (r1_chk_arm) begin
         chk_empty_q <= 1'b1;
       end else if (r1_chk_take && (chk_empty_q || chk_greater)) begin
@@ -205,10 +256,14 @@ module vz_acq_ref (
     end
   end
 
-  assign ref_valid   = ref_valid_q;
-  assign ref_num     = ref_pair_q[NUM_LSB+:MAN_W];
-  assign ref_num_exp = ref_pair_q[NUM_EXP_LSB+:EXP_W];
-  assign ref_den     = ref_pair_q[DEN_LSB+:MAN_W];
-  assign ref_den_exp = ref_pair_q[0+:EXP_W];
+  assign run_ref_re   = run_best_re_q;
+  assign run_ref_im   = run_best_im_q;
+  assign run_ref_high = run_best_high_q;
+
+  assign ref_valid    = ref_valid_q;
+  assign ref_num      = ref_pair_q[NUM_LSB+:MAN_W];
+  assign ref_num_exp  = ref_pair_q[NUM_EXP_LSB+:EXP_W];
+  assign ref_den      = ref_pair_q[DEN_LSB+:MAN_W];
+  assign ref_den_exp  = ref_pair_q[0+:EXP_W];
 
 endmodule
