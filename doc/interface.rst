@@ -216,7 +216,7 @@ Offset    Name             Access  Reset           Content
 0x088     PWR_LEN          RW      0x0000000A      power window, log2 groups
 0x08C     LOP_LEVEL        RW      0x00000010      loss-of-power level
 0x090     CFO_SHIFT        RW      0x00000004      CFO loop gain shift
-0x094     ACQ_THRESH       RW      0x00004000      acquisition threshold Ta²
+0x094     ACQ_THRESH       RW      0x00004000      acquisition threshold Ta
 0x098     ACQ_PLATEAU      RW      0x00000010      acquisition plateau length
 0x09C     SBC_THRESH       RW      0x0000F0A4      correlator threshold T²
 0x0A0     SBC_AVG          RW      0x00000004      moving-average length M
@@ -358,7 +358,7 @@ DC_SHIFT        3:0     14            DC-removal shift k, 0 turns the removal of
 PWR_LEN         3:0     10            power window of 2^PWR_LEN groups
 LOP_LEVEL       15:0    16            loss of power below LOP_LEVEL·256, 0 turns it off
 CFO_SHIFT       3:0     4             right shift of the fractional CFO into the NCO loop
-ACQ_THRESH      15:0    0x4000        Ta² in Q0.16 (0.25)
+ACQ_THRESH      15:0    0x4000        Ta in Q0.16 (0.25)
 ACQ_PLATEAU     11:0    16            groups the plateau must hold
 SBC_THRESH      15:0    0xF0A4        T² in Q0.16 (0.94), in mode 1 relative to the plateau reference
 SBC_AVG         4:0     4             moving-average length M, 1 to 16
