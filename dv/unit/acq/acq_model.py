@@ -12,7 +12,7 @@ import cordic_model  # noqa: E402
 
 MASK32 = (1 << 32) - 1
 NORM_W = 17          # mantissa width of R after normalization
-SUM_NORM_W = 16      # magnitude bits of the CFO sum at the CORDIC input
+CFO_NORM_W = 16      # magnitude bits of P at the CORDIC input
 
 
 # -----------------------------------------------------------------------------
@@ -47,11 +47,17 @@ def data_body(n, rng):
 
 
 def make_stream(n, l, k_data, frames, lead, rng, snr_db, cfo, ants, rms=3000.0,
-                preamble=True, tail=0):
-    """Complex baseband groups per antenna (int16 I/Q) and the true t0 list."""
+                preamble=True, tail=0, head=0, paths=None):
+    """Complex baseband groups per antenna (int16 I/Q) and the true t0 list.
+    head data symbols go ahead of the first frame. paths, when given, holds
+    one impulse response per antenna in place of a random phase."""
     parts = [np.zeros(lead, dtype=complex)]
     t0s = []
     pos = lead
+    for _ in range(head):
+        body = data_body(n, rng)
+        parts.append(np.concatenate([body[-l:], body]))
+        pos += n + l
     for _ in range(frames):
         syms = [preamble_body(n) if preamble else data_body(n, rng)]
         syms += [data_body(n, rng) for _ in range(k_data)]
@@ -61,18 +67,23 @@ def make_stream(n, l, k_data, frames, lead, rng, snr_db, cfo, ants, rms=3000.0,
             parts.append(np.concatenate([body[-l:], body]))
             pos += n + l
     parts.append(np.zeros(tail, dtype=complex))
-    clean = np.concatenate(parts)
-    total = len(clean)
-    clean *= np.exp(2j * np.pi * cfo * np.arange(total) / n)
+    plain = np.concatenate(parts)
+    total = len(plain)
+    rotation = np.exp(2j * np.pi * cfo * np.arange(total) / n)
+    clean = plain * rotation
     signal_on = np.zeros(total, dtype=bool)
     signal_on[lead:pos] = True
     noise_std = rms / np.sqrt(10 ** (snr_db / 10.0))
     out_i = np.zeros((total, ants), dtype=np.int64)
     out_q = np.zeros((total, ants), dtype=np.int64)
     for a in range(ants):
-        gain = rms * np.exp(2j * np.pi * rng.random())
-        x = clean * gain + (rng.normal(0, noise_std / np.sqrt(2), total)
-                            + 1j * rng.normal(0, noise_std / np.sqrt(2), total))
+        if paths is None:
+            gain = rms * np.exp(2j * np.pi * rng.random())
+            faded = clean * gain
+        else:
+            faded = np.convolve(plain, paths[a])[:total] * rotation * rms
+        x = faded + (rng.normal(0, noise_std / np.sqrt(2), total)
+                     + 1j * rng.normal(0, noise_std / np.sqrt(2), total))
         out_i[:, a] = np.clip(np.round(x.real), -32768, 32767)
         out_q[:, a] = np.clip(np.round(x.imag), -32768, 32767)
     return out_i, out_q, t0s
@@ -139,18 +150,18 @@ def tap_sums(cur_i, cur_q, half_i, half_q, full_i, full_q, restarts, n_after):
     return pr, pi, np.maximum(ec, eh), valid
 
 
-def run_logic(times, above, valid, prm, pim, hold, n_at, l_search, search, checks,
+def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, checks,
               kill=(), skip=()):
     """Group-by-group run logic. n_at[k]: N in force at group k. checks: list
     of (first group index at which the check is armed, lo, hi). Returns found
     events and check results, each with the group index that produced it, and
     the groups of the window that gives its plateau reference (the run of a
-    found event, the above-threshold groups of a check window)."""
+    found event, the above-threshold groups of a check window). A found event
+    carries the coarse CFO of its run's reference group."""
     hold = max(1, hold)
     found = []
     results = []
     run = 0
-    sr = si = 0
     start = end = 0
     first = 0
     pending = None
@@ -186,10 +197,6 @@ def run_logic(times, above, valid, prm, pim, hold, n_at, l_search, search, check
             if run == 0:
                 start = times[k]
                 first = k
-                sr, si = int(prm[k]), int(pim[k])
-            elif run <= run_max:
-                sr += int(prm[k])
-                si += int(pim[k])
             run = run_next
             end = times[k]
             continue
@@ -197,16 +204,23 @@ def run_logic(times, above, valid, prm, pim, hold, n_at, l_search, search, check
             span = (end - start) & MASK32
             mid = (start + (span >> 1)) & MASK32
             pre = (mid - (n - 1) - l_search // 2) & MASK32
-            mag = abs(sr) | abs(si)
-            sh = max(0, int(mag).bit_length() - SUM_NORM_W)
-            _, _, ang = cordic_model.cordic([sr >> sh], [si >> sh], [0], [False], 18, 16, 16)
-            ang = int(ang[0])
-            log2n = n.bit_length() - 1
-            inc = (ang << (17 - log2n)) & MASK32
+            window = list(range(first, k))
+            ref = reference_group(prm, pim, rm, window)
+            ang, inc = coarse_cfo(prm[ref], pim[ref], n)
             found.append(dict(index=k, pre=pre, inc=inc, angle=ang, run=run, mid=mid,
-                              window=list(range(first, k))))
+                              window=window, ref_group=ref))
         run = 0
     return found, results
+
+
+def coarse_cfo(pm_re, pm_im, n):
+    """CORDIC angle of one group's P mantissas and the NCO increment."""
+    pm_re, pm_im = int(pm_re), int(pm_im)
+    shift = max(0, (abs(pm_re) | abs(pm_im)).bit_length() - CFO_NORM_W)
+    _, _, ang = cordic_model.cordic([pm_re >> shift], [pm_im >> shift], [0], [False], 18, 16, 16)
+    ang = int(ang[0])
+    log2n = int(n).bit_length() - 1
+    return ang, (ang << (17 - log2n)) & MASK32
 
 
 # -----------------------------------------------------------------------------
@@ -233,19 +247,29 @@ def ratio_greater(a, b):
     return left > right << -shift
 
 
-def plateau_reference(prm, pim, rm, window):
-    """Reference of a window: the reduced pair (a, b) with the largest a/b,
-    a = Prm^2 + Pim^2 and b = Rm^2, over the groups of the window whose Rm is
-    nonzero, the earliest group winning a tie. None when no group qualifies."""
-    best = None
-    for k in np.nonzero(window)[0]:
+def reduced_pair(prm, pim, rm, k):
+    a = int(prm[k]) ** 2 + int(pim[k]) ** 2
+    return leading_one(a), leading_one(int(rm[k]) ** 2)
+
+
+def reference_group(prm, pim, rm, groups):
+    """Group of the largest a/b among the given groups with a nonzero Rm,
+    a = Prm^2 + Pim^2 and b = Rm^2 reduced to (mantissa, exponent), the
+    earliest group winning a tie. None when no group qualifies."""
+    best, best_pair = None, None
+    for k in groups:
         if rm[k] == 0:
             continue
-        a = int(prm[k]) ** 2 + int(pim[k]) ** 2
-        pair = (leading_one(a), leading_one(int(rm[k]) ** 2))
-        if best is None or ratio_greater(pair, best):
-            best = pair
+        pair = reduced_pair(prm, pim, rm, k)
+        if best is None or ratio_greater(pair, best_pair):
+            best, best_pair = int(k), pair
     return best
+
+
+def plateau_reference(prm, pim, rm, window):
+    """Reference pair (a, b) of a window given as a group mask, or None."""
+    k = reference_group(prm, pim, rm, np.nonzero(window)[0])
+    return None if k is None else reduced_pair(prm, pim, rm, k)
 
 
 def stream_sums(r_i, r_q, n):

@@ -167,10 +167,10 @@ class Scenario:
             kill.add(int(np.searchsorted(result_cycle, c1 + 1)))
         for c0 in starts:
             kill.add(int(np.searchsorted(result_cycle, c0 + 1)))
-        found, results = am.run_logic(times, above, valid, prm, pim, int(self.plateau[BASE]),
+        rm = r >> np.maximum(0, am.bitlen(r) - am.NORM_W)
+        found, results = am.run_logic(times, above, valid, prm, pim, rm, int(self.plateau[BASE]),
                                       n_at, l_search, search, check_groups, kill, skip)
         trace = {self.time_of(g): bool(above[g] and valid[g]) for g in range(self.groups)}
-        rm = r >> np.maximum(0, am.bitlen(r) - am.NORM_W)
         for event in found + results:
             mask = np.zeros(self.groups, dtype=bool)
             mask[event["window"]] = True
