@@ -8,8 +8,11 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import acq_model as am
+from vzmodel import channel
 
 MASK32 = am.MASK32
+CFO_NOISELESS = 0.0005  # subcarrier, one path or every delay below L
+TRMS = 12.0             # decay of the 15-path profile in samples
 BASE = 8               # reset rows before the first group
 FOUND_LATENCY = 36     # last slot of the group ending the run to acq_found
 CHECK_LATENCY = 14     # last slot of the deciding group to acq_chk_valid
@@ -211,18 +214,43 @@ async def play(dut, scen):
     return found, checks, trace
 
 
-def compare(scen, got, label):
+def mismatches(scen, got, label):
+    """Differences of the captured events from the model, as messages, with
+    the model's found events and check results."""
     g_found, g_checks, g_trace = got
     e_found, e_checks, e_trace = scen.model()
+    out = []
     mism = [t for t, v in e_trace.items() if t in g_trace and g_trace[t] != v]
-    assert not mism, f"{label}: threshold decisions differ at times {mism[:5]}"
-    assert [(f["cycle"], f["pre"], f["inc"]) for f in g_found] == \
-        [(f["cycle"], f["pre"], f["inc"]) for f in e_found], \
-        f"{label}: found {g_found} expected {e_found}"
-    assert [(c["cycle"], c["ok"]) for c in g_checks] == \
-        [(c["cycle"], int(c["ok"])) for c in e_checks], \
-        f"{label}: checks {g_checks} expected {e_checks}"
+    if mism:
+        out.append(f"{label}: threshold decisions differ at times {mism[:5]}")
+    if [(f["cycle"], f["pre"], f["inc"]) for f in g_found] != \
+            [(f["cycle"], f["pre"], f["inc"]) for f in e_found]:
+        seen = [(f["cycle"], f["pre"], f["inc"]) for f in g_found]
+        want = [(f["cycle"], f["pre"], f["inc"]) for f in e_found]
+        out.append(f"{label}: found {seen} expected {want}")
+    if [(c["cycle"], c["ok"]) for c in g_checks] != [(c["cycle"], int(c["ok"])) for c in e_checks]:
+        out.append(f"{label}: checks {g_checks} expected {e_checks}")
+    return out, e_found, e_checks
+
+
+def compare(scen, got, label):
+    out, e_found, e_checks = mismatches(scen, got, label)
+    assert not out, "\n".join(out)
     return e_found, e_checks
+
+
+def cfo_error(inc, n, cfo):
+    return s32(inc) * n / 2 ** 32 - cfo
+
+
+def event_near(scen, events, t0, reach):
+    """The event whose position is nearest t0 within reach, with its error."""
+    errs = [s32(f["pre"] - scen.time_of(t0)) for f in events]
+    near = [e for e in errs if abs(e) <= reach]
+    if not near:
+        return None, errs
+    err = min(near, key=abs)
+    return events[errs.index(err)], err
 
 
 def s32(x):
@@ -242,7 +270,8 @@ async def search_sweep(dut):
     await start(dut)
     ants = int(dut.NUM_ANT.value)
     rng = np.random.default_rng(11)
-    worst = {}
+    worst_pos, worst_cfo, model_cfo = {}, {}, {}
+    failures = []
     for n in sizes(dut):
         for l in (max(8, n // 32), n // 4):
             for snr in (5, 30) if n != 1024 else (5, 10, 20, 30):
@@ -257,21 +286,85 @@ async def search_sweep(dut):
                 scen.plateau[:] = 16
                 got = await play(dut, scen)
                 label = f"N={n} L={l} {snr} dB cfo {cfo:+.3f}"
-                e_found, _ = compare(scen, got, label)
+                differ, e_found, _ = mismatches(scen, got, label)
+                failures += differ
                 for t0 in t0s:
-                    errs = [s32(f["pre"] - scen.time_of(t0)) for f in got[0]]
-                    near = [e for e in errs if abs(e) <= n // 4]
-                    assert near, f"{label}: preamble at {t0} not found ({errs})"
-                    err = min(near, key=abs)
-                    f = got[0][errs.index(err)]
-                    cfo_err = s32(f["inc"]) * n / 2 ** 32 - cfo
-                    worst[n] = max(worst.get(n, (0, 0)), (abs(err), abs(cfo_err)))
-                    assert abs(err) <= n // 32 + 8, f"{label}: position error {err}"
-                    assert abs(cfo_err) <= 0.05, f"{label}: CFO error {cfo_err:.4f}"
-                assert len(got[0]) == len(t0s), f"{label}: extra found events {got[0]}"
-    for n, (err, cfo_err) in sorted(worst.items()):
-        dut._log.info("N=%d worst position error %d (bound %d), CFO error %.4f",
-                      n, err, n // 32 + 8, cfo_err)
+                    f, err = event_near(scen, got[0], t0, n // 4)
+                    if f is None:
+                        failures.append(f"{label}: preamble at {t0} not found ({err})")
+                        continue
+                    cfo_err = cfo_error(f["inc"], n, cfo)
+                    worst_pos[n] = max(worst_pos.get(n, 0), abs(err))
+                    worst_cfo[n] = max(worst_cfo.get(n, 0.0), abs(cfo_err))
+                    if abs(err) > n // 32 + 8:
+                        failures.append(f"{label}: position error {err}")
+                    if abs(cfo_err) > 0.05:
+                        failures.append(f"{label}: CFO error {cfo_err:.4f}")
+                    e, _ = event_near(scen, e_found, t0, n // 4)
+                    if e is not None:
+                        model_cfo[n] = max(model_cfo.get(n, 0.0), abs(cfo_error(e["inc"], n, cfo)))
+                if len(got[0]) != len(t0s):
+                    failures.append(f"{label}: extra found events {got[0]}")
+    for n in sorted(worst_pos):
+        dut._log.info("N=%d worst position error %d (bound %d)", n, worst_pos[n], n // 32 + 8)
+    for n in sorted(worst_cfo):
+        dut._log.info("N=%d worst CFO error %.4f subcarrier (bound 0.05), model %.4f",
+                      n, worst_cfo[n], model_cfo.get(n, float("nan")))
+    assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
+
+
+@cocotb.test()
+async def coarse_cfo_noiseless(dut):
+    """Noiseless preambles after data symbols at every N with L = N/4, one
+    path or 15 paths below min(128, L), CFO within +-0.9 subcarrier:
+    bit-exact events and a coarse CFO error of at most 0.0005 subcarrier."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(17)
+    worst, model_worst = {}, {}
+    failures = []
+    for n in sizes(dut):
+        l = n // 4
+        for kind in ("one path", "15 paths"):
+            for _ in range(2):
+                paths = None
+                if kind == "15 paths":
+                    paths = [channel.exponential_pdp(rng, min(128, l), TRMS).impulse()
+                             for _ in range(ants)]
+                cfo = float(rng.uniform(-0.9, 0.9))
+                lead = int(rng.integers(n, 2 * n))
+                r_i, r_q, t0s = am.make_stream(n, l, 1, 2, lead, rng, np.inf, cfo, ants,
+                                               tail=n, head=1, paths=paths)
+                scen = Scenario(ants, r_i, r_q, int(rng.integers(0, 2 ** 32)))
+                scen.lag[:] = n
+                scen.cfg[:] = cfg_word(n, l)
+                scen.thresh[:] = int(0.5 * 65536)
+                scen.plateau[:] = 16
+                got = await play(dut, scen)
+                label = f"N={n} {kind} cfo {cfo:+.4f}"
+                differ, e_found, _ = mismatches(scen, got, label)
+                failures += differ
+                key = (n, kind)
+                for t0 in t0s:
+                    f, err = event_near(scen, got[0], t0, n // 4)
+                    if f is None:
+                        failures.append(f"{label}: preamble at {t0} not found ({err})")
+                        continue
+                    cfo_err = cfo_error(f["inc"], n, cfo)
+                    worst[key] = max(worst.get(key, 0.0), abs(cfo_err))
+                    if abs(cfo_err) > CFO_NOISELESS:
+                        failures.append(f"{label}: CFO error {cfo_err:.6f}")
+                    e, _ = event_near(scen, e_found, t0, n // 4)
+                    if e is not None:
+                        model_worst[key] = max(model_worst.get(key, 0.0),
+                                               abs(cfo_error(e["inc"], n, cfo)))
+                if len(got[0]) != len(t0s):
+                    failures.append(f"{label}: extra found events {got[0]}")
+    for key in sorted(worst):
+        dut._log.info("N=%d %s: worst CFO error %.6f subcarrier (bound %.4f), model %.6f",
+                      key[0], key[1], worst[key], CFO_NOISELESS, model_worst.get(key, float("nan")))
+    assert worst, "no preamble measured"
+    assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
 
 
 def tracked(dut, rng, n1, n2, l, frames1, frames2, missing=(), snr=20, k_data=1):
