@@ -51,9 +51,9 @@ def expected(plan, sbc=None, skip=(), empty_before=(), ant_en=None, at_start=Fal
     for k, rgn in enumerate(plan.regions):
         if k in empty_before:
             sbc.reset()
-        # references strobed before the region's correlation start
-        start = model.time_diff(rgn.start, plan.t0) + rgn.n
-        while refs and refs[0][0] < start:
+        # references strobed up to the cycle of the region's correlation start
+        start = plan.start_cycle(rgn)
+        while refs and plan.reference_cycle(refs[0][0]) <= start:
             sbc.take_reference(refs.pop(0)[1])
         if k in skip:
             continue

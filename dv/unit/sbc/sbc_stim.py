@@ -17,6 +17,8 @@ import acq_model  # noqa: E402
 SAMPLE_MAX = 2 ** 15 - 1
 RMS = 2.0 ** 11
 TIME_MOD = 1 << 32
+SLOTS = 4
+TAP_DELAY = 8
 
 # -----------------------------------------------------------------------------
 # Reset values of the correlator registers
@@ -196,6 +198,7 @@ class Plan:
     regions: list = field(default_factory=list)
     issue_frames: list = field(default_factory=list)
     references: list = field(default_factory=list)
+    reference_slots: dict = field(default_factory=dict)
 
     def __post_init__(self):
         frames = self.stream.i.shape[0]
@@ -245,9 +248,35 @@ class Plan:
         self.issue_frames.append(p - lead)
         return rgn
 
-    def reference(self, group, ref):
-        """Plateau reference strobed in the frame of group; None strobes a zero pair."""
+    def reference(self, group, ref, slot=0):
+        """Plateau reference strobed in the frame of group, in the cycle of
+        slot; None strobes a zero pair."""
+        assert 0 <= slot < SLOTS
         self.references.append((group, ref))
+        self.reference_slots[group] = slot
+
+    def reference_cycle(self, group):
+        """Player cycle of the reference strobe in the frame of group."""
+        return SLOTS * self.frame_of_group(group) + self.reference_slots.get(group, 0)
+
+    def start_cycle(self, rgn):
+        """Player cycle in which the tap bus carries slot 0 of group s + N."""
+        g = model.time_diff(rgn.start, self.t0) + rgn.n
+        return SLOTS * self.frame_of_group(g) + TAP_DELAY
+
+    def reference_at_start(self, rgn, ref, cycles):
+        """Reference strobed cycles after the correlation start of rgn (negative
+        for before it); returns the group of the strobe."""
+        at = self.start_cycle(rgn) + cycles
+        group = self.group_of_frame(at // SLOTS)
+        self.reference(group, ref, at % SLOTS)
+        return group
+
+    def group_of_frame(self, f):
+        fg = getattr(self, "frame_group", None)
+        g = f if fg is None else int(fg[f])
+        assert g >= 0, "reference strobe in a frame without a group"
+        return g
 
     def reference_after(self, k, ref, after=100):
         """Reference strobed after groups past the correlation end of region k,
@@ -271,7 +300,8 @@ class Plan:
                     (int(g >= 0 and g in issue) << 3) | (int(self.thresh[gg]) << 4) |
                     (int(self.avg[gg]) << 20) | (int(self.act_n[gg]) << 25) |
                     (int(self.ant_en[gg]) << 28) | (int(self.mode[gg]) << 32) |
-                    (int(g >= 0 and g in strobes) << 33))
+                    (int(g >= 0 and g in strobes) << 33) |
+                    (self.reference_slots.get(g, 0) << 34))
             if g >= 0:
                 for a in range(4):
                     s = (int(self.stream.i[g, a]) & 0xFFFF) | ((int(self.stream.q[g, a]) & 0xFFFF) << 16)

@@ -72,9 +72,11 @@ module tb_sbc #(
 
   wire [FRAME_W-1:0]            cur_rec;
   wire [SAMP2_W-1:0]            cur_sample;
+  wire                          ref_now;
 
   assign cur_rec    = (slot == 2'd3) ? stim[frame + 1] : rec;
   assign cur_sample = rec[64 + slot * SAMP2_W +: SAMP2_W];
+  assign ref_now    = rec[33] && (slot == rec[35:34]);
 
   initial begin
     done          = 1'b0;
@@ -127,17 +129,18 @@ module tb_sbc #(
           win_rgn_desc  <= rgns[rgn_index][128 +: `VZ_DESC_W];
           rgn_index     <= rgn_index + 1;
         end
-        acq_ref_valid <= rec[33];
-        if (rec[33]) begin
-          acq_ref_num     <= refs[ref_index][15:0];
-          acq_ref_num_exp <= refs[ref_index][23:16];
-          acq_ref_den     <= refs[ref_index][39:24];
-          acq_ref_den_exp <= refs[ref_index][47:40];
-          ref_index       <= ref_index + 1;
-        end
       end else begin
         win_rgn_valid <= 1'b0;
-        acq_ref_valid <= 1'b0;
+      end
+
+      // reference strobe in the slot named by the frame
+      acq_ref_valid <= ref_now;
+      if (ref_now) begin
+        acq_ref_num     <= refs[ref_index][15:0];
+        acq_ref_num_exp <= refs[ref_index][23:16];
+        acq_ref_den     <= refs[ref_index][39:24];
+        acq_ref_den_exp <= refs[ref_index][47:40];
+        ref_index       <= ref_index + 1;
       end
 
       // samples
