@@ -4,6 +4,7 @@
 
 import numpy as np
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from vzmodel import sbc as model
 import sbc_stim as stim
@@ -370,6 +371,72 @@ async def relative_rewrite_tracking(dut):
     dut._log.info("%d of %d estimates differ with sampling at the correlation start",
                   differ, len(want))
     assert differ >= 2
+
+
+async def tap_bus_watch(dut, strobes, slot0):
+    """Cycles of the reference strobes and of slot 0 of every group on the tap bus."""
+    cycle = 0
+    while True:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        if dut.acq_ref_valid.value == 1:
+            strobes.append(cycle)
+        if dut.sbc_tap_valid.value == 1 and int(dut.sbc_tap_slot.value) == 0:
+            slot0[int(dut.sbc_tap_time.value)] = cycle
+
+
+@cocotb.test()
+async def relative_reference_at_start(dut):
+    """New plateau references strobed one cycle before, in and one cycle after
+    the tap-bus cycle of slot 0 of group s + N: the region takes the reference
+    in the first two cases and the next region in the third."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(81)
+    ch = stim.exponential(rng)
+    st = stim.build_stream(rng, [(512, 128)] * 14, num_ant, ch, 15)
+    held = measured(np.random.default_rng(82), ch, 15, 512, 128)[0]
+
+    def strobed(cases):
+        plan = stim.Plan(st, t0=0xFFFF_FC00, num_ant=num_ant, log2_nmax=log2_nmax)
+        plan.act_n[:] = 1
+        plan.avg[:] = 2
+        plan.mode[:] = 1
+        plan.thresh[:] = T2_DEFAULT
+        track(plan, 16)
+        plan.reference(plan.issue_frames[0] - 40, held)
+        for k, cycles, ref in cases:
+            plan.reference_after(k - 1, held)
+            plan.reference_at_start(plan.regions[k], ref, cycles)
+        return plan
+
+    # region, strobe cycle from its correlation start, new reference
+    # A reference from a weaker preamble lets more positions pass, and one
+    # from a cleaner preamble fewer.
+    cases = [(2, -1, plateau(5)), (4, 0, plateau(5)), (6, 1, plateau(5)),
+             (8, -1, plateau(30)), (10, 0, plateau(30)), (12, 1, plateau(30))]
+    plan = strobed(cases)
+    strobes, slot0 = [], {}
+    watch = cocotb.start_soon(tap_bus_watch(dut, strobes, slot0))
+    got = await play(dut, plan)
+    watch.cancel()
+    want = expected(plan)
+    assert compare(dut._log, got, want) == 0
+
+    # strobe cycles against the tap bus of the unit
+    for k, cycles, ref in cases:
+        rgn = plan.regions[k]
+        start = slot0[(rgn.start + rgn.n) % stim.TIME_MOD]
+        near = [c - start for c in strobes if abs(c - start) <= 4]
+        assert near == [cycles], f"region {k}: strobes at {near} from the start"
+
+    # every strobe moved to the other side of the start must change its region
+    other = expected(strobed([(k, 1 if cycles <= 0 else 0, ref) for k, cycles, ref in cases]))
+    for k, cycles, ref in cases:
+        dut._log.info("region %d, strobe %+d cycles from the start: unit %s, model %s, "
+                      "other side %s", k, cycles, got[k]["key"], want[k].key(), other[k].key())
+        assert (want[k].ref == ref) == (cycles <= 0)
+        assert want[k + 1].ref == ref
+        assert other[k].key() != want[k].key()
 
 
 @cocotb.test()

@@ -9,6 +9,10 @@ from vzmodel import sbc as model
 import sbc_stim as stim
 from sbc_run import compare, expected, play, read_taps
 
+# Run the start-cycle test here as well, where four antennas fill every slot
+# of a frame, including the one before the start.
+from test_sbc import relative_reference_at_start  # noqa: F401
+
 
 @cocotb.test()
 async def n4096_antennas(dut):
