@@ -776,7 +776,12 @@ async def split_step_seed_n4096(dut):
             report.note(f"{label}acquisition late by {late} in the model")
             report.check(late is not None and 120 < sign * late <= 184,
                          f"{label}the model times the lock preamble late by {late}")
-            check_stats(report, run["stats"], frame_skip=run["stats"]["FRAME_SKIP"])
+            # The step lies within STEP_MAX, so the symbol two after the
+            # first region takes it whole. With K 3 that is the last data
+            # symbol of the lock frame, and frame 1 is demodulated. With K 1
+            # the preamble of frame 1 follows the first region and is issued
+            # before its estimate, so frame 2 is the first demodulated.
+            check_stats(report, run["stats"], frame_skip=2 if k == 1 else 1)
             if base is not None:
                 check_frames_whole(report, run["decoded"], windows, base, configs,
                                    run["stats"], label)
@@ -784,3 +789,4 @@ async def split_step_seed_n4096(dut):
                                 set(range(1, len(configs))), run["ant_en"], label)
             failures += report.failures
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
