@@ -13,7 +13,7 @@ from vzmodel.tx import Config, Transmitter
 import scenario
 from scenario import Report
 from test_top import (FLOAT_MARGIN, acquisition_case, check_stats, collect, float_errors,
-                      play, setup, start)
+                      play, real_windows, setup, start)
 from vztop import HDL, Harness
 
 
@@ -788,5 +788,144 @@ async def split_step_seed_n4096(dut):
                 judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
                                 set(range(1, len(configs))), run["ant_en"], label)
             failures += report.failures
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Seed record across a data symbol issued without a window
+# -----------------------------------------------------------------------------
+
+STEP_MAX = 256
+
+
+def float_chain_errors(stimulus, windows, base, ant_en, weights, frames, void_on_gap):
+    """Wrong decisions and decisions of the float chain in the given frames.
+
+    With void_on_gap the pilots recorded from a tracking-only window are
+    dropped as soon as a window does not carry the sequence number after the
+    previous window's, so the next preamble takes no seed from them.
+    """
+    receiver = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"])
+    values = {}
+    last = None
+    for desc, samples in real_windows(stimulus, windows, base):
+        if void_on_gap and last is not None and desc["seq"] != (last + 1) & 0xFFFF:
+            receiver.grid.record = None
+        values.update(receiver.run([(desc, samples)], weights))
+        last = desc["seq"]
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    wrong = total = 0
+    for desc, _ in windows:
+        frame = (desc["frame"] - base) & 0xFFFF
+        sym = tx_by_key.get((frame, desc["sym"]))
+        if frame not in frames or desc["sym"] == 0 or sym is None or desc["seq"] not in values:
+            continue
+        if values[desc["seq"]].size * sym.cfg.bits != sym.bits.size:
+            continue
+        llr = rx_float.maxlog_llr(values[desc["seq"]], 1.0, sym.cfg.bits)
+        wrong += np.count_nonzero(rx_float.hard_bits(llr) != sym.bits)
+        total += sym.bits.size
+    return wrong, total
+
+
+def decision_errors(stimulus, windows, delivered, base, frames):
+    """Wrong, zero and all soft bits delivered for the data symbols of the frames."""
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    data = {d["seq"]: d for d, _ in scenario.demodulated(windows)
+            if d["sym"] and ((d["frame"] - base) & 0xFFFF) in frames}
+    wrong = zeros = total = 0
+    for out in delivered:
+        desc = data.get(out.seq)
+        if desc is None or any(u["abort"] for u in out.users):
+            continue
+        sym = tx_by_key[((desc["frame"] - base) & 0xFFFF, desc["sym"])]
+        llr = np.array([scenario.llr_values(b.data, sym.cfg.bits) for b in out.beats]).reshape(-1)
+        if llr.size != sym.bits.size:
+            continue
+        wrong += np.count_nonzero(((llr < 0) & (sym.bits == 0)) | ((llr > 0) & (sym.bits == 1)))
+        zeros += np.count_nonzero(llr == 0)
+        total += llr.size
+    return wrong, zeros, total
+
+
+async def seed_gap_case(dut, cfg, changes, step, label):
+    configs = [cfg] * 4
+    paths = scenario.flat_gains(np.random.default_rng(cfg.n + 31), int(dut.NUM_ANT.value))
+    run = await jump_run(dut, configs, paths, changes, label)
+    note_reports(run, label)
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    late = acquisition_late(run["stimulus"], cfg)
+    report.note(f"{label}acquisition late by {late} in the model, step {step} sought")
+    report.check(late is not None and abs(-late - step) <= 12,
+                 f"{label}the model times the lock preamble late by {late}, not a step of {step}")
+    # The preamble of frame 1 takes the rest of the step at its report and
+    # completes it, so only the lock frame is skipped.
+    check_stats(report, run["stats"], frame_skip=1)
+    if base is None:
+        return report.failures
+
+    # record, unwindowed symbol with a step part, seeding preamble
+    train = [d for d, _ in windows if scenario.is_train(d)
+             and not d["flags"] & (1 << HDL["FLAG_ABORT"])]
+    preamble = next((d for d, _ in scenario.demodulated(windows) if d["sym"] == 0), None)
+    if not report.check(bool(train) and preamble is not None,
+                        f"{label}no tracking-only window or no demodulated preamble"):
+        return report.failures
+    record = [d for d in train if 0 < ((preamble["seq"] - d["seq"]) & 0xFFFF) < 0x8000][-1:]
+    if not report.check(bool(record), f"{label}no tracking-only window before the first "
+                                      f"demodulated preamble"):
+        return report.failures
+    record = record[0]
+    distance = (record["k"] + 1 - record["sym"]) & 0xFF
+    report.check(distance in (1, 2, 4) and (record["seq"] + distance) & 0xFFFF == preamble["seq"],
+                 f"{label}the record of seq {record['seq']} (distance {distance}) is not for the "
+                 f"preamble of seq {preamble['seq']}")
+    windowed = {d["seq"] for d, _ in windows}
+    between = [r for r in decoded
+               if 0 < ((r["seq"] - record["seq"]) & 0xFFFF) < ((preamble["seq"] - record["seq"])
+                                                                & 0xFFFF)]
+    report.note(f"{label}record seq {record['seq']}, preamble seq {preamble['seq']}, between "
+                f"(seq, symbol, move, windowed) "
+                f"{[(r['seq'], r['sym'], r['move'], r['seq'] in windowed) for r in between]}")
+    parts = [r for r in between
+             if r["sym"] and r["seq"] not in windowed and abs(r["move"]) >= STEP_MAX]
+    report.check(bool(parts), f"{label}no data symbol without a window and with a step part of "
+                              f"{STEP_MAX} between the record and its preamble")
+
+    # the first demodulated frame against the float chain with the record void
+    frame = (preamble["frame"] - base) & 0xFFFF
+    weights = {m.seq: m.weights for m in report.model_symbols}
+    voided, total = float_chain_errors(run["stimulus"], windows, base, run["ant_en"], weights,
+                                       {frame}, True)
+    seeded, _ = float_chain_errors(run["stimulus"], windows, base, run["ant_en"], weights,
+                                   {frame}, False)
+    wrong, zeros, delivered = decision_errors(run["stimulus"], windows, run["delivered"], base,
+                                              {frame})
+    report.note(f"{label}frame {frame}: {wrong} of {delivered} decisions wrong, {zeros} zero; "
+                f"float chain {voided} of {total} with the record void, {seeded} with it used")
+    allow = 0 if voided == 0 else voided + FLOAT_MARGIN * delivered
+    report.check(delivered > 0 and delivered == total,
+                 f"{label}{delivered} decisions delivered in frame {frame} for {total}")
+    report.check(wrong <= allow, f"{label}{wrong} of {delivered} decisions wrong in frame "
+                                 f"{frame}, float chain with the record void {voided}")
+    if voided == 0:
+        report.check(zeros == 0, f"{label}{zeros} soft bits zero in frame {frame}")
+    return report.failures
+
+
+@cocotb.test()
+async def seed_gap_split_step(dut):
+    """K 3, step split beyond STEP_MAX: no seed across the unwindowed step symbol."""
+    # The jumps give steps of about 271 early and 282 late at N 4,096 and 284
+    # late at N 2,048 in the acquisition model. At N 2,048 the first region
+    # reaches no step beyond STEP_MAX early.
+    cases = [(Config(n=2048, l=512, b=16, d=12, bits=10, k=3), late_lock(700), -284)]
+    if int(dut.LOG2_NMAX.value) >= 12:
+        cfg = Config(n=4096, l=1024, b=16, d=12, bits=10, k=3)
+        cases = [(cfg, jump_after_lock(136), 271), (cfg, late_lock(840), -282)]
+    failures = []
+    for cfg, changes, step in cases:
+        label = f"N{cfg.n} step {step}: "
+        failures += await seed_gap_case(dut, cfg, changes, step, label)
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
