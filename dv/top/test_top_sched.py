@@ -929,3 +929,140 @@ async def seed_gap_split_step(dut):
         failures += await seed_gap_case(dut, cfg, changes, step, label)
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
+
+# -----------------------------------------------------------------------------
+# Step part deferred past a symbol whose issue time has passed
+# -----------------------------------------------------------------------------
+
+
+def step_parts(decoded, first_seq, count):
+    """(report, step part) of each symbol after the first region.
+
+    The move field is the step part plus the change of window offset from
+    the previous issued symbol, and every report carries its offset.
+    """
+    by_seq = {r["seq"]: r for r in decoded}
+    parts = []
+    for offset in range(1, count):
+        this = by_seq.get((first_seq + offset) & 0xFFFF)
+        previous = by_seq.get((first_seq + offset - 1) & 0xFFFF)
+        if this is None or previous is None:
+            break
+        parts.append((this, this["move"] - (this["timing"] - previous["timing"])))
+    return parts
+
+
+def frame_symbol(record, base):
+    return ((record["frame"] - base) & 0xFFFF, record["sym"])
+
+
+@cocotb.test()
+async def step_part_deferred(dut):
+    """K 1, N 1,024 to 256: a step of about -117 passes data symbol 1 of frame 1."""
+    # With the first region at data symbol 1 of the lock frame, its estimate
+    # arrives 2B + N/16 + c groups after the prefix start of frame 1's
+    # preamble, c being the correlator latency. Frame 1's data symbol 1 is
+    # issued 256 + 16 - 72 groups after that prefix start, so a part below
+    # 2B + N/16 - 200 = -104 has passed its issue time whatever c.
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=4, k=1)
+    new = Config(n=256, l=16, b=16, d=12, bits=4, k=1)
+    configs = [cfg] + [new] * 5
+    paths = scenario.flat_gains(np.random.default_rng(cfg.n + 32), int(dut.NUM_ANT.value))
+    # a jump of 320 gives a lock preamble 117 late in the acquisition model
+    run = await jump_run(dut, configs, paths, late_lock(320), "", commit=(new, 1))
+    note_reports(run, "")
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    stats = run["stats"]
+    late = acquisition_late(run["stimulus"], cfg)
+    report.note(f"acquisition late by {late} in the model")
+    report.check(late is not None and 110 <= late <= 124,
+                 f"the model times the lock preamble late by {late}, not about 117")
+    # the lock frame, and frame 1 whose preamble comes before the first estimate
+    check_stats(report, stats, frame_skip=2)
+    report.check(stats["CFG_LATE"] == 0, f"{stats['CFG_LATE']} late commits")
+    if base is None:
+        report.done()
+
+    parts = step_parts(decoded, run["first_seq"], 6)
+    report.note("step parts (frame.symbol:part): "
+                + " ".join(f"{f}.{j}:{p}" for (f, j), p in
+                           ((frame_symbol(r, base), p) for r, p in parts)))
+    order = [frame_symbol(r, base) for r, _ in parts[:3]]
+    if report.check(order == [(1, 0), (1, 1), (2, 0)],
+                    f"symbols after the first region {order}, not frame 1 and the preamble "
+                    f"of frame 2"):
+        step = sum(p for _, p in parts)
+        report.check(-128 <= step < -104, f"step {step}, so no part below -104 was reached")
+        report.check([p for _, p in parts[:3]] == [0, 0, step],
+                     f"parts {[p for _, p in parts[:3]]}: the step of {step} is not taken whole "
+                     f"by the preamble of frame 2")
+        report.check(all(p == 0 for _, p in parts[3:]), "a part after the preamble of frame 2")
+
+    # With L below 3B/2 the first estimate, less than B late, may leave the
+    # windows past the prefix end until the decisions move them back.
+    located = window_starts(run["stimulus"], windows, base, run["delay_of"])
+    note_timing(run, "", located)
+    outside = [(frame_symbol(d, base), o) for d, o, _ in located.values()
+               if not scenario.is_train(d) and not -new.l <= o < new.b]
+    report.check(not outside, f"{len(outside)} windows outside the prefix or B past it, first "
+                              f"(frame.symbol, offset) {outside[:3]}")
+    skipped = check_frames_whole(report, decoded, windows, base, configs, stats)
+    report.check(skipped == [1], f"frames {skipped} skipped after the lock frame, not frame 1")
+    judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                    set(range(2, len(configs))), run["ant_en"])
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Wait for the lock step at a preamble two symbols after the first region
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def step_wait_report_lead(dut):
+    """K 1, N 4,096 B 32 to N 256 L 8: the preamble of frame 2 waits for the step."""
+    # Frame 1's preamble is skipped for the correlation order, so the
+    # preamble of frame 2 is the second symbol after the first region and
+    # waits for its estimate. That estimate arrives 2(N + L) - 2B - N/16 - c
+    # = 208 - c groups before the preamble's prefix start, the closest to
+    # REPORT_LEAD (88) that the sizes allow.
+    if int(dut.LOG2_NMAX.value) < 12:
+        return
+    cfg = Config(n=4096, l=512, b=32, d=12, bits=4, k=1)
+    new = Config(n=256, l=8, b=8, d=12, bits=4, k=1)
+    configs = [cfg] + [new] * 6
+    paths = scenario.flat_gains(np.random.default_rng(cfg.n + 33), int(dut.NUM_ANT.value))
+    run = await jump_run(dut, configs, paths, [(0, 0, 0, 0)], "", commit=(new, 1))
+    note_reports(run, "")
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    stats = run["stats"]
+    check_stats(report, stats, frame_skip=2)
+    report.check(stats["CFG_LATE"] == 0, f"{stats['CFG_LATE']} late commits")
+    if base is None:
+        report.done()
+
+    parts = step_parts(decoded, run["first_seq"], 6)
+    report.note("step parts (frame.symbol:part): "
+                + " ".join(f"{f}.{j}:{p}" for (f, j), p in
+                           ((frame_symbol(r, base), p) for r, p in parts)))
+    order = [frame_symbol(r, base) for r, _ in parts[:2]]
+    if report.check(order == [(1, 1), (2, 0)],
+                    f"symbols after the first region {order}, not data symbol 1 of frame 1 "
+                    f"and the preamble of frame 2"):
+        report.check(parts[0][1] == 0 and all(p == 0 for _, p in parts[2:]),
+                     f"parts {[p for _, p in parts]}: the step is not taken by the preamble "
+                     f"of frame 2 alone")
+        report.note(f"step {parts[1][1]} on the preamble of frame 2")
+
+    # L 8 lies below 3B/2, so the windows may start up to B past the prefix end
+    located = window_starts(run["stimulus"], windows, base, run["delay_of"])
+    note_timing(run, "", located)
+    outside = [(frame_symbol(d, base), o) for d, o, _ in located.values()
+               if not scenario.is_train(d) and not -new.l <= o < new.b]
+    report.check(not outside, f"{len(outside)} windows outside the prefix or B past it, first "
+                              f"(frame.symbol, offset) {outside[:3]}")
+    skipped = check_frames_whole(report, decoded, windows, base, configs, stats)
+    report.check(skipped == [1], f"frames {skipped} skipped after the lock frame, not frame 1")
+    judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                    set(range(2, len(configs))), run["ant_en"])
+    report.done()
