@@ -33,7 +33,8 @@ TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
 TOP_PARTS                := frames decisions reconfiguration acquisition all one \
-                           resets drift throughput lockstep newn spacing shortn seed spread
+                           resets drift throughput lockstep newn spacing shortn seed spread \
+                           seedgap stepwait
 TOP_PART_frames          := frame_skip
 TOP_PART_decisions       := hard_decisions
 TOP_PART_reconfiguration := (reconfiguration_run|commit_race)
@@ -49,6 +50,8 @@ TOP_PART_spread          := (delay_spread_shares|acquisition_isi_free)
 TOP_PART_spacing         := tracking_window_spacing
 TOP_PART_shortn          := first_region_then_short_n
 TOP_PART_seed            := split_step_seed
+TOP_PART_seedgap         := seed_gap_split_step
+TOP_PART_stepwait        := (step_part_deferred|step_wait_report_lead)
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \
