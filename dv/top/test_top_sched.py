@@ -855,9 +855,11 @@ async def seed_gap_case(dut, cfg, changes, step, label):
     note_reports(run, label)
     report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
     late = acquisition_late(run["stimulus"], cfg)
-    report.note(f"{label}acquisition late by {late} in the model, step {step} sought")
-    report.check(late is not None and abs(-late - step) <= 12,
-                 f"{label}the model times the lock preamble late by {late}, not a step of {step}")
+    first = next(s for s in run["stimulus"].symbols if (s.frame, s.index) == (0, 1))
+    model_step = None if late is None else run["delay_of"](first) - late
+    report.note(f"{label}acquisition late by {late} in the model, step {model_step}")
+    report.check(model_step is not None and abs(model_step - step) <= 12,
+                 f"{label}the model gives a step of {model_step}, not about {step}")
     # The preamble of frame 1 takes the rest of the step at its report and
     # completes it, so only the lock frame is skipped.
     check_stats(report, run["stats"], frame_skip=1)
