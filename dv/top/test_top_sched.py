@@ -13,7 +13,7 @@ from vzmodel.tx import Config, Transmitter
 import scenario
 from scenario import Report
 from test_top import (FLOAT_MARGIN, acquisition_case, check_stats, collect, float_errors,
-                      play, setup, start)
+                      play, real_windows, setup, start)
 from vztop import HDL, Harness
 
 
@@ -776,7 +776,12 @@ async def split_step_seed_n4096(dut):
             report.note(f"{label}acquisition late by {late} in the model")
             report.check(late is not None and 120 < sign * late <= 184,
                          f"{label}the model times the lock preamble late by {late}")
-            check_stats(report, run["stats"], frame_skip=run["stats"]["FRAME_SKIP"])
+            # The step lies within STEP_MAX, so the symbol two after the
+            # first region takes it whole. With K 3 that is the last data
+            # symbol of the lock frame, and frame 1 is demodulated. With K 1
+            # the preamble of frame 1 follows the first region and is issued
+            # before its estimate, so frame 2 is the first demodulated.
+            check_stats(report, run["stats"], frame_skip=2 if k == 1 else 1)
             if base is not None:
                 check_frames_whole(report, run["decoded"], windows, base, configs,
                                    run["stats"], label)
@@ -784,3 +789,282 @@ async def split_step_seed_n4096(dut):
                                 set(range(1, len(configs))), run["ant_en"], label)
             failures += report.failures
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Seed record across a data symbol issued without a window
+# -----------------------------------------------------------------------------
+
+STEP_MAX = 256
+
+
+def float_chain_errors(stimulus, windows, base, ant_en, weights, frames, void_on_gap):
+    """Wrong decisions and decisions of the float chain in the given frames.
+
+    With void_on_gap the pilots recorded from a tracking-only window are
+    dropped as soon as a window does not carry the sequence number after the
+    previous window's, so the next preamble takes no seed from them.
+    """
+    receiver = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"])
+    values = {}
+    last = None
+    for desc, samples in real_windows(stimulus, windows, base):
+        if void_on_gap and last is not None and desc["seq"] != (last + 1) & 0xFFFF:
+            receiver.grid.record = None
+        values.update(receiver.run([(desc, samples)], weights))
+        last = desc["seq"]
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    wrong = total = 0
+    for desc, _ in windows:
+        frame = (desc["frame"] - base) & 0xFFFF
+        sym = tx_by_key.get((frame, desc["sym"]))
+        if frame not in frames or desc["sym"] == 0 or sym is None or desc["seq"] not in values:
+            continue
+        if values[desc["seq"]].size * sym.cfg.bits != sym.bits.size:
+            continue
+        llr = rx_float.maxlog_llr(values[desc["seq"]], 1.0, sym.cfg.bits)
+        wrong += np.count_nonzero(rx_float.hard_bits(llr) != sym.bits)
+        total += sym.bits.size
+    return wrong, total
+
+
+def decision_errors(stimulus, windows, delivered, base, frames):
+    """Wrong, zero and all soft bits delivered for the data symbols of the frames."""
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    data = {d["seq"]: d for d, _ in scenario.demodulated(windows)
+            if d["sym"] and ((d["frame"] - base) & 0xFFFF) in frames}
+    wrong = zeros = total = 0
+    for out in delivered:
+        desc = data.get(out.seq)
+        if desc is None or any(u["abort"] for u in out.users):
+            continue
+        sym = tx_by_key[((desc["frame"] - base) & 0xFFFF, desc["sym"])]
+        llr = np.array([scenario.llr_values(b.data, sym.cfg.bits) for b in out.beats]).reshape(-1)
+        if llr.size != sym.bits.size:
+            continue
+        wrong += np.count_nonzero(((llr < 0) & (sym.bits == 0)) | ((llr > 0) & (sym.bits == 1)))
+        zeros += np.count_nonzero(llr == 0)
+        total += llr.size
+    return wrong, zeros, total
+
+
+async def seed_gap_case(dut, cfg, changes, step, label):
+    configs = [cfg] * 4
+    paths = scenario.flat_gains(np.random.default_rng(cfg.n + 31), int(dut.NUM_ANT.value))
+    run = await jump_run(dut, configs, paths, changes, label)
+    note_reports(run, label)
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    late = acquisition_late(run["stimulus"], cfg)
+    first = next(s for s in run["stimulus"].symbols if (s.frame, s.index) == (0, 1))
+    model_step = None if late is None else run["delay_of"](first) - late
+    report.note(f"{label}acquisition late by {late} in the model, step {model_step}")
+    report.check(model_step is not None and abs(model_step - step) <= 12,
+                 f"{label}the model gives a step of {model_step}, not about {step}")
+    # The preamble of frame 1 takes the rest of the step at its report and
+    # completes it, so only the lock frame is skipped.
+    check_stats(report, run["stats"], frame_skip=1)
+    if base is None:
+        return report.failures
+
+    # record, unwindowed symbol with a step part, seeding preamble
+    train = [d for d, _ in windows if scenario.is_train(d)
+             and not d["flags"] & (1 << HDL["FLAG_ABORT"])]
+    preamble = next((d for d, _ in scenario.demodulated(windows) if d["sym"] == 0), None)
+    if not report.check(bool(train) and preamble is not None,
+                        f"{label}no tracking-only window or no demodulated preamble"):
+        return report.failures
+    record = [d for d in train if 0 < ((preamble["seq"] - d["seq"]) & 0xFFFF) < 0x8000][-1:]
+    if not report.check(bool(record), f"{label}no tracking-only window before the first "
+                                      f"demodulated preamble"):
+        return report.failures
+    record = record[0]
+    distance = (record["k"] + 1 - record["sym"]) & 0xFF
+    report.check(distance in (1, 2, 4) and (record["seq"] + distance) & 0xFFFF == preamble["seq"],
+                 f"{label}the record of seq {record['seq']} (distance {distance}) is not for the "
+                 f"preamble of seq {preamble['seq']}")
+    windowed = {d["seq"] for d, _ in windows}
+    between = [r for r in decoded
+               if 0 < ((r["seq"] - record["seq"]) & 0xFFFF) < ((preamble["seq"] - record["seq"])
+                                                                & 0xFFFF)]
+    report.note(f"{label}record seq {record['seq']}, preamble seq {preamble['seq']}, between "
+                f"(seq, symbol, move, windowed) "
+                f"{[(r['seq'], r['sym'], r['move'], r['seq'] in windowed) for r in between]}")
+    parts = [r for r in between
+             if r["sym"] and r["seq"] not in windowed and abs(r["move"]) >= STEP_MAX]
+    report.check(bool(parts), f"{label}no data symbol without a window and with a step part of "
+                              f"{STEP_MAX} between the record and its preamble")
+
+    # the first demodulated frame against the float chain with the record void
+    frame = (preamble["frame"] - base) & 0xFFFF
+    weights = {m.seq: m.weights for m in report.model_symbols}
+    voided, total = float_chain_errors(run["stimulus"], windows, base, run["ant_en"], weights,
+                                       {frame}, True)
+    seeded, _ = float_chain_errors(run["stimulus"], windows, base, run["ant_en"], weights,
+                                   {frame}, False)
+    wrong, zeros, delivered = decision_errors(run["stimulus"], windows, run["delivered"], base,
+                                              {frame})
+    report.note(f"{label}frame {frame}: {wrong} of {delivered} decisions wrong, {zeros} zero; "
+                f"float chain {voided} of {total} with the record void, {seeded} with it used")
+    allow = 0 if voided == 0 else voided + FLOAT_MARGIN * delivered
+    report.check(delivered > 0 and delivered == total,
+                 f"{label}{delivered} decisions delivered in frame {frame} for {total}")
+    report.check(wrong <= allow, f"{label}{wrong} of {delivered} decisions wrong in frame "
+                                 f"{frame}, float chain with the record void {voided}")
+    if voided == 0:
+        report.check(zeros == 0, f"{label}{zeros} soft bits zero in frame {frame}")
+    return report.failures
+
+
+@cocotb.test()
+async def seed_gap_split_step(dut):
+    """K 3, step split beyond STEP_MAX: no seed across the unwindowed step symbol."""
+    # The jumps give steps of about 271 early and 282 late at N 4,096 and 284
+    # late at N 2,048 in the acquisition model. At N 2,048 the first region
+    # reaches no step beyond STEP_MAX early.
+    cases = [(Config(n=2048, l=512, b=16, d=12, bits=10, k=3), late_lock(700), -284)]
+    if int(dut.LOG2_NMAX.value) >= 12:
+        cfg = Config(n=4096, l=1024, b=16, d=12, bits=10, k=3)
+        cases = [(cfg, jump_after_lock(136), 271), (cfg, late_lock(840), -282)]
+    failures = []
+    for cfg, changes, step in cases:
+        label = f"N{cfg.n} step {step}: "
+        failures += await seed_gap_case(dut, cfg, changes, step, label)
+    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Step part deferred past a symbol whose issue time has passed
+# -----------------------------------------------------------------------------
+
+
+def step_parts(decoded, first_seq, count):
+    """(report, step part) of each symbol after the first region.
+
+    The move field is the step part plus the change of window offset from
+    the previous issued symbol, and every report carries its offset.
+    """
+    by_seq = {r["seq"]: r for r in decoded}
+    parts = []
+    for offset in range(1, count):
+        this = by_seq.get((first_seq + offset) & 0xFFFF)
+        previous = by_seq.get((first_seq + offset - 1) & 0xFFFF)
+        if this is None or previous is None:
+            break
+        parts.append((this, this["move"] - (this["timing"] - previous["timing"])))
+    return parts
+
+
+def frame_symbol(record, base):
+    return ((record["frame"] - base) & 0xFFFF, record["sym"])
+
+
+@cocotb.test()
+async def step_part_deferred(dut):
+    """K 1, N 1,024 to 256: a step of about -117 passes data symbol 1 of frame 1."""
+    # With the first region at data symbol 1 of the lock frame, its estimate
+    # arrives 2B + N/16 + c groups after the prefix start of frame 1's
+    # preamble, c being the correlator latency. Frame 1's data symbol 1 is
+    # issued 256 + 16 - 72 groups after that prefix start, so a part below
+    # 2B + N/16 - 200 = -104 has passed its issue time whatever c.
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=4, k=1)
+    new = Config(n=256, l=16, b=16, d=12, bits=4, k=1)
+    configs = [cfg] + [new] * 5
+    paths = scenario.flat_gains(np.random.default_rng(cfg.n + 32), int(dut.NUM_ANT.value))
+    # a jump of 320 gives a lock preamble 117 late in the acquisition model
+    run = await jump_run(dut, configs, paths, late_lock(320), "", commit=(new, 1))
+    note_reports(run, "")
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    stats = run["stats"]
+    late = acquisition_late(run["stimulus"], cfg)
+    report.note(f"acquisition late by {late} in the model")
+    report.check(late is not None and 110 <= late <= 124,
+                 f"the model times the lock preamble late by {late}, not about 117")
+    # the lock frame, and frame 1 whose preamble comes before the first estimate
+    check_stats(report, stats, frame_skip=2)
+    report.check(stats["CFG_LATE"] == 0, f"{stats['CFG_LATE']} late commits")
+    if base is None:
+        report.done()
+
+    parts = step_parts(decoded, run["first_seq"], 6)
+    report.note("step parts (frame.symbol:part): "
+                + " ".join(f"{f}.{j}:{p}" for (f, j), p in
+                           ((frame_symbol(r, base), p) for r, p in parts)))
+    order = [frame_symbol(r, base) for r, _ in parts[:3]]
+    if report.check(order == [(1, 0), (1, 1), (2, 0)],
+                    f"symbols after the first region {order}, not frame 1 and the preamble "
+                    f"of frame 2"):
+        step = sum(p for _, p in parts)
+        report.check(-128 <= step < -104, f"step {step}, so no part below -104 was reached")
+        report.check([p for _, p in parts[:3]] == [0, 0, step],
+                     f"parts {[p for _, p in parts[:3]]}: the step of {step} is not taken whole "
+                     f"by the preamble of frame 2")
+        report.check(all(p == 0 for _, p in parts[3:]), "a part after the preamble of frame 2")
+
+    # With L below 3B/2 the first estimate, less than B late, may leave the
+    # windows past the prefix end until the decisions move them back.
+    located = window_starts(run["stimulus"], windows, base, run["delay_of"])
+    note_timing(run, "", located)
+    outside = [(frame_symbol(d, base), o) for d, o, _ in located.values()
+               if not scenario.is_train(d) and not -new.l <= o < new.b]
+    report.check(not outside, f"{len(outside)} windows outside the prefix or B past it, first "
+                              f"(frame.symbol, offset) {outside[:3]}")
+    skipped = check_frames_whole(report, decoded, windows, base, configs, stats)
+    report.check(skipped == [1], f"frames {skipped} skipped after the lock frame, not frame 1")
+    judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                    set(range(2, len(configs))), run["ant_en"])
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Wait for the lock step at a preamble two symbols after the first region
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def step_wait_report_lead(dut):
+    """K 1, N 4,096 B 32 to N 256 L 8: the preamble of frame 2 waits for the step."""
+    # Frame 1's preamble is skipped for the correlation order, so the
+    # preamble of frame 2 is the second symbol after the first region and
+    # waits for its estimate. That estimate arrives 2(N + L) - 2B - N/16 - c
+    # = 208 - c groups before the preamble's prefix start, the closest to
+    # REPORT_LEAD (88) that the sizes allow.
+    if int(dut.LOG2_NMAX.value) < 12:
+        return
+    cfg = Config(n=4096, l=512, b=32, d=12, bits=4, k=1)
+    new = Config(n=256, l=8, b=8, d=12, bits=4, k=1)
+    configs = [cfg] + [new] * 6
+    paths = scenario.flat_gains(np.random.default_rng(cfg.n + 33), int(dut.NUM_ANT.value))
+    run = await jump_run(dut, configs, paths, [(0, 0, 0, 0)], "", commit=(new, 1))
+    note_reports(run, "")
+    report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
+    stats = run["stats"]
+    check_stats(report, stats, frame_skip=2)
+    report.check(stats["CFG_LATE"] == 0, f"{stats['CFG_LATE']} late commits")
+    if base is None:
+        report.done()
+
+    parts = step_parts(decoded, run["first_seq"], 6)
+    report.note("step parts (frame.symbol:part): "
+                + " ".join(f"{f}.{j}:{p}" for (f, j), p in
+                           ((frame_symbol(r, base), p) for r, p in parts)))
+    order = [frame_symbol(r, base) for r, _ in parts[:2]]
+    if report.check(order == [(1, 1), (2, 0)],
+                    f"symbols after the first region {order}, not data symbol 1 of frame 1 "
+                    f"and the preamble of frame 2"):
+        report.check(parts[0][1] == 0 and all(p == 0 for _, p in parts[2:]),
+                     f"parts {[p for _, p in parts]}: the step is not taken by the preamble "
+                     f"of frame 2 alone")
+        report.note(f"step {parts[1][1]} on the preamble of frame 2")
+
+    # L 8 lies below 3B/2, so the windows may start up to B past the prefix end
+    located = window_starts(run["stimulus"], windows, base, run["delay_of"])
+    note_timing(run, "", located)
+    outside = [(frame_symbol(d, base), o) for d, o, _ in located.values()
+               if not scenario.is_train(d) and not -new.l <= o < new.b]
+    report.check(not outside, f"{len(outside)} windows outside the prefix or B past it, first "
+                              f"(frame.symbol, offset) {outside[:3]}")
+    skipped = check_frames_whole(report, decoded, windows, base, configs, stats)
+    report.check(skipped == [1], f"frames {skipped} skipped after the lock frame, not frame 1")
+    judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
+                    set(range(2, len(configs))), run["ant_en"])
+    report.done()
