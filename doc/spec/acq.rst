@@ -52,7 +52,7 @@ Module              Function
 ==================  ==============================================================
 ``vz_acq_sums``     tap products and the four exact running sums (A0 to A5)
 ``vz_acq_metric``   threshold test and reference pair of each group (M1 to M7)
-``vz_acq_plateau``  run length and run bounds of the plateau           
+``vz_acq_plateau``  run length, run bounds and P sum of the plateau
 ``vz_acq_check``    preamble check while tracking
 ``vz_acq_cfo``      preamble time and coarse CFO of a finished run (E1 to E3)
 ``vz_acq_ref``      reference of a reported run or a confirmed check (R1, R2),
@@ -154,7 +154,10 @@ and over the first D groups of the plateau the echo of the preceding symbol
 through a channel of delay spread D still enters the first half. On a
 noiseless channel, and at high SNR, the reference group therefore lies on the
 plateau as the metric measures it, shortened at its start by the channel, and
-its P carries the angle of the CFO alone. The run sum S takes the flanks,
+its P carries the angle of the CFO alone. Groups whose pairs reduce to the
+same mantissas tie, and the earliest wins, so with a delay spread close to L
+the reference group can still hold a trace of the echo (3·10^-4 subcarrier
+seen at N 256 with paths up to L - 1). The run sum S takes the flanks,
 where cross terms of data and preamble bias its angle by 0.001 to 0.005
 subcarrier at N 4,096 on noiseless channels. Below an SNR of about 9 dB,
 where a/b falls under 3/4, the noise of one group is larger than that bias,
@@ -289,7 +292,11 @@ and L, two or four antennas) with the bound for comparison.
 =======  ==================  ===========  ===================
 N        worst error         bound        worst CFO error
 =======  ==================  ===========  ===================
-@TABLE@
+256      8                   16           0.0092
+512      14                  24           0.0144
+1,024    19                  40           0.0130
+2,048    25                  72           0.0067
+4,096    36                  136          0.0034
 =======  ==================  ===========  ===================
 
 With one stream the CFO bound is not met at 5 dB and N 256. About 0.4 % of
@@ -300,7 +307,8 @@ coarse CFO error is at most 0.0005 subcarrier at every N for a CFO within
 ±0.9 subcarrier, with the input at about 3,000 rms per stream, no clipped
 sample and no DC offset left at the taps. The arithmetic (mantissas of 17
 bits, the CORDIC's 16-bit angle in steps of 2^-15 subcarrier) accounts for
-less than 10^-4 of it. A DC offset of 3 % of the rms, as left while the DC
+less than 10^-4 of it. The unit test (``coarse_cfo_noiseless``) saw at
+most 0.00003 subcarrier on both builds. A DC offset of 3 % of the rms, as left while the DC
 removal settles, raises it to about 0.001, and a low input level (rms 30)
 to about 0.0025.
 

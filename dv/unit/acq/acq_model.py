@@ -12,7 +12,7 @@ import cordic_model  # noqa: E402
 
 MASK32 = (1 << 32) - 1
 NORM_W = 17          # mantissa width of R after normalization
-CFO_NORM_W = 16      # magnitude bits of P at the CORDIC input
+CFO_NORM_W = 16      # magnitude bits of the CFO source at the CORDIC input
 
 
 # -----------------------------------------------------------------------------
@@ -157,11 +157,13 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
     events and check results, each with the group index that produced it, and
     the groups of the window that gives its plateau reference (the run of a
     found event, the above-threshold groups of a check window). A found event
-    carries the coarse CFO of its run's reference group."""
+    carries the coarse CFO of its run: the reference group's P when that
+    group's coefficient is at least 3/4, the run sum S of P otherwise."""
     hold = max(1, hold)
     found = []
     results = []
     run = 0
+    sr = si = 0
     start = end = 0
     first = 0
     pending = None
@@ -197,6 +199,10 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
             if run == 0:
                 start = times[k]
                 first = k
+                sr, si = int(prm[k]), int(pim[k])
+            elif run <= run_max:
+                sr += int(prm[k])
+                si += int(pim[k])
             run = run_next
             end = times[k]
             continue
@@ -206,15 +212,27 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
             pre = (mid - (n - 1) - l_search // 2) & MASK32
             window = list(range(first, k))
             ref = reference_group(prm, pim, rm, window)
-            ang, inc = coarse_cfo(prm[ref], pim[ref], n)
+            high = level_high(reduced_pair(prm, pim, rm, ref))
+            ang, inc = coarse_cfo(prm[ref], pim[ref], n) if high else coarse_cfo(sr, si, n)
             found.append(dict(index=k, pre=pre, inc=inc, angle=ang, run=run, mid=mid,
-                              window=window, ref_group=ref))
+                              window=window, ref_group=ref, from_group=high))
         run = 0
     return found, results
 
 
+def level_high(pair):
+    """Coefficient a/b of a reduced pair at or above 3/4."""
+    (na, xa), (nb, xb) = pair
+    d = xa - xb
+    if na == 0 or d <= -2:
+        return False
+    if d >= 1:
+        return True
+    return (na << (2 + d)) >= 3 * nb
+
+
 def coarse_cfo(pm_re, pm_im, n):
-    """CORDIC angle of one group's P mantissas and the NCO increment."""
+    """CORDIC angle of P mantissas or of their run sum, and the NCO increment."""
     pm_re, pm_im = int(pm_re), int(pm_im)
     shift = max(0, (abs(pm_re) | abs(pm_im)).bit_length() - CFO_NORM_W)
     _, _, ang = cordic_model.cordic([pm_re >> shift], [pm_im >> shift], [0], [False], 18, 16, 16)
