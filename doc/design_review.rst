@@ -566,8 +566,9 @@ which were made in the specification and the RTL.
      - STEP_MAX is 256, above the acquisition bound plus the first region's
        widening, so no step inside the bound is split. A seed record is used
        only by the preamble whose sequence number is the record's plus its
-       distance.
-     - top ``split_step_seed_n4096``, assertion ``a_seed_seq``
+       distance, and a gap in the sequence numbers after the record voids it.
+     - top ``split_step_seed_n4096``, ``seed_gap_split_step``, assertions
+       ``a_seed_seq``, ``a_seed_no_gap``
    * - WS4
      - N 256, L 8, B 8, flat channel, T² 0.90. A first-window limit of L - B
        puts the window at offset 0, one or two samples into the previous
@@ -585,3 +586,66 @@ which were made in the specification and the RTL.
        remaining step, the held report and the wait for the application
        point.
      - top ``frame_skip_every_n``, ``k1_dispersive_every_n``
+
+Review of the Coarse CFO
+========================
+
+The coarse CFO of acquisition was the angle of P summed over the whole
+above-threshold run. On the flanks of the plateau one half window holds data,
+and the cross terms of data and preamble biased the angle by 0.0012 to 0.0052
+subcarrier at N 4,096 on noiseless channels. The change takes the angle of P
+at the run's reference group, the group of the largest coefficient, which
+lies on the plateau. It was reviewed before its RTL by a reviewer given the
+requirements and the specification before and after the change. The table
+gives the findings and what the final design does with each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RA1
+     - N 256, L 64, one stream, 5 dB, 6,000 preambles. One group has 1.7
+       times the error variance of the run sum (the run also averages the
+       flanks), and 23 to 36 errors exceed 0.05 subcarrier against 0 or 1.
+     - medium
+     - The group's P is taken only when its coefficient a/b is at least 3/4
+       (about 9 dB), and the run sum below. The level was chosen on
+       held-out streams.
+     - ``make study-acq``, acq ``search_sweep``, ``coarse_cfo_noiseless``
+   * - RA2
+     - N 256, L = B = 8, one stream, 5 dB: 12 to 18 of 3,000 errors above
+       0.05 subcarrier with the run sum, before the change.
+     - medium
+     - The 0.05 bound is stated for two or more streams, and the one-stream
+       shortfall is listed as a known issue.
+     - listed
+   * - RA3
+     - The noiseless bound of 0.0005 subcarrier named no input level, clipping
+       or DC. At rms 6 to 30 and with a DC offset of 0.1 of the rms the error
+       reaches 0.0024 to 0.0057.
+     - low
+     - The bound names its conditions: input near 3,000 rms, no clipped
+       sample, no DC left at the taps. The figures outside them are stated.
+     - acq ``coarse_cfo_noiseless``
+   * - RA4
+     - Specification text kept the removed CFO sum, the table measured with
+       it, and an unqualified claim that the reference group lies on the
+       plateau.
+     - low
+     - Text corrected, tables measured again (``make test-acq``), and the
+       tie of reduced pairs near a delay spread of L stated.
+     - ``make test-acq``
+   * - RA5
+     - ACQ_THRESH was documented as Ta² (0.25), while the unit and the models
+       use it as Ta, so the reset threshold is Ta = 0.25 and every bound was
+       measured at Ta = 0.5.
+     - low
+     - The interface now documents Ta. The reset value is unchanged, and the
+       difference is listed as a known issue.
+     - listed
+

@@ -47,23 +47,15 @@ reported by ``make test`` without failing it.
        the eighth subblock after the first, so the ISI region covers eight
        subblocks (``worked_case_default_15db``, ``worked_case_default_30db``).
    * - Drift from lock at N 4,096 (``top/drift_converged_from_lock``)
-     - From the first demodulated frame at N 4,096, K 2 and 5 ppm the
-       large build misses 32, 43 and 53 of 61,020 decisions in frames 1 to 3,
-       with 4 soft bits zero, against 25, 38 and 43 for the float chain
-       (``make test-top``). Frame 1 is within the float chain's count plus
-       0.5 %, and the goal of no wrong decision from frame 2 on is missed. Both rate seeds of the channel estimator are taken from the
-       tracking-only window of the lock frame. The remaining errors come from the
-       acquisition's coarse CFO, which sums P over the whole above-threshold run,
-       past the plateau, where data cross terms give an error of 0.0012 to 0.0052
-       subcarrier at N 4,096 on noiseless channels (0.0041 in this test). The loop
-       removes it at 2^-4 per estimate, so the residual frequency adds
-       inter-carrier interference at one band edge and a common-phase rate that the
-       estimator's phase loop lags by up to 0.017 rad. Two fixes were measured.
-       The common-phase rate seed is taken. Taking the first loop estimate at full
-       gain made the run worse (615, 839 and 383 wrong in frames 1 to 3), because
-       the step takes force after the windows that seed the common-phase rate, and
-       it was not taken. The float chain on the same windows gives 2, 0 and 1 with
-       an exact increment from the tracking-only window.
+     - From the first demodulated frame at N 4,096, K 2 and 5 ppm the large
+       build misses 2, 0 and 1 of 61,020 decisions in frames 1 to 3, with no
+       soft bit zero (``make test-top``). The float chain on the same windows
+       misses 2, 0 and 1 as well. Frame 1 is within the float chain's count
+       plus 0.5 %, and the goal of no wrong decision from frame 2 on is missed
+       by the one decision of frame 3. Before the coarse CFO was taken from the
+       reference group the design missed 32, 43 and 53, because the run sum
+       biased the CFO by 0.0041 subcarrier in this test. The cause of the
+       float chain's remaining error was not analysed.
    * - Deep fades on the 15-path channel (``top/chain_one_antenna_noiseless``)
      - On the noiseless 15-path channel at N 1,024, D 12, the float chain misses
        100 of 48,816 decisions and the design 43, with 157 soft bits zero, all in
@@ -152,6 +144,20 @@ reported by ``make test`` without failing it.
        delays the estimate by about half the delay spread. A noiseless
        N 4,096 run measured an error of 161, inside the N/16 widening of the
        first region but outside that bound.
+   * - Coarse CFO with one stream at 5 dB
+     - The bound of 0.05 subcarrier holds for two or more streams. With one
+       stream at N 256 and 5 dB about 0.4 % of the errors exceed it at L 8
+       and about 0.5 % at L 64, with the run sum as with the reference group.
+       The unit test runs two and four streams only.
+   * - Coarse CFO on noiseless channels near a delay spread of L
+     - Groups whose reduced pairs are equal tie, and the earliest wins. With
+       paths up to L - 1 at N 256 the reference group can hold a trace of the
+       echo, 3·10^-4 subcarrier against the bound of 5·10^-4 in the model over
+       32,000 preambles. The unit test saw at most 3·10^-5.
+   * - Acquisition threshold at reset
+     - ``ACQ_THRESH`` resets to 0x4000, Ta = 0.25, while the timing error bound
+       and the CFO bounds of the acquisition specification were measured by the
+       unit test at Ta = 0.5. The top-level tests run at the reset value.
    * - Hold uncertainty 20 ps
      - Hold uses a smaller uncertainty than setup because jitter does not act
        on a hold check. With 50 ps the hold repair of ``vz_report`` ran out of
