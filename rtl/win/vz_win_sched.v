@@ -241,6 +241,10 @@ module vz_win_sched #(
 
   wire [TIME_W-1:0] start_lead  = win_start_q - now_q - TRAIN_MARGIN[TIME_W-1:0];
 
+  // issue times of a symbol and of a held preamble report
+  wire [TIME_W-1:0] symbol_issue = sched_q - (first_now ? {{(TIME_W-10){1'b0}}, first_lead_q} :
+                                                          ISSUE_LEAD[TIME_W-1:0]);
+  wire [TIME_W-1:0] report_issue = sched_q - REPORT_LEAD[TIME_W-1:0];
 
   // The symbols of a demodulated frame take no step part, so every one of
   // them is windowed.
@@ -296,6 +300,10 @@ module vz_win_sched #(
   wire at_move       = in_run && (state_q == ST_MOVE);
   wire at_strobe     = in_run && (state_q == ST_STROBE);
   wire at_epoch_m    = in_run && (state_q == ST_EPOCH_M);
+  wire at_times      = in_run && (state_q == ST_TIMES);
+  wire at_hold_time  = in_run && (state_q == ST_HOLD_TIME);
+  wire at_region     = in_run && (state_q == ST_REGION);
+  wire at_apply      = in_run && (state_q == ST_APPLY);
   wire strobe_report = at_strobe && preamble_now && frame_report_q;
   wire first_clear   = at_decide && first_now;
   wire demod_decide  = at_decide && preamble_now;
@@ -326,6 +334,8 @@ module vz_win_sched #(
       step_move_q     <= {OFS_W{1'b0}};
       spread_q        <= {OFS_W{1'b0}};
       noisi_q         <= 1'b0;
+      issue_time_q    <= {TIME_W{1'b0}};
+      win_start_q     <= {TIME_W{1'b0}};
     end else begin
       // The step moves the issue time too, so it is applied before the issue
       // comparison rather than in the issue pipeline.
@@ -334,6 +344,18 @@ module vz_win_sched #(
                    step_take  ? sched_q + {{(TIME_W-OFS_W){step_part_q[OFS_W-1]}}, step_part_q} :
                    at_advance ? sched_q + {{(TIME_W-SYM_W){1'b0}}, sym_len_q} :
                                 sched_q + {{(TIME_W-2){sched_move_q[1]}}, sched_move_q};
+
+      // The two issue times are merged as an AND-OR of their exclusive
+      // states. Written as a select, they let synthesis share one subtractor
+      // behind the state decode, which lengthened the path into issue_time_q.
+      if (at_times || at_hold_time)
+        issue_time_q <= ({TIME_W{at_times}}     & symbol_issue) |
+                        ({TIME_W{at_hold_time}} & report_issue);
+
+      // window start from the offset, then raised to the least spacing
+      if (at_region || at_apply)
+        win_start_q <= at_region ? sched_q + {{(TIME_W-OFS_W){offset_q[OFS_W-1]}}, offset_q} :
+                                   win_start_q + {{(TIME_W-OFS_W){1'b0}}, raise_q};
 
       if (lock_start || at_advance)
         sym_idx_q <= (lock_start || sym_idx_q == frame_k) ? {SYMIDX_W{1'b0}} : sym_idx_q + 1'b1;
@@ -471,7 +493,7 @@ module vz_win_sched #(
     .place_target    (in_run && (state_q == ST_TARGET)),
     .place_limit     (in_run && (state_q == ST_LIMIT)),
     .place_offset    (in_run && (state_q == ST_OFFSET)),
-    .place_raise     (in_run && (state_q == ST_APPLY)),
+    .place_raise     (at_apply),
     .place_sum       (in_run && (state_q == ST_MOVE_SUM)),
     .prev_clear      (lock_start),
     .prev_load       (at_strobe),
@@ -518,14 +540,12 @@ module vz_win_sched #(
       first_lead_q     <= 10'd0;
       skip_offset_q    <= 13'd0;
       train_room_q     <= 1'b0;
-      issue_time_q     <= {TIME_W{1'b0}};
       skip_time_q      <= {TIME_W{1'b0}};
       compare_wait_q   <= 2'd0;
       sched_move_q     <= 2'b00;
       first_rgn_q      <= 1'b0;
       rgn_before_q     <= 13'd0;
       rgn_after_q      <= 13'd0;
-      win_start_q      <= {TIME_W{1'b0}};
       train_q          <= 1'b0;
       n_minus_2b_q     <= 13'd0;
       n_gap_q          <= 14'd0;
@@ -612,9 +632,6 @@ module vz_win_sched #(
           end
 
           ST_TIMES: begin
-            issue_time_q   <= sched_q - (first_now ?
-                                         {{(TIME_W-10){1'b0}}, first_lead_q} :
-                                         ISSUE_LEAD[TIME_W-1:0]);
             skip_time_q    <= sched_q + {{(TIME_W-13){1'b0}}, skip_offset_q};
             compare_wait_q <= 2'd3;
             state_q        <= ST_COMPARE;
@@ -649,7 +666,6 @@ module vz_win_sched #(
           // is due at this preamble, so that the application point moves with
           // the step and the preamble is issued ahead of its region.
           ST_HOLD_TIME: begin
-            issue_time_q   <= sched_q - REPORT_LEAD[TIME_W-1:0];
             compare_wait_q <= 2'd3;
             state_q        <= ST_HOLD;
           end
@@ -705,7 +721,6 @@ module vz_win_sched #(
           ST_REGION: begin
             win_rgn_start    <= sched_q - {{(TIME_W-13){1'b0}}, rgn_before_q};
             win_rgn_end      <= sched_q + {{(TIME_W-13){1'b0}}, rgn_after_q};
-            win_start_q      <= sched_q + {{(TIME_W-OFS_W){offset_q[OFS_W-1]}}, offset_q};
             state_q          <= ST_SPACE;
           end
 
@@ -713,10 +728,7 @@ module vz_win_sched #(
           ST_SPACE: state_q <= ST_RAISE;
           ST_RAISE: state_q <= ST_APPLY;
 
-          ST_APPLY: begin
-            win_start_q <= win_start_q + {{(TIME_W-OFS_W){1'b0}}, raise_q};
-            state_q     <= ST_MOVE_SUM;
-          end
+          ST_APPLY: state_q <= ST_MOVE_SUM;
 
           // Data symbols of a frame that is not demodulated are windowed for
           // the channel estimator alone when their window start is still
