@@ -78,11 +78,11 @@ File                               Range         Reason
                                                  overflow downwards
 ``rtl/obuf/vz_obuf_beats.v``       22:cond_then  the folded digit sum of a
                                                  byte is at most 5
-``rtl/sbc/vz_sbc_dline.v``         142-144       default of a full case on
+``rtl/sbc/vz_sbc_dline.v``         166-168       default of a full case on
                                                  the 2-bit slot
 ``rtl/seq/vz_seq.v``               363           state default
-``rtl/win/vz_win_est.v``           474           state default
-``rtl/win/vz_win_sched.v``         754           state default
+``rtl/win/vz_win_est.v``           476           state default
+``rtl/win/vz_win_sched.v``         775           state default
 =================================  ============  ============================
 
 Cover Points

@@ -193,10 +193,7 @@ reported by ``make test`` without failing it.
      - The rows of vz_seq, vz_stats and vz_irq in ``syn/results.rst`` come
        from layout runs before this release's changes, and their RTL is
        unchanged since. vz_regs was laid out after the SBC_MODE word was
-       added. The other ten units were laid out again on the final RTL. The
-       reference of vz_win holds two unreachable select defaults, on
-       ``issue_time_q`` and ``win_start_q``, so its routed netlist was proved
-       equal with the netlist free at those points (``make pnr``).
+       added. The other ten units were laid out again on the final RTL.
    * - Gate-level one-frame run checks unknowns to cycle 34,560
      - The one-frame test passes on the synthesized small build under Verilator
        (``make gate-top-frame``), which is two-state and reads the cells through
