@@ -2,6 +2,8 @@
 # test_top.py : top-level tests of the receiver
 # =============================================================================
 
+from dataclasses import dataclass
+
 import numpy as np
 
 import cocotb
@@ -1737,4 +1739,450 @@ async def signal_loss_reacquisition(dut):
             report.check(frames_seen[0][0] == 1, "the first lock did not demodulate frame 1")
             report.check(frames_seen[1][0] == 7 and frames_seen[1][-1] == frames - 1,
                          f"after the loss frames {frames_seen[1]} demodulated, expected 7 on")
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# DC offset
+# -----------------------------------------------------------------------------
+
+# Front-end offsets as fractions of full scale, one per antenna, and the value
+# that antenna 1 steps to in the middle of frame 2
+DC_OFFSETS = (0.030 + 0.012j, -0.040 + 0.020j, 0.020 - 0.035j, -0.015 - 0.045j)
+DC_STEP_ANTENNA = 1
+DC_STEP_VALUE = 0.035 + 0.015j
+DC_STEP_FRAME = 2
+FULL_SCALE = 1 << 15
+
+# A symbol is judged once every offset change before it has settled to 1 %.
+DC_SETTLED = 0.01
+
+# Limits on the measured settling. A settled estimate still follows the
+# signal's own content near DC, about rms·2^(-(s+1)/2), so the residual bound
+# adds four times that to 1 % of the change, and the time constant is fitted
+# only where the residual stays well above it. The window fit leaves the
+# CORDIC and rounding error of a few LSBs.
+DC_TAU_TOLERANCE = 0.10
+DC_STEP_FIT_FLOOR = 0.05
+DC_POWER_FIT_FLOOR = 4.0
+DC_FIT_RMS = 4.0
+DC_RESIDUAL_SIGMAS = 4.0
+
+# Normalized correlation above which a window lies on the transmitted frames
+DC_PLACED = 0.5
+
+
+@dataclass
+class DcRun:
+    cfg: Config
+    frames: int
+    cfo: float
+    tau: float
+    settle: int
+    gain: float
+    stimulus: object
+    clean: list
+    offsets: list
+    step_at: int
+    step: float
+
+
+def to_lsb(fraction):
+    return np.rint(fraction.real * FULL_SCALE) + 1j * np.rint(fraction.imag * FULL_SCALE)
+
+
+def dc_settling(shift):
+    """Time constant and the groups to settle to DC_SETTLED at effective shift s."""
+    gain = 2.0 ** -shift
+    tau = -1.0 / np.log1p(-gain)
+    return tau, int(np.ceil(np.log(DC_SETTLED) / np.log1p(-gain)))
+
+
+def add_offsets(stimulus, offsets):
+    """Adds one offset per sample to every antenna; returns the samples without it."""
+    strobes = stimulus.strobes
+    clean = []
+    for antenna, offset in enumerate(offsets):
+        cycles = np.flatnonzero(strobes.valid[:, antenna])
+        clean.append(strobes.i[cycles, antenna] + 1j * strobes.q[cycles, antenna])
+        strobes.i[cycles, antenna] += offset.real.astype(np.int64)
+        strobes.q[cycles, antenna] += offset.imag.astype(np.int64)
+    return clean
+
+
+def dc_run(num_ant, shift):
+    cfg = Config(n=256, l=32, b=16, d=12, bits=8, k=16)
+    frames = 21
+    effective = shift + cfg.n_code
+    tau, settle = dc_settling(effective)
+    lead = settle + 2 * cfg.n
+    # A carrier offset turns the residual DC into a tone between subcarriers
+    # after the NCO, so a residual reaches the decisions next to DC instead
+    # of staying in the unused DC bin.
+    cfo = 0.3 / cfg.n
+    rng = np.random.default_rng(171)
+    stimulus = scenario.build([cfg] * frames, num_ant, list(range(num_ant)),
+                              paths=scenario.flat_gains(rng, num_ant), snr=30.0, cfo=cfo,
+                              lead=lead, seed=171)
+    count = int(np.count_nonzero(stimulus.strobes.valid[:, 0]))
+    step_at = lead + DC_STEP_FRAME * cfg.frame_len + cfg.frame_len // 2
+    offsets = [np.full(count, to_lsb(DC_OFFSETS[a])) for a in range(num_ant)]
+    before = offsets[DC_STEP_ANTENNA][0]
+    offsets[DC_STEP_ANTENNA][step_at:] = to_lsb(DC_STEP_VALUE)
+    clean = add_offsets(stimulus, offsets)
+    return DcRun(cfg, frames, cfo, tau, settle, 2.0 ** -effective, stimulus, clean, offsets,
+                 step_at, abs(to_lsb(DC_STEP_VALUE) - before))
+
+
+def place_windows(run, windows):
+    """Transmitted symbol of every data window found in the input.
+
+    A window is placed by its correlation with the offset-free input of
+    antenna 0 over the whole run, at the symbol whose body start is nearest.
+    Preambles repeat in every frame and are left out, as is a window that
+    matches nowhere, such as one of a lock in the lead-in.
+    """
+    x = run.clean[0]
+    n = run.cfg.n
+    size = 1 << int(np.ceil(np.log2(x.size + n)))
+    spectrum = np.fft.fft(x, size)
+    energy = np.concatenate([[0.0], np.cumsum(np.abs(x) ** 2)])
+    bodies = np.array([run.stimulus.lead + s.body_start for s in run.stimulus.symbols])
+    placed = {}
+    for desc, samples in windows:
+        if not desc["sym"]:
+            continue
+        window = samples[0] - samples[0].mean()
+        corr = np.abs(np.fft.ifft(spectrum * np.conj(np.fft.fft(window, size))))[: x.size - n]
+        first = int(np.argmax(corr))
+        norm = np.linalg.norm(window) * np.sqrt(energy[first + n] - energy[first])
+        if norm and corr[first] / norm >= DC_PLACED:
+            placed[desc["seq"]] = run.stimulus.symbols[int(np.argmin(np.abs(bodies - first)))]
+    return placed
+
+
+def window_start(run, sym, samples):
+    """First sample of a window of a known symbol, and its normalized correlation."""
+    n, l = run.cfg.n, run.cfg.l
+    first = run.stimulus.lead + sym.body_start - 2 * l - 16
+    segment = run.clean[0][max(first, 0): first + n + 3 * l + 32]
+    window = samples[0] - samples[0].mean()
+    corr = np.abs(np.correlate(segment, window, mode="valid"))
+    best = int(np.argmax(corr))
+    norm = np.linalg.norm(window) * np.linalg.norm(segment[best: best + n])
+    return max(first, 0) + best, corr[best] / norm if norm else 0.0
+
+
+def split_window(samples, clean, first, cfo):
+    """Window without its DC, the DC at its centre and the fit residual, per antenna.
+
+    The NCO turns the input and its DC alike at about -cfo. The window is
+    fitted as the turned offset-free input under a slowly changing gain and
+    phase, plus a turned DC that may drift linearly across the window.
+    """
+    n = samples.shape[1]
+    u = (np.arange(n) - n / 2) / n
+    tone = np.exp(-2j * np.pi * cfo * (np.arange(n) - n / 2))
+    out = np.array(samples, dtype=complex)
+    dc = np.zeros(samples.shape[0])
+    rms = np.zeros(samples.shape[0])
+    for antenna in range(samples.shape[0]):
+        x = clean[antenna][first: first + n] * tone
+        basis = np.column_stack([x, u * x, u * u * x, tone, u * tone])
+        coef, *_ = np.linalg.lstsq(basis, out[antenna], rcond=None)
+        rms[antenna] = np.sqrt(np.mean(np.abs(out[antenna] - basis @ coef) ** 2))
+        out[antenna] -= basis[:, 3:] @ coef[3:]
+        dc[antenna] = abs(coef[3])
+    return out, dc, rms
+
+
+def fit_time_constant(times, values, power=False):
+    """Time constant of an exponential decay through (time, magnitude or power)."""
+    slope = np.polyfit(np.asarray(times, float), np.log(values), 1)[0]
+    return (-2.0 if power else -1.0) / slope if slope < 0 else float("inf")
+
+
+async def poll_lead_in(harness, lead, window):
+    """IN_PWR of every antenna and the lock count for each power window of the lead-in.
+
+    A window's result is read in the middle of the next window, where it is
+    certain to be the one shown.
+    """
+    dut = harness.dut
+    while not int(dut.player_busy.value):
+        await ClockCycles(dut.clk, 4)
+    readings = {}
+    for index in range(lead // window):
+        middle = 4 * ((index + 1) * window + window // 2)
+        position = int(dut.player_position.value)
+        if position < middle:
+            await ClockCycles(dut.clk, middle - position)
+        values = [await harness.read("IN_PWR", a) for a in range(harness.num_ant)]
+        locks = await harness.statistic("LOCK_ACQ")
+        if int(dut.player_position.value) < 4 * (index + 2) * window - 256:
+            readings[index] = (values, locks)
+    return readings
+
+
+def check_dc_lead_in(report, run, readings, window):
+    """Settling from reset on the power of the noise lead-in; no lock there."""
+    lead = run.stimulus.lead
+    for antenna in range(len(run.clean)):
+        floor = np.mean(np.abs(run.clean[antenna][:lead]) ** 2)
+        level = abs(run.offsets[antenna][0]) ** 2
+        times, values = [], []
+        for index, (reading, _) in sorted(readings.items()):
+            middle = index * window + window / 2
+            if level * (1 - run.gain) ** (2 * middle) >= DC_POWER_FIT_FLOOR * floor:
+                times.append(middle)
+                values.append(max(reading[antenna] - floor, 1.0))
+        if report.check(len(times) >= 8, f"antenna {antenna}: {len(times)} power windows "
+                                         "to fit the settling from reset"):
+            measured = fit_time_constant(times, values, power=True)
+            report.note(f"antenna {antenna} from reset: time constant {measured:,.0f} groups "
+                        f"over {len(times)} power windows, IN_PWR {values[0] + floor:,.0f} "
+                        f"falling to {values[-1] + floor:,.0f}, noise {floor:,.0f}")
+            report.check(abs(measured / run.tau - 1) <= DC_TAU_TOLERANCE,
+                         f"antenna {antenna}: time constant {measured:,.0f} groups from reset, "
+                         f"specified {run.tau:,.0f}")
+
+    # The preamble of frame 0 starts after the lead-in, so a lock counted in
+    # it was found on the decaying offset in noise.
+    locked = [index for index, (_, locks) in sorted(readings.items()) if locks]
+    sample = (locked[0] + 1) * window + window // 2 if locked else 0
+    if locked:
+        noise = np.sqrt(np.mean([np.mean(np.abs(c[:lead]) ** 2) for c in run.clean]))
+        residual = [abs(o[0]) * (1 - run.gain) ** sample for o in run.offsets]
+        report.note(f"lock counted by sample {sample:,} of the lead-in ({sample / run.tau:.2f} "
+                    f"time constants), residual DC predicted {np.round(residual).tolist()} LSB, "
+                    f"noise {noise:.0f} LSB rms per antenna")
+    report.check(not locked, f"lock acquired in the lead-in before sample {sample:,}, where "
+                             "only noise and the settling offsets are present")
+
+
+def check_dc_windows(report, run, windows, delivered, ant_en):
+    """Settling after the step and decisions after settling, against the float chain."""
+    cfg, n, step_at, settle = run.cfg, run.cfg.n, run.step_at, run.settle
+    num_ant = len(run.clean)
+    placed = place_windows(run, windows)
+
+    # Lock periods on the transmitted frames
+    tx_by_key = {(sym.frame, sym.index): sym for sym in run.stimulus.symbols}
+    periods, off, unplaced = [], [], []
+    for period in split_runs(windows):
+        votes = [(d["frame"] - placed[d["seq"]].frame) & 0xFFFF for d, _ in period
+                 if d["seq"] in placed and placed[d["seq"]].index == d["sym"]]
+        if not votes:
+            off.append((period[0][0]["seq"], period[-1][0]["seq"], len(period)))
+            continue
+        base = max(set(votes), key=votes.count)
+        on = []
+        for desc, samples in period:
+            sym = tx_by_key.get(((desc["frame"] - base) & 0xFFFF, desc["sym"]))
+            if sym is None:
+                continue
+            first, score = window_start(run, sym, samples)
+            if score < DC_PLACED:
+                unplaced.append(desc["seq"])
+                continue
+            on.append((desc, samples, sym, first))
+        wrong = [(d["seq"], d["sym"], placed[d["seq"]].index) for d, _, sym, _ in on
+                 if d["seq"] in placed and placed[d["seq"]] is not sym]
+        report.check(not wrong, f"{len(wrong)} windows labelled off the symbol they hold, "
+                                f"first (seq, label, symbol) {wrong[:3]}")
+        first_frame = min((sym.frame for d, _, sym, _ in on if not scenario.is_train(d)),
+                          default=None)
+        periods.append((base, first_frame, on))
+    report.note(f"{len(periods)} lock periods on the transmitted frames, "
+                f"{len(off)} off them (first seq, last seq, windows) {off}")
+    report.check(not off, f"{len(off)} lock periods placed no window on the transmitted frames")
+    report.check(not unplaced, f"{len(unplaced)} windows of the transmitted frames not found "
+                               f"in the input, first seqs {unplaced[:3]}")
+    if not report.check(bool(periods), "no lock period on the transmitted frames"):
+        return
+
+    # Windows without DC
+    free, residual, worst_rms = [], {}, np.zeros(num_ant)
+    for _, _, on in periods:
+        free.append([])
+        for desc, samples, _, first in on:
+            samples_free, dc, rms = split_window(samples, run.clean, first, run.cfo)
+            free[-1].append((desc, samples_free))
+            residual[desc["seq"]] = (first, dc)
+            if first < step_at < first + n:
+                rms[DC_STEP_ANTENNA] = 0.0
+            worst_rms = np.maximum(worst_rms, rms)
+    report.note(f"window fit residual per antenna, worst {np.round(worst_rms, 2).tolist()} "
+                "LSB rms")
+    report.check(worst_rms.max() <= DC_FIT_RMS,
+                 f"a window departs by {worst_rms.max():.1f} LSB rms from the input plus a DC")
+
+    # Settling after the step
+    times, values = [], []
+    crossings = {}
+    for first, dc in sorted(residual.values(), key=lambda item: item[0]):
+        if first < step_at:
+            continue
+        elapsed = first + n / 2 - step_at
+        for fraction in (np.exp(-1), 0.1, DC_SETTLED):
+            if fraction not in crossings and dc[DC_STEP_ANTENNA] <= fraction * run.step:
+                crossings[fraction] = elapsed
+        if (1 - run.gain) ** elapsed >= DC_STEP_FIT_FLOOR:
+            times.append(elapsed)
+            values.append(dc[DC_STEP_ANTENNA])
+    if report.check(len(times) >= 8, f"{len(times)} windows to fit the settling after the step"):
+        measured = fit_time_constant(times, values)
+        report.note(f"antenna {DC_STEP_ANTENNA} after the step of {run.step:.0f} LSB: time "
+                    f"constant {measured:,.0f} groups over {len(times)} windows, residual "
+                    f"{values[0]:.0f} LSB falling to {values[-1]:.0f}")
+        report.check(abs(measured / run.tau - 1) <= DC_TAU_TOLERANCE,
+                     f"time constant {measured:,.0f} groups after the step, "
+                     f"specified {run.tau:,.0f}")
+    for fraction, label in ((np.exp(-1), "1/e"), (0.1, "10 %"), (DC_SETTLED, "1 %")):
+        predicted = np.log(fraction) / np.log1p(-run.gain)
+        seen = crossings.get(fraction)
+        report.note(f"step residual below {label}: specified after {predicted:,.0f} groups, "
+                    f"measured {'never' if seen is None else f'{seen:,.0f}'}")
+    report.check(DC_SETTLED in crossings, f"the step never settled to {DC_SETTLED:.0%}")
+
+    # Judged symbols
+    lead = run.stimulus.lead
+    power = [np.mean(np.abs(c[lead:lead + run.frames * cfg.frame_len]) ** 2) for c in run.clean]
+    wobble = [np.sqrt(p * run.gain / (2 - run.gain)) for p in power]
+    judged, early, unsettled, high = set(), [], [], []
+    worst = np.zeros(num_ant)
+    for _, _, on in periods:
+        for desc, _, _, _ in on:
+            if not desc["sym"] or scenario.is_train(desc):
+                continue
+            first, dc = residual[desc["seq"]]
+            if first < settle:
+                early.append(desc["seq"])
+                continue
+            if first < step_at + settle and first + n > step_at:
+                unsettled.append(desc["seq"])
+                continue
+            judged.add(desc["seq"])
+            for antenna in range(num_ant):
+                change = (run.step if antenna == DC_STEP_ANTENNA and first >= step_at
+                          else abs(run.offsets[antenna][0]))
+                bound = DC_SETTLED * change + DC_RESIDUAL_SIGMAS * wobble[antenna]
+                if dc[antenna] > bound:
+                    high.append((desc["seq"], antenna, round(dc[antenna]), round(bound)))
+                worst[antenna] = max(worst[antenna], dc[antenna])
+    report.note(f"{len(early)} data windows excluded before the initial settling (start before "
+                f"sample {settle:,})")
+    if unsettled:
+        report.note(f"{len(unsettled)} data windows excluded from the step to its settling "
+                    f"(samples {step_at - n + 1:,} to {step_at + settle - 1:,}), seqs "
+                    f"{min(unsettled)} to {max(unsettled)}")
+    report.note(f"residual DC on judged windows, worst per antenna {np.round(worst).tolist()} "
+                f"LSB, signal's own share {np.round(wobble, 1).tolist()} LSB rms")
+    report.check(not high, f"{len(high)} judged windows keep a residual DC above "
+                           f"{DC_SETTLED:.0%} of the offset change, first (seq, antenna, LSB, "
+                           f"bound) {high[:3]}")
+
+    # Decisions against the float chain without DC
+    weights = {m.seq: m.weights for m in report.model_symbols}
+    rows = {side: [0, 0, 0, 0] for side in ("before the step", "after settling", "excluded")}
+    per_frame = {}
+    kept = []
+    for (base, first_frame, on), period_free in zip(periods, free):
+        floats = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(period_free, weights)
+        # the float chain on the windows as captured tells DC effects from others
+        captured = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(
+            [(d, x) for d, x, _, _ in on], weights)
+        symbols = {d["seq"]: sym for d, _, sym, _ in on}
+        kept.append([])
+        for out in delivered:
+            if out.seq not in symbols or out.seq not in floats or out.seq not in captured:
+                continue
+            if any(u["abort"] for u in out.users):
+                continue
+            sym = symbols[out.seq]
+            llr = np.array([scenario.llr_values(b.data, sym.cfg.bits)
+                            for b in out.beats]).reshape(-1)
+            if not report.check(llr.size == sym.bits.size,
+                                f"seq {out.seq}: {llr.size} soft bits for {sym.bits.size}"):
+                continue
+            # a zero soft bit carries no decision and counts as wrong
+            counts = (int(np.count_nonzero((llr <= 0) & (sym.bits == 0))
+                          + np.count_nonzero((llr >= 0) & (sym.bits == 1))),
+                      int(np.count_nonzero(rx_float.hard_bits(
+                          rx_float.maxlog_llr(floats[out.seq], 1.0, sym.cfg.bits))
+                          != sym.bits)),
+                      llr.size,
+                      int(np.count_nonzero(rx_float.hard_bits(
+                          rx_float.maxlog_llr(captured[out.seq], 1.0, sym.cfg.bits))
+                          != sym.bits)))
+            side = ("excluded" if out.seq not in judged else "after settling"
+                    if residual[out.seq][0] >= step_at else "before the step")
+            for row in (rows[side], per_frame.setdefault(sym.frame, [0, 0, 0, 0])):
+                for column, value in enumerate(counts):
+                    row[column] += value
+            if out.seq in judged:
+                kept[-1].append(out)
+    columns = "wrong, float chain without DC wrong, soft bits, float chain with DC wrong"
+    report.note(f"decisions per frame ({columns}): {dict(sorted(per_frame.items()))}")
+    report.note(f"decisions ({columns}): {rows}")
+    judged_rows = [rows["before the step"], rows["after settling"]]
+    wrong, float_wrong, total, _ = np.sum(judged_rows, axis=0).tolist()
+    report.check(all(row[2] for row in judged_rows), "no judged symbol on one side of the step")
+    allow = float_wrong + FLOAT_MARGIN * total
+    report.check(total > 0 and wrong <= allow,
+                 f"{wrong} of {total} decisions wrong after settling, float chain without DC "
+                 f"{float_wrong}")
+
+    # Labels and window positions of every period
+    for (base, first_frame, on), out in zip(periods, kept):
+        label = f"lock from frame {first_frame}: "
+        pairs = [(d, x) for d, x, _, _ in on]
+        if out and first_frame is not None:
+            scenario.check_against_tx(report, run.stimulus, pairs, out, scenario.llr_values,
+                                      label=label, first_frame=first_frame,
+                                      allow_errors=allow / total, check_zeros=False)
+        check_windows_in_isi_free(report, run.stimulus,
+                                  [(d, x) for d, x in pairs if d["seq"] in judged], base, 0)
+
+
+@cocotb.test()
+async def dc_offset_per_antenna(dut):
+    """Own DC offset per antenna, one stepping mid-run, removed at the reset shift."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    num_ant = harness.num_ant
+    ant_en = (1 << num_ant) - 1
+
+    # Settling from the specification
+    shift = await harness.read("DC_SHIFT")
+    report.check(shift == HDL["RV_DC_SHIFT"],
+                 f"DC_SHIFT reads {shift} after reset, reset value {HDL['RV_DC_SHIFT']}")
+    run = dc_run(num_ant, shift)
+    cfg = run.cfg
+    report.note(f"DC removal k {shift}, N {cfg.n}, s {shift + cfg.n_code}: time constant "
+                f"{run.tau:,.0f} groups ({run.tau / cfg.n:.1f} FFT lengths), settled to "
+                f"{DC_SETTLED:.0%} after {run.settle:,} groups ({run.settle / cfg.n:.1f} FFT "
+                f"lengths, {run.settle / cfg.symbol_len:.1f} symbols of N + L)")
+    strobes = run.stimulus.strobes
+    peak = max(np.abs(strobes.i).max(), np.abs(strobes.q).max())
+    report.check(peak < FULL_SCALE - 1, f"a sample with an offset reaches {peak}, so it clips")
+    report.note(f"offsets {[f'{o[0].real:+.0f}{o[0].imag:+.0f}j' for o in run.offsets]} LSB, "
+                f"antenna {DC_STEP_ANTENNA} steps by {run.step:.0f} LSB at sample "
+                f"{run.step_at:,}, lead-in of {run.stimulus.lead:,} samples of noise")
+
+    # Run
+    window = 1 << await harness.read("PWR_LEN")
+    settings = await setup(harness, cfg, ant_en)
+    poll = cocotb.start_soon(poll_lead_in(harness, run.stimulus.lead, window))
+    stats = await play(harness, run.stimulus)
+    readings = await poll
+    windows, delivered, tail = collect(harness, report)
+    report.check(not tail.beats, f"{len(tail.beats)} beats after the last TLAST")
+    check_stats(report, stats)
+    scenario.compare_chain(report, windows, delivered, settings)
+    scenario.check_reports(report, harness.reports(), windows)
+    await check_counts(report, harness, windows, delivered)
+
+    check_dc_lead_in(report, run, readings, window)
+    check_dc_windows(report, run, windows, delivered, ant_en)
     report.done()
