@@ -114,7 +114,11 @@ keep their value. Because s never exceeds 19, every step equals y·2^(19-s)
 exactly.
 
 The time constant is about 2^s groups, which is 2^(k-8) FFT lengths at every
-N. The high-pass corner lies near 2^(8-k)/(2π) subcarrier spacings whatever
+N. A change Δ of the input DC leaves Δ·(1 - 2^-s)^t after t groups, so the
+estimate settles to 1 % of the change after ln(100)·2^s, about 4.6·2^s
+groups, which is 295 FFT lengths at the reset value (75,449 groups at N 256).
+Once settled, the estimate still follows the signal's own content near DC,
+about rms·2^(-(s+1)/2). The high-pass corner lies near 2^(8-k)/(2π) subcarrier spacings whatever
 N, so the reset value k = 14 places it at 0.0025 of a spacing and turns
 subcarrier ±1 by 0.14°. With k = 10 the corner would be at 0.04 of a spacing
 and subcarrier ±1 would turn by 2.3°, more than a 1024-QAM decision allows and

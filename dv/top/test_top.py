@@ -45,9 +45,9 @@ def settings_for(harness, ant_en, scale, mode):
                        llr_scale=scale, symbol_mode=mode)
 
 
-# DC removal shift for tests that judge every decision: at the reset value
-# (10) the high-pass corner lies close enough to subcarrier 1 at N >= 256 to
-# turn decisions of 64-QAM and above next to DC.
+# DC removal shift for tests that judge every decision. It equals the reset
+# value; a shift of 10 would place the high-pass corner close enough to
+# subcarrier 1 at N >= 256 to turn decisions of 64-QAM and above next to DC.
 DC_SHIFT_STRICT = 14
 
 
