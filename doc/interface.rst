@@ -244,12 +244,13 @@ Identification and Control
 --------------------------
 
 ID reads a constant that identifies the block and the build, with the fields in
-the table.
+the table. REV holds the release, its major number in bits 7:4 and its minor
+number in bits 3:0.
 
 ======  =========  ====================================================
 Bits    Field      Value
 ======  =========  ====================================================
-7:0     REV        0x01
+7:0     REV        0x10 (release 1.0)
 11:8    ANT        NUM_ANT (4 or 2)
 15:12   LOG2_NMAX  12 or 11
 31:16   MAGIC      0x565A

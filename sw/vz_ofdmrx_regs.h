@@ -23,7 +23,7 @@
 #define VZ_ID_LOG2_NMAX_MASK            0x0000F000u
 #define VZ_ID_MAGIC_SHIFT               16u
 #define VZ_ID_MAGIC_MASK                0xFFFF0000u
-#define VZ_ID_REV                       0x01u
+#define VZ_ID_REV                       0x10u
 #define VZ_ID_MAGIC                     0x565Au
 
 #define VZ_CTRL_OFFSET                  0x004u

@@ -21,7 +21,7 @@ localparam        RF_ID_LOG2_NMAX_LSB      = 12;
 localparam        RF_ID_LOG2_NMAX_W        = 4;
 localparam        RF_ID_MAGIC_LSB          = 16;
 localparam        RF_ID_MAGIC_W            = 16;
-localparam [7:0]  RC_ID_REV                = 8'h01;
+localparam [7:0]  RC_ID_REV                = 8'h10;
 localparam [15:0] RC_ID_MAGIC              = 16'h565A;
 
 localparam [11:0] RA_CTRL                  = 12'h004;

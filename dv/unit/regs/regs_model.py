@@ -156,7 +156,7 @@ class RegsModel:
         return self.num_ant if name == "ANT_EN" else PARAMS[name][1]
 
     def id_word(self):
-        return 0x01 | (self.num_ant << 8) | (self.log2_nmax << 12) | (0x565A << 16)
+        return 0x10 | (self.num_ant << 8) | (self.log2_nmax << 12) | (0x565A << 16)
 
     def mapped(self, addr):
         """True when a transfer to addr is answered without PSLVERR."""
