@@ -12,8 +12,11 @@ dm_valid, in_pwr beside in_pwr_valid, acq_pre_time beside acq_found,
 apb_prdata beside apb_pready. A covered output is payload unless its name
 ends in a control word (valid, ready, last, sos, eos, slot, push, bound,
 quiet, drop, irq, pslverr), so in_td_slot and win_push stay control beside
-in_td_valid and win_valid. Only an unknown control output fails the run.
-Unknown payload outputs are listed for information.
+in_td_valid and win_valid. Where two qualifiers cover an output, the one
+with the longer prefix does (ce_snr beside ce_valid and ce_snr_valid).
+Only an unknown control output fails the run. Unknown payload outputs are
+listed for information, each with the samples in which its qualifier was
+low, high or unknown while the payload itself was unknown.
 """
 
 import argparse
@@ -59,22 +62,22 @@ def signal(name):
 
 
 def payload_ports(ports):
-    """Names of the outputs that a qualifier covers, by the rule above."""
+    """Payload output names, each mapped to the qualifier that covers it."""
     outputs = [name for name, direction, _ in ports if direction == "output"]
-    prefixes = []
-    qualifiers = set()
+    prefixes = {}
     for name in outputs:
         for word in QUALIFIER_WORDS:
             if name.endswith(word) and len(name) > len(word):
-                prefixes.append(name[:-len(word)])
-                qualifiers.add(name)
+                prefixes[name] = name[:-len(word)]
                 break
-    payload = set()
+    payload = {}
     for name in outputs:
-        if name in qualifiers or name.endswith(CONTROL_WORDS):
+        if name in prefixes or name.endswith(CONTROL_WORDS):
             continue
-        if any(name.startswith(prefix) or name == prefix.rstrip("_") for prefix in prefixes):
-            payload.add(name)
+        covering = [(len(prefix), qualifier) for qualifier, prefix in prefixes.items()
+                    if name.startswith(prefix) or name == prefix.rstrip("_")]
+        if covering:
+            payload[name] = max(covering)[1]
     return payload
 
 
@@ -102,11 +105,19 @@ def write_testbench(top, ports, out):
     add("")
     add("  integer unknown_control;")
     add("  integer unknown_data;")
+    add("  integer qualifier_not_low;")
     add("  integer cycle;")
     add("")
     outputs = [p for p in ports if p[1] == "output"]
     add("  // Ports seen unknown, one flag each")
     add("  reg [%d:0] seen;" % max(len(outputs) - 1, 0))
+    add("")
+    data_names = [name for name, _, _ in outputs if name in payload]
+    last = max(len(data_names) - 1, 0)
+    add("  // Qualifier state in the samples with unknown payload")
+    add("  integer qualifier_low [0:%d];" % last)
+    add("  integer qualifier_high [0:%d];" % last)
+    add("  integer qualifier_x [0:%d];" % last)
     add("")
     add("  // Device")
     add("  %s u_dut (" % top)
@@ -130,6 +141,16 @@ def write_testbench(top, ports, out):
         add("        $display(\"GATE unknown %s %%0s %s = %%b\", phase, %s);"
             % (kind, name.lstrip("\\"), signal(name)))
         add("      end")
+    for index, name in enumerate(data_names):
+        qualifier = signal(payload[name])
+        add("      if (^%s === 1'bx) begin" % signal(name))
+        add("        if (^%s === 1'bx)" % qualifier)
+        add("          qualifier_x[%d] = qualifier_x[%d] + 1;" % (index, index))
+        add("        else if (|%s)" % qualifier)
+        add("          qualifier_high[%d] = qualifier_high[%d] + 1;" % (index, index))
+        add("        else")
+        add("          qualifier_low[%d] = qualifier_low[%d] + 1;" % (index, index))
+        add("      end")
     add("    end")
     add("  endtask")
     add("")
@@ -137,10 +158,18 @@ def write_testbench(top, ports, out):
     add("  initial begin")
     add("    unknown_control = 0;")
     add("    unknown_data    = 0;")
+    add("    qualifier_not_low = 0;")
     add("    seen            = '0;")
+    for index in range(len(data_names)):
+        add("    qualifier_low[%d] = 0;" % index)
+        add("    qualifier_high[%d] = 0;" % index)
+        add("    qualifier_x[%d] = 0;" % index)
     for name, direction, width in outputs:
-        add("    $display(\"GATE port %s %s\");"
-            % ("data" if name in payload else "control", name.lstrip("\\")))
+        if name in payload:
+            add("    $display(\"GATE port data %s %s\");"
+                % (name.lstrip("\\"), payload[name].lstrip("\\")))
+        else:
+            add("    $display(\"GATE port control %s\");" % name.lstrip("\\"))
     add("    p_rst_n = 1'bx;")
     for name, direction, width in ports:
         if direction == "input" and name not in ("clk", "rst_n"):
@@ -154,10 +183,20 @@ def write_testbench(top, ports, out):
     add("      @(negedge p_clk);")
     add("      check_outputs(\"after_reset\");")
     add("    end")
-    data = sum(1 for p in outputs if p[0] in payload)
-    add("    $display(\"GATE summary control %d data %d unknown_control %%0d unknown_data %%0d\","
-        % (len(outputs) - data, data))
-    add("             unknown_control, unknown_data);")
+    add("")
+    add("    // Payload by the state of its qualifier")
+    for index, name in enumerate(data_names):
+        add("    $display(\"GATE qualifier %s %s low %%0d high %%0d unknown %%0d\","
+            % (name.lstrip("\\"), payload[name].lstrip("\\")))
+        add("             qualifier_low[%d], qualifier_high[%d], qualifier_x[%d]);"
+            % (index, index, index))
+        add("    if (qualifier_high[%d] + qualifier_x[%d] != 0)" % (index, index))
+        add("      qualifier_not_low = qualifier_not_low + 1;")
+    add("")
+    data = len(data_names)
+    add("    $display(\"GATE summary control %d data %d unknown_control %%0d unknown_data %%0d "
+        "qualifier_not_low %%0d\"," % (len(outputs) - data, data))
+    add("             unknown_control, unknown_data, qualifier_not_low);")
     add("    if (unknown_control != 0)")
     add("      $error(\"control outputs unknown after reset\");")
     add("    $finish;")
