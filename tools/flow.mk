@@ -58,7 +58,7 @@ mkdir -p $(4) && \
 endef
 
 .PHONY: synth synth-small synth-gate gate-top gate-top-netlist gate-top-reset gate-top-frame \
-        gate-top-flat gate-top-event synth-unit synth-unit-list pnr pnr-unit pnr-report gate-unit
+        gate-top-flat gate-top-event synth-unit synth-unit-list pnr pnr-unit pnr-report pnr-payload gate-unit
 
 # -----------------------------------------------------------------------------
 # Full build
@@ -117,6 +117,10 @@ pnr:
 
 pnr-report:
 	$(PYTHON) $(ROOT)/tools/flow_report.py pnr $(FLOW_DIR)/small $(PNR_UNITS)
+
+# Table of the unknown payload outputs for syn/results.rst, from the gate logs
+pnr-payload:
+	@$(PYTHON) $(ROOT)/tools/flow_report.py payload $(FLOW_DIR)/small $(PNR_UNITS)
 
 FLOW_ORFS_DIR     = $(FLOW_UNIT_DIR)/orfs
 FLOW_ORFS_RESULTS = $(FLOW_ORFS_DIR)/results/asap7/$(UNIT)/base

@@ -4,7 +4,7 @@
 # =============================================================================
 """Judges the reports of the release flow; a missing report fails.
 
-usage: flow_report.py synth DIR | eqjob DIR TOP LIBS | pnr DIR UNIT...
+usage: flow_report.py synth DIR | eqjob DIR TOP LIBS | pnr DIR UNIT... | payload DIR UNIT...
 """
 
 import glob
@@ -12,6 +12,7 @@ import json
 import os
 import re
 import sys
+import textwrap
 
 # -----------------------------------------------------------------------------
 # Readers
@@ -262,6 +263,76 @@ def pnr_table(folder, units):
     return 1 if failed else 0
 
 
+# -----------------------------------------------------------------------------
+# payload
+# -----------------------------------------------------------------------------
+
+PAYLOAD_HEADER = ("Unit", "Payload unknown in or after reset", "Qualified by",
+                  "Qualifier while unknown")
+PAYLOAD_WIDTH = 52
+
+
+def payload_rows(folder, unit):
+    """(qualifier, state, payload names) groups of one unit, or an error text."""
+    log = read_text(os.path.join(folder, unit, "gate", "gate.log"))
+    if log is None:
+        return "no gate-level log"
+    summary = re.search(r"GATE summary .* unknown_data (\d+) qualifier_not_low (\d+)", log)
+    if summary is None:
+        return "no summary with qualifier counts in the gate-level log"
+    if "6_final" not in (read_text(os.path.join(folder, unit, "gate", "netlist")) or ""):
+        return "gate-level run not on the routed netlist"
+    unknown = set(re.findall(r"GATE unknown data \S+ (\S+)", log))
+    covers = re.findall(r"GATE qualifier (\S+) (\S+) low (\d+) high (\d+) unknown (\d+)", log)
+    if len(unknown) != int(summary.group(1)) or unknown - set(cover[0] for cover in covers):
+        return "unknown payload without its qualifier line in the gate-level log"
+
+    groups = {}
+    for name, qualifier, low, high, undefined in covers:
+        if name not in unknown:
+            continue
+        counts = [(word, count) for word, count in (("low", low), ("high", high),
+                                                   ("unknown", undefined)) if count != "0"]
+        state = "low" if len(counts) == 1 and counts[0][0] == "low" else \
+            ", ".join("%s %s" % count for count in counts)
+        groups.setdefault((qualifier, state), []).append(name)
+    return [(qualifier, state, names) for (qualifier, state), names in groups.items()]
+
+
+def payload_table(folder, units):
+    """reStructuredText table of the unknown payload outputs by qualifier."""
+    lines = []
+    errors = []
+    not_low = 0
+    for unit in units:
+        groups = payload_rows(folder, unit)
+        if isinstance(groups, str):
+            errors.append("payload: %s: %s" % (unit, groups))
+            continue
+        if not groups:
+            lines.append((unit, "none", "", ""))
+        for qualifier, state, names in groups:
+            wrapped = textwrap.wrap(", ".join(names), PAYLOAD_WIDTH, break_on_hyphens=False)
+            lines.append((unit, wrapped[0], qualifier, state))
+            lines.extend(("", more, "", "") for more in wrapped[1:])
+            not_low += 0 if state == "low" else len(names)
+    if errors:
+        print("\n".join(errors), file=sys.stderr)
+        return 1
+
+    widths = [max(len(row[column]) for row in lines + [PAYLOAD_HEADER]) for column in range(4)]
+    rule = "  ".join("=" * width for width in widths)
+    print(rule)
+    for row in [PAYLOAD_HEADER, None] + lines + [None]:
+        print(rule if row is None else "  ".join(
+            cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    if not_low:
+        print("payload: %d outputs unknown while their qualifier was high or unknown" % not_low,
+              file=sys.stderr)
+        return 1
+    return 0
+
+
 def main(argv):
     if len(argv) >= 2 and argv[0] == "synth":
         return synth_summary(argv[1])
@@ -269,6 +340,8 @@ def main(argv):
         return eq_job(argv[1], argv[2], argv[3])
     if len(argv) >= 2 and argv[0] == "pnr":
         return pnr_table(argv[1], argv[2:])
+    if len(argv) >= 2 and argv[0] == "payload":
+        return payload_table(argv[1], argv[2:])
     print(__doc__)
     return 2
 
