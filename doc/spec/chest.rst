@@ -268,15 +268,20 @@ record is valid for d = 1, 2 or 4 only, which divide by a shift. The move sum
 M is cleared. Every later symbol other than a preamble adds
 move·2^(32-log2 N) to M, an aborted tracking-only symbol included.
 
-The record also holds the symbol's sequence number (descriptor field seq)
-plus d, modulo 2^16. A preamble seeds when it is not aborted, the record is
-valid, its own sequence number equals the recorded one, and N and D equal the
-recorded ones. Window control numbers every issued symbol, windowed or not, so
-a record is used only by the preamble it was measured for. When that preamble
-is issued without a window, a later one does not take the stale record. A
-data symbol issued without a window between the two still passes the check,
-and its move is missing from M. Window control gives such a symbol a move
-only as a part of a lock step larger than STEP_MAX.
+The record also holds two sequence numbers (descriptor field seq, modulo
+2^16), the target number, which is the symbol's own number plus d, and the
+expected number, which is its own number plus 1. Every later symbol must
+carry exactly the expected number, which then advances by one. A symbol with
+any other number voids the record. A preamble seeds when it is not aborted,
+the record is valid, its own sequence number equals both the expected and the
+target number, and N and D equal the recorded ones.
+
+Window control numbers every issued symbol, windowed or not. A symbol issued
+without a window never reaches the unit, so its move would be missing from M.
+The gap in the numbers voids the record instead, also when the missing
+symbol had no move. Window control gives a symbol without a window a move
+only as a part of a lock step split beyond STEP_MAX. When the preamble itself
+is issued without a window, a later preamble does not take the stale record.
 
 A seeding preamble reads the stored value at every grid point g of phase s
 other than 0 and aligns it as described in Alignment, with
