@@ -181,21 +181,30 @@ module vz_chest_sva #(
   // A seed comes from the record of the preamble's own sequence number
   // ---------------------------------------------------------------------------
   reg                  rec_open;
+  reg                  rec_gap;
   reg  [`VZ_SEQ_W-1:0] rec_target;
+  reg  [`VZ_SEQ_W-1:0] last_seq;
   reg                  sos_abort;
   reg  [7:0]           sos_distance;
+
+  wire                 rec_new  = setup_q && sym_train && !sos_abort;
+  wire                 seq_step = (sym_seq == last_seq + 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_open <= 1'b0;
+      rec_gap  <= 1'b0;
     end else begin
       if (est_sos_p0) begin
         sos_abort    <= desc_abort;
         sos_distance <= desc_k + 8'd1 - desc_sym;
       end
+      if (setup_q) last_seq <= sym_seq;
+      if (setup_q && rec_open && !seq_step) rec_gap <= 1'b1;
       if (setup_q && trk_pre) rec_open <= 1'b0;
-      if (setup_q && sym_train && !sos_abort) begin
+      if (rec_new) begin
         rec_open   <= 1'b1;
+        rec_gap    <= 1'b0;
         rec_target <= sym_seq + {{(`VZ_SEQ_W-8){1'b0}}, sos_distance};
       end
     end
@@ -203,6 +212,10 @@ module vz_chest_sva #(
 
   a_seed_seq: assert property (@(posedge clk) disable iff (!rst_n)
     (setup_q && trk_pre && trk_seed) |-> (rec_open && (sym_seq == rec_target)));
+
+  // every symbol from the record to the seeding preamble steps the number by one
+  a_seed_no_gap: assert property (@(posedge clk) disable iff (!rst_n)
+    (setup_q && trk_pre && trk_seed) |-> (!rec_gap && seq_step));
 
   a_train_no_item: assert property (@(posedge clk) disable iff (!rst_n)
     (ce_valid && ce_sos && have_train) |-> (ce_seq != train_seq));

@@ -85,7 +85,10 @@ module vz_chest_seed (
   reg  [1:0]             train_shift;
   reg  [31:0]            train_moves;
   reg  [SEQ_W-1:0]       train_target;
+  reg  [SEQ_W-1:0]       train_expect;
   reg  [1:0]             seed_shift;
+
+  wire                   seq_next = (d_seq == train_expect);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,13 +106,16 @@ module vz_chest_seed (
       train_shift   <= 2'd0;
       train_moves   <= 32'd0;
       train_target  <= {SEQ_W{1'b0}};
+      train_expect  <= {SEQ_W{1'b0}};
     end else if (est_sos_p0) begin
       sym_train <= d_train & ~d_pre;
       seed      <= 1'b0;
       // A symbol issued without a window leaves a gap in the sequence
-      // numbers, so only the preamble exactly d numbers on may seed.
+      // numbers, and its move is missing from the move sum. The record is
+      // therefore voided at the first symbol that does not carry the next
+      // number, and only the preamble exactly d numbers on may seed.
       if (d_pre) begin
-        seed         <= ~d_abort & train_valid & (d_seq == train_target)
+        seed         <= ~d_abort & train_valid & seq_next & (d_seq == train_target)
                         & (d_ncode == train_ncode) & (d_dcode == train_dcode);
         seed_stagger <= train_stagger;
         seed_moves   <= train_moves + sos_move;
@@ -125,8 +131,11 @@ module vz_chest_seed (
         train_shift   <= distance_shift;
         train_moves   <= 32'd0;
         train_target  <= seq_target;
+        train_expect  <= d_seq + {{(SEQ_W-1){1'b0}}, 1'b1};
       end else begin
-        train_moves <= train_moves + sos_move;
+        train_valid  <= train_valid & seq_next;
+        train_moves  <= train_moves + sos_move;
+        train_expect <= train_expect + {{(SEQ_W-1){1'b0}}, 1'b1};
       end
     end
   end
