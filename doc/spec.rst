@@ -88,6 +88,16 @@ The input stage counts sample groups (one sample of every antenna) in a
 value, and every comparison of two positions uses their difference modulo 2^32
 as a signed number.
 
+Sampling-Clock Offset
+---------------------
+
+The sample clocks of transmitter and receiver may differ by an offset ε. The
+receiver supports \|ε\| ≤ 400 ppm as long as the drift per symbol
+\|ε\|·(N + L) is at most 1/2 sample. Every N 256 and 512 configuration
+therefore supports the full 400 ppm, while N 4,096 with L 1,024 is limited
+to 97 ppm. Window control and the rate seeds of the channel estimator are
+designed for this range.
+
 Receiver Structure
 ==================
 

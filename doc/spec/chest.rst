@@ -256,13 +256,15 @@ corner point cannot carry that, so ρR must be right before the first data
 symbol. The frame found at lock is not demodulated, but its data symbols
 whose window start has not passed are delivered with ``FLAG_TRAIN`` set. The
 unit measures the slope change between the last of them and the next
-preamble and seeds ρR with it.
+preamble and seeds ρR with it. Seeds are taken over the whole sampling-clock
+offset range of the receiver (see Sampling-Clock Offset in the signal
+format), up to half a sample per symbol.
 
 A symbol with ``FLAG_TRAIN`` set and j other than 0 is tracking-only. It
 leaves no item, grid word, weight or SNR report, and it changes neither the
 trackers nor the labels. Unless ``FLAG_ABORT`` is also set, its pilots (the
 grid points of its stagger phase s other than 0) are written to the estimate
-RAM as LS values, and the unit records s, N, D, bexp and the distance
+RAM as LS values, and the unit records s, N, L, D, bexp and the distance
 d = K + 1 - j to the next preamble, with K and j from the descriptor. The
 record is valid for d = 1, 2 or 4 only, which divide by a shift. The move sum
 M is cleared. Every later symbol other than a preamble adds
@@ -274,41 +276,62 @@ expected number, which is its own number plus 1. Every later symbol must
 carry exactly the expected number, which then advances by one. A symbol with
 any other number voids the record. A preamble seeds when it is not aborted,
 the record is valid, its own sequence number equals both the expected and the
-target number, and N and D equal the recorded ones.
+target number, and its N, L and D equal the recorded ones. An L that differs
+would scale the measured drift by (N + L)/N of the wrong prefix, so both
+seeds are dropped.
 
-Window control numbers every issued symbol, windowed or not. A symbol issued
-without a window never reaches the unit, so its move would be missing from M.
-The gap in the numbers voids the record instead, also when the missing
-symbol had no move. Window control gives a symbol without a window a move
-only as a part of a lock step split beyond STEP_MAX. When the preamble itself
-is issued without a window, a later preamble does not take the stale record.
+Window control numbers every issued symbol, windowed or not, and a symbol
+issued without a window never reaches the unit. Every such symbol between the
+record and its preamble therefore voids the record through the gap in the
+numbers, whatever its move, including a symbol that had no move and would not
+have changed M. The same holds for the preamble itself, so a later preamble
+never takes the stale record.
 
 A seeding preamble reads the stored value at every grid point g of phase s
 other than 0 and aligns it as described in Alignment, with
 
 - dR = M + move·2^(32-log2 N), the preamble's own move included,
 - dP = 0,
-- db = bexp of the record - bexp, clamped to ±15.
+- db = bexp of the record - bexp, clamped to -15 and 0.
+
+Only angles are taken from the seed, so the stored value is never scaled up.
+A positive db would saturate large stored values in 16 bits and clip their
+phase, and the scale of z does not matter to the seed.
 
 With h the aligned value and LS the preamble's value at g,
 z(g) = Σa LS·conj(h). Zt, Sd (same lag λ, the pair across subcarrier 0
 skipped in stagger phase 0), the CORDIC and eR follow Phase and Slope
-Trackers. The seed is ρ = eR >> log2 d (arithmetic). It replaces the rate
-rule above only when -2^16 ≤ ρ < 2^16. Otherwise it is dropped, and ρR
-follows the rate rule as at any other preamble. The preamble itself is
-processed as usual, and every preamble clears the record.
+Trackers. The seed is ρ = eR >> log2 d (arithmetic). ρR takes the seed when
+both the spread gate and the plausibility bound below pass. Otherwise the seed
+is dropped, and ρR follows the rate rule as at any other preamble. The
+preamble itself is processed as usual, and every preamble clears the record.
 
-The bound sets the largest sampling-clock offset that is seeded, 12 ppm. An
-offset ε turns the slope by ε·(N + L)/N·2^32 per symbol, which is at most
-1.25·ε·2^32 because L ≤ N/4 (53,687 at 10 ppm, 65,536 at 12.2 ppm). Larger
-offsets are still followed by the second-order loop from a zero rate, as
-before the first seed. A seed measured on a single symbol is noisy at low
-SNR, and at 5 dB its spread is far beyond the bound. Seeds of -679,016 and
-188,648 were seen at N 1,024 and 2,048 on channels without drift
-(``make test-top-long``). Such a seed says nothing about the offset, not
-even its sign, so it is dropped rather than clamped. A seed within the bound
-is off by at most the rate of a 12 ppm offset, which the loop removes as it
-would from a zero rate.
+**Spread gate.** The pairs that enter Sd are numbered m = 0, 1, 2 and so on
+in increasing k of the upper pilot. Pairs that are skipped take no number.
+Sd1 is the sum of the pairs with odd m and Sd0 = Sd - Sd1 that of the pairs
+with even m (48-bit parts, exact). Both halves see the same channel and the
+same slope change, so without noise their angles agree, and their spread
+measures the noise of the seed. Each half is normalized on its own, by an
+arithmetic right shift of both parts by max(0, bl - 17), where bl is the bit
+length of the larger part (the bit length of a negative part is that of its
+complement). The normalized parts (a0, b0) of Sd0 and (a1, b1) of Sd1 lie in
+[-2^17, 2^17). In exact integer arithmetic (37-bit parts)
+
+- Xr = a0·a1 + b0·b1,
+- Xi = b0·a1 - a0·b1,
+
+which is X = Sd0·conj(Sd1). The gate passes when Xr > 0 and
+2^12·\|Xi\| ≤ T(d)·Xr, both sides exact in 48 bits. The threshold on
+the tangent of the spread is t(d) = T(d)·2^-12, with the unsigned 10-bit
+constants T(d) of Seed Calibration. Two halves of about equal power give the
+seed an angle error of about half the spread, so the band-edge rate error of
+a taken seed stays near (Ku/λ)·(t(d)/2)/d = (13/6)·t(d)/d. A half that is
+zero gives X = 0, and the gate does not pass.
+
+**Plausibility bound.** The bound passes when -B(N) < ρ < B(N) with
+B(N) = 2^min(22, 32 - log2 N), one sample per symbol for N of 1,024 and more.
+Within the supported range \|ρ\| stays below half of 2^(32 - log2 N), so a
+seed at the bound measures an offset far outside it.
 
 Common-Phase Rate Seed
 ----------------------
@@ -335,22 +358,77 @@ seed before the shift by log2 d,
 - Ui = Im(Z0)·2^13 - c·Re(Z1),
 
 in exact integer arithmetic. Z0 is summed at full precision, because it
-carries the phase itself, while Z1 enters only through the correction. For a
-seed within the bound of Slope Rate Seed \|e\| < 2^18, so c lies within
-±205,888 and U fits 58 bits. U is normalized
-so that neither part reaches 2^21 (shift by the bit length of the larger part
-minus 21, arithmetic) and passed through the shared CORDIC after Sφ and Sd.
-A zero vector gives angle 0. With its angle β in 24-bit units the seed is
-ρP = (β·2^8) >> log2 d (arithmetic, modulo 2^32).
+carries the phase itself, while Z1 enters only through the correction. U is
+normalized so that neither part reaches 2^21 (shift by the bit length of the
+larger part minus 21, arithmetic) and passed through the shared CORDIC after
+Sφ and Sd. A zero vector gives angle 0. With its angle β in 24-bit units the
+seed is ρP = (β·2^8) >> log2 d (arithmetic, modulo 2^32).
 
-ρP takes the seed exactly when ρR takes its seed, with no bound of its own.
-Otherwise ρP follows the rate rule of Phase and Slope Trackers. The seed is
-written before the next symbol starts (see Mode Changes, Errors and Reset).
+The first-order removal is exact only for a power profile symmetric in g, and
+its error grows quickly with the band-edge turn x = 2π·\|e\|·Ku·2^-32 of the
+slope change. Near x = 4.3 rad on a flat channel Re(U) passes through zero and
+the seed takes the wrong sign. ρP therefore takes the seed only when ρR takes
+its seed and -E(N) ≤ e ≤ E(N), with E(N) = floor(x_max·2^32/(2π·Ku)) from the
+table of Seed Calibration. Otherwise ρP follows the rate rule of Phase and
+Slope Trackers. The seed is written before the next symbol starts (see Mode
+Changes, Errors and Reset).
 
-The first-order removal leaves a phase error of at most x^3/3 with
-x = 2π·\|e\|·Ku·2^-32, which is below 10^-4 rad for 5 ppm at N 4,096 and
-d = 1. At low SNR the noise of e reaches ρP through the centroid term, as
-it reaches ρR.
+The datapath is sized for the values that a taken seed can have, with
+x_max at most 0.4 rad. Then \|e\| ≤ E(256) < 2^22 and \|c\| < 2^21, so c is
+formed from the low 22 bits of e and held in 22 bits (two's complement). Z1
+lies within ±2^17·Σ\|g\| < 2^36, so \|c·Z1\| < 2^54, and Z0 lies within
+±2^33 per grid point, so \|Z0\|·2^13 < 2^56 and U fits 57 bits. When ρP does
+not take the seed, c and U are of no consequence and may wrap.
+
+Seed Calibration
+----------------
+
+The gate thresholds T(d) and the largest band-edge turn x_max of the
+common-phase seed are chosen on channel realizations that no test uses
+(``make study-seed``, ``dv/unit/chest/seed_gate_study.py``) and then fixed.
+
+The criterion of the gate is stated as the band-edge rate error of a taken
+seed, \|ρ - ρtrue\|·2π·Ku·2^-32 in rad per symbol. The limit E_SEED is half
+the phase margin of a 1024-QAM corner point (1/31 rad), because the loop turns
+an initial rate error into a phase error of a few times that rate before it
+has removed it. For each d, T(d) is the largest 10-bit value for which no
+cell of the set has more than a fraction P_BAD of its seeds taken with an
+error above E_SEED. A cell is one combination of N, D, antennas, SNR and d.
+x_max is the largest multiple of 0.05 rad, at most 0.4, for which no noiseless
+seed with x ≤ x_max has a common-phase rate error above E_PHASE, a third of
+the common-phase rate that the seed removes at N 4,096.
+
+The set draws every seed from its own realization: N 256, 1,024 and 4,096,
+D 6 and 24, 1 and 4 antennas, SNR 5, 10, 15, 20 and 30 dB and noiseless,
+d 1, 2 and 4, and per seed a flat, two-path or exponential channel, an L of
+N/32, N/8 or N/4 and a sampling-clock offset drawn uniformly up to
+400 ppm within the supported range, of either sign, with a common-phase step
+of up to 0.02 rad per symbol. The table gives the criterion and the
+results.
+
+===========  ==========================================================
+Value        Result
+===========  ==========================================================
+E_SEED       0.016 rad per symbol (criterion)
+P_BAD        0.02 (criterion)
+E_PHASE      0.004 rad per symbol (criterion)
+T(1)         (calibrated)
+T(2)         (calibrated)
+T(4)         (calibrated)
+x_max        (calibrated, rad)
+===========  ==========================================================
+
+The table lists E(N) for the calibrated x_max.
+
+=======  ==========
+N        E(N)
+=======  ==========
+256      (calibrated)
+512      (calibrated)
+1,024    (calibrated)
+2,048    (calibrated)
+4,096    (calibrated)
+=======  ==========
 
 Noise, Weights and SNR
 ----------------------
@@ -404,16 +482,16 @@ set uses the stored estimates but writes nothing. Its trackers advance by
 prediction only. An aborted preamble leaves no valid estimate until the next
 preamble.
 
-A reset drops every item in flight and clears the trackers, labels, weights
-and the valid-estimate state. The RAM is not cleared, because nothing reads it
+A reset drops every item in flight and clears the trackers, labels, weights,
+the seed record and the valid-estimate state. The RAM is not cleared, because nothing reads it
 before a preamble has written it. Items after the reset are ignored until the
 next ``fft_sos``, and an ``fft_sos`` in the first cycle after the reset is
 processed normally.
 
 The input must leave at least 16 cycles between ``fft_eos`` and the next
 ``fft_sos`` (the shortest prefix gives 28), and at most one subcarrier per
-four cycles, as the FD bus guarantees. The trackers take 63 cycles after the
-statistics of a symbol are complete and finish 82 cycles after the fourth
+four cycles, as the FD bus guarantees. The trackers take 64 cycles after the
+statistics of a symbol are complete and finish 83 cycles after the fourth
 subcarrier above Ku has entered. At N 256 the next symbol cannot start
 within 94 cycles of that subcarrier.
 
@@ -459,14 +537,21 @@ drift_seed_from_lock          noiseless two-path channel, 5 ppm, K 2, one tracki
 drift_seed_variants           N 1,024 at 5 ppm: seed over two symbols through an aborted
                               tracking-only symbol with a move, and from stagger phase 0 with
                               another block exponent, seed within 5 % and decisions right
-seed_bound                    N 1,024, K 2: the seed of a 5 dB tracking-only symbol without drift
-                              and of a noiseless 40 ppm offset lie beyond the bound and leave
-                              ρR at 0, a 10 ppm seed is taken and lies within 5 %
+seed_gate                     N 1,024, K 2: a 5 dB single-antenna tracking-only symbol without
+                              drift leaves ρR at 0 or seeds it within E_SEED, noiseless 10 and
+                              350 ppm seeds at L 128 are taken within 5 %, and a noiseless drift
+                              of 1.2 samples per symbol is dropped by the plausibility bound
+seed_range_400ppm             N 256, L 32, D 6, 400 ppm, noiseless, d 1, 2 and 4: ρR seeded
+                              within 5 % each time, ρP seeded exactly when \|e\| ≤ E(256),
+                              bit-exact
+seed_l_change                 N 1,024 at 50 ppm, L 256 in the record and L 64 at the preamble:
+                              neither rate seeded
 common_phase_seed_from_lock   0.03 rad of common phase per symbol and 5 ppm, K 2, one tracking-only
                               symbol, N 1,024 and N 4,096 (large build): seed within 2 % of the
                               common-phase step, every 1024-QAM decision right
-common_phase_seed_not_taken   distance 3, an aborted tracking-only symbol and 40 ppm: neither rate
-                              seeded
+common_phase_seed_not_taken   distance 3 and an aborted tracking-only symbol: neither rate
+                              seeded, and N 1,024 at 300 ppm with d 4 (x beyond x_max): ρR
+                              seeded and ρP left to the rate rule
 move_field_beyond_127         moves of 128, -129, 2,047, -2,048, 1,000 and -1,500, a tracking-only
                               symbol aborted with a move of -700 and a preamble moved by 300 at
                               the largest N, bit-exact, decisions right
