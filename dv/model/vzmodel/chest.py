@@ -15,7 +15,6 @@ NOISE_KS = 2          # noise smoothing 2^-2
 G_TARGET = 11         # mean combined gain near 2^11
 ZT_SHIFT = 16         # pilot correlation rounded to 18 bits
 CORDIC_NORM = 21      # CORDIC input below 2^21
-SEED_LIMIT = 1 << 16  # seeded slope rate within [-2^16, 2^16)
 TWO_PI_Q13 = 51472    # round(2 pi 2^13)
 Z0_SCALE = 13         # Z0 against the slope term
 LOG2_K = 737          # log2(1.6467603) in Q.10
@@ -25,6 +24,30 @@ FLAG_ABORT = 2
 FLAG_TRAIN = 6
 
 M32 = (1 << 32) - 1
+SEQ_MASK = 0xFFFF
+
+# -----------------------------------------------------------------------------
+# Rate seed gate
+# -----------------------------------------------------------------------------
+GATE_NORM = 17        # half sums of Sd normalized below 2^17
+GATE_ONE = 12         # T(d) in units of 2^-12
+RATE_BOUND_LOG2 = 22  # plausibility bound 2^min(22, 32 - log2 N)
+
+# Calibrated by the seed study: spread gate thresholds T(d), the largest
+# band-edge turn of a common-phase seed and its slope limit E(N) by N code
+GATE_T = {1: None, 2: None, 4: None}
+X_MAX = None
+PHASE_SEED_LIMIT = {0: None, 1: None, 2: None, 3: None, 4: None}
+
+
+def rate_bound(log2n):
+    """B(N) of the plausibility bound."""
+    return 1 << min(RATE_BOUND_LOG2, 32 - log2n)
+
+
+def phase_seed_limit(x_max, n):
+    """E(N) = floor(x_max 2^32 / (2 pi Ku)) for a band-edge turn x_max."""
+    return int(np.floor(x_max * 2.0 ** 32 / (2 * np.pi * (13 * n // 32))))
 
 
 def _wrap(value, bits):
@@ -185,6 +208,23 @@ def mod3(j):
     return j % 3
 
 
+def normalize_half(re, im):
+    """Arithmetic shift of both parts so that they lie in [-2^17, 2^17)."""
+    ca = re ^ (-1 if re < 0 else 0)
+    cb = im ^ (-1 if im < 0 else 0)
+    shift = max(0, (ca | cb).bit_length() - GATE_NORM)
+    return re >> shift, im >> shift
+
+
+def spread_gate(sd0, sd1, threshold):
+    """Spread gate on the half sums; returns (passed, Xr, Xi)."""
+    a0, b0 = normalize_half(*sd0)
+    a1, b1 = normalize_half(*sd1)
+    xr = a0 * a1 + b0 * b1
+    xi = b0 * a1 - a0 * b1
+    return xr > 0 and (abs(xi) << GATE_ONE) <= threshold * xr, xr, xi
+
+
 # -----------------------------------------------------------------------------
 # Estimator
 # -----------------------------------------------------------------------------
@@ -220,10 +260,13 @@ class Chest:
         self.train_valid = False
         self.train_stagger = 0
         self.train_n = 0
+        self.train_l = 0
         self.train_d = 0
         self.train_bexp = 0
         self.train_shift = 0
         self.train_moves = 0
+        self.train_target = 0
+        self.train_expect = 0
 
     # -------------------------------------------------------------------------
     def symbol(self, desc, r, ant_en, tf_shift, floor):
@@ -254,14 +297,12 @@ class Chest:
         self.lam = [_wrap(v + 2048 * (self.bexp_ref - bexp), 20) for v in self.lam]
         self.bexp_ref = bexp
         move_sh = (desc["move"] << (32 - log2n)) & M32
+        # a stored tracking-only symbol opens a new record instead
+        seed = False
+        if not train or abort:
+            seed = self.follow_record(desc, pre, move_sh) and not abort
         if train:
-            return self.train_symbol(desc, r, abort, move_sh, n, log2g, ku, gsp, bexp)
-        seed = (pre and not abort and self.train_valid and desc["n_code"] == self.train_n
-                and desc["d_code"] == self.train_d)
-        if pre:
-            self.train_valid = False
-        else:
-            self.train_moves = (self.train_moves + move_sh) & M32
+            return self.train_symbol(desc, r, abort, n, log2g, ku, gsp, bexp)
         if pre:
             est_ok = not abort
         else:
@@ -328,16 +369,12 @@ class Chest:
                 self.r_rate = self.p_rate = 0
             if seed:
                 # slope drift since the tracking-only symbol
-                rate, phase = self.seed_rate(ls_i, ls_q, gidx, grid, gphase, addr, move_sh,
-                                             bexp, log2n, log2g, gsp)
-                rate >>= self.train_shift
-                phase = (phase >> self.train_shift) & M32
-                out["seed_rate"] = rate
-                out["seed_phase"] = _wrap(phase, 32)
-                out["seed_kept"] = -SEED_LIMIT <= rate < SEED_LIMIT
+                out.update(self.seed_rate(ls_i, ls_q, gidx, grid, gphase, addr, move_sh,
+                                          bexp, log2n, log2g, gsp))
                 if out["seed_kept"]:
-                    self.r_rate = rate & M32
-                    self.p_rate = phase
+                    self.r_rate = out["seed_rate"] & M32
+                if out["seed_phase_kept"]:
+                    self.p_rate = out["seed_phase"] & M32
             self.n_pre = desc["n_code"]
             self.d_pre = desc["d_code"]
             self.have_pre = True
@@ -524,10 +561,28 @@ class Chest:
         return out
 
     # -------------------------------------------------------------------------
-    def train_symbol(self, desc, r, abort, move_sh, n, log2g, ku, gsp, bexp):
+    def follow_record(self, desc, pre, move_sh):
+        """Sequence check of the seed record; True when a preamble may seed from it.
+
+        Every symbol after the record must carry the next sequence number. A
+        preamble clears the record, any other symbol adds its move to M.
+        """
+        seq = desc["seq"] & SEQ_MASK
+        in_step = seq == self.train_expect
+        if pre:
+            seed = (self.train_valid and in_step and seq == self.train_target
+                    and desc["n_code"] == self.train_n and desc["l_code"] == self.train_l
+                    and desc["d_code"] == self.train_d)
+            self.train_valid = False
+            return seed
+        self.train_valid = self.train_valid and in_step
+        self.train_expect = (self.train_expect + 1) & SEQ_MASK
+        self.train_moves = (self.train_moves + move_sh) & M32
+        return False
+
+    def train_symbol(self, desc, r, abort, n, log2g, ku, gsp, bexp):
         """Tracking-only symbol: store the pilots, emit nothing."""
         if abort:
-            self.train_moves = (self.train_moves + move_sh) & M32
             return dict(train=True, snr=None, seq=desc["seq"])
         j = desc["sym"]
         s = mod3(j - 1)
@@ -546,16 +601,20 @@ class Chest:
         self.train_shift = {1: 0, 2: 1, 4: 2}.get(dist, 0)
         self.train_stagger = s
         self.train_n = desc["n_code"]
+        self.train_l = desc["l_code"]
         self.train_d = desc["d_code"]
         self.train_bexp = bexp
         self.train_moves = 0
+        self.train_target = (desc["seq"] + dist) & SEQ_MASK
+        self.train_expect = (desc["seq"] + 1) & SEQ_MASK
         return dict(train=True, snr=None, seq=desc["seq"])
 
     def seed_rate(self, ls_i, ls_q, gidx, grid, gphase, addr, move_sh, bexp, log2n,
                   log2g, gsp):
-        """Slope angle between the preamble and the stored pilots, moves removed."""
+        """Rate seeds from the stored pilots and the preamble, and the gate decisions."""
         dr = (self.train_moves + move_sh) & M32
-        db = max(-15, min(15, self.train_bexp - bexp))
+        # only angles are used, so the stored value is never scaled up
+        db = max(-15, min(0, self.train_bexp - bexp))
         sel = np.nonzero((gphase == self.train_stagger) & (grid != 0))[0]
         theta = np.array([(int(g) * dr) & M32 for g in grid[sel]], dtype=np.int64)
         ph10 = ((theta + (1 << 21)) >> 22) & 1023
@@ -574,15 +633,32 @@ class Chest:
         lag = 3 * gsp << max(0, log2n - log2g - 5)
         pk = grid[sel]
         pos = {int(kv): m for m, kv in enumerate(pk)}
-        sd_re = sd_im = 0
+
+        # half sums of Sd by alternate pair index
+        halves = [[0, 0], [0, 0]]
+        pairs = 0
         for m, kv in enumerate(pk):
             prev = pos.get(int(kv) - lag)
             if prev is None:
                 continue
-            sd_re += int(ti[m] * ti[prev] + tq[m] * tq[prev])
-            sd_im += int(tq[m] * ti[prev] - ti[m] * tq[prev])
+            half = halves[pairs & 1]
+            half[0] += int(ti[m] * ti[prev] + tq[m] * tq[prev])
+            half[1] += int(tq[m] * ti[prev] - ti[m] * tq[prev])
+            pairs += 1
+        sd_re = halves[0][0] + halves[1][0]
+        sd_im = halves[0][1] + halves[1][1]
         _, ang_d, _ = angle_of(sd_re, sd_im)
         e_r = _wrap(((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32, 32)
+        rate = e_r >> self.train_shift
+
+        # spread gate and plausibility bound
+        gate, xr, xi = spread_gate(tuple(halves[0]), tuple(halves[1]),
+                                   GATE_T[1 << self.train_shift])
+        bound = rate_bound(log2n)
+        plausible = -bound < rate < bound
+        kept = gate and plausible
+        limit = PHASE_SEED_LIMIT[log2n - 8]
+        phase_kept = kept and -limit <= e_r <= limit
 
         # common-phase change with the slope change removed to first order
         z0_re, z0_im = int(zi.sum()), int(zq.sum())
@@ -592,7 +668,10 @@ class Chest:
         u_re = (z0_re << Z0_SCALE) + c * z1_im
         u_im = (z0_im << Z0_SCALE) - c * z1_re
         _, beta, _ = angle_of(u_re, u_im)
-        return e_r, beta << 8
+        phase = ((beta << 8) >> self.train_shift) & M32
+        return dict(seed_rate=rate, seed_phase=_wrap(phase, 32), seed_e=e_r,
+                    seed_spread=(xr, xi), seed_gate=gate, seed_plausible=plausible,
+                    seed_kept=kept, seed_phase_kept=phase_kept)
 
     # -------------------------------------------------------------------------
     @staticmethod
