@@ -536,22 +536,26 @@ drift_seed_from_lock          noiseless two-path channel, 5 ppm, K 2, one tracki
                               decision from the unit's H right
 drift_seed_variants           N 1,024 at 5 ppm: seed over two symbols through an aborted
                               tracking-only symbol with a move, and from stagger phase 0 with
-                              another block exponent, seed within 5 % and decisions right
+                              a higher block exponent, seed taken within 5 % and decisions right
 seed_gate                     N 1,024, K 2: a 5 dB single-antenna tracking-only symbol without
                               drift leaves ρR at 0 or seeds it within E_SEED, noiseless 10 and
                               350 ppm seeds at L 128 are taken within 5 %, and a noiseless drift
                               of 1.2 samples per symbol is dropped by the plausibility bound
 seed_range_400ppm             N 256, L 32, D 6, 400 ppm, noiseless, d 1, 2 and 4: ρR seeded
-                              within 5 % each time, ρP seeded exactly when \|e\| ≤ E(256),
-                              bit-exact
+                              within 5 % each time, ρP seeded exactly when \|e\| ≤ E(256) and
+                              then within E_PHASE of the common-phase step of 0.01 rad
 seed_l_change                 N 1,024 at 50 ppm, L 256 in the record and L 64 at the preamble:
                               neither rate seeded
+seed_sequence_gap             N 1,024 at 50 ppm: a moved symbol missing between record and
+                              preamble (the preamble on the target number), and a preamble one
+                              number late: neither rate seeded
 common_phase_seed_from_lock   0.03 rad of common phase per symbol and 5 ppm, K 2, one tracking-only
                               symbol, N 1,024 and N 4,096 (large build): seed within 2 % of the
                               common-phase step, every 1024-QAM decision right
 common_phase_seed_not_taken   distance 3 and an aborted tracking-only symbol: neither rate
-                              seeded, and N 1,024 at 300 ppm with d 4 (x beyond x_max): ρR
-                              seeded and ρP left to the rate rule
+                              seeded, N 1,024 at 300 ppm with d 4 (x beyond x_max): ρR seeded
+                              within 5 % and ρP left to the rate rule, and a 5 dB seed without
+                              drift: ρR at 0 or within E_SEED, ρP only together with ρR
 move_field_beyond_127         moves of 128, -129, 2,047, -2,048, 1,000 and -1,500, a tracking-only
                               symbol aborted with a move of -700 and a preamble moved by 300 at
                               the largest N, bit-exact, decisions right

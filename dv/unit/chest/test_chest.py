@@ -20,6 +20,11 @@ CLOCK = []
 # Worst estimate error on a noiseless 3-sample echo 6 to 10 dB down at N 256
 STENCIL_LIMIT_DB = -40.0
 
+# Seed criteria of Seed Calibration, rad per symbol, and the noiseless seed tolerance
+E_SEED = 0.016
+E_PHASE = 0.004
+SEED_TOLERANCE = 0.05
+
 
 def params(dut):
     return int(dut.NUM_ANT.value), int(dut.LOG2_NMAX.value)
@@ -566,7 +571,9 @@ async def drift_seed_variants(dut):
         seed = outs[pre].get("seed_rate")
         ideal = drift / n * 2.0 ** 32
         dut._log.info(f"K {k}: seeded rate {seed} against {ideal:.0f}")
-        assert seed is not None and abs(seed - ideal) < 0.05 * ideal, f"K {k}: seed {seed}"
+        assert seed is not None and abs(seed - ideal) < SEED_TOLERANCE * ideal, \
+            f"K {k}: seed {seed}"
+        assert outs[pre]["seed_kept"], f"K {k}: the seed was dropped"
         wrong = []
         for sym, o in zip(symbols[pre + 1:], outs[pre + 1:]):
             items = [[0] * 6 + [int(a) & 0xFFFF, int(b) & 0xFFFF]
@@ -577,40 +584,165 @@ async def drift_seed_variants(dut):
         assert all(w == 0 for w, _ in wrong), f"K {k}: wrong 1024-QAM decisions"
 
 
+def rates_after(symbols, pre, num_ant, log2_nmax, ant_en):
+    """Slope and common-phase rates of the model after the seeding preamble."""
+    _, model = run_model(symbols[:pre + 1], num_ant, log2_nmax, ant_en, 1, 16)
+    return chest._wrap(model.r_rate, 32), chest._wrap(model.p_rate, 32)
+
+
+def band_edge_error(n, rate, ideal):
+    """Band-edge rate error of a slope seed in rad per symbol."""
+    return abs(rate - ideal) * 2 * np.pi / 2.0 ** 32 * (13 * n // 32)
+
+
+def first_preamble(outs):
+    return next(m for m, o in enumerate(outs) if not o.get("train"))
+
+
 @cocotb.test()
-async def seed_bound(dut):
-    """A seed outside the rate bound is dropped: noisy tracking-only symbol, 40 ppm; 10 ppm kept."""
+async def seed_gate(dut):
+    """Spread gate and plausibility bound: a 5 dB seed without drift is dropped or close,
+    noiseless 10 and 350 ppm seeds are taken, 1.2 samples per symbol is dropped."""
     num_ant, log2_nmax = params(dut)
-    n = 1024
-    ant_en = (1 << num_ant) - 1
-    # label, offset, SNR, seed kept
-    cases = (("5 dB", 0.0, 5.0, False),
-             ("40 ppm", 40e-6, 300.0, False),
-             ("10 ppm", 10e-6, 300.0, True))
-    for number, (label, ppm, snr_db, kept) in enumerate(cases):
-        drift = ppm * (n + n // 4)
-        st = Stream(num_ant=num_ant, n=n, d=24, bits=4, k=2, snr_db=snr_db, seed=700 + number)
+    n, l = 1024, 128
+    # label, drift in samples per symbol, SNR, antennas, expected outcome
+    cases = (("5 dB", 0.0, 5.0, 1, "gated"),
+             ("10 ppm", 10e-6 * (n + l), 300.0, num_ant, "taken"),
+             ("350 ppm", 350e-6 * (n + l), 300.0, num_ant, "taken"),
+             ("1.2 sample", 1.2, 300.0, num_ant, "dropped"))
+    for number, (label, drift, snr_db, antennas, outcome) in enumerate(cases):
+        ant_en = (1 << antennas) - 1
+        st = Stream(num_ant=num_ant, n=n, d=24, bits=4, k=2, snr_db=snr_db, seed=700 + number,
+                    ant_en=ant_en)
+        st.cfg = st.cfg.with_changes(l=l)
         st.delays = np.array([0, 5])
         st.gains = np.ones((num_ant, 1)) * np.array([0.85, 0.5])[None, :]
         st.frame_symbols(first=2, train=True, drift=drift, drift_preamble=True)
         st.frame_symbols(drift=drift, drift_preamble=True)
         symbols = st.symbols
-        outs, _ = await run_exact(dut, symbols, label=label)
-        pre = next(m for m, o in enumerate(outs) if not o.get("train"))
+        outs, _ = await run_exact(dut, symbols, ant_en=ant_en, label=label)
+        pre = first_preamble(outs)
         seed = outs[pre].get("seed_rate")
         ideal = drift / n * 2.0 ** 32
-        _, model = run_model(symbols[:pre + 1], num_ant, log2_nmax, ant_en, 1, 16)
-        rate = chest._wrap(model.r_rate, 32)
-        dut._log.info(f"{label}: measured seed {seed} against {ideal:.0f}, rate after the "
-                      f"preamble {rate}")
+        rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
+        dut._log.info(f"{label}: seed {seed} against {ideal:.0f}, spread "
+                      f"{outs[pre].get('seed_spread')}, rates after the preamble {rate} {phase}")
         assert seed is not None, f"{label}: the preamble measured no seed"
-        assert (-chest.SEED_LIMIT <= seed < chest.SEED_LIMIT) == kept, \
-            f"{label}: seed {seed} on the wrong side of the bound for this case"
-        assert outs[pre]["seed_kept"] == kept, f"{label}: seed kept {outs[pre]['seed_kept']}"
-        if kept:
-            assert rate == seed and abs(seed - ideal) < 0.05 * ideal, f"{label}: rate {rate}"
+        if outcome == "taken":
+            assert rate == seed and abs(seed - ideal) < SEED_TOLERANCE * ideal, \
+                f"{label}: rate {rate} after the preamble, ideal {ideal:.0f}"
+        elif outcome == "dropped":
+            assert ideal >= chest.rate_bound(10), f"{label}: the case lies within the bound"
+            assert rate == 0 and phase == 0, f"{label}: rates {rate} {phase} were seeded"
         else:
-            assert rate == 0, f"{label}: a dropped seed left the rate at {rate}"
+            error = band_edge_error(n, rate, ideal)
+            dut._log.info(f"{label}: {'taken' if rate else 'dropped'}, band-edge error "
+                          f"{error:.4f} rad per symbol")
+            assert rate == 0 or error <= E_SEED, \
+                f"{label}: seed {rate} taken with a band-edge error of {error:.4f} rad"
+
+
+def seed_frames(num_ant, n, l, d, distance, seed, drift=0.0, cpe=0.0, snr_db=300.0, extra=None,
+                pre_l=None):
+    """Lock frame whose last kept tracking-only symbol is `distance` from the preamble.
+
+    The tracking-only symbols after it are aborted, as those of a lock frame
+    whose windows were not stored. One frame follows, at L pre_l if given.
+    """
+    k = {1: 2, 2: 4, 3: 4, 4: 8}[distance]
+    first = k + 1 - distance
+    st = Stream(num_ant=num_ant, n=n, d=d, bits=10, k=k, snr_db=snr_db, seed=seed)
+    st.cfg = st.cfg.with_changes(l=l)
+    st.delays = np.array([0, 3])
+    rng = np.random.default_rng(seed + 1)
+    st.gains = np.exp(2j * np.pi * rng.random((num_ant, 2))) * np.array([0.85, 0.5])[None, :]
+    options = dict(abort={j: 1 for j in range(first + 1, k + 1)})
+    options.update(extra or {})
+    st.frame_symbols(first=first, train=True, drift=drift, cpe=cpe, drift_preamble=True,
+                     **options)
+    if pre_l is not None:
+        st.cfg = st.cfg.with_changes(l=pre_l)
+    st.frame_symbols(count=2, drift=drift, cpe=cpe, drift_preamble=True)
+    return st.symbols
+
+
+@cocotb.test()
+async def seed_range_400ppm(dut):
+    """400 ppm at N 256: the slope rate is seeded over d 1, 2 and 4, the common-phase rate
+    exactly when the slope change lies within E(256)."""
+    num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1
+    n, l, cpe = 256, 32, 0.01
+    drift = 400e-6 * (n + l)
+    ideal = drift / n * 2.0 ** 32
+    limit = chest.PHASE_SEED_LIMIT[0]
+    for distance in (1, 2, 4):
+        symbols = seed_frames(num_ant, n, l, 6, distance, 1000 + distance, drift=drift, cpe=cpe)
+        outs, _ = await run_exact(dut, symbols, label=f"d {distance}")
+        pre = first_preamble(outs)
+        rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
+        change = ideal * distance
+        dut._log.info(f"d {distance}: rates {rate} {phase} against {ideal:.0f} and "
+                      f"{cpe / (2 * np.pi) * 2.0 ** 32:.0f}, slope change {change:.0f} "
+                      f"(limit {limit}), measured {outs[pre].get('seed_e')}")
+        assert abs(rate - ideal) < SEED_TOLERANCE * ideal, f"d {distance}: slope rate {rate}"
+        # near the limit the measured change decides
+        if abs(change - limit) > SEED_TOLERANCE * limit:
+            phase_seeded = change <= limit
+        else:
+            phase_seeded = abs(outs[pre]["seed_e"]) <= limit
+        if phase_seeded:
+            error = abs(phase / 2.0 ** 32 * 2 * np.pi - cpe)
+            assert phase != 0 and error <= E_PHASE, \
+                f"d {distance}: common-phase rate {phase}, error {error:.4f} rad per symbol"
+        else:
+            assert phase == 0, f"d {distance}: common-phase rate {phase} seeded beyond E(256)"
+
+
+@cocotb.test()
+async def seed_l_change(dut):
+    """L 256 in the record and L 64 at the preamble: neither rate is seeded."""
+    num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1
+    n = 1024
+    symbols = seed_frames(num_ant, n, 256, 12, 1, 1100, drift=50e-6 * (n + 256), cpe=0.01,
+                          pre_l=64)
+    outs, _ = await run_exact(dut, symbols, label="L change")
+    pre = first_preamble(outs)
+    assert symbols[pre]["desc"]["l_code"] != symbols[pre - 1]["desc"]["l_code"]
+    rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
+    dut._log.info(f"L change: rates {rate} {phase} after the preamble")
+    assert "seed_rate" not in outs[pre] and rate == 0 and phase == 0, \
+        f"L change: rates {rate} {phase} seeded"
+
+
+@cocotb.test()
+async def seed_sequence_gap(dut):
+    """A symbol issued without a window after the record voids it, also when the preamble
+    carries the target number, and so does a preamble one number late."""
+    num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1
+    n = 1024
+    drift = 50e-6 * (n + n // 4)
+    # a moved symbol between record and preamble, then the preamble itself, go missing
+    for label, distance, missing in (("between", 2, 1), ("preamble", 1, 1)):
+        symbols = seed_frames(num_ant, n, n // 4, 12, distance, 1200 + distance, drift=drift,
+                              cpe=0.01, extra=dict(moves={4: 1}) if distance == 2 else None)
+        pre = first_preamble([dict(train=bool((s["desc"]["flags"] >> chest.FLAG_TRAIN) & 1))
+                              for s in symbols])
+        if label == "between":
+            del symbols[pre - missing]
+            pre -= missing
+            assert symbols[pre]["desc"]["seq"] == symbols[pre - 1]["desc"]["seq"] + 2
+        else:
+            for sym in symbols[pre:]:
+                sym["desc"]["seq"] += missing
+        outs, _ = await run_exact(dut, symbols, label=label)
+        assert not outs[pre].get("train")
+        rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
+        dut._log.info(f"gap {label}: rates {rate} {phase} after the preamble")
+        assert "seed_rate" not in outs[pre] and rate == 0 and phase == 0, \
+            f"gap {label}: rates {rate} {phase} seeded"
 
 
 # -----------------------------------------------------------------------------
@@ -662,7 +794,7 @@ async def common_phase_seed_from_lock(dut):
         _, model = run_model(symbols[:pre + 1], num_ant, log2_nmax, ant_en, 1, 16)
         dut._log.info(f"N {n}: common-phase seed {seed} against {ideal:.0f}, "
                       f"slope seed {outs[pre].get('seed_rate')}")
-        assert seed is not None and outs[pre]["seed_kept"], f"N {n}: no common-phase seed"
+        assert seed is not None and outs[pre]["seed_phase_kept"], f"N {n}: no common-phase seed"
         assert abs(seed - ideal) < 0.02 * ideal, f"N {n}: common-phase seed {seed}"
         assert chest._wrap(model.p_rate, 32) == seed, f"N {n}: rate {model.p_rate} after the seed"
         wrong = decisions(symbols, outs, num_ant)
@@ -678,23 +810,40 @@ async def common_phase_seed_from_lock(dut):
 
 @cocotb.test()
 async def common_phase_seed_not_taken(dut):
-    """No valid record (distance 3), an aborted tracking-only symbol and a slope seed beyond
-    the bound leave the common-phase rate unseeded; each run bit-exact."""
+    """No valid record (distance 3) and an aborted tracking-only symbol seed neither rate,
+    a slope change beyond E(N) seeds the slope rate alone, and a 5 dB seed either rate
+    only within the gate's error; each run bit-exact."""
     num_ant, log2_nmax = params(dut)
     ant_en = (1 << num_ant) - 1
     n = 1024
-    cases = (("distance 3", 4, 0.0, dict(abort={3: 1, 4: 1})),
-             ("aborted", 2, 0.0, dict(abort={2: 1})),
-             ("40 ppm", 2, 40e-6 * (n + n // 4), {}))
-    for number, (label, k, drift, extra) in enumerate(cases):
-        symbols = lock_stream(num_ant, n, k, 900 + number, drift=drift, extra=extra)
+    drift = 300e-6 * (n + n // 4)
+    # label, K, first kept symbol, drift, SNR, stream options, expected outcome
+    cases = (("distance 3", 4, 2, 0.0, 300.0, dict(abort={3: 1, 4: 1}), "none"),
+             ("aborted", 2, 2, 0.0, 300.0, dict(abort={2: 1}), "none"),
+             ("300 ppm d 4", 8, 5, drift, 300.0, dict(abort={6: 1, 7: 1, 8: 1}), "slope"),
+             ("5 dB", 2, 2, 0.0, 5.0, {}, "gated"))
+    for number, (label, k, first, step, snr_db, extra, outcome) in enumerate(cases):
+        symbols = lock_stream(num_ant, n, k, 900 + number, drift=step, extra=extra,
+                              first=first, snr_db=snr_db)
         outs, _ = await run_exact(dut, symbols, label=label)
-        pre = next(m for m, o in enumerate(outs) if not o.get("train"))
-        _, model = run_model(symbols[:pre + 1], num_ant, log2_nmax, ant_en, 1, 16)
-        dut._log.info(f"{label}: seed {outs[pre].get('seed_phase')}, "
-                      f"kept {outs[pre].get('seed_kept')}, rate {model.p_rate}")
-        assert not outs[pre].get("seed_kept"), f"{label}: a seed was taken"
-        assert model.p_rate == 0 and model.r_rate == 0, f"{label}: a rate was seeded"
+        pre = first_preamble(outs)
+        rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
+        ideal = step / n * 2.0 ** 32
+        dut._log.info(f"{label}: slope seed {outs[pre].get('seed_rate')} against {ideal:.0f}, "
+                      f"rates after the preamble {rate} {phase}")
+        if outcome == "none":
+            assert "seed_rate" not in outs[pre], f"{label}: a record was used"
+            assert rate == 0 and phase == 0, f"{label}: rates {rate} {phase} seeded"
+        elif outcome == "slope":
+            turn = 2 * np.pi * (k + 1 - first) * ideal * (13 * n // 32) / 2.0 ** 32
+            assert turn > 1.05 * chest.X_MAX, f"{label}: band-edge turn {turn:.2f} rad"
+            assert abs(rate - ideal) < SEED_TOLERANCE * ideal, f"{label}: slope rate {rate}"
+            assert phase == 0, f"{label}: common-phase rate {phase} seeded"
+        else:
+            error = band_edge_error(n, rate, ideal)
+            assert rate == 0 or error <= E_SEED, \
+                f"{label}: seed {rate} taken with a band-edge error of {error:.4f} rad"
+            assert rate != 0 or phase == 0, f"{label}: common-phase rate {phase} seeded alone"
 
 
 @cocotb.test()
@@ -718,7 +867,8 @@ async def move_field_beyond_127(dut):
     moves = [s["desc"]["move"] for s in symbols]
     assert max(moves) == 2047 and min(moves) == -2048, moves
     pre = next(m for m, o in enumerate(outs) if not o.get("train"))
-    assert outs[pre]["seed_kept"], "the moved preamble took no seed"
+    assert outs[pre]["seed_kept"] and outs[pre]["seed_phase_kept"], \
+        "the moved preamble took no seed"
     wrong = decisions(symbols[pre:], outs[pre:], num_ant, 8)
     dut._log.info(f"wrong decisions per data symbol {wrong}")
     assert not any(wrong), f"wrong decisions {wrong}"
