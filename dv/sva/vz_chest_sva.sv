@@ -31,11 +31,14 @@ module vz_chest_sva #(
   input wire                    ram_read,
   input wire                    trk_seed,
   input wire                    pre_rate_step,
+  input wire                    rate_seed_taken,
   input wire [31:0]             trk_r_rate,
   input wire                    pre_phase_step,
   input wire                    phase_seed_taken,
   input wire [31:0]             trk_p_rate,
-  input wire signed [18:0]      seed_slope_c,
+  input wire [2:0]              seed_ncode,
+  input wire                    seed_gate_x_pos,
+  input wire signed [21:0]      seed_slope_c,
   input wire signed [63:0]      seed_vec_re,
   input wire signed [63:0]      seed_vec_im,
   input wire [1:0]              cord_count,
@@ -122,24 +125,33 @@ module vz_chest_sva #(
   a_seed_read: assert property (@(posedge clk) disable iff (!rst_n)
     (ram_read && sym_pre) |-> trk_seed);
 
-  // a preamble keeps the slope rate or takes a seed within [-2^16, 2^16)
+  // a preamble keeps the slope rate or takes a seed within one sample per
+  // symbol, 2^22 at most
+  wire [31:0] rate_abs = trk_r_rate[31] ? (~trk_r_rate + 32'd1) : trk_r_rate;
+  wire [31:0] rate_lim = (seed_ncode == 3'd4) ? 32'h0010_0000
+                         : (seed_ncode == 3'd3) ? 32'h0020_0000 : 32'h0040_0000;
+
   a_seed_bound: assert property (@(posedge clk) disable iff (!rst_n)
-    pre_rate_step |=> ((trk_r_rate == $past(trk_r_rate))
-                       || (trk_r_rate[31:16] == 16'h0000)
-                       || (trk_r_rate[31:16] == 16'hFFFF)));
+    pre_rate_step |=> ((trk_r_rate == $past(trk_r_rate)) || (rate_abs < rate_lim)));
+
+  // a taken seed passed the spread gate with its halves less than a right
+  // angle apart
+  a_seed_gate: assert property (@(posedge clk) disable iff (!rst_n)
+    (pre_rate_step && trk_seed && rate_seed_taken) |-> seed_gate_x_pos);
 
   // a preamble keeps the common-phase rate unless it takes the seed
   a_phase_seed_only: assert property (@(posedge clk) disable iff (!rst_n)
     (pre_phase_step && !phase_seed_taken) |=> (trk_p_rate == $past(trk_p_rate)));
 
-  // a taken seed has its scaled slope within ±205,888 and its vector within 58 bits
+  // a taken common-phase seed has its scaled slope within 22 bits without
+  // wrap and its vector within 57 bits
   a_phase_seed_slope: assert property (@(posedge clk) disable iff (!rst_n)
     (pre_phase_step && phase_seed_taken)
-      |-> ((seed_slope_c >= -19'sd205888) && (seed_slope_c <= 19'sd205888)));
+      |-> ((seed_slope_c >= -22'sd2064893) && (seed_slope_c <= 22'sd2064893)));
   a_phase_seed_vector: assert property (@(posedge clk) disable iff (!rst_n)
     (pre_phase_step && phase_seed_taken)
-      |-> (((seed_vec_re[63:57] == 7'h00) || (seed_vec_re[63:57] == 7'h7F))
-           && ((seed_vec_im[63:57] == 7'h00) || (seed_vec_im[63:57] == 7'h7F))));
+      |-> (((seed_vec_re[63:56] == 8'h00) || (seed_vec_re[63:56] == 8'hFF))
+           && ((seed_vec_im[63:56] == 8'h00) || (seed_vec_im[63:56] == 8'hFF))));
 
   // all three CORDIC results are back before the last tracker step
   a_phase_seed_angle: assert property (@(posedge clk) disable iff (!rst_n)
@@ -255,10 +267,13 @@ bind vz_chest vz_chest_sva #(
   .ram_read     (u_est.u_align.rd_req),
   .trk_seed     (trk_seed),
   .pre_rate_step (u_track.fin_busy && (u_track.fin_step == 6'd38) && u_track.s_pre),
+  .rate_seed_taken (u_track.seed_kept),
   .trk_r_rate   (u_track.r_rate),
-  .pre_phase_step (u_track.fin_busy && (u_track.fin_step == 6'd62) && u_track.s_pre),
-  .phase_seed_taken (u_track.trk_seed && u_track.seed_kept),
+  .pre_phase_step (u_track.fin_busy && (u_track.fin_step == 6'd63) && u_track.s_pre),
+  .phase_seed_taken (u_track.trk_seed && u_track.phase_kept),
   .trk_p_rate   (u_track.p_rate),
+  .seed_ncode   (u_track.u_seed.seed_ncode),
+  .seed_gate_x_pos (u_track.u_seed.x_pos),
   .seed_slope_c (u_track.u_seed.slope_c),
   .seed_vec_re  (u_track.u_seed.vec_re),
   .seed_vec_im  (u_track.u_seed.vec_im),

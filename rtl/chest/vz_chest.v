@@ -110,6 +110,8 @@ module vz_chest #(
   wire [47:0]                sts_sp_im;
   wire [47:0]                sts_sd_re;
   wire [47:0]                sts_sd_im;
+  wire [47:0]                sts_sd1_re;
+  wire [47:0]                sts_sd1_im;
   wire [47:0]                sts_z0_re;
   wire [47:0]                sts_z0_im;
   wire [39:0]                sts_z1_re;
@@ -213,6 +215,8 @@ module vz_chest #(
     .sts_sp_im     (sts_sp_im),
     .sts_sd_re     (sts_sd_re),
     .sts_sd_im     (sts_sd_im),
+    .sts_sd1_re    (sts_sd1_re),
+    .sts_sd1_im    (sts_sd1_im),
     .sts_z0_re     (sts_z0_re),
     .sts_z0_im     (sts_z0_im),
     .sts_z1_re     (sts_z1_re),
@@ -255,6 +259,8 @@ module vz_chest #(
     .sts_sp_im          (sts_sp_im),
     .sts_sd_re          (sts_sd_re),
     .sts_sd_im          (sts_sd_im),
+    .sts_sd1_re         (sts_sd1_re),
+    .sts_sd1_im         (sts_sd1_im),
     .sts_z0_re          (sts_z0_re),
     .sts_z0_im          (sts_z0_im),
     .sts_z1_re          (sts_z1_re),

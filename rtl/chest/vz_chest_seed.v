@@ -10,7 +10,7 @@ module vz_chest_seed (
 
   // symbol start
   input  wire                     est_sos_p0,
-  // only the sequence, symbol, size, flag and exponent fields are used
+  // only the sequence, symbol, size, prefix, flag and exponent fields are used
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire [`VZ_DESC_W-1:0]    est_desc_p0,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -28,6 +28,12 @@ module vz_chest_seed (
   input  wire                     fin_busy,
   input  wire [5:0]               fin_step,
 
+  // slope correlation and its odd half
+  input  wire [47:0]              sts_sd_re,
+  input  wire [47:0]              sts_sd_im,
+  input  wire [47:0]              sts_sd1_re,
+  input  wire [47:0]              sts_sd1_im,
+
   // slope error and seed sums of the preamble
   input  wire [31:0]              e_r,
   input  wire [47:0]              sts_z0_re,
@@ -44,6 +50,7 @@ module vz_chest_seed (
   // rate seeds
   output reg  [31:0]              seed_rate,
   output reg                      seed_kept,
+  output reg                      phase_kept,
   output wire [31:0]              phase_rate
 );
 
@@ -58,6 +65,7 @@ module vz_chest_seed (
   // ===========================================================================
   wire [SEQ_W-1:0]       d_seq   = est_desc_p0[DESC_SEQ_LSB+:SEQ_W];
   wire [NCODE_W-1:0]     d_ncode = est_desc_p0[DESC_N_LSB+:NCODE_W];
+  wire [LCODE_W-1:0]     d_lcode = est_desc_p0[DESC_L_LSB+:LCODE_W];
   wire [DCODE_W-1:0]     d_dcode = est_desc_p0[DESC_D_LSB+:DCODE_W];
   wire [SYMIDX_W-1:0]    d_sym   = est_desc_p0[DESC_SYM_LSB+:SYMIDX_W];
   wire [KDATA_W-1:0]     d_kdata = est_desc_p0[DESC_K_LSB+:KDATA_W];
@@ -80,6 +88,7 @@ module vz_chest_seed (
   reg                    train_valid;
   reg  [1:0]             train_stagger;
   reg  [NCODE_W-1:0]     train_ncode;
+  reg  [LCODE_W-1:0]     train_lcode;
   reg  [DCODE_W-1:0]     train_dcode;
   reg  [5:0]             train_bexp;
   reg  [1:0]             train_shift;
@@ -101,6 +110,7 @@ module vz_chest_seed (
       train_valid   <= 1'b0;
       train_stagger <= 2'd0;
       train_ncode   <= {NCODE_W{1'b0}};
+      train_lcode   <= {LCODE_W{1'b0}};
       train_dcode   <= {DCODE_W{1'b0}};
       train_bexp    <= 6'd0;
       train_shift   <= 2'd0;
@@ -113,10 +123,12 @@ module vz_chest_seed (
       // A symbol issued without a window leaves a gap in the sequence
       // numbers, and its move is missing from the move sum. The record is
       // therefore voided at the first symbol that does not carry the next
-      // number, and only the preamble exactly d numbers on may seed.
+      // number, whatever the missing move, and only the preamble exactly d
+      // numbers on may seed. Another prefix length would scale the drift.
       if (d_pre) begin
         seed         <= ~d_abort & train_valid & seq_next & (d_seq == train_target)
-                        & (d_ncode == train_ncode) & (d_dcode == train_dcode);
+                        & (d_ncode == train_ncode) & (d_lcode == train_lcode)
+                        & (d_dcode == train_dcode);
         seed_stagger <= train_stagger;
         seed_moves   <= train_moves + sos_move;
         seed_bexp    <= train_bexp;
@@ -126,6 +138,7 @@ module vz_chest_seed (
         train_valid   <= distance_ok;
         train_stagger <= sos_stagger;
         train_ncode   <= d_ncode;
+        train_lcode   <= d_lcode;
         train_dcode   <= d_dcode;
         train_bexp    <= d_bexp;
         train_shift   <= distance_shift;
@@ -141,72 +154,257 @@ module vz_chest_seed (
   end
 
   // ===========================================================================
-  // Slope-rate seed
+  // Calibrated constants
   // ===========================================================================
+  // spread gate thresholds T(d) in units of 2^-12, d = 1, 2 and 4
+  localparam [9:0]  GATE_T1    = 10'd11;
+  localparam [9:0]  GATE_T2    = 10'd56;
+  localparam [9:0]  GATE_T4    = 10'd327;
+  // largest slope change E(N) of a common-phase seed, N = 256 to 4,096
+  localparam [22:0] PHASE_E256 = 23'd2629097;
+  localparam [22:0] PHASE_E512 = 23'd1314548;
+  localparam [22:0] PHASE_E1K  = 23'd657274;
+  localparam [22:0] PHASE_E2K  = 23'd328637;
+  localparam [22:0] PHASE_E4K  = 23'd164318;
+
+  // ===========================================================================
+  // Finisher steps
+  // ===========================================================================
+  localparam [5:0] STEP_HALF  = 6'd4;
+  localparam [5:0] STEP_HBITS = 6'd5;
+  localparam [5:0] STEP_HNORM = 6'd6;
+  localparam [5:0] STEP_XMUL  = 6'd7;
+  localparam [5:0] STEP_XSUM  = 6'd8;
+  localparam [5:0] STEP_XCMP  = 6'd9;
+  localparam [5:0] STEP_GATE  = 6'd10;
   localparam [5:0] STEP_RATE  = 6'd31;
   localparam [5:0] STEP_KEEP  = 6'd32;
-  localparam [5:0] STEP_SUM   = 6'd33;
-  localparam [5:0] STEP_VEC   = 6'd34;
-  localparam [5:0] STEP_NORM  = 6'd35;
-  localparam [5:0] STEP_LOAD  = 6'd36;
-  localparam       SEED_LOG2  = 16;
-  localparam signed [17:0] TWO_PI_Q13 = 18'sd51472;
+  localparam [5:0] STEP_PART  = 6'd33;
+  localparam [5:0] STEP_SUM   = 6'd34;
+  localparam [5:0] STEP_VEC   = 6'd35;
+  localparam [5:0] STEP_NORM  = 6'd36;
+  localparam [5:0] STEP_LOAD  = 6'd37;
+  localparam       HALF_BITS  = 17;
+  localparam       GATE_FRAC  = 12;
+  localparam [16:0] TWO_PI_Q13 = 17'd51472;
 
-  wire step_rate = fin_busy & (fin_step == STEP_RATE);
-  wire step_keep = fin_busy & (fin_step == STEP_KEEP);
-  wire step_sum  = fin_busy & (fin_step == STEP_SUM);
-  wire step_vec  = fin_busy & (fin_step == STEP_VEC);
-  wire step_norm = fin_busy & (fin_step == STEP_NORM);
+  wire step_half  = fin_busy & (fin_step == STEP_HALF);
+  wire step_hbits = fin_busy & (fin_step == STEP_HBITS);
+  wire step_hnorm = fin_busy & (fin_step == STEP_HNORM);
+  wire step_xmul  = fin_busy & (fin_step == STEP_XMUL);
+  wire step_xsum  = fin_busy & (fin_step == STEP_XSUM);
+  wire step_xcmp  = fin_busy & (fin_step == STEP_XCMP);
+  wire step_gate  = fin_busy & (fin_step == STEP_GATE);
+  wire step_rate  = fin_busy & (fin_step == STEP_RATE);
+  wire step_keep  = fin_busy & (fin_step == STEP_KEEP);
+  wire step_part  = fin_busy & (fin_step == STEP_PART);
+  wire step_sum   = fin_busy & (fin_step == STEP_SUM);
+  wire step_vec   = fin_busy & (fin_step == STEP_VEC);
+  wire step_norm  = fin_busy & (fin_step == STEP_NORM);
+
+  // ===========================================================================
+  // Spread gate, steps 4 to 10
+  // ===========================================================================
+  function [5:0] half_shift;
+    input [47:0] re;
+    input [47:0] im;
+    reg   [47:0] ones;
+    reg   [5:0]  bl;
+    integer      b;
+    begin
+      ones = (re ^ {48{re[47]}}) | (im ^ {48{im[47]}});
+      bl   = 6'd0;
+      for (b = 0; b < 48; b = b + 1)
+        if (ones[b]) bl = b[5:0] + 6'd1;
+      half_shift = (bl > HALF_BITS) ? (bl - HALF_BITS) : 6'd0;
+    end
+  endfunction
+
+  reg  [47:0]        half0_re;
+  reg  [47:0]        half0_im;
+  reg  [5:0]         half0_sh;
+  reg  [5:0]         half1_sh;
+  reg  signed [17:0] a0;
+  reg  signed [17:0] b0;
+  reg  signed [17:0] a1;
+  reg  signed [17:0] b1;
+  reg  signed [35:0] x_aa;
+  reg  signed [35:0] x_bb;
+  reg  signed [35:0] x_ba;
+  reg  signed [35:0] x_ab;
+  reg  signed [36:0] x_re;
+  reg  signed [36:0] x_im;
+  reg                x_pos;
+  reg  [47:0]        spread_lhs;
+  reg  [47:0]        spread_rhs;
+  reg                gate_pass;
+
+  // the shifted halves lie in [-2^17, 2^17)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [47:0] half0_re_n = $signed(half0_re) >>> half0_sh;
+  wire signed [47:0] half0_im_n = $signed(half0_im) >>> half0_sh;
+  wire signed [47:0] half1_re_n = $signed(sts_sd1_re) >>> half1_sh;
+  wire signed [47:0] half1_im_n = $signed(sts_sd1_im) >>> half1_sh;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [9:0]  gate_t   = seed_shift[1] ? GATE_T4 : (seed_shift[0] ? GATE_T2 : GATE_T1);
+  // |Im X| < 2^36 and Re X is used only when positive
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [36:0] x_im_abs = x_im[36] ? (~x_im + 37'd1) : x_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (step_half) begin
+      half0_re <= sts_sd_re - sts_sd1_re;
+      half0_im <= sts_sd_im - sts_sd1_im;
+    end
+    if (step_hbits) begin
+      half0_sh <= half_shift(half0_re, half0_im);
+      half1_sh <= half_shift(sts_sd1_re, sts_sd1_im);
+    end
+    if (step_hnorm) begin
+      a0 <= half0_re_n[17:0];
+      b0 <= half0_im_n[17:0];
+      a1 <= half1_re_n[17:0];
+      b1 <= half1_im_n[17:0];
+    end
+    if (step_xmul) begin
+      x_aa <= a0 * a1;
+      x_bb <= b0 * b1;
+      x_ba <= b0 * a1;
+      x_ab <= a0 * b1;
+    end
+    if (step_xsum) begin
+      x_re <= {x_aa[35], x_aa} + {x_bb[35], x_bb};
+      x_im <= {x_ba[35], x_ba} - {x_ab[35], x_ab};
+    end
+    if (step_xcmp) begin
+      x_pos      <= ~x_re[36] & (x_re != 37'sd0);
+      spread_lhs <= {x_im_abs[35:0], {GATE_FRAC{1'b0}}};
+      spread_rhs <= {12'd0, x_re[35:0]} * {38'd0, gate_t};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gate_pass <= 1'b0;
+    else if (step_gate) gate_pass <= x_pos & (spread_lhs <= spread_rhs);
+  end
+
+  // ===========================================================================
+  // Slope-rate seed and its bounds, steps 31 and 32
+  // ===========================================================================
+  reg  [NCODE_W-1:0] seed_ncode;
+  reg                rate_in_bound;
+  reg                phase_in_range;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seed_ncode <= {NCODE_W{1'b0}};
+    else if (est_sos_p0 & d_pre) seed_ncode <= d_ncode;
+  end
 
   always @(posedge clk) begin
     if (step_rate) seed_rate <= $signed(e_r) >>> seed_shift;
   end
 
+  // one sample per symbol, 2^22 at most
+  always @(*) begin
+    case (seed_ncode)
+      NCODE_2K: rate_in_bound = (seed_rate[31:21] == 11'h000)
+                                | ((seed_rate[31:21] == 11'h7FF) & (seed_rate[20:0] != 21'd0));
+      NCODE_4K: rate_in_bound = (seed_rate[31:20] == 12'h000)
+                                | ((seed_rate[31:20] == 12'hFFF) & (seed_rate[19:0] != 20'd0));
+      default:  rate_in_bound = (seed_rate[31:22] == 10'h000)
+                                | ((seed_rate[31:22] == 10'h3FF) & (seed_rate[21:0] != 22'd0));
+    endcase
+  end
+
+  reg  [22:0] phase_e;
+
+  always @(*) begin
+    case (seed_ncode)
+      NCODE_256: phase_e = PHASE_E256;
+      NCODE_512: phase_e = PHASE_E512;
+      NCODE_1K:  phase_e = PHASE_E1K;
+      NCODE_2K:  phase_e = PHASE_E2K;
+      default:   phase_e = PHASE_E4K;
+    endcase
+    phase_in_range = ($signed(e_r) <= $signed({9'd0, phase_e}))
+                     & ($signed(e_r) >= -$signed({9'd0, phase_e}));
+  end
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) seed_kept <= 1'b0;
-    else if (step_keep)
-      seed_kept <= (seed_rate[31:SEED_LOG2] == {(32 - SEED_LOG2){1'b0}})
-                   | (seed_rate[31:SEED_LOG2] == {(32 - SEED_LOG2){1'b1}});
+    if (!rst_n) begin
+      seed_kept  <= 1'b0;
+      phase_kept <= 1'b0;
+    end else if (step_keep) begin
+      seed_kept  <= gate_pass & rate_in_bound;
+      phase_kept <= gate_pass & rate_in_bound & phase_in_range;
+    end
   end
 
   // ===========================================================================
-  // Slope removal, steps 31 to 34
+  // Slope removal, steps 31 to 35
   // ===========================================================================
-  // A kept seed has |e_r| < 2^18, so its low 19 bits are the whole value and
-  // the scaled slope c fits 19 bits. Other values are never taken.
+  // A taken common-phase seed has |e_r| <= E(256) < 2^22, so the low 23 bits
+  // are the whole value and c fits 22 bits. Other values are never taken.
+  // c and Z1 are split in halves to keep each product within 18 by 18 bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [35:0] c_full = $signed(e_r[18:0]) * TWO_PI_Q13;
+  wire signed [40:0] c_full = $signed(e_r[22:0]) * $signed({1'b0, TWO_PI_Q13});
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  signed [18:0] slope_c;
-  reg  signed [38:0] prod_re_hi;
-  reg  signed [39:0] prod_re_lo;
-  reg  signed [38:0] prod_im_hi;
-  reg  signed [39:0] prod_im_lo;
-  reg  signed [59:0] corr_re;
-  reg  signed [59:0] corr_im;
+  reg  signed [21:0] slope_c;
+  reg  signed [30:0] pr_hh;
+  reg  signed [31:0] pr_hl;
+  reg  signed [31:0] pr_lh;
+  reg  signed [31:0] pr_ll;
+  reg  signed [30:0] pi_hh;
+  reg  signed [31:0] pi_hl;
+  reg  signed [31:0] pi_lh;
+  reg  signed [31:0] pi_ll;
+  reg  signed [42:0] part_re_hi;
+  reg  signed [43:0] part_re_lo;
+  reg  signed [42:0] part_im_hi;
+  reg  signed [43:0] part_im_lo;
+  reg  signed [63:0] corr_re;
+  reg  signed [63:0] corr_im;
   reg  signed [63:0] vec_re;
   reg  signed [63:0] vec_im;
 
+  wire signed [10:0] c_hi = slope_c[21:11];
+  wire signed [11:0] c_lo = {1'b0, slope_c[10:0]};
+
   always @(posedge clk) begin
-    if (step_rate) slope_c <= c_full[34:16];
+    if (step_rate) slope_c <= c_full[37:16];
     if (step_keep) begin
-      prod_re_hi <= slope_c * $signed(sts_z1_im[39:20]);
-      prod_re_lo <= slope_c * $signed({1'b0, sts_z1_im[19:0]});
-      prod_im_hi <= slope_c * $signed(sts_z1_re[39:20]);
-      prod_im_lo <= slope_c * $signed({1'b0, sts_z1_re[19:0]});
+      pr_hh <= c_hi * $signed(sts_z1_im[39:20]);
+      pr_hl <= c_hi * $signed({1'b0, sts_z1_im[19:0]});
+      pr_lh <= c_lo * $signed(sts_z1_im[39:20]);
+      pr_ll <= c_lo * $signed({1'b0, sts_z1_im[19:0]});
+      pi_hh <= c_hi * $signed(sts_z1_re[39:20]);
+      pi_hl <= c_hi * $signed({1'b0, sts_z1_re[19:0]});
+      pi_lh <= c_lo * $signed(sts_z1_re[39:20]);
+      pi_ll <= c_lo * $signed({1'b0, sts_z1_re[19:0]});
+    end
+    // c times the upper and the lower half of Z1
+    if (step_part) begin
+      part_re_hi <= $signed({pr_hh, 11'd0}) + $signed({{11{pr_lh[31]}}, pr_lh});
+      part_re_lo <= $signed({pr_hl[31], pr_hl, 11'd0}) + $signed({{12{pr_ll[31]}}, pr_ll});
+      part_im_hi <= $signed({pi_hh, 11'd0}) + $signed({{11{pi_lh[31]}}, pi_lh});
+      part_im_lo <= $signed({pi_hl[31], pi_hl, 11'd0}) + $signed({{12{pi_ll[31]}}, pi_ll});
     end
     if (step_sum) begin
-      corr_re <= $signed({prod_re_hi[38], prod_re_hi, 20'd0}) + $signed({{20{prod_re_lo[39]}}, prod_re_lo});
-      corr_im <= $signed({prod_im_hi[38], prod_im_hi, 20'd0}) + $signed({{20{prod_im_lo[39]}}, prod_im_lo});
+      corr_re <= $signed({{1{part_re_hi[42]}}, part_re_hi, 20'd0})
+                 + $signed({{20{part_re_lo[43]}}, part_re_lo});
+      corr_im <= $signed({{1{part_im_hi[42]}}, part_im_hi, 20'd0})
+                 + $signed({{20{part_im_lo[43]}}, part_im_lo});
     end
     if (step_vec) begin
-      vec_re <= $signed({{3{sts_z0_re[47]}}, sts_z0_re, 13'd0}) + $signed({{4{corr_re[59]}}, corr_re});
-      vec_im <= $signed({{3{sts_z0_im[47]}}, sts_z0_im, 13'd0}) - $signed({{4{corr_im[59]}}, corr_im});
+      vec_re <= $signed({{3{sts_z0_re[47]}}, sts_z0_re, 13'd0}) + corr_re;
+      vec_im <= $signed({{3{sts_z0_im[47]}}, sts_z0_im, 13'd0}) - corr_im;
     end
   end
 
   // ===========================================================================
-  // Normalization, steps 35 and 36
+  // Normalization, steps 36 and 37
   // ===========================================================================
   function [5:0] norm_shift;
     input [63:0] re;

@@ -47,6 +47,8 @@ module vz_chest_track #(
   input  wire [47:0]                 sts_sp_im,
   input  wire [47:0]                 sts_sd_re,
   input  wire [47:0]                 sts_sd_im,
+  input  wire [47:0]                 sts_sd1_re,
+  input  wire [47:0]                 sts_sd1_im,
   input  wire [47:0]                 sts_z0_re,
   input  wire [47:0]                 sts_z0_im,
   input  wire [39:0]                 sts_z1_re,
@@ -67,7 +69,7 @@ module vz_chest_track #(
 
   localparam        KP        = 2;
   localparam        KI        = 4;
-  localparam [5:0]  FIN_LAST  = 6'd62;
+  localparam [5:0]  FIN_LAST  = 6'd63;
 
   // ===========================================================================
   // Descriptor fields
@@ -140,6 +142,17 @@ module vz_chest_track #(
     end
   endfunction
 
+  // The seed takes only angles, so its stored pilots are never scaled up,
+  // which would saturate them in 16 bits and clip their phase.
+  function signed [4:0] clamp_seed;
+    input signed [6:0] x;
+    begin
+      if (x > 7'sd0) clamp_seed = 5'sd0;
+      else if (x < -7'sd15) clamp_seed = -5'sd15;
+      else clamp_seed = x[4:0];
+    end
+  endfunction
+
   // ===========================================================================
   // Rate seeds
   // ===========================================================================
@@ -148,6 +161,7 @@ module vz_chest_track #(
   wire [5:0]  seed_bexp;
   wire [31:0] seed_rate;
   wire        seed_kept;
+  wire        phase_kept;
   wire [31:0] phase_rate;
   wire        seed_load;
   wire [23:0] seed_x;
@@ -171,6 +185,10 @@ module vz_chest_track #(
     .seed_bexp    (seed_bexp),
     .fin_busy     (fin_busy),
     .fin_step     (fin_step),
+    .sts_sd_re    (sts_sd_re),
+    .sts_sd_im    (sts_sd_im),
+    .sts_sd1_re   (sts_sd1_re),
+    .sts_sd1_im   (sts_sd1_im),
     .e_r          (e_r),
     .sts_z0_re    (sts_z0_re),
     .sts_z0_im    (sts_z0_im),
@@ -182,6 +200,7 @@ module vz_chest_track #(
     .ang_seed     (ang_seed),
     .seed_rate    (seed_rate),
     .seed_kept    (seed_kept),
+    .phase_kept   (phase_kept),
     .phase_rate   (phase_rate)
   );
 
@@ -339,7 +358,7 @@ module vz_chest_track #(
               if (s_pre & trk_seed) begin
                 trk_dr[i*32+:32] <= seed_moves;
                 trk_dp[i*32+:32] <= 32'd0;
-                trk_db[i*5+:5]   <= clamp15($signed({seed_bexp[5], seed_bexp}) - $signed({s_bexp[5], s_bexp}));
+                trk_db[i*5+:5]   <= clamp_seed($signed({seed_bexp[5], seed_bexp}) - $signed({s_bexp[5], s_bexp}));
               end
             end
             if (trk_est & ~trk_upd & ~s_pre) begin
@@ -389,7 +408,7 @@ module vz_chest_track #(
               // the preamble slope is half the angle of the two-apart pairs
               r_post <= e_p >>> 1;
               p_post <= 32'd0;
-              // A seed beyond the bound is noise, so the rate rule stands
+              // a seed that fails the gate or the bound leaves the rate rule
               if (trk_seed & seed_kept) r_rate <= seed_rate;
               for (i = 0; i < 3; i = i + 1) begin
                 lab_r[i] <= e_p >>> 1;
@@ -410,8 +429,8 @@ module vz_chest_track #(
               lab_p[s_s] <= p_post;
             end
           end
-          6'd62: begin
-            if (s_pre & trk_seed & seed_kept) p_rate <= phase_rate;
+          6'd63: begin
+            if (s_pre & trk_seed & phase_kept) p_rate <= phase_rate;
           end
           default: ;
         endcase
