@@ -541,9 +541,10 @@ seed_gate                     N 1,024, K 2: a 5 dB single-antenna tracking-only 
                               drift leaves ρR at 0 or seeds it within E_SEED, noiseless 10 and
                               350 ppm seeds at L 128 are taken within 5 %, and a noiseless drift
                               of 1.2 samples per symbol is dropped by the plausibility bound
-seed_range_400ppm             N 256, L 32, D 6, 400 ppm, noiseless, d 1, 2 and 4: ρR seeded
-                              within 5 % each time, ρP seeded exactly when \|e\| ≤ E(256) and
-                              then within E_PHASE of the common-phase step of 0.01 rad
+seed_range_400ppm             N 256, D 6, 400 ppm, noiseless, L 32 with d 1, 2 and 4 and L 64
+                              with d 1: ρR seeded within 5 % each time, ρP seeded exactly when
+                              \|e\| ≤ E(256) and then within E_PHASE of the common-phase step
+                              of 0.01 rad
 seed_l_change                 N 1,024 at 50 ppm, L 256 in the record and L 64 at the preamble:
                               neither rate seeded
 seed_sequence_gap             N 1,024 at 50 ppm: a moved symbol missing between record and

@@ -668,24 +668,26 @@ def seed_frames(num_ant, n, l, d, distance, seed, drift=0.0, cpe=0.0, snr_db=300
 
 @cocotb.test()
 async def seed_range_400ppm(dut):
-    """400 ppm at N 256: the slope rate is seeded over d 1, 2 and 4, the common-phase rate
-    exactly when the slope change lies within E(256)."""
+    """400 ppm at N 256: the slope rate is seeded over d 1, 2 and 4 and at the longest
+    prefix, the common-phase rate exactly when the slope change lies within E(256)."""
     num_ant, log2_nmax = params(dut)
     ant_en = (1 << num_ant) - 1
-    n, l, cpe = 256, 32, 0.01
-    drift = 400e-6 * (n + l)
-    ideal = drift / n * 2.0 ** 32
+    n, cpe = 256, 0.01
     limit = chest.PHASE_SEED_LIMIT[0]
-    for distance in (1, 2, 4):
-        symbols = seed_frames(num_ant, n, l, 6, distance, 1000 + distance, drift=drift, cpe=cpe)
-        outs, _ = await run_exact(dut, symbols, label=f"d {distance}")
+    for l, distance in ((32, 1), (32, 2), (32, 4), (64, 1)):
+        label = f"L {l} d {distance}"
+        drift = 400e-6 * (n + l)
+        ideal = drift / n * 2.0 ** 32
+        symbols = seed_frames(num_ant, n, l, 6, distance, 1000 + distance + l, drift=drift,
+                              cpe=cpe)
+        outs, _ = await run_exact(dut, symbols, label=label)
         pre = first_preamble(outs)
         rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
         change = ideal * distance
-        dut._log.info(f"d {distance}: rates {rate} {phase} against {ideal:.0f} and "
+        dut._log.info(f"{label}: rates {rate} {phase} against {ideal:.0f} and "
                       f"{cpe / (2 * np.pi) * 2.0 ** 32:.0f}, slope change {change:.0f} "
                       f"(limit {limit}), measured {outs[pre].get('seed_e')}")
-        assert abs(rate - ideal) < SEED_TOLERANCE * ideal, f"d {distance}: slope rate {rate}"
+        assert abs(rate - ideal) < SEED_TOLERANCE * ideal, f"{label}: slope rate {rate}"
         # near the limit the measured change decides
         if abs(change - limit) > SEED_TOLERANCE * limit:
             phase_seeded = change <= limit
@@ -694,9 +696,9 @@ async def seed_range_400ppm(dut):
         if phase_seeded:
             error = abs(phase / 2.0 ** 32 * 2 * np.pi - cpe)
             assert phase != 0 and error <= E_PHASE, \
-                f"d {distance}: common-phase rate {phase}, error {error:.4f} rad per symbol"
+                f"{label}: common-phase rate {phase}, error {error:.4f} rad per symbol"
         else:
-            assert phase == 0, f"d {distance}: common-phase rate {phase} seeded beyond E(256)"
+            assert phase == 0, f"{label}: common-phase rate {phase} seeded beyond E(256)"
 
 
 @cocotb.test()
