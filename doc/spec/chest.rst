@@ -324,9 +324,9 @@ which is X = Sd0·conj(Sd1). The gate passes when Xr > 0 and
 2^12·\|Xi\| ≤ T(d)·Xr, both sides exact in 48 bits. The threshold on
 the tangent of the spread is t(d) = T(d)·2^-12, with the unsigned 10-bit
 constants T(d) of Seed Calibration. Two halves of about equal power give the
-seed an angle error of about half the spread, so the band-edge rate error of
-a taken seed stays near (Ku/λ)·(t(d)/2)/d = (13/6)·t(d)/d. A half that is
-zero gives X = 0, and the gate does not pass.
+seed an angle error of about half their spread, which is a band-edge rate
+error of about (Ku/λ)·(spread/2)/d = (13/6)·spread/d. A half that is zero
+gives X = 0, and the gate does not pass.
 
 **Plausibility bound.** The bound passes when -B(N) < ρ < B(N) with
 B(N) = 2^min(22, 32 - log2 N), one sample per symbol for N of 1,024 and more.
@@ -375,7 +375,7 @@ Changes, Errors and Reset).
 
 The datapath is sized for the values that a taken seed can have, with
 x_max at most 0.4 rad. Then \|e\| ≤ E(256) < 2^22 and \|c\| < 2^21, so c is
-formed from the low 22 bits of e and held in 22 bits (two's complement). Z1
+formed from the low 23 bits of e and held in 22 bits (two's complement). Z1
 lies within ±2^17·Σ\|g\| < 2^36, so \|c·Z1\| < 2^54, and Z0 lies within
 ±2^33 per grid point, so \|Z0\|·2^13 < 2^56 and U fits 57 bits. When ρP does
 not take the seed, c and U are of no consequence and may wrap.
@@ -386,36 +386,48 @@ Seed Calibration
 The gate thresholds T(d) and the largest band-edge turn x_max of the
 common-phase seed are chosen on channel realizations that no test uses
 (``make study-seed``, ``dv/unit/chest/seed_gate_study.py``) and then fixed.
+The study runs the seed arithmetic of this section on model spectra.
 
 The criterion of the gate is stated as the band-edge rate error of a taken
-seed, \|ρ - ρtrue\|·2π·Ku·2^-32 in rad per symbol. The limit E_SEED is half
-the phase margin of a 1024-QAM corner point (1/31 rad), because the loop turns
-an initial rate error into a phase error of a few times that rate before it
-has removed it. For each d, T(d) is the largest 10-bit value for which no
-cell of the set has more than a fraction P_BAD of its seeds taken with an
-error above E_SEED. A cell is one combination of N, D, antennas, SNR and d.
-x_max is the largest multiple of 0.05 rad, at most 0.4, for which no noiseless
-seed with x ≤ x_max has a common-phase rate error above E_PHASE, a third of
-the common-phase rate that the seed removes at N 4,096.
+seed, \|ρ - ρtrue\|·2π·Ku·2^-32 in rad per symbol. Its limit E_SEED is the
+band-edge turn per symbol that zero rates leave at 400 ppm, N 256 and L 32, so
+that a seed beyond it is worse than no seed over the range. For each d, T(d)
+is the largest 10-bit value for which no cell of the set has more than a
+fraction P_BAD of its seeds taken with an error above E_SEED. A cell is one
+combination of N, D, antennas, SNR and d.
+
+The spread of a single seed is one sample of its noise, and in a given cell
+it is nearly independent of the seed's own error. The gate therefore cannot
+bound the error of every taken seed. It keeps the share of bad seeds that are
+taken small where the noise is large, and takes most seeds where it is small.
+
+x_max is the largest multiple of 0.05 rad, at most 0.4, for which no
+noiseless seed with x ≤ x_max has a common-phase rate error above E_PHASE,
+a third of the common-phase rate that the seed removes at N 4,096. These
+seeds see a pure delay change, without the interference of the drift within
+the symbol, so that only the first-order slope removal is measured.
 
 The set draws every seed from its own realization: N 256, 1,024 and 4,096,
 D 6 and 24, 1 and 4 antennas, SNR 5, 10, 15, 20 and 30 dB and noiseless,
-d 1, 2 and 4, and per seed a flat, two-path or exponential channel, an L of
-N/32, N/8 or N/4 and a sampling-clock offset drawn uniformly up to
-400 ppm within the supported range, of either sign, with a common-phase step
-of up to 0.02 rad per symbol. The table gives the criterion and the
-results.
+d 1, 2 and 4, 150 seeds per cell, and per seed a flat, two-path or
+exponential channel, an L of N/32, N/8 or N/4, a stagger phase, a
+sampling-clock offset drawn uniformly up to 400 ppm within the supported
+range, of either sign, and a common-phase step of up to 0.02 rad per symbol.
+The drift within a symbol turns subcarrier k by up to π·k·ε on either side,
+which is modelled as interference of (π·k·ε)²/3 of the subcarrier's power.
+The thresholds are then measured on a second set drawn in the same way from
+other realizations. The table gives the criterion and the results.
 
 ===========  ==========================================================
 Value        Result
 ===========  ==========================================================
-E_SEED       0.016 rad per symbol (criterion)
-P_BAD        0.02 (criterion)
+E_SEED       0.3 rad per symbol (criterion)
+P_BAD        0.01 (criterion)
 E_PHASE      0.004 rad per symbol (criterion)
-T(1)         (calibrated)
-T(2)         (calibrated)
-T(4)         (calibrated)
-x_max        (calibrated, rad)
+T(1)         11 (t = 0.0027)
+T(2)         56 (t = 0.0137)
+T(4)         327 (t = 0.0798)
+x_max        0.40 rad
 ===========  ==========================================================
 
 The table lists E(N) for the calibrated x_max.
@@ -423,12 +435,40 @@ The table lists E(N) for the calibrated x_max.
 =======  ==========
 N        E(N)
 =======  ==========
-256      (calibrated)
-512      (calibrated)
-1,024    (calibrated)
-2,048    (calibrated)
-4,096    (calibrated)
+256      2,629,097
+512      1,314,548
+1,024    657,274
+2,048    328,637
+4,096    164,318
 =======  ==========
+
+The table gives the measurement on the second set, as the share of the
+seeds that are taken (mean over the cells of an SNR and d, and the worst
+cell), and the share that are taken with an error above E_SEED in the worst
+cell.
+
+=========  ===  =============  ==============  ====================
+SNR        d    taken (mean)   taken (worst)   beyond E_SEED (worst)
+=========  ===  =============  ==============  ====================
+5 dB       1    0.029          0.000           0.007
+5 dB       2    0.102          0.000           0.013
+5 dB       4    0.493          0.107           0.027
+15 dB      1    0.098          0.000           0.000
+15 dB      2    0.367          0.020           0.007
+15 dB      4    0.811          0.193           0.000
+30 dB      1    0.220          0.040           0.000
+30 dB      2    0.634          0.193           0.000
+30 dB      4    0.968          0.793           0.000
+noiseless  1    0.312          0.080           0.000
+noiseless  2    0.733          0.440           0.000
+noiseless  4    0.982          0.907           0.000
+=========  ===  =============  ==============  ====================
+
+Two cells at 5 dB exceed P_BAD on the second set (d 2 and 4). Noiseless seeds
+are taken in 86 % of the cases below 50 ppm, 67 % from 50 to 200 ppm and
+55 % from 200 to 400 ppm, where the drift within the symbol adds noise that
+the gate cannot tell from channel noise. With x ≤ x_max the pure-delay
+seeds have a common-phase rate error of at most 0.0034 rad per symbol.
 
 Noise, Weights and SNR
 ----------------------
