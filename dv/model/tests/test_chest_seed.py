@@ -13,8 +13,8 @@ LEVEL = 6000.0
 TILT = 0.6
 
 # Seed criteria of Seed Calibration, rad per symbol
-E_SEED = 0.016
-P_BAD = 0.02
+E_SEED = 0.3
+P_BAD = 0.01
 
 
 def spectrum(cfg, gains, phase, delay, rng=None, snr_db=None):

@@ -33,11 +33,11 @@ GATE_NORM = 17        # half sums of Sd normalized below 2^17
 GATE_ONE = 12         # T(d) in units of 2^-12
 RATE_BOUND_LOG2 = 22  # plausibility bound 2^min(22, 32 - log2 N)
 
-# Calibrated by the seed study: spread gate thresholds T(d), the largest
-# band-edge turn of a common-phase seed and its slope limit E(N) by N code
-GATE_T = {1: None, 2: None, 4: None}
-X_MAX = None
-PHASE_SEED_LIMIT = {0: None, 1: None, 2: None, 3: None, 4: None}
+# Seed calibration: gate thresholds T(d), the largest band-edge turn of a
+# common-phase seed and its slope limit E(N) by N code
+GATE_T = {1: 11, 2: 56, 4: 327}
+X_MAX = 0.4
+PHASE_SEED_LIMIT = {0: 2629097, 1: 1314548, 2: 657274, 3: 328637, 4: 164318}
 
 
 def rate_bound(log2n):

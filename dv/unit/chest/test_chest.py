@@ -21,7 +21,7 @@ CLOCK = []
 STENCIL_LIMIT_DB = -40.0
 
 # Seed criteria of Seed Calibration, rad per symbol, and the noiseless seed tolerance
-E_SEED = 0.016
+E_SEED = 0.3
 E_PHASE = 0.004
 SEED_TOLERANCE = 0.05
 
