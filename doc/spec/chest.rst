@@ -223,10 +223,30 @@ symbol as a state of its own and add it to the next prediction. A first-order
 loop (ρ = 0) leaves a constant error equal to the drift per symbol. At 5 ppm,
 N = 4,096 and L = 1,024 this is 0.0256 sample per symbol and limits the
 band-edge EVM near -17 dB, while the second-order loop removes it within
-about 15 symbols. The rates survive a preamble unless N changes or no
-preamble was valid before, in which case they restart from zero. A preamble
-that follows a tracking-only symbol seeds ρR and ρP instead (see Slope Rate
-Seed and Common-Phase Rate Seed).
+about 15 symbols.
+
+The trackers assume consecutive symbols, so the rates survive a preamble only
+when every symbol since the last valid preamble followed its predecessor. A
+symbol breaks the sequence when its sequence number (modulo 2^16) is not that
+of the previous symbol to reach the unit plus one, or when it carries
+``FLAG_LOCK_FIRST``. Symbols of every kind count, aborted and tracking-only
+ones included, and the first symbol after a reset breaks the sequence. At a
+preamble that is not aborted the rates restart from zero when no preamble was
+valid before, when N changes, or when a symbol since the last valid preamble
+broke the sequence, the preamble itself included. The break takes effect at
+that preamble only, and a data symbol before it still predicts with the old
+rates. A preamble that follows a tracking-only symbol seeds ρR and ρP instead
+(see Slope Rate Seed and Common-Phase Rate Seed), and a rate whose seed is
+dropped then stays at zero.
+
+Sequence numbers keep counting across a loss of lock, and a symbol issued
+without a window never reaches the unit. A new lock whose first region is not
+windowed therefore leaves a gap in the numbers. When the first region is
+windowed as a tracking-only symbol and no issued window was cancelled at the
+loss, the numbers run on without a gap, and ``FLAG_LOCK_FIRST`` of the first
+region marks the lock. Without the rule, rates learned on a false lock would
+carry into the first frame of the next one.
+
 Every preamble sets Rpost to its slope R0 and clears Ppost. The labels of
 phase s take Rpost, Ppost and bexp after the update.
 
@@ -302,31 +322,68 @@ With h the aligned value and LS the preamble's value at g,
 z(g) = Σa LS·conj(h). Zt, Sd (same lag λ, the pair across subcarrier 0
 skipped in stagger phase 0), the CORDIC and eR follow Phase and Slope
 Trackers. The seed is ρ = eR >> log2 d (arithmetic). ρR takes the seed when
-both the spread gate and the plausibility bound below pass. Otherwise the seed
-is dropped, and ρR follows the rate rule as at any other preamble. The
-preamble itself is processed as usual, and every preamble clears the record.
+the plausibility bound, the SNR floor and the seed gate below all pass.
+Otherwise the seed is dropped, and ρR follows the rate rule as at any other
+preamble. The preamble itself is processed as usual, and every preamble
+clears the record.
 
-**Spread gate.** The pairs that enter Sd are numbered m = 0, 1, 2 and so on
-in increasing k of the upper pilot. Pairs that are skipped take no number.
-Sd1 is the sum of the pairs with odd m and Sd0 = Sd - Sd1 that of the pairs
-with even m (48-bit parts, exact). Both halves see the same channel and the
-same slope change, so without noise their angles agree, and their spread
-measures the noise of the seed. Each half is normalized on its own, by an
-arithmetic right shift of both parts by max(0, bl - 17), where bl is the bit
-length of the larger part (the bit length of a negative part is that of its
-complement). The normalized parts (a0, b0) of Sd0 and (a1, b1) of Sd1 lie in
-[-2^17, 2^17). In exact integer arithmetic (37-bit parts)
+**Preamble S/N.** The gate predicts the noise of the seed from the S/N of the
+seeding preamble,
 
-- Xr = a0·a1 + b0·b1,
-- Xi = b0·a1 - a0·b1,
+    s = L2(ΣA - ΣE) - L2(ΣE)
 
-which is X = Sd0·conj(Sd1). The gate passes when Xr > 0 and
-2^12·\|Xi\| ≤ T(d)·Xr, both sides exact in 48 bits. The threshold on
-the tangent of the spread is t(d) = T(d)·2^-12, with the unsigned 10-bit
-constants T(d) of Seed Calibration. Two halves of about equal power give the
-seed an angle error of about half their spread, which is a band-edge rate
-error of about (Ku/λ)·(spread/2)/d = (13/6)·spread/d. A half that is zero
-gives X = 0, and the gate does not pass.
+in Q.10 log2 units, with A and E the preamble sums of Noise, Weights and SNR
+(A over the even used subcarriers, E over the odd ones) added over the
+enabled antennas. The subtraction is exact in 48 bits. The odd subcarriers
+carry the noise and the interference of the drift within the symbol, so s
+counts both as noise. When ΣA ≤ ΣE the seed is dropped. When ΣE = 0 and
+ΣA > 0, s is the constant S_SAT = 32,767, so that the gate passes on the SNR.
+The SNR report of the preamble is not changed by this and stays (S + N)/N.
+
+**Seed gate.** Let α be the CORDIC angle of Sd in 24-bit units (the angle
+from which eR is formed, 0 for a zero vector), n the number of pairs that
+enter Sd, and a the number of enabled antennas. With the per-antenna S/N
+ρs = 2^(s/1024) the angle of Sd has a variance of about
+σ² = 4/(n·a·ρs) rad². The gate forms
+
+- base = L2(n) + L2(a) + s,
+- significance = 2·L2(\|α\|) + base,
+- precision = base + 2048·log2 d,
+
+and passes when s ≥ S_FLOOR and either significance ≥ Q_SIG or
+precision ≥ Q_ABS, with the calibrated constants of Seed Calibration.
+L2 is the logarithm of Noise, Weights and SNR, and \|α\| of -2^23 is 2^23.
+
+The significance rule takes a seed that is large against its noise,
+α² ≥ k²·σ², with the factors of the angle unit and of σ² folded into Q_SIG.
+Such a seed is better than zero rates even with an error of some tens of
+percent. The precision rule takes a seed whose predicted band-edge rate
+error (Ku/λ)·σ/d = (13/3)·σ/d is small in absolute terms, so a small drift
+measured at a high SNR is seeded although its angle is small. The SNR floor
+drops seeds whose noise the prediction no longer describes.
+
+The terms are formed in the finisher steps of the table. Every L2 value lies
+below 49,152, L2(n) is at most 12,282 (n < 2^12), L2(a) at most 2,059 and
+L2(\|α\|) at most 23,563. s lies within ±49,146, so significance and
+precision lie within ±2^17 and are held in 18 bits, two's complement, as are
+the constants.
+
+==============================  ===========================  ======
+Term                            Width                        Step
+==============================  ===========================  ======
+ΣA - ΣE, ΣA > ΣE, ΣE = 0        48 bits, flags               5
+L2(ΣA - ΣE), L2(ΣE)             16 bits                      9, 10
+L2(n), L2(a)                    14 and 12 bits               11, 12
+s                               17 bits, two's complement    13
+base                            18 bits, two's complement    14
+precision, SNR floor            18 bits, two's complement    15
+precision and floor decisions   flags                        16
+\|α\|                           24 bits                      29
+L2(\|α\|)                       15 bits                      33
+significance                    18 bits, two's complement    34
+significance decision           flag                         35
+ρR and ρP take their seeds      flags                        36
+==============================  ===========================  ======
 
 **Plausibility bound.** The bound passes when -B(N) < ρ < B(N) with
 B(N) = 2^min(22, 32 - log2 N), one sample per symbol for N of 1,024 and more.
@@ -383,23 +440,34 @@ not take the seed, c and U are of no consequence and may wrap.
 Seed Calibration
 ----------------
 
-The gate thresholds T(d) and the largest band-edge turn x_max of the
-common-phase seed are chosen on channel realizations that no test uses
-(``make study-seed``, ``dv/unit/chest/seed_gate_study.py``) and then fixed.
-The study runs the seed arithmetic of this section on model spectra.
+The SNR floor S_FLOOR, the gate constants Q_SIG and Q_ABS and the largest
+band-edge turn x_max of the common-phase seed are chosen on channel
+realizations that no test uses (``dv/unit/chest/seed_gate_study.py``) and
+then fixed. The study runs the seed arithmetic of Slope Rate Seed on model
+spectra.
 
-The criterion of the gate is stated as the band-edge rate error of a taken
-seed, \|ρ - ρtrue\|·2π·Ku·2^-32 in rad per symbol. Its limit E_SEED is the
-band-edge turn per symbol that zero rates leave at 400 ppm, N 256 and L 32, so
-that a seed beyond it is worse than no seed over the range. For each d, T(d)
-is the largest 10-bit value for which no cell of the set has more than a
-fraction P_BAD of its seeds taken with an error above E_SEED. A cell is one
-combination of N, D, antennas, SNR and d.
+A seed is bad when its band-edge rate error \|ρ - ρtrue\|·2π·Ku·2^-32
+exceeds the band-edge turn \|ρtrue\|·2π·Ku·2^-32 that zero rates would
+leave plus E_FLOOR, half the phase margin of a 1024-QAM corner point. Such a
+seed is worse than no seed. In every cell of the set at most a fraction
+P_BAD of all seeds may be taken and bad. Among the constants that meet this
+criterion the study takes those that take the most good seeds over the whole
+set, with S_FLOOR at least 0 dB, and then measures them on a second set drawn
+in the same way from other realizations. The criterion was fixed before the
+study was run.
 
-The spread of a single seed is one sample of its noise, and in a given cell
-it is nearly independent of the seed's own error. The gate therefore cannot
-bound the error of every taken seed. It keeps the share of bad seeds that are
-taken small where the noise is large, and takes most seeds where it is small.
+A cell is one combination of N (256, 1,024 and 4,096), D (6 and 24), 1 or 4
+antennas, SNR (-10, -3, 0, 5, 10, 15, 20 and 30 dB and noiseless), d (1, 2
+and 4), offset band (0, 0 to 50, 50 to 200 and 200 to 400 ppm, within the
+supported range, of either sign) and channel kind (flat, two-path and
+exponential). Each seed draws its own realization of the channel, an L of
+N/32, N/8 or N/4 among those for which the band lies in the supported range,
+a stagger phase, a delay and a common-phase step of up to 0.02 rad per
+symbol. The drift within a symbol turns subcarrier k by up to π·k·ε on
+either side. In a data symbol this is modelled as interference of
+(π·k·ε)²/3 of the subcarrier's power. In a preamble, whose odd subcarriers
+carry no signal, the even subcarriers receive (π·k·ε)²/12 and the odd ones
+(π·k·ε)²/4 of the power of the neighbouring signal.
 
 x_max is the largest multiple of 0.05 rad, at most 0.4, for which no
 noiseless seed with x ≤ x_max has a common-phase rate error above E_PHASE,
@@ -407,26 +475,15 @@ a third of the common-phase rate that the seed removes at N 4,096. These
 seeds see a pure delay change, without the interference of the drift within
 the symbol, so that only the first-order slope removal is measured.
 
-The set draws every seed from its own realization: N 256, 1,024 and 4,096,
-D 6 and 24, 1 and 4 antennas, SNR 5, 10, 15, 20 and 30 dB and noiseless,
-d 1, 2 and 4, 150 seeds per cell, and per seed a flat, two-path or
-exponential channel, an L of N/32, N/8 or N/4, a stagger phase, a
-sampling-clock offset drawn uniformly up to 400 ppm within the supported
-range, of either sign, and a common-phase step of up to 0.02 rad per symbol.
-The drift within a symbol turns subcarrier k by up to π·k·ε on either side,
-which is modelled as interference of (π·k·ε)²/3 of the subcarrier's power.
-The thresholds are then measured on a second set drawn in the same way from
-other realizations. The table gives the criterion and the results.
+The table gives the criterion and the calibrated values.
 
 ===========  ==========================================================
 Value        Result
 ===========  ==========================================================
-E_SEED       0.3 rad per symbol (criterion)
+E_FLOOR      0.016 rad per symbol (criterion)
 P_BAD        0.01 (criterion)
 E_PHASE      0.004 rad per symbol (criterion)
-T(1)         11 (t = 0.0027)
-T(2)         56 (t = 0.0137)
-T(4)         327 (t = 0.0798)
+S_SAT        32,767 (s when ΣE = 0, not calibrated)
 x_max        0.40 rad
 ===========  ==========================================================
 
@@ -442,33 +499,8 @@ N        E(N)
 4,096    164,318
 =======  ==========
 
-The table gives the measurement on the second set, as the share of the
-seeds that are taken (mean over the cells of an SNR and d, and the worst
-cell), and the share that are taken with an error above E_SEED in the worst
-cell.
-
-=========  ===  =============  ==============  ====================
-SNR        d    taken (mean)   taken (worst)   beyond E_SEED (worst)
-=========  ===  =============  ==============  ====================
-5 dB       1    0.029          0.000           0.007
-5 dB       2    0.102          0.000           0.013
-5 dB       4    0.493          0.107           0.027
-15 dB      1    0.098          0.000           0.000
-15 dB      2    0.367          0.020           0.007
-15 dB      4    0.811          0.193           0.000
-30 dB      1    0.220          0.040           0.000
-30 dB      2    0.634          0.193           0.000
-30 dB      4    0.968          0.793           0.000
-noiseless  1    0.312          0.080           0.000
-noiseless  2    0.733          0.440           0.000
-noiseless  4    0.982          0.907           0.000
-=========  ===  =============  ==============  ====================
-
-Two cells at 5 dB exceed P_BAD on the second set (d 2 and 4). Noiseless seeds
-are taken in 86 % of the cases below 50 ppm, 67 % from 50 to 200 ppm and
-55 % from 200 to 400 ppm, where the drift within the symbol adds noise that
-the gate cannot tell from channel noise. With x ≤ x_max the pure-delay
-seeds have a common-phase rate error of at most 0.0034 rad per symbol.
+With x ≤ x_max the pure-delay seeds have a common-phase rate error of at most
+0.0034 rad per symbol.
 
 Noise, Weights and SNR
 ----------------------
@@ -523,7 +555,8 @@ prediction only. An aborted preamble leaves no valid estimate until the next
 preamble.
 
 A reset drops every item in flight and clears the trackers, labels, weights,
-the seed record and the valid-estimate state. The RAM is not cleared, because nothing reads it
+the seed record and the valid-estimate state, and the next symbol breaks the
+sequence. The RAM is not cleared, because nothing reads it
 before a preamble has written it. Items after the reset are ignored until the
 next ``fft_sos``, and an ``fft_sos`` in the first cycle after the reset is
 processed normally.
@@ -578,7 +611,7 @@ drift_seed_variants           N 1,024 at 5 ppm: seed over two symbols through an
                               tracking-only symbol with a move, and from stagger phase 0 with
                               a higher block exponent, seed taken within 5 % and decisions right
 seed_gate                     N 1,024, K 2: a 5 dB single-antenna tracking-only symbol without
-                              drift leaves ρR at 0 or seeds it within E_SEED, noiseless 10 and
+                              drift leaves ρR at 0 or seeds it within E_FLOOR, noiseless 10 and
                               350 ppm seeds at L 128 are taken within 5 %, and a noiseless drift
                               of 1.2 samples per symbol is dropped by the plausibility bound
 seed_range_400ppm             N 256, D 6, 400 ppm, noiseless, L 32 with d 1, 2 and 4 and L 64
@@ -596,7 +629,11 @@ common_phase_seed_from_lock   0.03 rad of common phase per symbol and 5 ppm, K 2
 common_phase_seed_not_taken   distance 3 and an aborted tracking-only symbol: neither rate
                               seeded, N 1,024 at 300 ppm with d 4 (x beyond x_max): ρR seeded
                               within 5 % and ρP left to the rate rule, and a 5 dB seed without
-                              drift: ρR at 0 or within E_SEED, ρP only together with ρR
+                              drift: ρR at 0 or within E_FLOOR, ρP only together with ρR
+rate_restart_after_gap        N 1,024 at 50 ppm, rates learned over a frame, then a sequence gap
+                              before the next preamble, and a symbol with FLAG_LOCK_FIRST and
+                              no gap: ρR and ρP restart from zero without a record and take
+                              their seeds with one, and without a break they survive
 move_field_beyond_127         moves of 128, -129, 2,047, -2,048, 1,000 and -1,500, a tracking-only
                               symbol aborted with a move of -700 and a preamble moved by 300 at
                               the largest N, bit-exact, decisions right
