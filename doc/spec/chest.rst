@@ -371,13 +371,14 @@ the constants.
 ==============================  ===========================  ======
 Term                            Width                        Step
 ==============================  ===========================  ======
-ΣA - ΣE, ΣA > ΣE, ΣE = 0        48 bits, flags               5
+ΣA - ΣE, ΣE = 0                 49 bits, flag                5
+ΣA > ΣE                         flag                         6
 L2(ΣA - ΣE), L2(ΣE)             16 bits                      9, 10
 L2(n), L2(a)                    14 and 12 bits               11, 12
 s                               17 bits, two's complement    13
 base                            18 bits, two's complement    14
-precision, SNR floor            18 bits, two's complement    15
-precision and floor decisions   flags                        16
+precision, SNR floor decision   18 bits, flag                15
+precision decision              flag                         16
 \|α\|                           24 bits                      29
 L2(\|α\|)                       15 bits                      33
 significance                    18 bits, two's complement    34
@@ -444,7 +445,8 @@ The SNR floor S_FLOOR, the gate constants Q_SIG and Q_ABS and the largest
 band-edge turn x_max of the common-phase seed are chosen on channel
 realizations that no test uses (``dv/unit/chest/seed_gate_study.py``) and
 then fixed. The study runs the seed arithmetic of Slope Rate Seed on model
-spectra.
+spectra (about 8 minutes on two processes, ``--short`` takes 30 seeds per
+cell).
 
 A seed is bad when its band-edge rate error \|ρ - ρtrue\|·2π·Ku·2^-32
 exceeds the band-edge turn \|ρtrue\|·2π·Ku·2^-32 that zero rates would
@@ -484,6 +486,9 @@ E_FLOOR      0.016 rad per symbol (criterion)
 P_BAD        0.01 (criterion)
 E_PHASE      0.004 rad per symbol (criterion)
 S_SAT        32,767 (s when ΣE = 0, not calibrated)
+S_FLOOR      510 (1.5 dB)
+Q_SIG        49,872 (\|α\| ≥ 4.0·σ)
+Q_ABS        20,013 (predicted band-edge rate error 0.0099 rad per symbol)
 x_max        0.40 rad
 ===========  ==========================================================
 
@@ -499,8 +504,41 @@ N        E(N)
 4,096    164,318
 =======  ==========
 
+The calibration set holds 100 seeds per cell in 3,564 cells (the 200 to
+400 ppm band lies outside the supported range at N 4,096). The constants take
+106,348 of its 217,912 good seeds. On the second set 106,374 of 356,400 seeds
+are taken, 14 of them bad, and one cell exceeds P_BAD with 2 bad seeds of 100
+(N 4,096, D 6, one antenna, 5 dB, d 1, 0 to 50 ppm, exponential channel).
+The table gives the share of the good seeds of the second set that are
+taken, pooled over the other cell dimensions.
+
+=========  ======  =========  ==========  ===========
+SNR        0 ppm   0-50 ppm   50-200 ppm  200-400 ppm
+=========  ======  =========  ==========  ===========
+0 dB       0.000   0.000      0.000       0.000
+5 dB       0.000   0.196      0.414       0.297
+10 dB      0.000   0.251      0.487       0.400
+15 dB      0.051   0.315      0.559       0.513
+20 dB      0.151   0.397      0.633       0.630
+30 dB      0.407   0.573      0.792       0.845
+noiseless  1.000   0.990      0.962       0.942
+=========  ======  =========  ==========  ===========
+
+No seed is taken at -10 and -3 dB. A good seed without drift has an error
+below E_FLOOR, and most of them are dropped because they are not significant.
+The criterion costs the weak cells their seeds. Of the 1,440 cells from 10 dB
+up with drift, 487 take less than a tenth of their good seeds. They are
+mostly at N 256, where nearly every cell from 10 to 20 dB and about half of
+those at 30 dB lose their seeds, and at N 1,024 with D 24 or one antenna up
+to 20 dB, where a fifth to two thirds of the cells do. Noiseless seeds at
+N 256, D 24 with one antenna and d 1 are dropped from 50 ppm up, because the
+interference of the drift sets their S/N near 31 dB whatever the drift.
+These frames start from zero rates. At N 256, D 6 with
+four antennas 99.5 % of the good noiseless and 30 dB seeds from 200 to
+400 ppm are taken.
+
 With x ≤ x_max the pure-delay seeds have a common-phase rate error of at most
-0.0034 rad per symbol.
+0.0030 rad per symbol.
 
 Noise, Weights and SNR
 ----------------------

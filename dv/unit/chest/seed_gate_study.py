@@ -3,8 +3,10 @@
 # seed_gate_study.py : calibration of the rate-seed gate and x_max
 # =============================================================================
 
+import argparse
 import itertools
 import math
+import multiprocessing
 import pathlib
 import sys
 
@@ -16,27 +18,34 @@ from vzmodel import channel  # noqa: E402
 from vzmodel import chest as ch  # noqa: E402
 
 M32 = (1 << 32) - 1
+L2 = ch.log2_q10
 
 # criteria, fixed before the study
-E_SEED = 0.3        # band-edge rate error of a taken seed, rad per symbol
-P_BAD = 0.01        # largest share of a cell's seeds taken beyond E_SEED
+E_FLOOR = 0.016     # rad per symbol beyond the turn that zero rates leave
+P_BAD = 0.01        # largest share of a cell's seeds taken and bad
 E_PHASE = 0.004     # common-phase rate error, rad per symbol
 X_STEP = 0.05
 X_CEIL = 0.4
-T_FRAC = 12
-T_MAX = 1023
+
+# s when the odd subcarriers of the preamble are exactly zero
+S_SAT = 32767
+Q_DISABLED = (1 << 17) - 1
 
 # held-out realizations: generator seeds no test uses
-CAL_SET = 7331
-CHECK_SET = 7332
+CAL_SET = 7341
+CHECK_SET = 7342
+PHASE_SET = 7331
 
 SIZES = (256, 1024, 4096)
 SPACINGS = (6, 24)
 ANTENNAS = (1, 4)
-SNRS = (5, 10, 15, 20, 30, None)
+SNRS = (-10, -3, 0, 5, 10, 15, 20, 30, None)
 DISTANCES = (1, 2, 4)
+BANDS = ((0, 0), (0, 50), (50, 200), (200, 400))
 CHANNELS = ("flat", "two-path", "exponential")
-TRIALS = 150
+TRIALS = 100
+TRIALS_SHORT = 30
+PHASE_TRIALS = 150
 
 
 # -----------------------------------------------------------------------------
@@ -79,44 +88,261 @@ def block_float(y):
             np.clip(m.imag, -32768, 32767).astype(np.int64), bexp)
 
 
-def spectrum(rng, h, n, delay, phase, snr, pilots, eps, drift_inside):
-    """Received mantissas (N, antennas) of a preamble (pilots None) or data symbol.
+def block_float_rows(y):
+    """block_float of every trial of a (trials, antennas, N) array."""
+    peak = np.maximum(np.abs(y.real), np.abs(y.imag)).max(axis=(1, 2))
+    bexp = np.floor(np.log2(peak)).astype(np.int64) - 14
+    m = np.round(y / (2.0 ** bexp)[:, None, None])
+    return (np.clip(m.real, -32768, 32767).astype(np.int64),
+            np.clip(m.imag, -32768, 32767).astype(np.int64), bexp)
 
-    The sampling drift inside the symbol turns subcarrier k by up to pi*k*eps
-    either side of its centre, which leaves interference of power (pi*k*eps)^2/3
-    of the subcarrier's own, taken here as Gaussian.
+
+def prefixes(n, band):
+    """Prefixes whose supported offset range reaches into the band."""
+    return [p for p in (n // 32, n // 8, n // 4)
+            if band[1] == 0 or min(400e-6, 0.5 / (n + p)) > band[0] * 1e-6]
+
+
+def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials):
+    """Record pilots and preamble of a batch of seeds, with their true drift.
+
+    The drift within a symbol turns subcarrier k by up to pi*k*eps either side
+    of its centre. In a data symbol this leaves interference of (pi*k*eps)^2/3
+    of the subcarrier's power, taken as Gaussian. A preamble has signal on the
+    even subcarriers only, which keep (pi*k*eps)^2/12 of it, while the odd
+    ones receive (pi*k*eps)^2/4 of the neighbouring power.
+
+    Only the pilots of the data symbol are drawn. Its block exponent follows
+    from the largest component a corner point can reach plus four standard
+    deviations of the noise, in place of the peak of the whole symbol.
     """
-    k = np.arange(-n // 2, n // 2)
+    gsp = dsp // 3
     ku = 13 * n // 32
+    k = np.arange(-n // 2, n // 2)
     used = (np.abs(k) >= 1) & (np.abs(k) <= ku)
-    ref = reference(n)
-    x = np.zeros(n, complex)
-    if pilots is None:
-        pick = used & (k % 2 == 0)
-        x[pick] = ref[pick]
+    even = used & (k % 2 == 0)
+    ref = reference(n).astype(float)
+    allowed = prefixes(n, band)
+    prefix = np.array([allowed[i] for i in rng.integers(0, len(allowed), trials)])
+    if band[1] == 0:
+        eps = np.zeros(trials)
     else:
-        levels = np.arange(-31, 32, 2) * math.sqrt(3.0 / (2 * (32 * 32 - 1)))
-        x[used] = rng.choice(levels, used.sum()) + 1j * rng.choice(levels, used.sum())
-        x[pilots] = ref[pilots]
-    y = h * (x * np.exp(-2j * np.pi * k * delay / n + 1j * phase))[None, :]
-    ici = np.abs(y) * np.abs(np.pi * k * eps) / math.sqrt(6) if drift_inside else 0.0
-    y = y + ici * (rng.normal(size=y.shape) + 1j * rng.normal(size=y.shape))
-    if snr is not None:
-        sigma = 10 ** (-snr / 20.0) / math.sqrt(2)
-        y = y + sigma * (rng.normal(size=y.shape) + 1j * rng.normal(size=y.shape))
-    return block_float(y.T)
+        high = np.minimum(band[1] * 1e-6, np.minimum(400e-6, 0.5 / (n + prefix)))
+        eps = rng.uniform(band[0] * 1e-6, high) * rng.choice((-1, 1), trials)
+    drift = eps * (n + prefix)
+    phase_step = rng.uniform(-0.02, 0.02, trials)
+    stagger = rng.integers(0, 3, trials)
+    delay = rng.uniform(0, 8, trials)
+    phase = rng.uniform(0, 2 * np.pi, trials)
+    h = np.stack([channel_response(rng, kind, num_ant, n, int(p)) for p in prefix])
+    power = np.abs(h) ** 2
+    noise = 0.0 if snr is None else 10.0 ** (-snr / 10.0)
+    turn = (np.pi * k[None, :] * eps[:, None]) ** 2 * used[None, :]
+
+    # pilots of the tracking-only data symbol
+    corner = 31 * math.sqrt(3.0 / (2 * (32 * 32 - 1))) * math.sqrt(2.0)
+    rec_i = np.zeros((trials, num_ant, n), np.int32)
+    rec_q = np.zeros((trials, num_ant, n), np.int32)
+    peak = (np.abs(h) * corner).max(axis=(1, 2))
+    peak = peak + 4 * np.sqrt((noise + power * (turn / 3.0)[:, None, :]).max(axis=(1, 2)) / 2)
+    b_rec = np.floor(np.log2(peak)).astype(np.int64) - 14
+    for s in range(3):
+        rows = np.nonzero(stagger == s)[0]
+        cols = seed_grid(n, dsp, s)[0] + n // 2
+        hk = h[np.ix_(rows, np.arange(num_ant), cols)]
+        kk = k[cols]
+        rot = np.exp(-2j * np.pi * kk[None, :] * delay[rows, None] / n + 1j * phase[rows, None])
+        var = noise + np.abs(hk) ** 2 * (turn[np.ix_(rows, cols)] / 3.0)[:, None, :]
+        y = hk * (ref[cols][None, :] * rot)[:, None, :]
+        y = y + np.sqrt(var / 2) * (rng.normal(size=y.shape) + 1j * rng.normal(size=y.shape))
+        m = np.round(y / (2.0 ** b_rec[rows])[:, None, None])
+        rec_i[np.ix_(rows, np.arange(num_ant), cols)] = np.clip(m.real, -32768, 32767)
+        rec_q[np.ix_(rows, np.arange(num_ant), cols)] = np.clip(m.imag, -32768, 32767)
+
+    # preamble d symbols later, in single precision
+    rot = np.exp(-2j * np.pi * k[None, :] * (delay + dist * drift)[:, None] / n
+                 + 1j * (phase + dist * phase_step)[:, None]).astype(np.complex64)
+    share = np.where(even, 1.0 / 12.0, 0.25)
+    var = noise + power.astype(np.float32) * (turn * share[None, :]).astype(np.float32)[:, None, :]
+    y = h.astype(np.complex64) * ((ref * even).astype(np.float32)[None, :] * rot)[:, None, :]
+    y = y + np.sqrt(var / 2) * (rng.standard_normal(y.shape, np.float32)
+                                + 1j * rng.standard_normal(y.shape, np.float32))
+    pre = block_float_rows(y)
+    return (rec_i, rec_q, b_rec), pre, stagger, drift
 
 
 # -----------------------------------------------------------------------------
 # Seed arithmetic of the specification
 # -----------------------------------------------------------------------------
-def norm17(re, im):
-    bits = max((re ^ (re >> 63)).bit_length(), (im ^ (im >> 63)).bit_length())
-    shift = max(0, bits - 17)
-    return re >> shift, im >> shift
+def seed_grid(n, dsp, stagger):
+    """Grid points of the record and the index pairs that enter Sd."""
+    log2n = n.bit_length() - 1
+    gsp = dsp // 3
+    log2g = gsp.bit_length() - 1
+    ku = 13 * n // 32
+    grid = np.arange(-ku, ku + 1, gsp)
+    gk = grid[(np.mod(grid >> log2g, 3) == stagger) & (grid != 0)]
+    lag = dsp << max(0, log2n - log2g - 5)
+    prev = np.searchsorted(gk, gk - lag)
+    ok = (prev < gk.size) & (gk[np.minimum(prev, gk.size - 1)] == gk - lag)
+    return gk, np.nonzero(ok)[0], prev[ok]
 
 
-def seed(rng, n, dsp, num_ant, snr, dist, drift_inside=True):
+def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials):
+    """Gate terms and errors of a batch of seeds of one cell."""
+    log2n = n.bit_length() - 1
+    ku = 13 * n // 32
+    k = np.arange(-n // 2, n // 2)
+    used = (np.abs(k) >= 1) & (np.abs(k) <= ku)
+    even = used & (k % 2 == 0)
+    odd = used & (k % 2 != 0)
+    ref = reference(n)
+    shift = dist.bit_length() - 1
+    bound = 1 << min(22, 32 - log2n)
+    (ri, rq, b_rec), (pi_, pq, b_pre), stagger, drift = draw(
+        rng, n, dsp, num_ant, snr, dist, band, kind, trials)
+    grids = [seed_grid(n, dsp, s) for s in range(3)]
+
+    # preamble S/N over the enabled antennas
+    lsi = ch._sat(ref[None, None, :] * pi_, 16)
+    lsq = ch._sat(ref[None, None, :] * pq, 16)
+    pw = lsi * lsi + lsq * lsq
+    sum_a = pw[:, :, even].sum(axis=(1, 2))
+    sum_e = pw[:, :, odd].sum(axis=(1, 2))
+
+    out = {key: np.zeros(trials, np.int64) for key in ("s", "sig", "prec", "pairs")}
+    for key in ("valid", "in_bound"):
+        out[key] = np.zeros(trials, bool)
+    out["err"] = np.zeros(trials)
+    out["edge"] = np.zeros(trials)
+    for t in range(trials):
+        gk, up, lo = grids[stagger[t]]
+        idx = gk + n // 2
+        wi = ch._sat(ref[idx] * ri[t][:, idx].astype(np.int64), 16)
+        wq = ch._sat(ref[idx] * rq[t][:, idx].astype(np.int64), 16)
+        db = max(-15, min(0, int(b_rec[t] - b_pre[t])))
+        sh = 16 - db
+        ai = ch._sat((wi * (1 << 16) + (1 << (sh - 1))) >> sh, 16)
+        aq = ch._sat((wq * (1 << 16) + (1 << (sh - 1))) >> sh, 16)
+        zi = (lsi[t][:, idx] * ai + lsq[t][:, idx] * aq).sum(axis=0)
+        zq = (lsq[t][:, idx] * ai - lsi[t][:, idx] * aq).sum(axis=0)
+        ti = ch._sat((zi + (1 << 15)) >> 16, 18)
+        tq = ch._sat((zq + (1 << 15)) >> 16, 18)
+        sd_re = int((ti[up] * ti[lo] + tq[up] * tq[lo]).sum())
+        sd_im = int((tq[up] * ti[lo] - ti[up] * tq[lo]).sum())
+        _, alpha, _ = ch.angle_of(sd_re, sd_im)
+        e_r = ch._wrap(((alpha * 21846) >> (log2n + 3)) & M32, 32)
+        rho = e_r >> shift
+
+        a_sum, e_sum = int(sum_a[t]), int(sum_e[t])
+        s = S_SAT if e_sum == 0 else L2(a_sum - e_sum) - L2(e_sum)
+        base = L2(up.size) + L2(num_ant) + s
+        out["s"][t] = s
+        out["pairs"][t] = up.size
+        out["valid"][t] = a_sum > e_sum
+        out["in_bound"][t] = -bound < rho < bound
+        out["sig"][t] = 2 * L2(abs(alpha)) + base
+        out["prec"][t] = base + 2048 * shift
+        rho_true = -drift[t] * 2.0 ** 32 / n
+        out["err"][t] = abs(rho - rho_true) * 2 * np.pi * ku / 2.0 ** 32
+        out["edge"][t] = abs(rho_true) * 2 * np.pi * ku / 2.0 ** 32
+    out["bad"] = out["err"] > out["edge"] + E_FLOOR
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Sets
+# -----------------------------------------------------------------------------
+def cells_of():
+    cells = []
+    for cell in itertools.product(SIZES, SPACINGS, ANTENNAS, SNRS, DISTANCES, BANDS, CHANNELS):
+        if prefixes(cell[0], cell[5]):
+            cells.append(cell)
+    return cells
+
+
+def run_cell(job):
+    base, cell_id, cell, trials = job
+    rng = np.random.default_rng([base, cell_id])
+    return cell, cell_seeds(rng, *cell, trials)
+
+
+def run_set(base, trials, jobs):
+    work = [(base, i, cell, trials) for i, cell in enumerate(cells_of())]
+    if jobs > 1:
+        with multiprocessing.Pool(jobs) as pool:
+            results = pool.map(run_cell, work, chunksize=4)
+    else:
+        results = [run_cell(w) for w in work]
+    return dict(results)
+
+
+def flatten(cells):
+    keys = list(cells)
+    flat = {name: np.concatenate([cells[c][name] for c in keys]) for name in cells[keys[0]]}
+    flat["cell"] = np.concatenate([np.full(cells[c]["s"].size, i) for i, c in enumerate(keys)])
+    sizes = np.array([cells[c]["s"].size for c in keys])
+    return keys, flat, sizes
+
+
+# -----------------------------------------------------------------------------
+# Calibration
+# -----------------------------------------------------------------------------
+def taken(flat, s_floor, q_sig, q_abs):
+    return (flat["valid"] & flat["in_bound"] & (flat["s"] >= s_floor)
+            & ((flat["sig"] >= q_sig) | (flat["prec"] >= q_abs)))
+
+
+def feasible(bad, limit, s_floor, q_sig, q_abs):
+    pick = taken(bad, s_floor, q_sig, q_abs)
+    counts = np.bincount(bad["cell"][pick], minlength=limit.size)
+    return bool(np.all(counts <= limit))
+
+
+def least_q(bad, limit, s_floor, q_sig, q_abs, which, low, high):
+    """Smallest feasible value of one constant, the other one held."""
+    def ok(q):
+        return feasible(bad, limit, s_floor, q if which == 0 else q_sig, q if which == 1 else q_abs)
+    if not ok(high):
+        return None
+    while high - low > 1:
+        mid = (low + high) // 2
+        if ok(mid):
+            high = mid
+        else:
+            low = mid
+    return high
+
+
+def calibrate(flat, sizes):
+    limit = np.floor(P_BAD * sizes + 1e-9).astype(np.int64)
+    bad = {name: values[flat["bad"]] for name, values in flat.items()}
+    good = {name: values[~flat["bad"]] for name, values in flat.items()}
+    low = int(min(flat["sig"].min(), flat["prec"].min())) - 1
+    best = None
+    floors = [round(db * 1024 * math.log2(10) / 10) for db in np.arange(0.0, 30.5, 0.5)]
+    for s_floor in floors:
+        q_sig_least = least_q(bad, limit, s_floor, 0, Q_DISABLED, 0, low, Q_DISABLED)
+        q_abs_least = least_q(bad, limit, s_floor, Q_DISABLED, 0, 1, low, Q_DISABLED)
+        if q_sig_least is None or q_abs_least is None:
+            continue
+        # walk Q_SIG up from its least value, each with its least Q_ABS
+        for q_sig in range(q_sig_least, q_sig_least + 24 * 1024, 64):
+            q_abs = least_q(bad, limit, s_floor, q_sig, 0, 1, low, Q_DISABLED)
+            if q_abs is None:
+                continue
+            count = int(taken(good, s_floor, q_sig, q_abs).sum())
+            if best is None or count > best[0]:
+                best = (count, s_floor, q_sig, q_abs)
+            if q_abs <= q_abs_least:
+                break
+    return best
+
+
+# -----------------------------------------------------------------------------
+# Common-phase limit x_max (pure delay, no drift within the symbol)
+# -----------------------------------------------------------------------------
+def phase_seed(rng, n, dsp, num_ant, dist):
     log2n = n.bit_length() - 1
     gsp = dsp // 3
     log2g = gsp.bit_length() - 1
@@ -130,155 +356,162 @@ def seed(rng, n, dsp, num_ant, snr, dist, drift_inside=True):
     kind = CHANNELS[int(rng.integers(0, len(CHANNELS)))]
     h = channel_response(rng, kind, num_ant, n, prefix)
     k = np.arange(-n // 2, n // 2)
-    pilots = (np.abs(k) >= 1) & (np.abs(k) <= ku) & (np.mod(k - stagger * gsp, dsp) == 0)
+    used = (np.abs(k) >= 1) & (np.abs(k) <= ku)
+    pilots = used & (np.mod(k - stagger * gsp, dsp) == 0)
     delay = rng.uniform(0, 8)
     phase = rng.uniform(0, 2 * np.pi)
-    ri, rq, b_rec = spectrum(rng, h, n, delay, phase, snr, pilots, eps, drift_inside)
-    pi_, pq, b_pre = spectrum(rng, h, n, delay + dist * drift, phase + dist * phase_step,
-                              snr, None, eps, drift_inside)
+    ref = reference(n)
 
-    # stored pilots and preamble values at the grid points of the record
-    ref = reference(n)[:, None]
-    grid = np.arange(-ku, ku + 1, gsp)
-    gk = grid[(np.mod(grid >> log2g, 3) == stagger) & (grid != 0)]
+    levels = np.arange(-31, 32, 2) * math.sqrt(3.0 / (2 * (32 * 32 - 1)))
+    x = np.zeros(n, complex)
+    x[used] = rng.choice(levels, used.sum()) + 1j * rng.choice(levels, used.sum())
+    x[pilots] = ref[pilots]
+    ri, rq, b_rec = block_float((h * (x * np.exp(-2j * np.pi * k * delay / n + 1j * phase))[None, :]).T)
+    x = np.where(used & (k % 2 == 0), ref, 0).astype(complex)
+    rot = np.exp(-2j * np.pi * k * (delay + dist * drift) / n + 1j * (phase + dist * phase_step))
+    pi_, pq, b_pre = block_float((h * (x * rot)[None, :]).T)
+
+    gk, up, lo = seed_grid(n, dsp, stagger)
     idx = gk + n // 2
-    wi, wq = ch._sat(ref[idx] * ri[idx], 16), ch._sat(ref[idx] * rq[idx], 16)
-    li, lq = ch._sat(ref[idx] * pi_[idx], 16), ch._sat(ref[idx] * pq[idx], 16)
-
-    # alignment without moves, never scaled up
+    refc = ref[:, None]
+    wi, wq = ch._sat(refc[idx] * ri[idx], 16), ch._sat(refc[idx] * rq[idx], 16)
+    li, lq = ch._sat(refc[idx] * pi_[idx], 16), ch._sat(refc[idx] * pq[idx], 16)
     db = max(-15, min(0, b_rec - b_pre))
     sh = 16 - db
-    c16 = 1 << 16
-    ai = ch._sat((wi * c16 + (1 << (sh - 1))) >> sh, 16)
-    aq = ch._sat((wq * c16 + (1 << (sh - 1))) >> sh, 16)
+    ai = ch._sat((wi * (1 << 16) + (1 << (sh - 1))) >> sh, 16)
+    aq = ch._sat((wq * (1 << 16) + (1 << (sh - 1))) >> sh, 16)
     zi = (li * ai + lq * aq).sum(axis=1)
     zq = (lq * ai - li * aq).sum(axis=1)
     ti = ch._sat((zi + (1 << 15)) >> 16, 18)
     tq = ch._sat((zq + (1 << 15)) >> 16, 18)
-
-    # pair sums, odd pairs apart
-    lag = dsp << max(0, log2n - log2g - 5)
-    prev = np.searchsorted(gk, gk - lag)
-    ok = (prev < gk.size) & (gk[np.minimum(prev, gk.size - 1)] == gk - lag)
-    up, lo = np.nonzero(ok)[0], prev[ok]
-    pr = ti[up] * ti[lo] + tq[up] * tq[lo]
-    pj = tq[up] * ti[lo] - ti[up] * tq[lo]
-    sd = (int(pr.sum()), int(pj.sum()))
-    sd1 = (int(pr[1::2].sum()), int(pj[1::2].sum()))
-    sd0 = (sd[0] - sd1[0], sd[1] - sd1[1])
-    a0, b0 = norm17(*sd0)
-    a1, b1 = norm17(*sd1)
-    xr = a0 * a1 + b0 * b1
-    xi = b0 * a1 - a0 * b1
-    need = math.ceil((abs(xi) << T_FRAC) / xr) if xr > 0 else T_MAX + 1
-
+    sd = (int((ti[up] * ti[lo] + tq[up] * tq[lo]).sum()),
+          int((tq[up] * ti[lo] - ti[up] * tq[lo]).sum()))
     _, ang_d, _ = ch.angle_of(*sd)
-    e_r = ch._wrap(((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32, 32)
+    e_r = ch._wrap(((ang_d * 21846) >> (log2n + 3)) & M32, 32)
     shift = dist.bit_length() - 1
-    rho = e_r >> shift
-    bound = 1 << min(22, 32 - log2n)
-    in_bound = -bound < rho < bound
 
-    # common-phase seed with the slope removed to first order
     z0 = (int(zi.sum()), int(zq.sum()))
     z1 = (int((gk * ti).sum()), int((gk * tq).sum()))
     c = (e_r * ch.TWO_PI_Q13) >> 16
     _, beta, _ = ch.angle_of((z0[0] << 13) + c * z1[1], (z0[1] << 13) - c * z1[0])
     rho_p = ch._wrap(((beta << 8) >> shift) & M32, 32)
-
-    rho_true = -drift * 2.0 ** 32 / n
-    rate_err = abs(rho - rho_true) * 2 * np.pi * ku / 2.0 ** 32
     phase_err = abs(np.angle(np.exp(1j * (rho_p * 2 * np.pi / 2.0 ** 32 - phase_step))))
-    x = 2 * np.pi * abs(e_r) * ku / 2.0 ** 32
-    return dict(d=dist, ppm=abs(eps) * 1e6, need=need, in_bound=in_bound, rate_err=rate_err, phase_err=phase_err, x=x,
-                e_r=e_r, c=c, u_bits=max(abs((z0[0] << 13) + c * z1[1]),
-                                         abs((z0[1] << 13) - c * z1[0])).bit_length() + 1)
-
-
-# -----------------------------------------------------------------------------
-# Sets and constants
-# -----------------------------------------------------------------------------
-def run_set(base, snrs=SNRS, drift_inside=True):
-    cells = {}
-    for cell_id, cell in enumerate(itertools.product(SIZES, SPACINGS, ANTENNAS, snrs,
-                                                     DISTANCES)):
-        n, dsp, num_ant, snr, dist = cell
-        rng = np.random.default_rng([base, int(drift_inside), cell_id])
-        cells[cell] = [seed(rng, n, dsp, num_ant, snr, dist, drift_inside)
-                       for _ in range(TRIALS)]
-    return cells
-
-
-def taken(r, t):
-    return r["in_bound"] and r["need"] <= t
-
-
-def bad_share(seeds, t):
-    return sum(taken(r, t) and r["rate_err"] > E_SEED for r in seeds) / len(seeds)
-
-
-def calibrate(cells, pure_delay):
-    thresholds = {}
-    for dist in DISTANCES:
-        mine = [s for c, s in cells.items() if c[4] == dist]
-        t = 0
-        while t < T_MAX and max(bad_share(s, t + 1) for s in mine) <= P_BAD:
-            t += 1
-        thresholds[dist] = t
-    # the slope removal alone, without the interference of the drift
-    clean = [r for s in pure_delay.values() for r in s]
-    x_max = 0.0
-    for step in range(1, int(round(X_CEIL / X_STEP)) + 1):
-        x = step * X_STEP
-        if max([r["phase_err"] for r in clean if r["x"] <= x] or [0.0]) > E_PHASE:
-            break
-        x_max = x
-    return thresholds, x_max
+    x_turn = 2 * np.pi * abs(e_r) * ku / 2.0 ** 32
+    return x_turn, phase_err, e_r, c
 
 
 def phase_limit(n, x_max):
     return math.floor(x_max * 2.0 ** 32 / (2 * math.pi * (13 * n // 32)))
 
 
-def report(cells, pure_delay, thresholds, x_max):
-    print("\nchecking set: share of seeds taken, and taken beyond E_SEED (worst cell), per SNR")
-    print("SNR    d  taken   worst cell   beyond E_SEED  worst cell   worst taken error")
+def calibrate_phase(trials):
+    seeds = []
+    for cell_id, cell in enumerate(itertools.product(SIZES, SPACINGS, ANTENNAS, DISTANCES)):
+        rng = np.random.default_rng([PHASE_SET, cell_id])
+        seeds += [phase_seed(rng, *cell) for _ in range(trials)]
+    x_max = 0.0
+    for step in range(1, int(round(X_CEIL / X_STEP)) + 1):
+        x = step * X_STEP
+        if max([err for turn, err, _, _ in seeds if turn <= x] or [0.0]) > E_PHASE:
+            break
+        x_max = x
+    worst = max([err for turn, err, _, _ in seeds if turn <= x_max] or [0.0])
+    worst_c = max([abs(c) for _, _, e_r, c in seeds if abs(e_r) <= phase_limit(256, x_max)] or [0])
+    return x_max, worst, worst_c, len(seeds)
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+def snr_name(snr):
+    return "noiseless" if snr is None else f"{snr} dB"
+
+
+def report(cells, s_floor, q_sig, q_abs):
+    keys, flat, sizes = flatten(cells)
+    pick = taken(flat, s_floor, q_sig, q_abs)
+    bad_taken = np.bincount(flat["cell"][pick & flat["bad"]], minlength=len(keys))
+    good_all = np.bincount(flat["cell"][~flat["bad"]], minlength=len(keys))
+    good_taken = np.bincount(flat["cell"][pick & ~flat["bad"]], minlength=len(keys))
+    over = [(keys[i], bad_taken[i], sizes[i]) for i in range(len(keys))
+            if bad_taken[i] > P_BAD * sizes[i] + 1e-9]
+    print(f"\ncheck set: {len(keys)} cells, {sizes.sum()} seeds, "
+          f"{pick.sum()} taken, {(pick & flat['bad']).sum()} taken and bad")
+    print(f"cells beyond P_BAD: {len(over)}")
+    for cell, count, size in over:
+        print(f"  {cell_name(cell)}: {count} of {size}")
+    worst = max(bad_taken / sizes)
+    print(f"largest share of a cell taken and bad: {worst:.3f}")
+
+    print("\nshare of good seeds taken, by SNR and offset band (all other cells pooled)")
+    print("SNR         " + "".join(f"{b[0]:>4d}-{b[1]:<4d}" for b in BANDS) + "  all")
     for snr in SNRS:
-        for dist in DISTANCES:
-            group = {c: s for c, s in cells.items() if c[3] == snr and c[4] == dist}
-            t = thresholds[dist]
-            share = [sum(taken(r, t) for r in s) / len(s) for s in group.values()]
-            bad = [bad_share(s, t) for s in group.values()]
-            errs = [r["rate_err"] for s in group.values() for r in s if taken(r, t)]
-            print(f"{str(snr):5s}  {dist}  {np.mean(share):5.3f}  {min(share):5.3f}"
-                  f"        {np.mean(bad):5.3f}          {max(bad):5.3f}"
-                  f"        {max(errs or [0.0]):.4f}")
-    clean = [r for c, s in cells.items() if c[3] is None for r in s]
-    for low, high in ((0, 50), (50, 200), (200, 400)):
-        pick = [r for r in clean if low <= r["ppm"] < high]
-        share = np.mean([taken(r, thresholds[r["d"]]) for r in pick])
-        print(f"noiseless seeds at {low} to {high} ppm taken: {share:.3f} of {len(pick)}")
-    used = [r for s in pure_delay.values() for r in s if r["x"] <= x_max]
-    print(f"\npure-delay noiseless seeds with x <= x_max: {len(used)}, "
-          f"largest common-phase rate error {max(r['phase_err'] for r in used):.4f} rad")
-    limits = {n: phase_limit(n, x_max) for n in (256, 512, 1024, 2048, 4096)}
-    worst_c = max(abs(r["c"]) for s in cells.values() for r in s
-                  if abs(r["e_r"]) <= limits[256])
-    print(f"largest |c| of a seed within E(N): {worst_c}")
+        row = []
+        for band in BANDS + (None,):
+            ids = [i for i, c in enumerate(keys) if c[3] == snr and (band is None or c[5] == band)]
+            total = good_all[ids].sum()
+            row.append(f"{good_taken[ids].sum() / total:9.3f}" if total else "        -")
+        print(f"{snr_name(snr):10s}" + "".join(row))
+
+    print("\nshare of good seeds taken, by N, D and antennas (noiseless and 30 dB, d 1)")
+    for n, dsp, ant in itertools.product(SIZES, SPACINGS, ANTENNAS):
+        row = []
+        for band in BANDS:
+            ids = [i for i, c in enumerate(keys) if c[:3] == (n, dsp, ant)
+                   and c[3] in (None, 30) and c[4] == 1 and c[5] == band]
+            total = good_all[ids].sum()
+            row.append(f"{good_taken[ids].sum() / total:9.3f}" if total else "        -")
+        print(f"N {n:4d} D {dsp:2d} {ant} ant " + "".join(row))
+
+    print("\ncells at 10 dB and above with drift that lose their seeds (under 10 % of the good"
+          " ones taken), counted over d, band and channel kind")
+    groups = {}
+    for i, cell in enumerate(keys):
+        if cell[3] in (10, 15, 20, 30, None) and cell[5] != (0, 0) and good_all[i] > 0:
+            group = groups.setdefault(cell[:4], [0, 0])
+            group[1] += 1
+            group[0] += int(good_taken[i] < 0.1 * good_all[i])
+    print(f"  {sum(g[0] for g in groups.values())} of {sum(g[1] for g in groups.values())} cells")
+    for group, (lost, total) in groups.items():
+        if lost:
+            n, dsp, ant, snr = group
+            print(f"  N {n:4d} D {dsp:2d} {ant} ant {snr_name(snr):9s} {lost:3d} of {total}")
+
+
+def cell_name(cell):
+    n, dsp, ant, snr, dist, band, kind = cell
+    return f"N {n} D {dsp} {ant} ant {snr_name(snr)} d {dist} {band[0]}-{band[1]} ppm {kind}"
 
 
 def main():
-    cells = run_set(CAL_SET)
-    thresholds, x_max = calibrate(cells, run_set(CAL_SET, (None,), False))
-    print(f"criteria: E_SEED {E_SEED} rad, P_BAD {P_BAD}, E_PHASE {E_PHASE} rad, "
-          f"{TRIALS} seeds per cell, {len(cells)} cells")
-    for dist, t in thresholds.items():
-        print(f"T({dist}) = {t}  (t = {t / 2 ** T_FRAC:.4f}, "
-              f"nominal rate error at the threshold {13 / 6 * t / 2 ** T_FRAC / dist:.4f} rad)")
-    print(f"x_max = {x_max:.2f} rad")
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--short", action="store_true", help=f"{TRIALS_SHORT} seeds per cell")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    trials = TRIALS_SHORT if args.short else TRIALS
+
+    cal = run_set(CAL_SET, trials, args.jobs)
+    keys, flat, sizes = flatten(cal)
+    count, s_floor, q_sig, q_abs = calibrate(flat, sizes)
+    good = int((~flat["bad"]).sum())
+    print(f"criterion: bad beyond |true| + {E_FLOOR} rad per symbol, at most {P_BAD} "
+          f"of a cell's seeds taken and bad, {trials} seeds per cell, {len(keys)} cells")
+    print(f"S_FLOOR = {s_floor} ({s_floor * 10 / 1024 / math.log2(10):.1f} dB)")
+    print(f"Q_SIG   = {q_sig}")
+    print(f"Q_ABS   = {q_abs}")
+    print(f"calibration set: {count} of {good} good seeds taken")
+    k_sig = math.sqrt(2.0 ** (q_sig / 1024) * (2 * math.pi / 2 ** 24) ** 2 / 4)
+    sigma_abs = math.sqrt(4 / 2.0 ** (q_abs / 1024))
+    print(f"significance at the threshold: |alpha| >= {k_sig:.2f} sigma; predicted band-edge "
+          f"error at the precision threshold: {13 / 3 * sigma_abs:.4f} rad per symbol")
+
+    report(run_set(CHECK_SET, trials, args.jobs), s_floor, q_sig, q_abs)
+
+    x_max, worst, worst_c, count = calibrate_phase(PHASE_TRIALS // 5 if args.short else PHASE_TRIALS)
+    print(f"\nx_max = {x_max:.2f} rad from {count} pure-delay seeds, largest common-phase "
+          f"rate error within it {worst:.4f} rad, largest |c| within E(256) {worst_c}")
     for n in (256, 512, 1024, 2048, 4096):
         print(f"E({n}) = {phase_limit(n, x_max)}")
-    report(run_set(CHECK_SET), run_set(CHECK_SET, (None,), False), thresholds, x_max)
 
 
 if __name__ == "__main__":
