@@ -37,7 +37,22 @@ module vz_chest_sva #(
   input wire                    phase_seed_taken,
   input wire [31:0]             trk_p_rate,
   input wire [2:0]              seed_ncode,
-  input wire                    seed_gate_x_pos,
+  input wire                    seed_floor_pass,
+  input wire                    seed_sig_pass,
+  input wire                    seed_prec_pass,
+  input wire                    seed_keep_step,
+  input wire [1:0]              seed_shift,
+  input wire signed [16:0]      seed_snr_s,
+  input wire [15:0]             seed_l2_diff,
+  input wire [15:0]             seed_l2_noise,
+  input wire [15:0]             seed_l2_pairs,
+  input wire [15:0]             seed_l2_ants,
+  input wire [15:0]             seed_l2_alpha,
+  input wire signed [17:0]      seed_gate_sig,
+  input wire signed [17:0]      seed_gate_prec,
+  input wire                    pair_wrap,
+  input wire                    desc_first,
+  input wire                    rate_restart,
   input wire signed [21:0]      seed_slope_c,
   input wire signed [63:0]      seed_vec_re,
   input wire signed [63:0]      seed_vec_im,
@@ -134,10 +149,27 @@ module vz_chest_sva #(
   a_seed_bound: assert property (@(posedge clk) disable iff (!rst_n)
     pre_rate_step |=> ((trk_r_rate == $past(trk_r_rate)) || (rate_abs < rate_lim)));
 
-  // a taken seed passed the spread gate with its halves less than a right
-  // angle apart
+  // a taken seed passed the SNR floor and one of the two gate rules
   a_seed_gate: assert property (@(posedge clk) disable iff (!rst_n)
-    (pre_rate_step && trk_seed && rate_seed_taken) |-> seed_gate_x_pos);
+    (pre_rate_step && trk_seed && rate_seed_taken)
+      |-> (seed_floor_pass && (seed_sig_pass || seed_prec_pass)));
+
+  // the gate terms stay within their ranges, so the 18-bit statistics never wrap
+  wire signed [19:0] sig_exact  = $signed({4'd0, seed_l2_alpha}) * 20'sd2
+                                  + $signed({4'd0, seed_l2_pairs}) + $signed({4'd0, seed_l2_ants})
+                                  + $signed({{3{seed_snr_s[16]}}, seed_snr_s});
+  wire signed [19:0] prec_exact = $signed({4'd0, seed_l2_pairs}) + $signed({4'd0, seed_l2_ants})
+                                  + $signed({{3{seed_snr_s[16]}}, seed_snr_s})
+                                  + $signed({7'd0, seed_shift, 11'd0});
+
+  a_gate_log_range: assert property (@(posedge clk) disable iff (!rst_n)
+    seed_keep_step |-> ((seed_l2_diff < 16'd49152) && (seed_l2_noise < 16'd49152)
+                        && (seed_l2_pairs <= 16'd12282) && (seed_l2_ants <= 16'd2059)
+                        && (seed_l2_alpha <= 16'd23563)));
+  a_gate_sums: assert property (@(posedge clk) disable iff (!rst_n)
+    seed_keep_step |-> ((sig_exact == $signed({{2{seed_gate_sig[17]}}, seed_gate_sig}))
+                        && (prec_exact == $signed({{2{seed_gate_prec[17]}}, seed_gate_prec}))));
+  a_gate_pairs: assert property (@(posedge clk) disable iff (!rst_n) !pair_wrap);
 
   // a preamble keeps the common-phase rate unless it takes the seed
   a_phase_seed_only: assert property (@(posedge clk) disable iff (!rst_n)
@@ -222,6 +254,37 @@ module vz_chest_sva #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Rates restart at a preamble after a break in the sequence
+  // ---------------------------------------------------------------------------
+  reg seen_seq;
+  reg seq_broken;
+  reg sos_first;
+
+  wire sym_break = !seen_seq || !seq_step || sos_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_seq   <= 1'b0;
+      seq_broken <= 1'b0;
+      sos_first  <= 1'b0;
+    end else begin
+      if (est_sos_p0) sos_first <= desc_first;
+      if (setup_q) begin
+        seen_seq <= 1'b1;
+        if (trk_pre && !sos_abort) seq_broken <= 1'b0;
+        else if (sym_break) seq_broken <= 1'b1;
+      end
+    end
+  end
+
+  a_rate_restart: assert property (@(posedge clk) disable iff (!rst_n)
+    (setup_q && trk_pre && !sos_abort && (seq_broken || sym_break)) |-> rate_restart);
+  a_rate_zero: assert property (@(posedge clk) disable iff (!rst_n)
+    (pre_rate_step && rate_restart && !(trk_seed && rate_seed_taken)) |=> (trk_r_rate == 32'd0));
+  a_phase_rate_zero: assert property (@(posedge clk) disable iff (!rst_n)
+    (pre_phase_step && rate_restart && !phase_seed_taken) |=> (trk_p_rate == 32'd0));
+
   a_seed_seq: assert property (@(posedge clk) disable iff (!rst_n)
     (setup_q && trk_pre && trk_seed) |-> (rec_open && (sym_seq == rec_target)));
 
@@ -273,7 +336,22 @@ bind vz_chest vz_chest_sva #(
   .phase_seed_taken (u_track.trk_seed && u_track.phase_kept),
   .trk_p_rate   (u_track.p_rate),
   .seed_ncode   (u_track.u_seed.seed_ncode),
-  .seed_gate_x_pos (u_track.u_seed.x_pos),
+  .seed_floor_pass (u_track.u_seed.floor_pass),
+  .seed_sig_pass (u_track.u_seed.sig_pass),
+  .seed_prec_pass (u_track.u_seed.prec_pass),
+  .seed_keep_step (u_track.fin_busy && (u_track.fin_step == 6'd36) && u_track.s_pre),
+  .seed_shift   (u_track.u_seed.seed_shift),
+  .seed_snr_s   (u_track.u_seed.snr_s),
+  .seed_l2_diff (u_track.u_seed.l2_diff),
+  .seed_l2_noise (u_track.u_seed.l2_noise),
+  .seed_l2_pairs (u_track.u_seed.l2_pairs),
+  .seed_l2_ants (u_track.u_seed.l2_ants),
+  .seed_l2_alpha (u_track.u_seed.l2_alpha),
+  .seed_gate_sig (u_track.u_seed.gate_sig),
+  .seed_gate_prec (u_track.u_seed.gate_prec),
+  .pair_wrap    (u_stats.pair_t7 && (u_stats.pair_count == 12'hFFF)),
+  .desc_first   (u_track.d_first),
+  .rate_restart (u_track.rate_restart),
   .seed_slope_c (u_track.u_seed.slope_c),
   .seed_vec_re  (u_track.u_seed.vec_re),
   .seed_vec_im  (u_track.u_seed.vec_im),

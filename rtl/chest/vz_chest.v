@@ -110,13 +110,12 @@ module vz_chest #(
   wire [47:0]                sts_sp_im;
   wire [47:0]                sts_sd_re;
   wire [47:0]                sts_sd_im;
-  wire [47:0]                sts_sd1_re;
-  wire [47:0]                sts_sd1_im;
   wire [47:0]                sts_z0_re;
   wire [47:0]                sts_z0_im;
   wire [39:0]                sts_z1_re;
   wire [39:0]                sts_z1_im;
   wire [11:0]                sts_n;
+  wire [11:0]                sts_pairs;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0]                 itp_occ;
@@ -215,13 +214,12 @@ module vz_chest #(
     .sts_sp_im     (sts_sp_im),
     .sts_sd_re     (sts_sd_re),
     .sts_sd_im     (sts_sd_im),
-    .sts_sd1_re    (sts_sd1_re),
-    .sts_sd1_im    (sts_sd1_im),
     .sts_z0_re     (sts_z0_re),
     .sts_z0_im     (sts_z0_im),
     .sts_z1_re     (sts_z1_re),
     .sts_z1_im     (sts_z1_im),
-    .sts_n         (sts_n)
+    .sts_n         (sts_n),
+    .sts_pairs     (sts_pairs)
   );
 
   // ===========================================================================
@@ -259,13 +257,12 @@ module vz_chest #(
     .sts_sp_im          (sts_sp_im),
     .sts_sd_re          (sts_sd_re),
     .sts_sd_im          (sts_sd_im),
-    .sts_sd1_re         (sts_sd1_re),
-    .sts_sd1_im         (sts_sd1_im),
     .sts_z0_re          (sts_z0_re),
     .sts_z0_im          (sts_z0_im),
     .sts_z1_re          (sts_z1_re),
     .sts_z1_im          (sts_z1_im),
     .sts_n              (sts_n),
+    .sts_pairs          (sts_pairs),
     .ce_snr_valid       (ce_snr_valid),
     .ce_snr_seq         (ce_snr_seq),
     .ce_snr             (ce_snr)

@@ -46,6 +46,11 @@ module vz_chest_noise #(
   output reg  [NUM_ANT*6-1:0]        trk_w_exp,
   output reg  [5:0]                  trk_g_exp,
 
+  // preamble sums over the enabled antennas, for the seed gate
+  output wire [47:0]                 snr_sum_a,
+  output wire [47:0]                 snr_sum_e,
+  output wire [2:0]                  snr_ant_count,
+
   // SNR report
   output reg                         ce_snr_valid,
   output reg  [`VZ_SEQ_W-1:0]        ce_snr_seq,
@@ -384,6 +389,10 @@ module vz_chest_noise #(
              : -32'sd1073741824;
     end
   end
+
+  assign snr_sum_a     = sum_a;
+  assign snr_sum_e     = sum_e;
+  assign snr_ant_count = n_en;
 
   function signed [5:0] gexp_clamp;
     input signed [21:0] x;

@@ -28,11 +28,12 @@ module vz_chest_seed (
   input  wire                     fin_busy,
   input  wire [5:0]               fin_step,
 
-  // slope correlation and its odd half
-  input  wire [47:0]              sts_sd_re,
-  input  wire [47:0]              sts_sd_im,
-  input  wire [47:0]              sts_sd1_re,
-  input  wire [47:0]              sts_sd1_im,
+  // seed noise: pairs of Sd, its angle and the preamble sums
+  input  wire [11:0]              sts_pairs,
+  input  wire signed [23:0]       ang_sd,
+  input  wire [47:0]              snr_sum_a,
+  input  wire [47:0]              snr_sum_e,
+  input  wire [2:0]               snr_ant_count,
 
   // slope error and seed sums of the preamble
   input  wire [31:0]              e_r,
@@ -156,10 +157,12 @@ module vz_chest_seed (
   // ===========================================================================
   // Calibrated constants
   // ===========================================================================
-  // spread gate thresholds T(d) in units of 2^-12, d = 1, 2 and 4
-  localparam [9:0]  GATE_T1    = 10'd11;
-  localparam [9:0]  GATE_T2    = 10'd56;
-  localparam [9:0]  GATE_T4    = 10'd327;
+  // SNR floor and gate thresholds, Q.10 log2 units
+  localparam signed [17:0] GATE_S_FLOOR = 18'sd510;
+  localparam signed [17:0] GATE_Q_SIG   = 18'sd49872;
+  localparam signed [17:0] GATE_Q_ABS   = 18'sd20013;
+  // s of a preamble whose odd subcarriers are exactly zero
+  localparam signed [16:0] SNR_SAT      = 17'sd32767;
   // largest slope change E(N) of a common-phase seed, N = 256 to 4,096
   localparam [22:0] PHASE_E256 = 23'd2629097;
   localparam [22:0] PHASE_E512 = 23'd1314548;
@@ -170,32 +173,40 @@ module vz_chest_seed (
   // ===========================================================================
   // Finisher steps
   // ===========================================================================
-  localparam [5:0] STEP_HALF  = 6'd4;
-  localparam [5:0] STEP_HBITS = 6'd5;
-  localparam [5:0] STEP_HNORM = 6'd6;
-  localparam [5:0] STEP_XMUL  = 6'd7;
-  localparam [5:0] STEP_XSUM  = 6'd8;
-  localparam [5:0] STEP_XCMP  = 6'd9;
-  localparam [5:0] STEP_GATE  = 6'd10;
+  localparam [5:0] STEP_DIFF  = 6'd5;
+  localparam [5:0] STEP_L2D   = 6'd6;
+  localparam [5:0] STEP_L2E   = 6'd7;
+  localparam [5:0] STEP_L2N   = 6'd8;
+  localparam [5:0] STEP_L2A   = 6'd9;
+  localparam [5:0] STEP_SNR   = 6'd13;
+  localparam [5:0] STEP_BASE  = 6'd14;
+  localparam [5:0] STEP_PREC  = 6'd15;
+  localparam [5:0] STEP_PCMP  = 6'd16;
+  localparam [5:0] STEP_ABS   = 6'd29;
+  localparam [5:0] STEP_L2ANG = 6'd30;
+  localparam [5:0] STEP_SIG   = 6'd34;
+  localparam [5:0] STEP_SCMP  = 6'd35;
   localparam [5:0] STEP_RATE  = 6'd31;
-  localparam [5:0] STEP_KEEP  = 6'd32;
+  localparam [5:0] STEP_PROD  = 6'd32;
   localparam [5:0] STEP_PART  = 6'd33;
   localparam [5:0] STEP_SUM   = 6'd34;
   localparam [5:0] STEP_VEC   = 6'd35;
   localparam [5:0] STEP_NORM  = 6'd36;
+  localparam [5:0] STEP_KEEP  = 6'd36;
   localparam [5:0] STEP_LOAD  = 6'd37;
-  localparam       HALF_BITS  = 17;
-  localparam       GATE_FRAC  = 12;
+  localparam       L2_DELAY   = 3;
   localparam [16:0] TWO_PI_Q13 = 17'd51472;
 
-  wire step_half  = fin_busy & (fin_step == STEP_HALF);
-  wire step_hbits = fin_busy & (fin_step == STEP_HBITS);
-  wire step_hnorm = fin_busy & (fin_step == STEP_HNORM);
-  wire step_xmul  = fin_busy & (fin_step == STEP_XMUL);
-  wire step_xsum  = fin_busy & (fin_step == STEP_XSUM);
-  wire step_xcmp  = fin_busy & (fin_step == STEP_XCMP);
-  wire step_gate  = fin_busy & (fin_step == STEP_GATE);
+  wire step_diff  = fin_busy & (fin_step == STEP_DIFF);
+  wire step_snr   = fin_busy & (fin_step == STEP_SNR);
+  wire step_base  = fin_busy & (fin_step == STEP_BASE);
+  wire step_prec  = fin_busy & (fin_step == STEP_PREC);
+  wire step_pcmp  = fin_busy & (fin_step == STEP_PCMP);
+  wire step_abs   = fin_busy & (fin_step == STEP_ABS);
+  wire step_sig   = fin_busy & (fin_step == STEP_SIG);
+  wire step_scmp  = fin_busy & (fin_step == STEP_SCMP);
   wire step_rate  = fin_busy & (fin_step == STEP_RATE);
+  wire step_prod  = fin_busy & (fin_step == STEP_PROD);
   wire step_keep  = fin_busy & (fin_step == STEP_KEEP);
   wire step_part  = fin_busy & (fin_step == STEP_PART);
   wire step_sum   = fin_busy & (fin_step == STEP_SUM);
@@ -203,95 +214,83 @@ module vz_chest_seed (
   wire step_norm  = fin_busy & (fin_step == STEP_NORM);
 
   // ===========================================================================
-  // Spread gate, steps 4 to 10
+  // Seed gate, steps 5 to 16 and 29 to 35
   // ===========================================================================
-  function [5:0] half_shift;
-    input [47:0] re;
-    input [47:0] im;
-    reg   [47:0] ones;
-    reg   [5:0]  bl;
-    integer      b;
-    begin
-      ones = (re ^ {48{re[47]}}) | (im ^ {48{im[47]}});
-      bl   = 6'd0;
-      for (b = 0; b < 48; b = b + 1)
-        if (ones[b]) bl = b[5:0] + 6'd1;
-      half_shift = (bl > HALF_BITS) ? (bl - HALF_BITS) : 6'd0;
+  reg  [48:0]        snr_diff;
+  reg                noise_zero;
+  reg                signal_pos;
+  reg  [23:0]        alpha_abs;
+  reg  [47:0]        l2_in;
+  wire [19:0]        l2_out;
+  reg  [15:0]        l2_diff;
+  reg  [15:0]        l2_noise;
+  reg  [15:0]        l2_pairs;
+  reg  [15:0]        l2_ants;
+  reg  [15:0]        l2_alpha;
+  reg  signed [16:0] snr_s;
+  reg  signed [17:0] gate_base;
+  reg  signed [17:0] gate_prec;
+  reg  signed [17:0] gate_sig;
+  reg                floor_pass;
+  reg                prec_pass;
+  reg                sig_pass;
+
+  // Every result stays below 49,152, so the upper bits are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [19:0]        l2_result = l2_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vz_chest_log2 u_log2 (
+    .clk    (clk),
+    .in_x   (l2_in),
+    .out_l2 (l2_out)
+  );
+
+  always @(*) begin
+    l2_in = 48'd0;
+    if (fin_busy) begin
+      case (fin_step)
+        STEP_L2D:   l2_in = snr_diff[47:0];
+        STEP_L2E:   l2_in = snr_sum_e;
+        STEP_L2N:   l2_in = {36'd0, sts_pairs};
+        STEP_L2A:   l2_in = {45'd0, snr_ant_count};
+        STEP_L2ANG: l2_in = {24'd0, alpha_abs};
+        default:    l2_in = 48'd0;
+      endcase
     end
-  endfunction
-
-  reg  [47:0]        half0_re;
-  reg  [47:0]        half0_im;
-  reg  [5:0]         half0_sh;
-  reg  [5:0]         half1_sh;
-  reg  signed [17:0] a0;
-  reg  signed [17:0] b0;
-  reg  signed [17:0] a1;
-  reg  signed [17:0] b1;
-  reg  signed [35:0] x_aa;
-  reg  signed [35:0] x_bb;
-  reg  signed [35:0] x_ba;
-  reg  signed [35:0] x_ab;
-  reg  signed [36:0] x_re;
-  reg  signed [36:0] x_im;
-  reg                x_pos;
-  reg  [47:0]        spread_lhs;
-  reg  [47:0]        spread_rhs;
-  reg                gate_pass;
-
-  // the shifted halves lie in [-2^17, 2^17)
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [47:0] half0_re_n = $signed(half0_re) >>> half0_sh;
-  wire signed [47:0] half0_im_n = $signed(half0_im) >>> half0_sh;
-  wire signed [47:0] half1_re_n = $signed(sts_sd1_re) >>> half1_sh;
-  wire signed [47:0] half1_im_n = $signed(sts_sd1_im) >>> half1_sh;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wire [9:0]  gate_t   = seed_shift[1] ? GATE_T4 : (seed_shift[0] ? GATE_T2 : GATE_T1);
-  // |Im X| < 2^36 and Re X is used only when positive
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [36:0] x_im_abs = x_im[36] ? (~x_im + 37'd1) : x_im;
-  /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   always @(posedge clk) begin
-    if (step_half) begin
-      half0_re <= sts_sd_re - sts_sd1_re;
-      half0_im <= sts_sd_im - sts_sd1_im;
+    // preamble S/N
+    if (step_diff) begin
+      snr_diff   <= {1'b0, snr_sum_a} - {1'b0, snr_sum_e};
+      noise_zero <= (snr_sum_e == 48'd0);
     end
-    if (step_hbits) begin
-      half0_sh <= half_shift(half0_re, half0_im);
-      half1_sh <= half_shift(sts_sd1_re, sts_sd1_im);
-    end
-    if (step_hnorm) begin
-      a0 <= half0_re_n[17:0];
-      b0 <= half0_im_n[17:0];
-      a1 <= half1_re_n[17:0];
-      b1 <= half1_im_n[17:0];
-    end
-    if (step_xmul) begin
-      x_aa <= a0 * a1;
-      x_bb <= b0 * b1;
-      x_ba <= b0 * a1;
-      x_ab <= a0 * b1;
-    end
-    if (step_xsum) begin
-      x_re <= {x_aa[35], x_aa} + {x_bb[35], x_bb};
-      x_im <= {x_ba[35], x_ba} - {x_ab[35], x_ab};
-    end
-    if (step_xcmp) begin
-      x_pos      <= ~x_re[36] & (x_re != 37'sd0);
-      spread_lhs <= {x_im_abs[35:0], {GATE_FRAC{1'b0}}};
-      spread_rhs <= {12'd0, x_re[35:0]} * {38'd0, gate_t};
-    end
-  end
+    if (fin_busy & (fin_step == STEP_L2D)) signal_pos <= ~snr_diff[48] & (snr_diff != 49'd0);
+    if (fin_busy & (fin_step == STEP_L2D + L2_DELAY)) l2_diff <= l2_result[15:0];
+    if (fin_busy & (fin_step == STEP_L2E + L2_DELAY)) l2_noise <= l2_result[15:0];
+    if (fin_busy & (fin_step == STEP_L2N + L2_DELAY)) l2_pairs <= l2_result[15:0];
+    if (fin_busy & (fin_step == STEP_L2A + L2_DELAY)) l2_ants <= l2_result[15:0];
+    if (step_snr) snr_s <= noise_zero ? SNR_SAT : ($signed({1'b0, l2_diff}) - $signed({1'b0, l2_noise}));
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) gate_pass <= 1'b0;
-    else if (step_gate) gate_pass <= x_pos & (spread_lhs <= spread_rhs);
+    // precision and SNR floor
+    if (step_base) gate_base <= $signed({2'b00, l2_pairs}) + $signed({2'b00, l2_ants})
+                                + $signed({snr_s[16], snr_s});
+    if (step_prec) begin
+      gate_prec  <= gate_base + $signed({5'd0, seed_shift, 11'd0});
+      floor_pass <= signal_pos & ($signed({snr_s[16], snr_s}) >= GATE_S_FLOOR);
+    end
+    if (step_pcmp) prec_pass <= (gate_prec >= GATE_Q_ABS);
+
+    // significance of the angle of Sd
+    if (step_abs) alpha_abs <= ang_sd[23] ? (~ang_sd + 24'd1) : ang_sd;
+    if (fin_busy & (fin_step == STEP_L2ANG + L2_DELAY)) l2_alpha <= l2_result[15:0];
+    if (step_sig) gate_sig <= $signed({1'b0, l2_alpha, 1'b0}) + gate_base;
+    if (step_scmp) sig_pass <= (gate_sig >= GATE_Q_SIG);
   end
 
   // ===========================================================================
-  // Slope-rate seed and its bounds, steps 31 and 32
+  // Slope-rate seed and its bounds, steps 31 and 36
   // ===========================================================================
   reg  [NCODE_W-1:0] seed_ncode;
   reg                rate_in_bound;
@@ -337,8 +336,8 @@ module vz_chest_seed (
       seed_kept  <= 1'b0;
       phase_kept <= 1'b0;
     end else if (step_keep) begin
-      seed_kept  <= gate_pass & rate_in_bound;
-      phase_kept <= gate_pass & rate_in_bound & phase_in_range;
+      seed_kept  <= floor_pass & (sig_pass | prec_pass) & rate_in_bound;
+      phase_kept <= floor_pass & (sig_pass | prec_pass) & rate_in_bound & phase_in_range;
     end
   end
 
@@ -374,7 +373,7 @@ module vz_chest_seed (
 
   always @(posedge clk) begin
     if (step_rate) slope_c <= c_full[37:16];
-    if (step_keep) begin
+    if (step_prod) begin
       pr_hh <= c_hi * $signed(sts_z1_im[39:20]);
       pr_hl <= c_hi * $signed({1'b0, sts_z1_im[19:0]});
       pr_lh <= c_lo * $signed(sts_z1_im[39:20]);

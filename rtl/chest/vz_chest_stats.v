@@ -43,13 +43,12 @@ module vz_chest_stats #(
   output reg  [47:0]              sts_sp_im,
   output reg  [47:0]              sts_sd_re,
   output reg  [47:0]              sts_sd_im,
-  output reg  [47:0]              sts_sd1_re,
-  output reg  [47:0]              sts_sd1_im,
   output reg  [47:0]              sts_z0_re,
   output reg  [47:0]              sts_z0_im,
   output reg  [39:0]              sts_z1_re,
   output reg  [39:0]              sts_z1_im,
-  output reg  [11:0]              sts_n
+  output reg  [11:0]              sts_n,
+  output reg  [11:0]              sts_pairs
 );
 
 // The shared include files hold constants for every unit
@@ -463,22 +462,20 @@ module vz_chest_stats #(
   reg  signed [36:0] sd_im_t7;
   reg  [47:0]        sd_re;
   reg  [47:0]        sd_im;
-  reg  [47:0]        sd1_re;
-  reg  [47:0]        sd1_im;
-  reg                pair_odd;
+  reg  [11:0]        pair_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_t5  <= 1'b0;
       pair_t6  <= 1'b0;
-      pair_t7  <= 1'b0;
-      pair_odd <= 1'b0;
+      pair_t7    <= 1'b0;
+      pair_count <= 12'd0;
     end else begin
       pair_t5 <= pair_t4 & lag_q[36] & entry_t4[36];
       pair_t6 <= pair_t5;
       pair_t7 <= pair_t6;
-      if (sos_t3) pair_odd <= 1'b0;
-      else if (pair_t7) pair_odd <= ~pair_odd;
+      if (sos_t3) pair_count <= 12'd0;
+      else if (pair_t7) pair_count <= pair_count + 12'd1;
     end
   end
 
@@ -499,14 +496,6 @@ module vz_chest_stats #(
     end else if (pair_t7) begin
       sd_re <= sd_re + {{11{sd_re_t7[36]}}, sd_re_t7};
       sd_im <= sd_im + {{11{sd_im_t7[36]}}, sd_im_t7};
-    end
-    // odd pairs, the half sum of the seed gate
-    if (sos_t3) begin
-      sd1_re <= 48'd0;
-      sd1_im <= 48'd0;
-    end else if (pair_t7 & pair_odd) begin
-      sd1_re <= sd1_re + {{11{sd_re_t7[36]}}, sd_re_t7};
-      sd1_im <= sd1_im + {{11{sd_im_t7[36]}}, sd_im_t7};
     end
   end
 
@@ -536,13 +525,12 @@ module vz_chest_stats #(
       sts_sp_im <= sp_im;
       sts_sd_re <= sd_re;
       sts_sd_im <= sd_im;
-      sts_sd1_re <= sd1_re;
-      sts_sd1_im <= sd1_im;
       sts_z0_re <= z0_re;
       sts_z0_im <= z0_im;
       sts_z1_re <= z1_re;
       sts_z1_im <= z1_im;
       sts_n     <= n_acc;
+      sts_pairs <= pair_count;
     end
   end
 

@@ -47,13 +47,12 @@ module vz_chest_track #(
   input  wire [47:0]                 sts_sp_im,
   input  wire [47:0]                 sts_sd_re,
   input  wire [47:0]                 sts_sd_im,
-  input  wire [47:0]                 sts_sd1_re,
-  input  wire [47:0]                 sts_sd1_im,
   input  wire [47:0]                 sts_z0_re,
   input  wire [47:0]                 sts_z0_im,
   input  wire [39:0]                 sts_z1_re,
   input  wire [39:0]                 sts_z1_im,
   input  wire [11:0]                 sts_n,
+  input  wire [11:0]                 sts_pairs,
 
   // SNR report
   output wire                        ce_snr_valid,
@@ -81,6 +80,7 @@ module vz_chest_track #(
   wire [DESC_BEXP_W-1:0] d_bexp  = est_desc_p0[DESC_BEXP_LSB+:DESC_BEXP_W];
   wire                   d_abort = est_desc_p0[DESC_FLAG_LSB+FLAG_ABORT];
   wire                   d_train = est_desc_p0[DESC_FLAG_LSB+FLAG_TRAIN];
+  wire                   d_first = est_desc_p0[DESC_FLAG_LSB+FLAG_LOCK_FIRST];
   wire [SEQ_W-1:0]       d_seq   = est_desc_p0[DESC_SEQ_LSB+:SEQ_W];
 
   function [1:0] stagger;
@@ -110,6 +110,12 @@ module vz_chest_track #(
   reg  [31:0]            p_post;
   reg  [31:0]            r_rate;
   reg  [31:0]            p_rate;
+  reg                    seq_break;
+  reg  [SEQ_W-1:0]       seq_next;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg                    rate_restart;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [31:0]            lab_r     [0:2];
   reg  [31:0]            lab_p     [0:2];
   reg  [5:0]             lab_b     [0:2];
@@ -122,6 +128,10 @@ module vz_chest_track #(
   reg  [SEQ_W-1:0]       s_seq;
   reg  [31:0]            r_pred;
   reg  [31:0]            p_pred;
+
+  // A gap in the sequence numbers or a new lock ends the run of consecutive
+  // symbols that the rates were learned on.
+  wire                   sym_break = (d_seq != seq_next) | d_first;
 
   // ===========================================================================
   // Symbol setup
@@ -167,6 +177,10 @@ module vz_chest_track #(
   wire [23:0] seed_x;
   wire [23:0] seed_y;
   wire [23:0] ang_seed;
+  wire [47:0] snr_sum_a;
+  wire [47:0] snr_sum_e;
+  wire [2:0]  snr_ant_count;
+  wire signed [23:0] ang_sd;
   reg  signed [31:0] e_r;
   reg  [5:0]         fin_step;
   reg                fin_busy;
@@ -185,10 +199,11 @@ module vz_chest_track #(
     .seed_bexp    (seed_bexp),
     .fin_busy     (fin_busy),
     .fin_step     (fin_step),
-    .sts_sd_re    (sts_sd_re),
-    .sts_sd_im    (sts_sd_im),
-    .sts_sd1_re   (sts_sd1_re),
-    .sts_sd1_im   (sts_sd1_im),
+    .sts_pairs     (sts_pairs),
+    .ang_sd        (ang_sd),
+    .snr_sum_a     (snr_sum_a),
+    .snr_sum_e     (snr_sum_e),
+    .snr_ant_count (snr_ant_count),
     .e_r          (e_r),
     .sts_z0_re    (sts_z0_re),
     .sts_z0_im    (sts_z0_im),
@@ -211,7 +226,6 @@ module vz_chest_track #(
   wire               zero_sp;
   wire [23:0]        mag_sp;
   wire signed [23:0] ang_sp;
-  wire signed [23:0] ang_sd;
   reg  signed [31:0] e_p;
   reg  signed [38:0] er_hi;
   reg  signed [38:0] er_lo;
@@ -275,6 +289,9 @@ module vz_chest_track #(
     .sh_sp              (sh_sp),
     .zero_sp            (zero_sp),
     .mag_sp             (mag_sp),
+    .snr_sum_a          (snr_sum_a),
+    .snr_sum_e          (snr_sum_e),
+    .snr_ant_count      (snr_ant_count),
     .trk_wload          (trk_wload),
     .trk_w_man          (trk_w_man),
     .trk_w_exp          (trk_w_exp),
@@ -297,6 +314,9 @@ module vz_chest_track #(
       trk_upd      <= 1'b0;
       trk_xload    <= 1'b0;
       have_pre     <= 1'b0;
+      seq_break    <= 1'b1;
+      seq_next     <= {SEQ_W{1'b0}};
+      rate_restart <= 1'b0;
       n_pre        <= {NCODE_W{1'b0}};
       d_pre        <= {DCODE_W{1'b0}};
       r_post       <= 32'd0;
@@ -321,16 +341,20 @@ module vz_chest_track #(
         s_n      <= d_ncode;
         s_bexp   <= d_bexp;
         s_seq    <= d_seq;
+        seq_next <= d_seq + {{(SEQ_W-1){1'b0}}, 1'b1};
+        seq_break <= seq_break | sym_break;
         if (d_sym == {SYMIDX_W{1'b0}}) begin
           trk_est <= ~d_abort;
           trk_upd <= ~d_abort;
           if (d_abort) begin
             have_pre <= 1'b0;
           end else begin
-            if (!have_pre || (d_ncode != n_pre)) begin
+            rate_restart <= ~have_pre | (d_ncode != n_pre) | seq_break | sym_break;
+            if (!have_pre || (d_ncode != n_pre) || seq_break || sym_break) begin
               r_rate <= 32'd0;
               p_rate <= 32'd0;
             end
+            seq_break <= 1'b0;
             have_pre <= 1'b1;
             n_pre    <= d_ncode;
             d_pre    <= d_dcode;
