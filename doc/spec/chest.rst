@@ -223,10 +223,30 @@ symbol as a state of its own and add it to the next prediction. A first-order
 loop (ρ = 0) leaves a constant error equal to the drift per symbol. At 5 ppm,
 N = 4,096 and L = 1,024 this is 0.0256 sample per symbol and limits the
 band-edge EVM near -17 dB, while the second-order loop removes it within
-about 15 symbols. The rates survive a preamble unless N changes or no
-preamble was valid before, in which case they restart from zero. A preamble
-that follows a tracking-only symbol seeds ρR and ρP instead (see Slope Rate
-Seed and Common-Phase Rate Seed).
+about 15 symbols.
+
+The trackers assume consecutive symbols, so the rates survive a preamble only
+when every symbol since the last valid preamble followed its predecessor. A
+symbol breaks the sequence when its sequence number (modulo 2^16) is not that
+of the previous symbol to reach the unit plus one, or when it carries
+``FLAG_LOCK_FIRST``. Symbols of every kind count, aborted and tracking-only
+ones included, and the first symbol after a reset breaks the sequence. At a
+preamble that is not aborted the rates restart from zero when no preamble was
+valid before, when N changes, or when a symbol since the last valid preamble
+broke the sequence, the preamble itself included. The break takes effect at
+that preamble only, and a data symbol before it still predicts with the old
+rates. A preamble that follows a tracking-only symbol seeds ρR and ρP instead
+(see Slope Rate Seed and Common-Phase Rate Seed), and a rate whose seed is
+dropped then stays at zero.
+
+Sequence numbers keep counting across a loss of lock, and a symbol issued
+without a window never reaches the unit. A new lock whose first region is not
+windowed therefore leaves a gap in the numbers. When the first region is
+windowed as a tracking-only symbol and no issued window was cancelled at the
+loss, the numbers run on without a gap, and ``FLAG_LOCK_FIRST`` of the first
+region marks the lock. Without the rule, rates learned on a false lock would
+carry into the first frame of the next one.
+
 Every preamble sets Rpost to its slope R0 and clears Ppost. The labels of
 phase s take Rpost, Ppost and bexp after the update.
 
@@ -256,54 +276,120 @@ corner point cannot carry that, so ρR must be right before the first data
 symbol. The frame found at lock is not demodulated, but its data symbols
 whose window start has not passed are delivered with ``FLAG_TRAIN`` set. The
 unit measures the slope change between the last of them and the next
-preamble and seeds ρR with it.
+preamble and seeds ρR with it. Seeds are taken over the whole sampling-clock
+offset range of the receiver (see Sampling-Clock Offset in the signal
+format), up to half a sample per symbol.
 
 A symbol with ``FLAG_TRAIN`` set and j other than 0 is tracking-only. It
 leaves no item, grid word, weight or SNR report, and it changes neither the
 trackers nor the labels. Unless ``FLAG_ABORT`` is also set, its pilots (the
 grid points of its stagger phase s other than 0) are written to the estimate
-RAM as LS values, and the unit records s, N, D, bexp and the distance
+RAM as LS values, and the unit records s, N, L, D, bexp and the distance
 d = K + 1 - j to the next preamble, with K and j from the descriptor. The
 record is valid for d = 1, 2 or 4 only, which divide by a shift. The move sum
 M is cleared. Every later symbol other than a preamble adds
 move·2^(32-log2 N) to M, an aborted tracking-only symbol included.
 
-The record also holds the symbol's sequence number (descriptor field seq)
-plus d, modulo 2^16. A preamble seeds when it is not aborted, the record is
-valid, its own sequence number equals the recorded one, and N and D equal the
-recorded ones. Window control numbers every issued symbol, windowed or not, so
-a record is used only by the preamble it was measured for. When that preamble
-is issued without a window, a later one does not take the stale record. A
-data symbol issued without a window between the two still passes the check,
-and its move is missing from M. Window control gives such a symbol a move
-only as a part of a lock step larger than STEP_MAX.
+The record also holds two sequence numbers (descriptor field seq, modulo
+2^16), the target number, which is the symbol's own number plus d, and the
+expected number, which is its own number plus 1. Every later symbol must
+carry exactly the expected number, which then advances by one. A symbol with
+any other number voids the record. A preamble seeds when it is not aborted,
+the record is valid, its own sequence number equals both the expected and the
+target number, and its N, L and D equal the recorded ones. An L that differs
+would scale the measured drift by (N + L)/N of the wrong prefix, so both
+seeds are dropped.
+
+Window control numbers every issued symbol, windowed or not, and a symbol
+issued without a window never reaches the unit. Every such symbol between the
+record and its preamble therefore voids the record through the gap in the
+numbers, whatever its move, including a symbol that had no move and would not
+have changed M. The same holds for the preamble itself, so a later preamble
+never takes the stale record.
 
 A seeding preamble reads the stored value at every grid point g of phase s
 other than 0 and aligns it as described in Alignment, with
 
 - dR = M + move·2^(32-log2 N), the preamble's own move included,
 - dP = 0,
-- db = bexp of the record - bexp, clamped to ±15.
+- db = bexp of the record - bexp, clamped to -15 and 0.
+
+Only angles are taken from the seed, so the stored value is never scaled up.
+A positive db would saturate large stored values in 16 bits and clip their
+phase, and the scale of z does not matter to the seed.
 
 With h the aligned value and LS the preamble's value at g,
 z(g) = Σa LS·conj(h). Zt, Sd (same lag λ, the pair across subcarrier 0
 skipped in stagger phase 0), the CORDIC and eR follow Phase and Slope
-Trackers. The seed is ρ = eR >> log2 d (arithmetic). It replaces the rate
-rule above only when -2^16 ≤ ρ < 2^16. Otherwise it is dropped, and ρR
-follows the rate rule as at any other preamble. The preamble itself is
-processed as usual, and every preamble clears the record.
+Trackers. The seed is ρ = eR >> log2 d (arithmetic). ρR takes the seed when
+the plausibility bound, the SNR floor and the seed gate below all pass.
+Otherwise the seed is dropped, and ρR follows the rate rule as at any other
+preamble. The preamble itself is processed as usual, and every preamble
+clears the record.
 
-The bound sets the largest sampling-clock offset that is seeded, 12 ppm. An
-offset ε turns the slope by ε·(N + L)/N·2^32 per symbol, which is at most
-1.25·ε·2^32 because L ≤ N/4 (53,687 at 10 ppm, 65,536 at 12.2 ppm). Larger
-offsets are still followed by the second-order loop from a zero rate, as
-before the first seed. A seed measured on a single symbol is noisy at low
-SNR, and at 5 dB its spread is far beyond the bound. Seeds of -679,016 and
-188,648 were seen at N 1,024 and 2,048 on channels without drift
-(``make test-top-long``). Such a seed says nothing about the offset, not
-even its sign, so it is dropped rather than clamped. A seed within the bound
-is off by at most the rate of a 12 ppm offset, which the loop removes as it
-would from a zero rate.
+**Preamble S/N.** The gate predicts the noise of the seed from the S/N of the
+seeding preamble,
+
+    s = L2(ΣA - ΣE) - L2(ΣE)
+
+in Q.10 log2 units, with A and E the preamble sums of Noise, Weights and SNR
+(A over the even used subcarriers, E over the odd ones) added over the
+enabled antennas. The subtraction is exact in 48 bits. The odd subcarriers
+carry the noise and the interference of the drift within the symbol, so s
+counts both as noise. When ΣA ≤ ΣE the seed is dropped. When ΣE = 0 and
+ΣA > 0, s is the constant S_SAT = 32,767, so that the gate passes on the SNR.
+The SNR report of the preamble is not changed by this and stays (S + N)/N.
+
+**Seed gate.** Let α be the CORDIC angle of Sd in 24-bit units (the angle
+from which eR is formed, 0 for a zero vector), n the number of pairs that
+enter Sd, and a the number of enabled antennas. With the per-antenna S/N
+ρs = 2^(s/1024) the angle of Sd has a variance of about
+σ² = 4/(n·a·ρs) rad². The gate forms
+
+- base = L2(n) + L2(a) + s,
+- significance = 2·L2(\|α\|) + base,
+- precision = base + 2048·log2 d,
+
+and passes when s ≥ S_FLOOR and either significance ≥ Q_SIG or
+precision ≥ Q_ABS, with the calibrated constants of Seed Calibration.
+L2 is the logarithm of Noise, Weights and SNR, and \|α\| of -2^23 is 2^23.
+
+The significance rule takes a seed that is large against its noise,
+α² ≥ k²·σ², with the factors of the angle unit and of σ² folded into Q_SIG.
+Such a seed is better than zero rates even with an error of some tens of
+percent. The precision rule takes a seed whose predicted band-edge rate
+error (Ku/λ)·σ/d = (13/3)·σ/d is small in absolute terms, so a small drift
+measured at a high SNR is seeded although its angle is small. The SNR floor
+drops seeds whose noise the prediction no longer describes.
+
+The terms are formed in the finisher steps of the table. Every L2 value lies
+below 49,152, L2(n) is at most 12,282 (n < 2^12), L2(a) at most 2,059 and
+L2(\|α\|) at most 23,563. s lies within ±49,146, so significance and
+precision lie within ±2^17 and are held in 18 bits, two's complement, as are
+the constants.
+
+==============================  ===========================  ======
+Term                            Width                        Step
+==============================  ===========================  ======
+ΣA - ΣE, ΣE = 0                 49 bits, flag                5
+ΣA > ΣE                         flag                         6
+L2(ΣA - ΣE), L2(ΣE)             16 bits                      9, 10
+L2(n), L2(a)                    14 and 12 bits               11, 12
+s                               17 bits, two's complement    13
+base                            18 bits, two's complement    14
+precision, SNR floor decision   18 bits, flag                15
+precision decision              flag                         16
+\|α\|                           24 bits                      29
+L2(\|α\|)                       15 bits                      33
+significance                    18 bits, two's complement    34
+significance decision           flag                         35
+ρR and ρP take their seeds      flags                        36
+==============================  ===========================  ======
+
+**Plausibility bound.** The bound passes when -B(N) < ρ < B(N) with
+B(N) = 2^min(22, 32 - log2 N), one sample per symbol for N of 1,024 and more.
+Within the supported range \|ρ\| stays below half of 2^(32 - log2 N), so a
+seed at the bound measures an offset far outside it.
 
 Common-Phase Rate Seed
 ----------------------
@@ -330,22 +416,129 @@ seed before the shift by log2 d,
 - Ui = Im(Z0)·2^13 - c·Re(Z1),
 
 in exact integer arithmetic. Z0 is summed at full precision, because it
-carries the phase itself, while Z1 enters only through the correction. For a
-seed within the bound of Slope Rate Seed \|e\| < 2^18, so c lies within
-±205,888 and U fits 58 bits. U is normalized
-so that neither part reaches 2^21 (shift by the bit length of the larger part
-minus 21, arithmetic) and passed through the shared CORDIC after Sφ and Sd.
-A zero vector gives angle 0. With its angle β in 24-bit units the seed is
-ρP = (β·2^8) >> log2 d (arithmetic, modulo 2^32).
+carries the phase itself, while Z1 enters only through the correction. U is
+normalized so that neither part reaches 2^21 (shift by the bit length of the
+larger part minus 21, arithmetic) and passed through the shared CORDIC after
+Sφ and Sd. A zero vector gives angle 0. With its angle β in 24-bit units the
+seed is ρP = (β·2^8) >> log2 d (arithmetic, modulo 2^32).
 
-ρP takes the seed exactly when ρR takes its seed, with no bound of its own.
-Otherwise ρP follows the rate rule of Phase and Slope Trackers. The seed is
-written before the next symbol starts (see Mode Changes, Errors and Reset).
+The first-order removal is exact only for a power profile symmetric in g, and
+its error grows quickly with the band-edge turn x = 2π·\|e\|·Ku·2^-32 of the
+slope change. Near x = 4.3 rad on a flat channel Re(U) passes through zero and
+the seed takes the wrong sign. ρP therefore takes the seed only when ρR takes
+its seed and -E(N) ≤ e ≤ E(N), with E(N) = floor(x_max·2^32/(2π·Ku)) from the
+table of Seed Calibration. Otherwise ρP follows the rate rule of Phase and
+Slope Trackers. The seed is written before the next symbol starts (see Mode
+Changes, Errors and Reset).
 
-The first-order removal leaves a phase error of at most x^3/3 with
-x = 2π·\|e\|·Ku·2^-32, which is below 10^-4 rad for 5 ppm at N 4,096 and
-d = 1. At low SNR the noise of e reaches ρP through the centroid term, as
-it reaches ρR.
+The datapath is sized for the values that a taken seed can have, with
+x_max at most 0.4 rad. Then \|e\| ≤ E(256) < 2^22 and \|c\| < 2^21, so c is
+formed from the low 23 bits of e and held in 22 bits (two's complement). Z1
+lies within ±2^17·Σ\|g\| < 2^36, so \|c·Z1\| < 2^54, and Z0 lies within
+±2^33 per grid point, so \|Z0\|·2^13 < 2^56 and U fits 57 bits. When ρP does
+not take the seed, c and U are of no consequence and may wrap.
+
+Seed Calibration
+----------------
+
+The SNR floor S_FLOOR, the gate constants Q_SIG and Q_ABS and the largest
+band-edge turn x_max of the common-phase seed are chosen on channel
+realizations that no test uses (``dv/unit/chest/seed_gate_study.py``) and
+then fixed. The study runs the seed arithmetic of Slope Rate Seed on model
+spectra (about 8 minutes on two processes, ``--short`` takes 30 seeds per
+cell).
+
+A seed is bad when its band-edge rate error \|ρ - ρtrue\|·2π·Ku·2^-32
+exceeds the band-edge turn \|ρtrue\|·2π·Ku·2^-32 that zero rates would
+leave plus E_FLOOR, half the phase margin of a 1024-QAM corner point. Such a
+seed is worse than no seed. In every cell of the set at most a fraction
+P_BAD of all seeds may be taken and bad. Among the constants that meet this
+criterion the study takes those that take the most good seeds over the whole
+set, with S_FLOOR at least 0 dB, and then measures them on a second set drawn
+in the same way from other realizations. The criterion was fixed before the
+study was run.
+
+A cell is one combination of N (256, 1,024 and 4,096), D (6 and 24), 1 or 4
+antennas, SNR (-10, -3, 0, 5, 10, 15, 20 and 30 dB and noiseless), d (1, 2
+and 4), offset band (0, 0 to 50, 50 to 200 and 200 to 400 ppm, within the
+supported range, of either sign) and channel kind (flat, two-path and
+exponential). Each seed draws its own realization of the channel, an L of
+N/32, N/8 or N/4 among those for which the band lies in the supported range,
+a stagger phase, a delay and a common-phase step of up to 0.02 rad per
+symbol. The drift within a symbol turns subcarrier k by up to π·k·ε on
+either side. In a data symbol this is modelled as interference of
+(π·k·ε)²/3 of the subcarrier's power. In a preamble, whose odd subcarriers
+carry no signal, the even subcarriers receive (π·k·ε)²/12 and the odd ones
+(π·k·ε)²/4 of the power of the neighbouring signal.
+
+x_max is the largest multiple of 0.05 rad, at most 0.4, for which no
+noiseless seed with x ≤ x_max has a common-phase rate error above E_PHASE,
+a third of the common-phase rate that the seed removes at N 4,096. These
+seeds see a pure delay change, without the interference of the drift within
+the symbol, so that only the first-order slope removal is measured.
+
+The table gives the criterion and the calibrated values.
+
+===========  ==========================================================
+Value        Result
+===========  ==========================================================
+E_FLOOR      0.016 rad per symbol (criterion)
+P_BAD        0.01 (criterion)
+E_PHASE      0.004 rad per symbol (criterion)
+S_SAT        32,767 (s when ΣE = 0, not calibrated)
+S_FLOOR      510 (1.5 dB)
+Q_SIG        49,872 (\|α\| ≥ 4.0·σ)
+Q_ABS        20,013 (predicted band-edge rate error 0.0099 rad per symbol)
+x_max        0.40 rad
+===========  ==========================================================
+
+The table lists E(N) for the calibrated x_max.
+
+=======  ==========
+N        E(N)
+=======  ==========
+256      2,629,097
+512      1,314,548
+1,024    657,274
+2,048    328,637
+4,096    164,318
+=======  ==========
+
+The calibration set holds 100 seeds per cell in 3,564 cells (the 200 to
+400 ppm band lies outside the supported range at N 4,096). The constants take
+106,348 of its 217,912 good seeds. On the second set 106,374 of 356,400 seeds
+are taken, 14 of them bad, and one cell exceeds P_BAD with 2 bad seeds of 100
+(N 4,096, D 6, one antenna, 5 dB, d 1, 0 to 50 ppm, exponential channel).
+The table gives the share of the good seeds of the second set that are
+taken, pooled over the other cell dimensions.
+
+=========  ======  =========  ==========  ===========
+SNR        0 ppm   0-50 ppm   50-200 ppm  200-400 ppm
+=========  ======  =========  ==========  ===========
+0 dB       0.000   0.000      0.000       0.000
+5 dB       0.000   0.196      0.414       0.297
+10 dB      0.000   0.251      0.487       0.400
+15 dB      0.051   0.315      0.559       0.513
+20 dB      0.151   0.397      0.633       0.630
+30 dB      0.407   0.573      0.792       0.845
+noiseless  1.000   0.990      0.962       0.942
+=========  ======  =========  ==========  ===========
+
+No seed is taken at -10 and -3 dB. A good seed without drift has an error
+below E_FLOOR, and most of them are dropped because they are not significant.
+The criterion costs the weak cells their seeds. Of the 1,440 cells from 10 dB
+up with drift, 487 take less than a tenth of their good seeds. They are
+mostly at N 256, where nearly every cell from 10 to 20 dB and about half of
+those at 30 dB lose their seeds, and at N 1,024 with D 24 or one antenna up
+to 20 dB, where a fifth to two thirds of the cells do. Noiseless seeds at
+N 256, D 24 with one antenna and d 1 are dropped from 50 ppm up, because the
+interference of the drift sets their S/N near 31 dB whatever the drift.
+These frames start from zero rates. At N 256, D 6 with
+four antennas 99.5 % of the good noiseless and 30 dB seeds from 200 to
+400 ppm are taken.
+
+With x ≤ x_max the pure-delay seeds have a common-phase rate error of at most
+0.0030 rad per symbol.
 
 Noise, Weights and SNR
 ----------------------
@@ -399,16 +592,17 @@ set uses the stored estimates but writes nothing. Its trackers advance by
 prediction only. An aborted preamble leaves no valid estimate until the next
 preamble.
 
-A reset drops every item in flight and clears the trackers, labels, weights
-and the valid-estimate state. The RAM is not cleared, because nothing reads it
+A reset drops every item in flight and clears the trackers, labels, weights,
+the seed record and the valid-estimate state, and the next symbol breaks the
+sequence. The RAM is not cleared, because nothing reads it
 before a preamble has written it. Items after the reset are ignored until the
 next ``fft_sos``, and an ``fft_sos`` in the first cycle after the reset is
 processed normally.
 
 The input must leave at least 16 cycles between ``fft_eos`` and the next
 ``fft_sos`` (the shortest prefix gives 28), and at most one subcarrier per
-four cycles, as the FD bus guarantees. The trackers take 63 cycles after the
-statistics of a symbol are complete and finish 82 cycles after the fourth
+four cycles, as the FD bus guarantees. The trackers take 64 cycles after the
+statistics of a symbol are complete and finish 83 cycles after the fourth
 subcarrier above Ku has entered. At N 256 the next symbol cannot start
 within 94 cycles of that subcarrier.
 
@@ -453,15 +647,31 @@ drift_seed_from_lock          noiseless two-path channel, 5 ppm, K 2, one tracki
                               decision from the unit's H right
 drift_seed_variants           N 1,024 at 5 ppm: seed over two symbols through an aborted
                               tracking-only symbol with a move, and from stagger phase 0 with
-                              another block exponent, seed within 5 % and decisions right
-seed_bound                    N 1,024, K 2: the seed of a 5 dB tracking-only symbol without drift
-                              and of a noiseless 40 ppm offset lie beyond the bound and leave
-                              ρR at 0, a 10 ppm seed is taken and lies within 5 %
+                              a higher block exponent, seed taken within 5 % and decisions right
+seed_gate                     N 1,024, K 2: a 5 dB single-antenna tracking-only symbol without
+                              drift leaves ρR at 0 or seeds it within E_FLOOR, noiseless 10 and
+                              350 ppm seeds at L 128 are taken within 5 %, and a noiseless drift
+                              of 1.2 samples per symbol is dropped by the plausibility bound
+seed_range_400ppm             N 256, D 6, 400 ppm, noiseless, L 32 with d 1, 2 and 4 and L 64
+                              with d 1: ρR seeded within 5 % each time, ρP seeded exactly when
+                              \|e\| ≤ E(256) and then within E_PHASE of the common-phase step
+                              of 0.01 rad
+seed_l_change                 N 1,024 at 50 ppm, L 256 in the record and L 64 at the preamble:
+                              neither rate seeded
+seed_sequence_gap             N 1,024 at 50 ppm: a moved symbol missing between record and
+                              preamble (the preamble on the target number), and a preamble one
+                              number late: neither rate seeded
 common_phase_seed_from_lock   0.03 rad of common phase per symbol and 5 ppm, K 2, one tracking-only
                               symbol, N 1,024 and N 4,096 (large build): seed within 2 % of the
                               common-phase step, every 1024-QAM decision right
-common_phase_seed_not_taken   distance 3, an aborted tracking-only symbol and 40 ppm: neither rate
-                              seeded
+common_phase_seed_not_taken   distance 3 and an aborted tracking-only symbol: neither rate
+                              seeded, N 1,024 at 300 ppm with d 4 (x beyond x_max): ρR seeded
+                              within 5 % and ρP left to the rate rule, and a 5 dB seed without
+                              drift: ρR at 0 or within E_FLOOR, ρP only together with ρR
+rate_restart_after_gap        N 1,024 at 50 ppm, rates learned over a frame, then a sequence gap
+                              before the next preamble, and a symbol with FLAG_LOCK_FIRST and
+                              no gap: ρR and ρP restart from zero without a record and take
+                              their seeds with one, and without a break they survive
 move_field_beyond_127         moves of 128, -129, 2,047, -2,048, 1,000 and -1,500, a tracking-only
                               symbol aborted with a move of -700 and a preamble moved by 300 at
                               the largest N, bit-exact, decisions right

@@ -115,6 +115,7 @@ module vz_chest #(
   wire [39:0]                sts_z1_re;
   wire [39:0]                sts_z1_im;
   wire [11:0]                sts_n;
+  wire [11:0]                sts_pairs;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0]                 itp_occ;
@@ -217,7 +218,8 @@ module vz_chest #(
     .sts_z0_im     (sts_z0_im),
     .sts_z1_re     (sts_z1_re),
     .sts_z1_im     (sts_z1_im),
-    .sts_n         (sts_n)
+    .sts_n         (sts_n),
+    .sts_pairs     (sts_pairs)
   );
 
   // ===========================================================================
@@ -260,6 +262,7 @@ module vz_chest #(
     .sts_z1_re          (sts_z1_re),
     .sts_z1_im          (sts_z1_im),
     .sts_n              (sts_n),
+    .sts_pairs          (sts_pairs),
     .ce_snr_valid       (ce_snr_valid),
     .ce_snr_seq         (ce_snr_seq),
     .ce_snr             (ce_snr)

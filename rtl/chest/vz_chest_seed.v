@@ -10,7 +10,7 @@ module vz_chest_seed (
 
   // symbol start
   input  wire                     est_sos_p0,
-  // only the sequence, symbol, size, flag and exponent fields are used
+  // only the sequence, symbol, size, prefix, flag and exponent fields are used
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire [`VZ_DESC_W-1:0]    est_desc_p0,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -28,6 +28,13 @@ module vz_chest_seed (
   input  wire                     fin_busy,
   input  wire [5:0]               fin_step,
 
+  // seed noise: pairs of Sd, its angle and the preamble sums
+  input  wire [11:0]              sts_pairs,
+  input  wire signed [23:0]       ang_sd,
+  input  wire [47:0]              snr_sum_a,
+  input  wire [47:0]              snr_sum_e,
+  input  wire [2:0]               snr_ant_count,
+
   // slope error and seed sums of the preamble
   input  wire [31:0]              e_r,
   input  wire [47:0]              sts_z0_re,
@@ -44,6 +51,7 @@ module vz_chest_seed (
   // rate seeds
   output reg  [31:0]              seed_rate,
   output reg                      seed_kept,
+  output reg                      phase_kept,
   output wire [31:0]              phase_rate
 );
 
@@ -58,6 +66,7 @@ module vz_chest_seed (
   // ===========================================================================
   wire [SEQ_W-1:0]       d_seq   = est_desc_p0[DESC_SEQ_LSB+:SEQ_W];
   wire [NCODE_W-1:0]     d_ncode = est_desc_p0[DESC_N_LSB+:NCODE_W];
+  wire [LCODE_W-1:0]     d_lcode = est_desc_p0[DESC_L_LSB+:LCODE_W];
   wire [DCODE_W-1:0]     d_dcode = est_desc_p0[DESC_D_LSB+:DCODE_W];
   wire [SYMIDX_W-1:0]    d_sym   = est_desc_p0[DESC_SYM_LSB+:SYMIDX_W];
   wire [KDATA_W-1:0]     d_kdata = est_desc_p0[DESC_K_LSB+:KDATA_W];
@@ -80,12 +89,16 @@ module vz_chest_seed (
   reg                    train_valid;
   reg  [1:0]             train_stagger;
   reg  [NCODE_W-1:0]     train_ncode;
+  reg  [LCODE_W-1:0]     train_lcode;
   reg  [DCODE_W-1:0]     train_dcode;
   reg  [5:0]             train_bexp;
   reg  [1:0]             train_shift;
   reg  [31:0]            train_moves;
   reg  [SEQ_W-1:0]       train_target;
+  reg  [SEQ_W-1:0]       train_expect;
   reg  [1:0]             seed_shift;
+
+  wire                   seq_next = (d_seq == train_expect);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,19 +111,25 @@ module vz_chest_seed (
       train_valid   <= 1'b0;
       train_stagger <= 2'd0;
       train_ncode   <= {NCODE_W{1'b0}};
+      train_lcode   <= {LCODE_W{1'b0}};
       train_dcode   <= {DCODE_W{1'b0}};
       train_bexp    <= 6'd0;
       train_shift   <= 2'd0;
       train_moves   <= 32'd0;
       train_target  <= {SEQ_W{1'b0}};
+      train_expect  <= {SEQ_W{1'b0}};
     end else if (est_sos_p0) begin
       sym_train <= d_train & ~d_pre;
       seed      <= 1'b0;
       // A symbol issued without a window leaves a gap in the sequence
-      // numbers, so only the preamble exactly d numbers on may seed.
+      // numbers, and its move is missing from the move sum. The record is
+      // therefore voided at the first symbol that does not carry the next
+      // number, whatever the missing move, and only the preamble exactly d
+      // numbers on may seed. Another prefix length would scale the drift.
       if (d_pre) begin
-        seed         <= ~d_abort & train_valid & (d_seq == train_target)
-                        & (d_ncode == train_ncode) & (d_dcode == train_dcode);
+        seed         <= ~d_abort & train_valid & seq_next & (d_seq == train_target)
+                        & (d_ncode == train_ncode) & (d_lcode == train_lcode)
+                        & (d_dcode == train_dcode);
         seed_stagger <= train_stagger;
         seed_moves   <= train_moves + sos_move;
         seed_bexp    <= train_bexp;
@@ -120,84 +139,271 @@ module vz_chest_seed (
         train_valid   <= distance_ok;
         train_stagger <= sos_stagger;
         train_ncode   <= d_ncode;
+        train_lcode   <= d_lcode;
         train_dcode   <= d_dcode;
         train_bexp    <= d_bexp;
         train_shift   <= distance_shift;
         train_moves   <= 32'd0;
         train_target  <= seq_target;
+        train_expect  <= d_seq + {{(SEQ_W-1){1'b0}}, 1'b1};
       end else begin
-        train_moves <= train_moves + sos_move;
+        train_valid  <= train_valid & seq_next;
+        train_moves  <= train_moves + sos_move;
+        train_expect <= train_expect + {{(SEQ_W-1){1'b0}}, 1'b1};
       end
     end
   end
 
   // ===========================================================================
-  // Slope-rate seed
+  // Calibrated constants
   // ===========================================================================
-  localparam [5:0] STEP_RATE  = 6'd31;
-  localparam [5:0] STEP_KEEP  = 6'd32;
-  localparam [5:0] STEP_SUM   = 6'd33;
-  localparam [5:0] STEP_VEC   = 6'd34;
-  localparam [5:0] STEP_NORM  = 6'd35;
-  localparam [5:0] STEP_LOAD  = 6'd36;
-  localparam       SEED_LOG2  = 16;
-  localparam signed [17:0] TWO_PI_Q13 = 18'sd51472;
+  // SNR floor and gate thresholds, Q.10 log2 units
+  localparam signed [17:0] GATE_S_FLOOR = 18'sd510;
+  localparam signed [17:0] GATE_Q_SIG   = 18'sd49872;
+  localparam signed [17:0] GATE_Q_ABS   = 18'sd20013;
+  // s of a preamble whose odd subcarriers are exactly zero
+  localparam signed [16:0] SNR_SAT      = 17'sd32767;
+  // largest slope change E(N) of a common-phase seed, N = 256 to 4,096
+  localparam [22:0] PHASE_E256 = 23'd2629097;
+  localparam [22:0] PHASE_E512 = 23'd1314548;
+  localparam [22:0] PHASE_E1K  = 23'd657274;
+  localparam [22:0] PHASE_E2K  = 23'd328637;
+  localparam [22:0] PHASE_E4K  = 23'd164318;
 
-  wire step_rate = fin_busy & (fin_step == STEP_RATE);
-  wire step_keep = fin_busy & (fin_step == STEP_KEEP);
-  wire step_sum  = fin_busy & (fin_step == STEP_SUM);
-  wire step_vec  = fin_busy & (fin_step == STEP_VEC);
-  wire step_norm = fin_busy & (fin_step == STEP_NORM);
+  // ===========================================================================
+  // Finisher steps
+  // ===========================================================================
+  localparam [5:0] STEP_DIFF  = 6'd5;
+  localparam [5:0] STEP_L2D   = 6'd6;
+  localparam [5:0] STEP_L2E   = 6'd7;
+  localparam [5:0] STEP_L2N   = 6'd8;
+  localparam [5:0] STEP_L2A   = 6'd9;
+  localparam [5:0] STEP_SNR   = 6'd13;
+  localparam [5:0] STEP_BASE  = 6'd14;
+  localparam [5:0] STEP_PREC  = 6'd15;
+  localparam [5:0] STEP_PCMP  = 6'd16;
+  localparam [5:0] STEP_ABS   = 6'd29;
+  localparam [5:0] STEP_L2ANG = 6'd30;
+  localparam [5:0] STEP_SIG   = 6'd34;
+  localparam [5:0] STEP_SCMP  = 6'd35;
+  localparam [5:0] STEP_RATE  = 6'd31;
+  localparam [5:0] STEP_PROD  = 6'd32;
+  localparam [5:0] STEP_PART  = 6'd33;
+  localparam [5:0] STEP_SUM   = 6'd34;
+  localparam [5:0] STEP_VEC   = 6'd35;
+  localparam [5:0] STEP_NORM  = 6'd36;
+  localparam [5:0] STEP_KEEP  = 6'd36;
+  localparam [5:0] STEP_LOAD  = 6'd37;
+  localparam       L2_DELAY   = 3;
+  localparam [16:0] TWO_PI_Q13 = 17'd51472;
+
+  wire step_diff  = fin_busy & (fin_step == STEP_DIFF);
+  wire step_snr   = fin_busy & (fin_step == STEP_SNR);
+  wire step_base  = fin_busy & (fin_step == STEP_BASE);
+  wire step_prec  = fin_busy & (fin_step == STEP_PREC);
+  wire step_pcmp  = fin_busy & (fin_step == STEP_PCMP);
+  wire step_abs   = fin_busy & (fin_step == STEP_ABS);
+  wire step_sig   = fin_busy & (fin_step == STEP_SIG);
+  wire step_scmp  = fin_busy & (fin_step == STEP_SCMP);
+  wire step_rate  = fin_busy & (fin_step == STEP_RATE);
+  wire step_prod  = fin_busy & (fin_step == STEP_PROD);
+  wire step_keep  = fin_busy & (fin_step == STEP_KEEP);
+  wire step_part  = fin_busy & (fin_step == STEP_PART);
+  wire step_sum   = fin_busy & (fin_step == STEP_SUM);
+  wire step_vec   = fin_busy & (fin_step == STEP_VEC);
+  wire step_norm  = fin_busy & (fin_step == STEP_NORM);
+
+  // ===========================================================================
+  // Seed gate, steps 5 to 16 and 29 to 35
+  // ===========================================================================
+  reg  [48:0]        snr_diff;
+  reg                noise_zero;
+  reg                signal_pos;
+  reg  [23:0]        alpha_abs;
+  reg  [47:0]        l2_in;
+  wire [19:0]        l2_out;
+  reg  [15:0]        l2_diff;
+  reg  [15:0]        l2_noise;
+  reg  [15:0]        l2_pairs;
+  reg  [15:0]        l2_ants;
+  reg  [15:0]        l2_alpha;
+  reg  signed [16:0] snr_s;
+  reg  signed [17:0] gate_base;
+  reg  signed [17:0] gate_prec;
+  reg  signed [17:0] gate_sig;
+  reg                floor_pass;
+  reg                prec_pass;
+  reg                sig_pass;
+
+  // Every result stays below 49,152, so the upper bits are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [19:0]        l2_result = l2_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vz_chest_log2 u_log2 (
+    .clk    (clk),
+    .in_x   (l2_in),
+    .out_l2 (l2_out)
+  );
+
+  always @(*) begin
+    l2_in = 48'd0;
+    if (fin_busy) begin
+      case (fin_step)
+        STEP_L2D:   l2_in = snr_diff[47:0];
+        STEP_L2E:   l2_in = snr_sum_e;
+        STEP_L2N:   l2_in = {36'd0, sts_pairs};
+        STEP_L2A:   l2_in = {45'd0, snr_ant_count};
+        STEP_L2ANG: l2_in = {24'd0, alpha_abs};
+        default:    l2_in = 48'd0;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    // preamble S/N
+    if (step_diff) begin
+      snr_diff   <= {1'b0, snr_sum_a} - {1'b0, snr_sum_e};
+      noise_zero <= (snr_sum_e == 48'd0);
+    end
+    if (fin_busy & (fin_step == STEP_L2D)) signal_pos <= ~snr_diff[48] & (snr_diff != 49'd0);
+    if (fin_busy & (fin_step == STEP_L2D + L2_DELAY)) l2_diff <= l2_result[15:0];
+    if (fin_busy & (fin_step == STEP_L2E + L2_DELAY)) l2_noise <= l2_result[15:0];
+    if (fin_busy & (fin_step == STEP_L2N + L2_DELAY)) l2_pairs <= l2_result[15:0];
+    if (fin_busy & (fin_step == STEP_L2A + L2_DELAY)) l2_ants <= l2_result[15:0];
+    if (step_snr) snr_s <= noise_zero ? SNR_SAT : ($signed({1'b0, l2_diff}) - $signed({1'b0, l2_noise}));
+
+    // precision and SNR floor
+    if (step_base) gate_base <= $signed({2'b00, l2_pairs}) + $signed({2'b00, l2_ants})
+                                + $signed({snr_s[16], snr_s});
+    if (step_prec) begin
+      gate_prec  <= gate_base + $signed({5'd0, seed_shift, 11'd0});
+      floor_pass <= signal_pos & ($signed({snr_s[16], snr_s}) >= GATE_S_FLOOR);
+    end
+    if (step_pcmp) prec_pass <= (gate_prec >= GATE_Q_ABS);
+
+    // significance of the angle of Sd
+    if (step_abs) alpha_abs <= ang_sd[23] ? (~ang_sd + 24'd1) : ang_sd;
+    if (fin_busy & (fin_step == STEP_L2ANG + L2_DELAY)) l2_alpha <= l2_result[15:0];
+    if (step_sig) gate_sig <= $signed({1'b0, l2_alpha, 1'b0}) + gate_base;
+    if (step_scmp) sig_pass <= (gate_sig >= GATE_Q_SIG);
+  end
+
+  // ===========================================================================
+  // Slope-rate seed and its bounds, steps 31 and 36
+  // ===========================================================================
+  reg  [NCODE_W-1:0] seed_ncode;
+  reg                rate_in_bound;
+  reg                phase_in_range;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seed_ncode <= {NCODE_W{1'b0}};
+    else if (est_sos_p0 & d_pre) seed_ncode <= d_ncode;
+  end
 
   always @(posedge clk) begin
     if (step_rate) seed_rate <= $signed(e_r) >>> seed_shift;
   end
 
+  // one sample per symbol, 2^22 at most
+  always @(*) begin
+    case (seed_ncode)
+      NCODE_2K: rate_in_bound = (seed_rate[31:21] == 11'h000)
+                                | ((seed_rate[31:21] == 11'h7FF) & (seed_rate[20:0] != 21'd0));
+      NCODE_4K: rate_in_bound = (seed_rate[31:20] == 12'h000)
+                                | ((seed_rate[31:20] == 12'hFFF) & (seed_rate[19:0] != 20'd0));
+      default:  rate_in_bound = (seed_rate[31:22] == 10'h000)
+                                | ((seed_rate[31:22] == 10'h3FF) & (seed_rate[21:0] != 22'd0));
+    endcase
+  end
+
+  reg  [22:0] phase_e;
+
+  always @(*) begin
+    case (seed_ncode)
+      NCODE_256: phase_e = PHASE_E256;
+      NCODE_512: phase_e = PHASE_E512;
+      NCODE_1K:  phase_e = PHASE_E1K;
+      NCODE_2K:  phase_e = PHASE_E2K;
+      default:   phase_e = PHASE_E4K;
+    endcase
+    phase_in_range = ($signed(e_r) <= $signed({9'd0, phase_e}))
+                     & ($signed(e_r) >= -$signed({9'd0, phase_e}));
+  end
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) seed_kept <= 1'b0;
-    else if (step_keep)
-      seed_kept <= (seed_rate[31:SEED_LOG2] == {(32 - SEED_LOG2){1'b0}})
-                   | (seed_rate[31:SEED_LOG2] == {(32 - SEED_LOG2){1'b1}});
+    if (!rst_n) begin
+      seed_kept  <= 1'b0;
+      phase_kept <= 1'b0;
+    end else if (step_keep) begin
+      seed_kept  <= floor_pass & (sig_pass | prec_pass) & rate_in_bound;
+      phase_kept <= floor_pass & (sig_pass | prec_pass) & rate_in_bound & phase_in_range;
+    end
   end
 
   // ===========================================================================
-  // Slope removal, steps 31 to 34
+  // Slope removal, steps 31 to 35
   // ===========================================================================
-  // A kept seed has |e_r| < 2^18, so its low 19 bits are the whole value and
-  // the scaled slope c fits 19 bits. Other values are never taken.
+  // A taken common-phase seed has |e_r| <= E(256) < 2^22, so the low 23 bits
+  // are the whole value and c fits 22 bits. Other values are never taken.
+  // c and Z1 are split in halves to keep each product within 18 by 18 bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [35:0] c_full = $signed(e_r[18:0]) * TWO_PI_Q13;
+  wire signed [40:0] c_full = $signed(e_r[22:0]) * $signed({1'b0, TWO_PI_Q13});
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  signed [18:0] slope_c;
-  reg  signed [38:0] prod_re_hi;
-  reg  signed [39:0] prod_re_lo;
-  reg  signed [38:0] prod_im_hi;
-  reg  signed [39:0] prod_im_lo;
-  reg  signed [59:0] corr_re;
-  reg  signed [59:0] corr_im;
+  reg  signed [21:0] slope_c;
+  reg  signed [30:0] pr_hh;
+  reg  signed [31:0] pr_hl;
+  reg  signed [31:0] pr_lh;
+  reg  signed [31:0] pr_ll;
+  reg  signed [30:0] pi_hh;
+  reg  signed [31:0] pi_hl;
+  reg  signed [31:0] pi_lh;
+  reg  signed [31:0] pi_ll;
+  reg  signed [42:0] part_re_hi;
+  reg  signed [43:0] part_re_lo;
+  reg  signed [42:0] part_im_hi;
+  reg  signed [43:0] part_im_lo;
+  reg  signed [63:0] corr_re;
+  reg  signed [63:0] corr_im;
   reg  signed [63:0] vec_re;
   reg  signed [63:0] vec_im;
 
+  wire signed [10:0] c_hi = slope_c[21:11];
+  wire signed [11:0] c_lo = {1'b0, slope_c[10:0]};
+
   always @(posedge clk) begin
-    if (step_rate) slope_c <= c_full[34:16];
-    if (step_keep) begin
-      prod_re_hi <= slope_c * $signed(sts_z1_im[39:20]);
-      prod_re_lo <= slope_c * $signed({1'b0, sts_z1_im[19:0]});
-      prod_im_hi <= slope_c * $signed(sts_z1_re[39:20]);
-      prod_im_lo <= slope_c * $signed({1'b0, sts_z1_re[19:0]});
+    if (step_rate) slope_c <= c_full[37:16];
+    if (step_prod) begin
+      pr_hh <= c_hi * $signed(sts_z1_im[39:20]);
+      pr_hl <= c_hi * $signed({1'b0, sts_z1_im[19:0]});
+      pr_lh <= c_lo * $signed(sts_z1_im[39:20]);
+      pr_ll <= c_lo * $signed({1'b0, sts_z1_im[19:0]});
+      pi_hh <= c_hi * $signed(sts_z1_re[39:20]);
+      pi_hl <= c_hi * $signed({1'b0, sts_z1_re[19:0]});
+      pi_lh <= c_lo * $signed(sts_z1_re[39:20]);
+      pi_ll <= c_lo * $signed({1'b0, sts_z1_re[19:0]});
+    end
+    // c times the upper and the lower half of Z1
+    if (step_part) begin
+      part_re_hi <= $signed({pr_hh, 11'd0}) + $signed({{11{pr_lh[31]}}, pr_lh});
+      part_re_lo <= $signed({pr_hl[31], pr_hl, 11'd0}) + $signed({{12{pr_ll[31]}}, pr_ll});
+      part_im_hi <= $signed({pi_hh, 11'd0}) + $signed({{11{pi_lh[31]}}, pi_lh});
+      part_im_lo <= $signed({pi_hl[31], pi_hl, 11'd0}) + $signed({{12{pi_ll[31]}}, pi_ll});
     end
     if (step_sum) begin
-      corr_re <= $signed({prod_re_hi[38], prod_re_hi, 20'd0}) + $signed({{20{prod_re_lo[39]}}, prod_re_lo});
-      corr_im <= $signed({prod_im_hi[38], prod_im_hi, 20'd0}) + $signed({{20{prod_im_lo[39]}}, prod_im_lo});
+      corr_re <= $signed({{1{part_re_hi[42]}}, part_re_hi, 20'd0})
+                 + $signed({{20{part_re_lo[43]}}, part_re_lo});
+      corr_im <= $signed({{1{part_im_hi[42]}}, part_im_hi, 20'd0})
+                 + $signed({{20{part_im_lo[43]}}, part_im_lo});
     end
     if (step_vec) begin
-      vec_re <= $signed({{3{sts_z0_re[47]}}, sts_z0_re, 13'd0}) + $signed({{4{corr_re[59]}}, corr_re});
-      vec_im <= $signed({{3{sts_z0_im[47]}}, sts_z0_im, 13'd0}) - $signed({{4{corr_im[59]}}, corr_im});
+      vec_re <= $signed({{3{sts_z0_re[47]}}, sts_z0_re, 13'd0}) + corr_re;
+      vec_im <= $signed({{3{sts_z0_im[47]}}, sts_z0_im, 13'd0}) - corr_im;
     end
   end
 
   // ===========================================================================
-  // Normalization, steps 35 and 36
+  // Normalization, steps 36 and 37
   // ===========================================================================
   function [5:0] norm_shift;
     input [63:0] re;

@@ -47,7 +47,8 @@ module vz_chest_stats #(
   output reg  [47:0]              sts_z0_im,
   output reg  [39:0]              sts_z1_re,
   output reg  [39:0]              sts_z1_im,
-  output reg  [11:0]              sts_n
+  output reg  [11:0]              sts_n,
+  output reg  [11:0]              sts_pairs
 );
 
 // The shared include files hold constants for every unit
@@ -461,16 +462,20 @@ module vz_chest_stats #(
   reg  signed [36:0] sd_im_t7;
   reg  [47:0]        sd_re;
   reg  [47:0]        sd_im;
+  reg  [11:0]        pair_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_t5 <= 1'b0;
-      pair_t6 <= 1'b0;
-      pair_t7 <= 1'b0;
+      pair_t5  <= 1'b0;
+      pair_t6  <= 1'b0;
+      pair_t7    <= 1'b0;
+      pair_count <= 12'd0;
     end else begin
       pair_t5 <= pair_t4 & lag_q[36] & entry_t4[36];
       pair_t6 <= pair_t5;
       pair_t7 <= pair_t6;
+      if (sos_t3) pair_count <= 12'd0;
+      else if (pair_t7) pair_count <= pair_count + 12'd1;
     end
   end
 
@@ -525,6 +530,7 @@ module vz_chest_stats #(
       sts_z1_re <= z1_re;
       sts_z1_im <= z1_im;
       sts_n     <= n_acc;
+      sts_pairs <= pair_count;
     end
   end
 

@@ -52,6 +52,7 @@ module vz_chest_track #(
   input  wire [39:0]                 sts_z1_re,
   input  wire [39:0]                 sts_z1_im,
   input  wire [11:0]                 sts_n,
+  input  wire [11:0]                 sts_pairs,
 
   // SNR report
   output wire                        ce_snr_valid,
@@ -67,7 +68,7 @@ module vz_chest_track #(
 
   localparam        KP        = 2;
   localparam        KI        = 4;
-  localparam [5:0]  FIN_LAST  = 6'd62;
+  localparam [5:0]  FIN_LAST  = 6'd63;
 
   // ===========================================================================
   // Descriptor fields
@@ -79,6 +80,7 @@ module vz_chest_track #(
   wire [DESC_BEXP_W-1:0] d_bexp  = est_desc_p0[DESC_BEXP_LSB+:DESC_BEXP_W];
   wire                   d_abort = est_desc_p0[DESC_FLAG_LSB+FLAG_ABORT];
   wire                   d_train = est_desc_p0[DESC_FLAG_LSB+FLAG_TRAIN];
+  wire                   d_first = est_desc_p0[DESC_FLAG_LSB+FLAG_LOCK_FIRST];
   wire [SEQ_W-1:0]       d_seq   = est_desc_p0[DESC_SEQ_LSB+:SEQ_W];
 
   function [1:0] stagger;
@@ -108,6 +110,12 @@ module vz_chest_track #(
   reg  [31:0]            p_post;
   reg  [31:0]            r_rate;
   reg  [31:0]            p_rate;
+  reg                    seq_break;
+  reg  [SEQ_W-1:0]       seq_next;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg                    rate_restart;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [31:0]            lab_r     [0:2];
   reg  [31:0]            lab_p     [0:2];
   reg  [5:0]             lab_b     [0:2];
@@ -120,6 +128,10 @@ module vz_chest_track #(
   reg  [SEQ_W-1:0]       s_seq;
   reg  [31:0]            r_pred;
   reg  [31:0]            p_pred;
+
+  // A gap in the sequence numbers or a new lock ends the run of consecutive
+  // symbols that the rates were learned on.
+  wire                   sym_break = (d_seq != seq_next) | d_first;
 
   // ===========================================================================
   // Symbol setup
@@ -140,6 +152,17 @@ module vz_chest_track #(
     end
   endfunction
 
+  // The seed takes only angles, so its stored pilots are never scaled up,
+  // which would saturate them in 16 bits and clip their phase.
+  function signed [4:0] clamp_seed;
+    input signed [6:0] x;
+    begin
+      if (x > 7'sd0) clamp_seed = 5'sd0;
+      else if (x < -7'sd15) clamp_seed = -5'sd15;
+      else clamp_seed = x[4:0];
+    end
+  endfunction
+
   // ===========================================================================
   // Rate seeds
   // ===========================================================================
@@ -148,11 +171,16 @@ module vz_chest_track #(
   wire [5:0]  seed_bexp;
   wire [31:0] seed_rate;
   wire        seed_kept;
+  wire        phase_kept;
   wire [31:0] phase_rate;
   wire        seed_load;
   wire [23:0] seed_x;
   wire [23:0] seed_y;
   wire [23:0] ang_seed;
+  wire [47:0] snr_sum_a;
+  wire [47:0] snr_sum_e;
+  wire [2:0]  snr_ant_count;
+  wire signed [23:0] ang_sd;
   reg  signed [31:0] e_r;
   reg  [5:0]         fin_step;
   reg                fin_busy;
@@ -171,6 +199,11 @@ module vz_chest_track #(
     .seed_bexp    (seed_bexp),
     .fin_busy     (fin_busy),
     .fin_step     (fin_step),
+    .sts_pairs     (sts_pairs),
+    .ang_sd        (ang_sd),
+    .snr_sum_a     (snr_sum_a),
+    .snr_sum_e     (snr_sum_e),
+    .snr_ant_count (snr_ant_count),
     .e_r          (e_r),
     .sts_z0_re    (sts_z0_re),
     .sts_z0_im    (sts_z0_im),
@@ -182,6 +215,7 @@ module vz_chest_track #(
     .ang_seed     (ang_seed),
     .seed_rate    (seed_rate),
     .seed_kept    (seed_kept),
+    .phase_kept   (phase_kept),
     .phase_rate   (phase_rate)
   );
 
@@ -192,7 +226,6 @@ module vz_chest_track #(
   wire               zero_sp;
   wire [23:0]        mag_sp;
   wire signed [23:0] ang_sp;
-  wire signed [23:0] ang_sd;
   reg  signed [31:0] e_p;
   reg  signed [38:0] er_hi;
   reg  signed [38:0] er_lo;
@@ -256,6 +289,9 @@ module vz_chest_track #(
     .sh_sp              (sh_sp),
     .zero_sp            (zero_sp),
     .mag_sp             (mag_sp),
+    .snr_sum_a          (snr_sum_a),
+    .snr_sum_e          (snr_sum_e),
+    .snr_ant_count      (snr_ant_count),
     .trk_wload          (trk_wload),
     .trk_w_man          (trk_w_man),
     .trk_w_exp          (trk_w_exp),
@@ -278,6 +314,9 @@ module vz_chest_track #(
       trk_upd      <= 1'b0;
       trk_xload    <= 1'b0;
       have_pre     <= 1'b0;
+      seq_break    <= 1'b1;
+      seq_next     <= {SEQ_W{1'b0}};
+      rate_restart <= 1'b0;
       n_pre        <= {NCODE_W{1'b0}};
       d_pre        <= {DCODE_W{1'b0}};
       r_post       <= 32'd0;
@@ -302,16 +341,20 @@ module vz_chest_track #(
         s_n      <= d_ncode;
         s_bexp   <= d_bexp;
         s_seq    <= d_seq;
+        seq_next <= d_seq + {{(SEQ_W-1){1'b0}}, 1'b1};
+        seq_break <= seq_break | sym_break;
         if (d_sym == {SYMIDX_W{1'b0}}) begin
           trk_est <= ~d_abort;
           trk_upd <= ~d_abort;
           if (d_abort) begin
             have_pre <= 1'b0;
           end else begin
-            if (!have_pre || (d_ncode != n_pre)) begin
+            rate_restart <= ~have_pre | (d_ncode != n_pre) | seq_break | sym_break;
+            if (!have_pre || (d_ncode != n_pre) || seq_break || sym_break) begin
               r_rate <= 32'd0;
               p_rate <= 32'd0;
             end
+            seq_break <= 1'b0;
             have_pre <= 1'b1;
             n_pre    <= d_ncode;
             d_pre    <= d_dcode;
@@ -339,7 +382,7 @@ module vz_chest_track #(
               if (s_pre & trk_seed) begin
                 trk_dr[i*32+:32] <= seed_moves;
                 trk_dp[i*32+:32] <= 32'd0;
-                trk_db[i*5+:5]   <= clamp15($signed({seed_bexp[5], seed_bexp}) - $signed({s_bexp[5], s_bexp}));
+                trk_db[i*5+:5]   <= clamp_seed($signed({seed_bexp[5], seed_bexp}) - $signed({s_bexp[5], s_bexp}));
               end
             end
             if (trk_est & ~trk_upd & ~s_pre) begin
@@ -389,7 +432,7 @@ module vz_chest_track #(
               // the preamble slope is half the angle of the two-apart pairs
               r_post <= e_p >>> 1;
               p_post <= 32'd0;
-              // A seed beyond the bound is noise, so the rate rule stands
+              // a seed that fails the gate or the bound leaves the rate rule
               if (trk_seed & seed_kept) r_rate <= seed_rate;
               for (i = 0; i < 3; i = i + 1) begin
                 lab_r[i] <= e_p >>> 1;
@@ -410,8 +453,8 @@ module vz_chest_track #(
               lab_p[s_s] <= p_post;
             end
           end
-          6'd62: begin
-            if (s_pre & trk_seed & seed_kept) p_rate <= phase_rate;
+          6'd63: begin
+            if (s_pre & trk_seed & phase_kept) p_rate <= phase_rate;
           end
           default: ;
         endcase
