@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-sbc study-chest test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-seed test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -75,6 +75,10 @@ study-acq:
 # ISI-end rules of the correlator on 100 channel realizations (model only)
 study-sbc:
 	$(PYTHON) dv/unit/sbc/isi_rule_study.py
+
+# Rate-seed gate constants of the channel estimator on held-out realizations (model only)
+study-seed:
+	$(PYTHON) dv/unit/chest/seed_gate_study.py
 
 # Linear and cubic frequency interpolation on the two-path test channel (model only)
 study-chest:
