@@ -649,3 +649,142 @@ gives the findings and what the final design does with each.
        difference is listed as a known issue.
      - listed
 
+Review of the Rate Seeds
+========================
+
+The channel estimator took a rate seed only below 12 ppm, while window control
+follows sampling-clock offsets of up to 400 ppm, so at 400 ppm the first
+demodulated frame converged from zero rates. The seed is now taken over the
+supported range (400 ppm, at most half a sample per symbol) by a gate that
+follows the measured quality of the seed. Three gates were designed. The first,
+on the coherence of the seed's pair sum, was reviewed before its RTL and broken
+by RS1. The second, on the spread of two half seeds, was built and missed its
+target run. It dropped the noiseless 400 ppm seed of ``drift_schedule_moves``,
+whose halves the drift's own interference keeps apart, and let some noisy 5 dB
+seeds through. The third, on the significance and precision of the seed against
+the preamble's S/N, was reviewed before its RTL (RG1 to RG6) and is the final
+design. The tables give the findings on the first and third designs and what
+the final design does with each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RS1
+     - Exponential channel, N 256 and 4,096, D 6 and 24, one and four antennas.
+       The pair coherence falls with fading alone (noiseless median γ² 0.38
+       at N 256, D 24), so no constant keeps noiseless seeds and drops 5 dB
+       ones.
+     - high
+     - The gate predicts the seed's noise from the preamble's S/N and the
+       pair count, and takes a seed that is significant against it or
+       precise in absolute terms.
+     - ``make study-seed``, chest ``seed_gate``
+   * - RS2
+     - d 4 at half a sample per symbol (N 4,096, L 1,024, 98 ppm): the
+       first-order slope removal of the common-phase seed changes sign near
+       a band-edge turn of 4.3 rad, and ρP is off by π/4 per symbol.
+     - critical
+     - ρP takes its seed only when the band-edge turn is at most
+       x_max = 0.4 rad (\|e\| ≤ E(N)) and otherwise follows the rate rule.
+     - ``make study-seed``, chest ``common_phase_seed_not_taken``,
+       ``seed_range_400ppm``
+   * - RS3
+     - N 256, 400 ppm, d 4 (turn 1.2 rad) on tilted, two-path and
+       exponential channels: the ρP seed is worse than none (0.023 to 0.032
+       rad per symbol against a true 0.013).
+     - high
+     - The same limit x_max, within which the study saw at most 0.0030 rad
+       per symbol.
+     - ``make study-seed``, chest ``seed_range_400ppm``
+   * - RS4
+     - An L change between the record and its preamble: the seed measures
+       the drift over N + L of the old prefix (21 % off at N 4,096).
+     - medium
+     - The record holds L, and both seeds are dropped when it differs.
+     - chest ``seed_l_change``
+   * - RS5
+     - The plausibility bound of 2^22 can never fire at N 4,096 with d 2 or 4.
+     - low
+     - Bound min(2^22, 2^(32 - log2 N)), one sample per symbol.
+     - chest ``seed_gate``, assertion ``a_seed_bound``
+   * - RS6
+     - c needs 25 bits at \|e\| < 2^24.
+     - low
+     - With the limit x_max, c and U are sized for the values a taken seed
+       can have (22 and 57 bits).
+     - assertions ``a_phase_seed_slope``, ``a_phase_seed_vector``
+   * - RS7
+     - The aligned record saturates after a block-exponent shift of +2 and
+       clips its phase (ρR 16 to 19 % off in 2 of 30 trials).
+     - low
+     - The seed alignment never scales up (db clamped to -15 to 0), because
+       only angles are taken from the seed.
+     - chest ``drift_seed_variants``
+   * - RS8
+     - The sequence-gap rule also drops a seed when the symbol without a
+       window had no move.
+     - low
+     - Accepted, and the specification says that any symbol without a window
+       voids the record.
+     - chest ``seed_sequence_gap``, top ``seed_gap_split_step``
+   * - RG1
+     - The drift's interference sets the measured S/N, so the significance of
+       a drifting seed does not grow with the drift. N 256, D 24, one
+       antenna, noiseless, 200 to 400 ppm: every seed dropped although its
+       error is a median 17 % of the rate.
+     - high
+     - A precision rule takes seeds with a small predicted error whatever
+       their size. Weak cells (N 256 from 10 to 20 dB, N 1,024 with D 24 or
+       one antenna) still lose most seeds and converge from zero rates,
+       which is listed.
+     - ``make study-seed``, listed
+   * - RG2
+     - The study's stimulus put no drift interference on the preamble's odd
+       subcarriers, so every noiseless seed read an infinite S/N.
+     - high
+     - The study puts (πkε)²/4 on the odd and (πkε)²/12 on the even
+       subcarriers of the preamble.
+     - ``make study-seed``
+   * - RG3
+     - (S + N)/N never falls below 0 dB, so pure-noise seeds were taken at -3
+       and -10 dB with four antennas.
+     - high
+     - s is S/N, L2(ΣA - ΣE) - L2(ΣE), a seed with ΣA ≤ ΣE is dropped, and an
+       SNR floor of 1.5 dB applies.
+     - chest ``seed_gate``, ``make study-seed``
+   * - RG4
+     - The criterion needs a significance of about 4 to 5 standard deviations,
+       not 3.
+     - medium
+     - The calibration gives 4.0. One cell of the check set has 2 % of its
+       seeds taken and bad against the 1 % allowed, which is listed.
+     - ``make study-seed``, listed
+   * - RG5
+     - The variance model ranks channels wrongly (flat channels are more
+       precise than predicted).
+     - medium
+     - Channel kinds are cells of their own in the calibration.
+     - ``make study-seed``
+   * - RG6
+     - Widths and the case ΣE = 0 were not stated.
+     - low
+     - Every term is 18 bits signed at most, and ΣE = 0 gives s = 32,767.
+     - assertions ``a_gate_log_range``, ``a_gate_sums``
+   * - RR1
+     - A false lock on the decaying DC residual after reset (N 256, DC of 3 to
+       5 % of full scale) let the rates learned on noise survive into the
+       real lock, whose first frame missed 4,022 to 9,997 of 24,416 decisions
+       against about 500 for the float chain. Found by a top-level test, not
+       by a review.
+     - high
+     - The rates restart at the next preamble after a break in the sequence
+       numbers or a symbol with ``FLAG_LOCK_FIRST``, unless it takes a seed.
+     - chest ``rate_restart_after_gap``, top ``dc_offset_per_antenna``,
+       assertion ``a_rate_restart``
+

@@ -93,31 +93,29 @@ reported by ``make test`` without failing it.
        give a prefix end one half-subblock late, which leaves window offsets of
        -3 to 0 samples from the body against -4 in the absolute mode
        (``top/acquisition_from_search``).
-   * - Schedule moves at 400 ppm (``top/drift_schedule_moves`` on the large build)
-     - The relative mode fails the subblock that straddles the prefix end by
-       one sample, so the first schedule moves come inside the first
-       demodulated frame. That frame's EVM, -10 to -20 dB on those symbols with
-       or without a move, comes from the rate loops converging from zero
-       beyond the 12 ppm seed bound, and the test's comparison of the EVM after
-       a move with the median fails (-13.0 against -26.0 dB). The windows stay
-       in the ISI-free region and the decisions are within the float chain's
-       count.
    * - Extra skipped frames at lock
      - Demodulation starts only at a preamble that is windowed with the lock step
        complete, so every lock with K = 1 skips two frames (``FRAME_SKIP`` 2). One
        more frame is skipped when a preamble's step part is deferred, when a step
        is split beyond STEP_MAX, when the preamble is skipped to keep the
        correlation order, or when it cannot keep the window spacing.
-   * - Paths without a committed test
-     - The deferral of a step part whose issue time has passed and the report
-       deadline at REPORT_LEAD were reached only by scratch tests. The rule for a
-       plateau reference that arrives near a region's correlation start (it applies
-       to that region when it arrives by slot 0 of group s + N) is not tested.
-   * - Seed record after an unwindowed data symbol
-     - A seed record is used only by the preamble whose sequence number is the
-       record's plus its distance. A data symbol issued without a window between
-       the record and that preamble still passes the check, and its move is missing
-       from the move sum. This needs a lock step split beyond STEP_MAX.
+   * - Report deadline at REPORT_LEAD not reached
+     - ``top/step_wait_report_lead`` has the first estimate arrive just ahead
+       of the deadline. With legal configurations it arrives at least 208 - c
+       groups before the preamble's prefix start (c the correlator latency,
+       far below the 120 groups that would be needed), so the deadline itself
+       is a safety net that no test reaches, and whether the report or the
+       issue takes the step part is not observed from outside.
+   * - Rate seeds dropped in weak configurations
+     - The seed gate takes a seed only when it is significant against the noise
+       that the preamble's S/N predicts or precise in absolute terms. The drift's
+       own interference sets that S/N, so at N 256 from 10 to 20 dB, and at
+       N 1,024 with D 24 or one antenna, most drifting seeds are dropped and the
+       first frame converges from zero rates (487 of 1,440 cells from 10 dB up
+       take less than a tenth of their good seeds, ``make study-seed``). One cell
+       of the check set (N 4,096, D 6, one antenna, 5 dB, d 1, 0 to 50 ppm,
+       exponential channel) has 2 % of its seeds taken with an error above the
+       criterion against the 1 % allowed.
    * - Cold-start convergence under clock drift
      - Both rates are seeded from a tracking-only window of a frame that is not
        demodulated. No such window exists when the first region is data symbol
@@ -128,7 +126,22 @@ reported by ``make test`` without failing it.
      - The DC-removal shift is k + log2 N - 8, so the time constant is 2^k groups
        times N/256, 64 FFT lengths at every N with the reset value. At N 4,096 a DC
        step takes about 12.6 ms to settle to 1 %, 16 times longer than with the
-       earlier fixed shift. No test applies a DC offset.
+       earlier fixed shift. ``top/dc_offset_per_antenna`` measures time constants
+       of 16,174 to 16,429 groups at N 256 against 16,383, and 1 % settling after
+       75,747 groups against 75,449.
+   * - False lock during DC settling (``top/dc_offset_per_antenna``)
+     - With DC offsets of 3 to 5 % of full scale from reset and noise at the
+       input, the DC residual correlates with itself at the lag N/2, and as it
+       decays through the acquisition threshold about three time constants after
+       reset, the run above the threshold breaks into pieces that are reported
+       as preambles. The receiver locks on noise (LOCK_ACQ 2, LOCK_LOST 1, 49
+       windows on noise), loses the lock after missed preambles and then locks on
+       the first real preamble. Because the rates restart after a new lock, the
+       decisions of the real lock are within the float chain's count (465 and 16
+       wrong against 462 and 13 on the small build, before the step and after its
+       settling). Holding search until the DC removal has settled after reset, or
+       a short shift while searching, would remove the false lock. Neither was
+       built.
    * - Output buffer proof bounded at beat level
      - Symbol admission, drop outcome, header order and that a refused symbol
        takes no buffer word are proved without a bound, but the claims that
