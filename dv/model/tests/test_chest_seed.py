@@ -13,20 +13,23 @@ LEVEL = 6000.0
 TILT = 0.6
 
 # Seed criteria of Seed Calibration, rad per symbol
-E_SEED = 0.3
+E_FLOOR = 0.016
+E_PHASE = 0.004
 P_BAD = 0.01
 
 
-def spectrum(cfg, gains, phase, delay, rng=None, snr_db=None):
+def spectrum(cfg, gains, phase, delay, rng=None, snr_db=None, preamble=False):
     """Received mantissas (N, antennas, 2) of every used subcarrier.
 
-    Every used subcarrier carries its reference value, so the one spectrum
-    serves a preamble and the pilots of any data symbol. The gain rises
-    across the band, so the channel's power centroid is not at subcarrier 0.
+    Every used subcarrier of a data symbol carries its reference value, so
+    the one spectrum serves the pilots of any stagger phase. A preamble
+    leaves its odd subcarriers empty. The gain rises across the band, so the
+    channel's power centroid is not at subcarrier 0.
     """
     n = cfg.n
     k = tx.subcarriers(n)
-    ref = chest.Chest.reference(n) * tx.used_mask(n)
+    mask = tx.preamble_mask(n) if preamble else tx.used_mask(n)
+    ref = chest.Chest.reference(n) * mask
     rot = np.exp(1j * (phase + 2 * np.pi * k * delay / n))
     shape = (1 + TILT * k / cfg.ku) * rot
     y = gains[:, None] * ref[None, :] * shape[None, :] * LEVEL
@@ -59,24 +62,27 @@ def seed_run(cfg, train_sym, phase_step, delay_step, move=0, train_flags=0, pre_
     rng = np.random.default_rng(realization)
     gains = rng.uniform(0.5, 1.0, num_ant) * np.exp(2j * np.pi * rng.uniform(size=num_ant))
     model = chest.Chest(num_ant, 12)
+    ant_en = (1 << num_ant) - 1
     seq = seq0
-    model.symbol(descriptor(cfg, seq, 0), spectrum(cfg, gains, 0.3, 1.0), 3, 1, 16)
+    model.symbol(descriptor(cfg, seq, 0), spectrum(cfg, gains, 0.3, 1.0, preamble=True), ant_en,
+                 1, 16)
     seq += 1
     train = descriptor(cfg, seq, train_sym, flags=train_flags | 1 << chest.FLAG_TRAIN,
                        bexp=train_bexp)
     received = spectrum(cfg, gains, 0.3, 1.0, rng, snr_db)
     scale = train_bexp if train_scale is None else train_scale
-    model.symbol(train, np.round(received * 2.0 ** -scale).astype(np.int64), 3, 1, 16)
+    model.symbol(train, np.round(received * 2.0 ** -scale).astype(np.int64), ant_en, 1, 16)
     distance = cfg.k + 1 - train_sym
     for j in range(train_sym + 1, cfg.k + 1):
         seq += 2 if gap_at == j else 1
         skipped = descriptor(cfg, seq, j, flags=1 << chest.FLAG_TRAIN | 1 << chest.FLAG_ABORT)
-        model.symbol(skipped, received, 3, 1, 16)
+        model.symbol(skipped, received, ant_en, 1, 16)
     seq += 2 if gap_at == 0 else 1
     pre_cfg = pre_cfg or cfg
     out = model.symbol(descriptor(pre_cfg, seq, 0, move=move, flags=pre_flags),
                        spectrum(pre_cfg, gains, 0.3 + distance * phase_step,
-                                1.0 + distance * delay_step + move, rng, snr_db), 3, 1, 16)
+                                1.0 + distance * delay_step + move, rng, snr_db, True),
+                       ant_en, 1, 16)
     return out, model
 
 
@@ -195,22 +201,57 @@ def test_seed_alignment_never_scales_up():
     assert higher["seed_phase"] == same["seed_phase"]
 
 
-def test_spread_gate_arithmetic():
-    t = 256
-    # halves 2^-4 rad apart pass exactly at tan = T 2^-12 and fail one step beyond
-    big = 1 << 40
-    assert chest.spread_gate((big, 0), (big, big * t >> 12), t)[0]
-    assert not chest.spread_gate((big, 0), (big, (big * t >> 12) + (big >> 16)), t)[0]
-    # opposite halves, a zero half and an orthogonal pair never pass
-    assert not chest.spread_gate((big, 0), (-big, 0), 1023)[0]
-    assert not chest.spread_gate((0, 0), (big, 0), 1023)[0]
-    assert not chest.spread_gate((0, big), (big, 0), 1023)[0]
-    # the most negative 48-bit parts are normalized into [-2^17, 2^17)
-    low = -(1 << 47)
-    passed, xr, xi = chest.spread_gate((low, low), (low, low), 0)
-    assert passed and xr == 2 * (1 << 34) and xi == 0
-    assert chest.normalize_half(low, (1 << 47) - 1) == (-(1 << 17), (1 << 17) - 1)
-    assert chest.normalize_half(-5, 3) == (-5, 3)
+def test_preamble_snr():
+    # sum A at or below sum E leaves no S/N, an empty odd half saturates it
+    assert chest.preamble_snr(1000, 1000) is None
+    assert chest.preamble_snr(0, 0) is None
+    assert chest.preamble_snr(999, 1000) is None
+    assert chest.preamble_snr(1, 0) == chest.S_SAT
+    # 30 dB: S + N = 1001 N
+    assert chest.preamble_snr(1001 << 20, 1 << 20) == (chest.log2_q10(1000 << 20)
+                                                       - chest.log2_q10(1 << 20))
+    assert abs(chest.preamble_snr(1001 << 20, 1 << 20) / 1024 - np.log2(1000)) < 0.02
+    # the extremes of 48-bit sums stay within +-49,146
+    top = (1 << 48) - 1
+    assert chest.preamble_snr(top, 1) == 49135
+    assert chest.preamble_snr(top, top - 1) == -49135
+
+
+def test_gate_arithmetic():
+    # one pair on one antenna: L2(1) = 11 each
+    one = chest.log2_q10(1)
+    gate = chest.seed_gate(chest.S_FLOOR, 1, 1, 0, 0)
+    assert gate["seed_floor"] and gate["seed_significance"] == chest.S_FLOOR + 2 * one
+    assert gate["seed_precision"] == chest.S_FLOOR + 2 * one
+
+    # precision passes from Q_ABS on, and log2 d adds 2048 per step to it alone
+    precise = chest.Q_ABS - 2 * one
+    assert chest.seed_gate(precise, 1, 1, 0, 0)["seed_gate"]
+    assert not chest.seed_gate(precise - 1, 1, 1, 0, 0)["seed_precise"]
+    assert chest.seed_gate(precise - 4096, 1, 1, 0, 2)["seed_precise"]
+    assert not chest.seed_gate(precise - 4097, 1, 1, 0, 2)["seed_precise"]
+    assert not chest.seed_gate(precise - 4097, 1, 1, 0, 2)["seed_gate"]
+
+    # an angle of 2^m adds 2 L2(2^m) to the significance, whatever its sign
+    angle = 1 << 12
+    needed = chest.Q_SIG - 2 * chest.log2_q10(angle) - 2 * one
+    assert chest.seed_gate(needed, 1, 1, angle, 0)["seed_significant"]
+    assert chest.seed_gate(needed, 1, 1, -angle, 0)["seed_significant"]
+    assert not chest.seed_gate(needed - 1, 1, 1, angle, 0)["seed_significant"]
+    assert chest.seed_gate(needed, 1, 1, angle, 0)["seed_gate"] == (needed >= chest.S_FLOOR)
+
+    # below the floor neither rule takes the seed
+    low = chest.seed_gate(chest.S_FLOOR - 1, 4095, 4, -(1 << 23), 2)
+    assert not low["seed_floor"] and not low["seed_gate"]
+    assert low["seed_significant"]
+
+    # L2 terms of the widest operands, and both sums within 18 bits
+    assert chest.log2_q10(4095) == 12282 and chest.log2_q10(4) == 2059
+    assert chest.log2_q10(1 << 23) == 23563
+    high = chest.seed_gate(49146, 4095, 4, -(1 << 23), 2)
+    assert high["seed_significance"] == 2 * 23563 + 12282 + 2059 + 49146 < 1 << 17
+    assert chest.seed_gate(-49146, 0, 0, 0, 0)["seed_significance"] == -49146
+    assert -(1 << 17) <= chest.S_FLOOR and max(chest.Q_SIG, chest.Q_ABS) < 1 << 17
 
 
 def test_plausibility_bound():
@@ -218,6 +259,7 @@ def test_plausibility_bound():
     cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=2)
     out, model = seed_run(cfg, 2, 0.01, 1.2)
     assert out["seed_gate"] and not out["seed_plausible"]
+    assert out["seed_snr"] == chest.S_SAT
     assert abs(out["seed_rate"]) >= chest.rate_bound(10)
     assert not out["seed_kept"] and not out["seed_phase_kept"]
     assert model.r_rate == 0 and model.p_rate == 0
@@ -264,9 +306,14 @@ def test_phase_seed_limit_table():
     assert (chest.PHASE_SEED_LIMIT[0] * chest.TWO_PI_Q13 >> 16) < 1 << 21
 
 
+def bad_seed(cfg, rate, true_rate):
+    """A seed worse than none: beyond the turn zero rates leave plus E_FLOOR."""
+    return band_edge_error(cfg, rate, true_rate) > band_edge_error(cfg, 0, true_rate) + E_FLOOR
+
+
 @pytest.mark.parametrize("num_ant", [1, 2])
 def test_noisy_seed_without_drift(num_ant):
-    # 5 dB tracking-only symbols and preambles without drift
+    # 5 dB tracking-only symbols and preambles without drift are dropped
     cfg = Config(n=1024, l=128, b=16, d=24, bits=4, k=2)
     runs = 50
     taken = bad = 0
@@ -275,10 +322,48 @@ def test_noisy_seed_without_drift(num_ant):
                               realization=1000 + realization)
         if out["seed_kept"]:
             taken += 1
-            bad += band_edge_error(cfg, out["seed_rate"], 0.0) > E_SEED
+            bad += bad_seed(cfg, out["seed_rate"], 0.0)
         else:
             assert model.r_rate == 0 and model.p_rate == 0
-    assert bad <= P_BAD * runs, f"{bad} of {taken} taken seeds beyond E_SEED"
+    assert bad <= P_BAD * runs, f"{bad} of {taken} taken seeds worse than none"
+
+
+def test_significance_takes_a_large_seed():
+    # 400 ppm at N 256 on four antennas at 25 dB: large against its noise
+    cfg = Config(n=256, l=32, b=8, d=6, bits=10, k=8)
+    step = 400e-6 * (cfg.n + cfg.l)
+    out, model = seed_run(cfg, 8, 0.01, step, num_ant=4, snr_db=25.0)
+    slope = rate_units(2 * np.pi * step / cfg.n)
+    assert out["seed_significant"] and out["seed_kept"]
+    assert out["seed_significance"] == (2 * chest.log2_q10(abs(out["seed_angle"]))
+                                        + chest.log2_q10(out["seed_pairs"])
+                                        + chest.log2_q10(4) + out["seed_snr"])
+    assert abs(out["seed_rate"] - slope) < 0.05 * slope
+    assert model.r_rate == out["seed_rate"] & chest.M32
+
+
+def test_precision_takes_a_small_seed():
+    # 5 ppm at N 256 on four antennas at 40 dB: small but precise
+    cfg = Config(n=256, l=32, b=8, d=6, bits=10, k=8)
+    step = 5e-6 * (cfg.n + cfg.l)
+    out, model = seed_run(cfg, 8, 0.0, step, num_ant=4, snr_db=40.0)
+    slope = rate_units(2 * np.pi * step / cfg.n)
+    assert out["seed_precise"] and out["seed_kept"]
+    assert out["seed_precision"] == (chest.log2_q10(out["seed_pairs"]) + chest.log2_q10(4)
+                                     + out["seed_snr"])
+    assert not bad_seed(cfg, out["seed_rate"], slope)
+    assert model.r_rate == out["seed_rate"] & chest.M32
+
+
+@pytest.mark.parametrize("snr_db", [0.0, -3.0, -40.0])
+def test_floor_drops_a_seed(snr_db):
+    # 200 ppm at N 1,024 over d 4 on four antennas: noise at or above the signal
+    cfg = Config(n=1024, l=256, b=16, d=6, bits=10, k=8)
+    step = 200e-6 * (cfg.n + cfg.l)
+    out, model = seed_run(cfg, 5, 0.01, step, num_ant=4, snr_db=snr_db)
+    assert out["seed_snr"] is None or out["seed_snr"] < chest.S_FLOOR
+    assert not out["seed_floor"] and not out["seed_kept"] and not out["seed_phase_kept"]
+    assert model.r_rate == 0 and model.p_rate == 0
 
 
 def float_seed(cfg, train_sym, phase_step, delay_step, move=0):
@@ -286,15 +371,15 @@ def float_seed(cfg, train_sym, phase_step, delay_step, move=0):
     gains = rng.uniform(0.5, 1.0, 2) * np.exp(2j * np.pi * rng.uniform(size=2))
     grid = rx_float.TrackingGrid(1)
 
-    def spectra(phase, delay):
-        r = spectrum(cfg, gains, phase, delay)
+    def spectra(phase, delay, preamble=False):
+        r = spectrum(cfg, gains, phase, delay, preamble=preamble)
         return (r[:, :, 0] + 1j * r[:, :, 1]).T
 
-    grid.preamble(cfg, spectra(0.3, 1.0))
+    grid.preamble(cfg, spectra(0.3, 1.0, True))
     grid.train(cfg, train_sym, spectra(0.3, 1.0), cfg.k + 1 - train_sym, False, 0)
     distance = cfg.k + 1 - train_sym
-    grid.preamble(cfg, spectra(0.3 + distance * phase_step, 1.0 + distance * delay_step + move),
-                  move)
+    grid.preamble(cfg, spectra(0.3 + distance * phase_step, 1.0 + distance * delay_step + move,
+                          True), move)
     return grid
 
 
@@ -304,3 +389,139 @@ def test_float_chain_seeds_both_rates(move):
     grid = float_seed(cfg, 1, 0.017, 0.008, move)
     assert abs(grid.rate_r - 2 * np.pi * 0.008 / cfg.n) < 0.02 * 2 * np.pi * 0.008 / cfg.n
     assert abs(grid.rate_p - 0.017) < 1e-4
+
+
+# -----------------------------------------------------------------------------
+# Rates across a sequence break
+# -----------------------------------------------------------------------------
+
+
+def learned_rates(cfg, delay_step, phase_step, seq0=0):
+    """Preamble and one frame of data symbols that teach the trackers a drift.
+
+    Returns the model, the last sequence number, the channel and the
+    state of the drift after the frame.
+    """
+    rng = np.random.default_rng(7)
+    gains = rng.uniform(0.5, 1.0, 2) * np.exp(2j * np.pi * rng.uniform(size=2))
+    model = chest.Chest(2, 12)
+    seq, delay, phase = seq0, 1.0, 0.3
+    model.symbol(descriptor(cfg, seq, 0), spectrum(cfg, gains, phase, delay, preamble=True),
+                 3, 1, 16)
+    for j in range(1, cfg.k + 1):
+        seq += 1
+        delay += delay_step
+        phase += phase_step
+        model.symbol(descriptor(cfg, seq, j), spectrum(cfg, gains, phase, delay), 3, 1, 16)
+    return model, seq, (gains, phase, delay)
+
+
+def next_preamble(cfg, model, seq, channel, flags=0):
+    gains, phase, delay = channel
+    return model.symbol(descriptor(cfg, seq, 0, flags=flags),
+                        spectrum(cfg, gains, phase, delay, preamble=True), 3, 1, 16)
+
+
+def test_rates_survive_consecutive_symbols():
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=10)
+    model, seq, channel = learned_rates(cfg, 50e-6 * 1280, 0.01)
+    rates = (model.r_rate, model.p_rate)
+    assert rates[0] != 0 and rates[1] != 0
+    next_preamble(cfg, model, seq + 1, channel)
+    assert (model.r_rate, model.p_rate) == rates
+    # the numbers wrap modulo 2^16 without a break
+    model, seq, channel = learned_rates(cfg, 50e-6 * 1280, 0.01, seq0=0xFFFA)
+    rates = (model.r_rate, model.p_rate)
+    next_preamble(cfg, model, seq + 1, channel)
+    assert (model.r_rate, model.p_rate) == rates
+
+
+@pytest.mark.parametrize("gap,flags", [(2, 0), (0, 0), (0x100, 0),
+                                       (1, 1 << chest.FLAG_LOCK_FIRST)])
+def test_rates_restart_after_a_break(gap, flags):
+    # a gap, a repeated number, a jump, and the lock flag on the preamble itself
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=10)
+    model, seq, channel = learned_rates(cfg, 50e-6 * 1280, 0.01)
+    assert model.r_rate != 0 and model.p_rate != 0
+    out = next_preamble(cfg, model, seq + gap, channel, flags)
+    assert "seed_rate" not in out
+    assert model.r_rate == 0 and model.p_rate == 0
+
+
+def test_break_takes_effect_at_the_preamble():
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=10)
+    model, seq, (gains, phase, delay) = learned_rates(cfg, 50e-6 * 1280, 0.01)
+    rates = (model.r_rate, model.p_rate)
+    post = (model.r_post, model.p_post)
+
+    # a data symbol with the lock flag still predicts with the learned rates
+    out = model.symbol(descriptor(cfg, seq + 1, 1, flags=1 << chest.FLAG_LOCK_FIRST),
+                       spectrum(cfg, gains, phase, delay), 3, 1, 16)
+    assert out["r_pred"] == (post[0] + rates[0]) & chest.M32
+    assert out["p_pred"] == (post[1] + rates[1]) & chest.M32
+    assert model.r_rate != 0
+
+    # and the break holds through consecutive symbols up to the preamble
+    model.symbol(descriptor(cfg, seq + 2, 2), spectrum(cfg, gains, phase, delay), 3, 1, 16)
+    next_preamble(cfg, model, seq + 3, (gains, phase, delay))
+    assert model.r_rate == 0 and model.p_rate == 0
+
+    # one preamble clears the break
+    model, seq, channel = learned_rates(cfg, 50e-6 * 1280, 0.01)
+    next_preamble(cfg, model, seq + 5, channel)
+    model.r_rate, model.p_rate = rates
+    next_preamble(cfg, model, seq + 6, channel)
+    assert (model.r_rate, model.p_rate) == rates
+
+
+def test_every_kind_of_symbol_counts():
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=10)
+    train = 1 << chest.FLAG_TRAIN
+    aborted = train | 1 << chest.FLAG_ABORT
+    foreign = Config(n=512, l=128, b=16, d=12, bits=10, k=10)
+    # symbol kind, flags, size: the break sits on that symbol
+    for flags, size in ((train, cfg), (aborted, cfg), (1 << chest.FLAG_ABORT, cfg),
+                        (0, foreign)):
+        model, seq, (gains, phase, delay) = learned_rates(cfg, 50e-6 * 1280, 0.01)
+        rates = (model.r_rate, model.p_rate)
+        model.symbol(descriptor(size, seq + 1, 3, flags=flags),
+                     spectrum(size, gains, phase, delay), 3, 1, 16)
+        next_preamble(cfg, model, seq + 2, (gains, phase, delay))
+        assert (model.r_rate, model.p_rate) == rates
+        model, seq, (gains, phase, delay) = learned_rates(cfg, 50e-6 * 1280, 0.01)
+        model.symbol(descriptor(size, seq + 1, 3, flags=flags | 1 << chest.FLAG_LOCK_FIRST),
+                     spectrum(size, gains, phase, delay), 3, 1, 16)
+        next_preamble(cfg, model, seq + 2, (gains, phase, delay))
+        assert model.r_rate == 0 and model.p_rate == 0
+
+
+def test_first_symbol_after_reset_breaks():
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=10)
+    model, seq, channel = learned_rates(cfg, 50e-6 * 1280, 0.01)
+    assert model.seq_last == seq and not model.seq_break
+    model.reset()
+    assert model.seq_last is None
+    next_preamble(cfg, model, seq + 1, channel)
+    assert not model.seq_break and model.r_rate == 0
+
+
+@pytest.mark.parametrize("gap", [1, 2])
+def test_seed_after_a_break(gap):
+    # learned rates, then a tracking-only symbol with the lock flag: a seed
+    # replaces the restart, and a record voided by a gap leaves both rates at zero
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=10)
+    model, seq, (gains, phase, delay) = learned_rates(cfg, 50e-6 * 1280, 0.01)
+    assert model.r_rate != 0 and model.p_rate != 0
+    flags = 1 << chest.FLAG_TRAIN | 1 << chest.FLAG_LOCK_FIRST
+    model.symbol(descriptor(cfg, seq + 1, cfg.k, flags=flags),
+                 spectrum(cfg, gains, phase, delay), 3, 1, 16)
+    delay_step = 20e-6 * 1280
+    out = next_preamble(cfg, model, seq + 1 + gap, (gains, phase + 0.01, delay + delay_step))
+    slope = rate_units(2 * np.pi * delay_step / cfg.n)
+    if gap == 1:
+        assert out["seed_kept"] and out["seed_phase_kept"]
+        assert abs(out["seed_rate"] - slope) < 0.02 * slope
+        assert model.r_rate == out["seed_rate"] & chest.M32
+        assert model.p_rate == out["seed_phase"] & chest.M32
+    else:
+        assert "seed_rate" not in out and model.r_rate == 0 and model.p_rate == 0

@@ -29,13 +29,17 @@ SEQ_MASK = 0xFFFF
 # -----------------------------------------------------------------------------
 # Rate seed gate
 # -----------------------------------------------------------------------------
-GATE_NORM = 17        # half sums of Sd normalized below 2^17
-GATE_ONE = 12         # T(d) in units of 2^-12
+FLAG_LOCK_FIRST = 5
 RATE_BOUND_LOG2 = 22  # plausibility bound 2^min(22, 32 - log2 N)
+S_SAT = 32767         # preamble S/N when the odd subcarriers carry nothing
+GATE_W = 18           # significance and precision, two's complement
 
-# Seed calibration: gate thresholds T(d), the largest band-edge turn of a
-# common-phase seed and its slope limit E(N) by N code
-GATE_T = {1: 11, 2: 56, 4: 327}
+# Seed calibration: SNR floor and gate constants in Q.10 log2 units, the
+# largest band-edge turn of a common-phase seed and its slope limit E(N) by
+# N code
+S_FLOOR = 0
+Q_SIG = 49020
+Q_ABS = 18600
 X_MAX = 0.4
 PHASE_SEED_LIMIT = {0: 2629097, 1: 1314548, 2: 657274, 3: 328637, 4: 164318}
 
@@ -208,21 +212,29 @@ def mod3(j):
     return j % 3
 
 
-def normalize_half(re, im):
-    """Arithmetic shift of both parts so that they lie in [-2^17, 2^17)."""
-    ca = re ^ (-1 if re < 0 else 0)
-    cb = im ^ (-1 if im < 0 else 0)
-    shift = max(0, (ca | cb).bit_length() - GATE_NORM)
-    return re >> shift, im >> shift
+def preamble_snr(a_sum, e_sum):
+    """S/N s of a seeding preamble in Q.10 log2 units, None when sum A <= sum E."""
+    if a_sum <= e_sum:
+        return None
+    if e_sum == 0:
+        return S_SAT
+    return log2_q10(a_sum - e_sum) - log2_q10(e_sum)
 
 
-def spread_gate(sd0, sd1, threshold):
-    """Spread gate on the half sums; returns (passed, Xr, Xi)."""
-    a0, b0 = normalize_half(*sd0)
-    a1, b1 = normalize_half(*sd1)
-    xr = a0 * a1 + b0 * b1
-    xi = b0 * a1 - a0 * b1
-    return xr > 0 and (abs(xi) << GATE_ONE) <= threshold * xr, xr, xi
+def seed_gate(snr, pairs, antennas, angle, shift):
+    """Floor, significance and precision decisions of a slope seed.
+
+    snr is s from preamble_snr, pairs the count of pairs in Sd, angle the
+    CORDIC angle of Sd in 24-bit units and shift log2 d.
+    """
+    base = log2_q10(pairs) + log2_q10(antennas) + snr
+    significance = _wrap(2 * log2_q10(abs(angle)) + base, GATE_W)
+    precision = _wrap(base + 2048 * shift, GATE_W)
+    floor = snr >= S_FLOOR
+    return dict(seed_floor=floor, seed_significance=significance,
+                seed_precision=precision, seed_significant=significance >= Q_SIG,
+                seed_precise=precision >= Q_ABS,
+                seed_gate=floor and (significance >= Q_SIG or precision >= Q_ABS))
 
 
 # -----------------------------------------------------------------------------
@@ -267,6 +279,8 @@ class Chest:
         self.train_moves = 0
         self.train_target = 0
         self.train_expect = 0
+        self.seq_last = None
+        self.seq_break = False
 
     # -------------------------------------------------------------------------
     def symbol(self, desc, r, ant_en, tf_shift, floor):
@@ -292,6 +306,13 @@ class Chest:
         bexp = ((int(desc["bexp"]) + 32) % 64) - 32
         en = [bool((ant_en >> a) & 1) for a in range(na)]
         lam_floor = log2_q10(floor)
+
+        # sequence break
+        seq = desc["seq"] & SEQ_MASK
+        if (self.seq_last is None or seq != (self.seq_last + 1) & SEQ_MASK
+                or (desc["flags"] >> FLAG_LOCK_FIRST) & 1):
+            self.seq_break = True
+        self.seq_last = seq
 
         # symbol setup
         self.lam = [_wrap(v + 2048 * (self.bexp_ref - bexp), 20) for v in self.lam]
@@ -365,12 +386,19 @@ class Chest:
         if pre:
             vi = ls_i[gidx]
             vq = ls_q[gidx]
-            if not self.have_pre or desc["n_code"] != self.n_pre:
+            if not self.have_pre or desc["n_code"] != self.n_pre or self.seq_break:
                 self.r_rate = self.p_rate = 0
+            self.seq_break = False
             if seed:
                 # slope drift since the tracking-only symbol
+                odd = used & (k % 2 != 0)
+                even = used & (k % 2 == 0)
+                live = [a for a in range(na) if en[a]]
+                e_all = int(sum((ls_i[odd, a] ** 2 + ls_q[odd, a] ** 2).sum() for a in live))
+                a_all = int(sum((ls_i[even, a] ** 2 + ls_q[even, a] ** 2).sum() for a in live))
                 out.update(self.seed_rate(ls_i, ls_q, gidx, grid, gphase, addr, move_sh,
-                                          bexp, log2n, log2g, gsp))
+                                          bexp, log2n, log2g, gsp, preamble_snr(a_all, e_all),
+                                          len(live)))
                 if out["seed_kept"]:
                     self.r_rate = out["seed_rate"] & M32
                 if out["seed_phase_kept"]:
@@ -610,7 +638,7 @@ class Chest:
         return dict(train=True, snr=None, seq=desc["seq"])
 
     def seed_rate(self, ls_i, ls_q, gidx, grid, gphase, addr, move_sh, bexp, log2n,
-                  log2g, gsp):
+                  log2g, gsp, snr, antennas):
         """Rate seeds from the stored pilots and the preamble, and the gate decisions."""
         dr = (self.train_moves + move_sh) & M32
         # only angles are used, so the stored value is never scaled up
@@ -634,29 +662,27 @@ class Chest:
         pk = grid[sel]
         pos = {int(kv): m for m, kv in enumerate(pk)}
 
-        # half sums of Sd by alternate pair index
-        halves = [[0, 0], [0, 0]]
+        sd_re = sd_im = 0
         pairs = 0
         for m, kv in enumerate(pk):
             prev = pos.get(int(kv) - lag)
             if prev is None:
                 continue
-            half = halves[pairs & 1]
-            half[0] += int(ti[m] * ti[prev] + tq[m] * tq[prev])
-            half[1] += int(tq[m] * ti[prev] - ti[m] * tq[prev])
+            sd_re += int(ti[m] * ti[prev] + tq[m] * tq[prev])
+            sd_im += int(tq[m] * ti[prev] - ti[m] * tq[prev])
             pairs += 1
-        sd_re = halves[0][0] + halves[1][0]
-        sd_im = halves[0][1] + halves[1][1]
         _, ang_d, _ = angle_of(sd_re, sd_im)
         e_r = _wrap(((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32, 32)
         rate = e_r >> self.train_shift
 
-        # spread gate and plausibility bound
-        gate, xr, xi = spread_gate(tuple(halves[0]), tuple(halves[1]),
-                                   GATE_T[1 << self.train_shift])
+        # S/N gate and plausibility bound
+        if snr is None:
+            gate = dict(seed_floor=False, seed_gate=False)
+        else:
+            gate = seed_gate(snr, pairs, antennas, ang_d, self.train_shift)
         bound = rate_bound(log2n)
         plausible = -bound < rate < bound
-        kept = gate and plausible
+        kept = gate["seed_gate"] and plausible
         limit = PHASE_SEED_LIMIT[log2n - 8]
         phase_kept = kept and -limit <= e_r <= limit
 
@@ -669,9 +695,9 @@ class Chest:
         u_im = (z0_im << Z0_SCALE) - c * z1_re
         _, beta, _ = angle_of(u_re, u_im)
         phase = ((beta << 8) >> self.train_shift) & M32
-        return dict(seed_rate=rate, seed_phase=_wrap(phase, 32), seed_e=e_r,
-                    seed_spread=(xr, xi), seed_gate=gate, seed_plausible=plausible,
-                    seed_kept=kept, seed_phase_kept=phase_kept)
+        return dict(seed_rate=rate, seed_phase=_wrap(phase, 32), seed_e=e_r, seed_angle=ang_d,
+                    seed_pairs=pairs, seed_snr=snr, seed_plausible=plausible,
+                    seed_kept=kept, seed_phase_kept=phase_kept, **gate)
 
     # -------------------------------------------------------------------------
     @staticmethod
