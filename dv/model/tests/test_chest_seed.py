@@ -366,20 +366,38 @@ def test_floor_drops_a_seed(snr_db):
     assert model.r_rate == 0 and model.p_rate == 0
 
 
-def float_seed(cfg, train_sym, phase_step, delay_step, move=0):
+def float_seed(cfg, train_sym, phase_step, delay_step, move=0, gap=0, pre_cfg=None, seq=None,
+               snr_db=None):
+    """Float chain over preamble, tracking-only symbol and the next preamble.
+
+    With seq given, the symbols carry numbers from it on, and gap adds to
+    the number of the second preamble.
+    """
     rng = np.random.default_rng(5)
     gains = rng.uniform(0.5, 1.0, 2) * np.exp(2j * np.pi * rng.uniform(size=2))
     grid = rx_float.TrackingGrid(1)
+    pre_cfg = pre_cfg or cfg
+    distance = cfg.k + 1 - train_sym
 
-    def spectra(phase, delay, preamble=False):
-        r = spectrum(cfg, gains, phase, delay, preamble=preamble)
+    def spectra(config, phase, delay, preamble):
+        r = spectrum(config, gains, phase, delay, rng, snr_db, preamble)
         return (r[:, :, 0] + 1j * r[:, :, 1]).T
 
-    grid.preamble(cfg, spectra(0.3, 1.0, True))
-    grid.train(cfg, train_sym, spectra(0.3, 1.0), cfg.k + 1 - train_sym, False, 0)
-    distance = cfg.k + 1 - train_sym
-    grid.preamble(cfg, spectra(0.3 + distance * phase_step, 1.0 + distance * delay_step + move,
-                          True), move)
+    def number(step):
+        if seq is None:
+            return None
+        grid.sequence(seq + step)
+        return seq + step
+
+    grid.preamble(cfg, spectra(cfg, 0.3, 1.0, True), 0, False, number(0), cfg.l_code)
+    grid.train(cfg, train_sym, spectra(cfg, 0.3, 1.0, False), distance, False, 0, number(1),
+               cfg.l_code)
+    for j in range(1, distance):
+        grid.train(cfg, train_sym + j, spectra(cfg, 0.3, 1.0, False), distance - j, True, 0,
+                   number(1 + j), cfg.l_code)
+    grid.preamble(pre_cfg, spectra(pre_cfg, 0.3 + distance * phase_step,
+                                   1.0 + distance * delay_step + move, True),
+                  move, False, number(1 + distance + gap), pre_cfg.l_code)
     return grid
 
 
@@ -389,6 +407,70 @@ def test_float_chain_seeds_both_rates(move):
     grid = float_seed(cfg, 1, 0.017, 0.008, move)
     assert abs(grid.rate_r - 2 * np.pi * 0.008 / cfg.n) < 0.02 * 2 * np.pi * 0.008 / cfg.n
     assert abs(grid.rate_p - 0.017) < 1e-4
+
+
+def test_float_chain_seeds_over_the_whole_range():
+    # 400 ppm at N 256 over d 1, and 300 ppm at N 1,024 over d 4 beyond x_max
+    cfg = Config(n=256, l=32, b=8, d=6, bits=10, k=8)
+    step = 400e-6 * (cfg.n + cfg.l)
+    grid = float_seed(cfg, 8, 0.01, step, seq=10)
+    ideal = 2 * np.pi * step / cfg.n
+    assert abs(grid.rate_r - ideal) < 0.02 * ideal and abs(grid.rate_p - 0.01) < E_PHASE
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=8)
+    step = 300e-6 * (cfg.n + cfg.l)
+    grid = float_seed(cfg, 5, 0.01, step, seq=10)
+    ideal = 2 * np.pi * step / cfg.n
+    assert 4 * ideal * cfg.ku > chest.X_MAX
+    assert abs(grid.rate_r - ideal) < 0.02 * ideal and grid.rate_p == 0.0
+    # 1.2 samples per symbol lies beyond the plausibility bound
+    grid = float_seed(cfg, 8, 0.01, 1.2, seq=10)
+    assert grid.rate_r == 0.0 and grid.rate_p == 0.0 and grid.seed_r is not None
+
+
+def test_float_chain_record_rules():
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=4)
+    step = 50e-6 * 1280
+    ideal = 2 * np.pi * step / cfg.n
+    grid = float_seed(cfg, 3, 0.01, step, seq=0xFFFE)
+    assert abs(grid.rate_r - ideal) < 0.02 * ideal
+    # a preamble one number late, an L change, and an aborted tracking-only symbol's
+    # numbers skipped
+    for options in (dict(gap=1), dict(pre_cfg=cfg.with_changes(l=64)), dict(gap=-1)):
+        grid = float_seed(cfg, 3, 0.01, step, seq=100, **options)
+        assert grid.seed_r is None and grid.rate_r == 0.0 and grid.rate_p == 0.0
+
+
+def test_float_chain_takes_noisy_seeds():
+    # no S/N gate: a 5 dB seed without drift is taken as measured
+    cfg = Config(n=1024, l=128, b=16, d=24, bits=4, k=2)
+    grid = float_seed(cfg, 2, 0.0, 0.0, seq=0, snr_db=5.0)
+    assert grid.seed_r is not None and grid.rate_r == grid.seed_r != 0.0
+
+
+def test_float_chain_restarts_rates_after_a_break():
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=10)
+    rng = np.random.default_rng(9)
+    gains = rng.uniform(0.5, 1.0, 2) * np.exp(2j * np.pi * rng.uniform(size=2))
+
+    def spectra(phase, delay, preamble=False):
+        r = spectrum(cfg, gains, phase, delay, preamble=preamble)
+        return (r[:, :, 0] + 1j * r[:, :, 1]).T
+
+    for gap, lock_first, restart in ((1, False, False), (2, False, True), (1, True, True)):
+        grid = rx_float.TrackingGrid(1)
+        grid.sequence(0)
+        grid.preamble(cfg, spectra(0.3, 1.0, True), seq=0, l_code=cfg.l_code)
+        delay = 1.0
+        for j in range(1, cfg.k + 1):
+            delay += 0.01
+            grid.sequence(j)
+            grid.symbol(j, spectra(0.3 + 0.01 * j, delay), 0)
+        rates = (grid.rate_r, grid.rate_p)
+        assert abs(rates[0]) > 0.3 * 2 * np.pi * 0.01 / cfg.n
+        seq = cfg.k + gap
+        grid.sequence(seq, lock_first)
+        grid.preamble(cfg, spectra(0.3, delay, True), seq=seq, l_code=cfg.l_code)
+        assert (grid.rate_r, grid.rate_p) == ((0.0, 0.0) if restart else rates)
 
 
 # -----------------------------------------------------------------------------

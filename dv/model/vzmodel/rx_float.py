@@ -6,12 +6,15 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from .chest import X_MAX
 from .tx import (constellation, data_mask, pam_levels, pilot_mask,
                  preamble_mask, reference_values, subcarriers, time_scale)
 
-# descriptor flags of an aborted and a tracking-only symbol
+# descriptor flags of an aborted, a lock's first and a tracking-only symbol
 FLAG_ABORT = 2
+FLAG_LOCK_FIRST = 5
 FLAG_TRAIN = 6
+SEQ_MASK = 0xFFFF
 
 # -----------------------------------------------------------------------------
 # Max-log soft bits
@@ -208,12 +211,20 @@ class TrackingGrid:
     wrote them. Each data symbol predicts its phase and slope from second-order
     trackers and the window move, rotates the stored values to it, measures
     the phase and slope errors on its pilots and updates the trackers.
+
+    A preamble seeds both rates from the last tracking-only symbol under the
+    record rules of the estimator (distance 1, 2 or 4, every sequence number
+    in turn up to the target, the same N, L and D, no abort), the
+    plausibility bound of one sample per symbol and the common-phase limit
+    x_max. It does not apply the estimator's S/N gate. The gate is a
+    calibrated decision that drops seeds it predicts to be worse than none,
+    and this chain shows what the seed itself delivers, so a useful seed
+    dropped by the unit shows up as a loss against it. Sequence numbers are
+    checked only when the caller gives them.
     """
 
     KP = 2.0 ** -2
     KI = 2.0 ** -4
-    # seeded slope rate within 2^16 units of 2^-32 turn per subcarrier
-    SEED_LIMIT = 2 * np.pi * 2.0 ** -16
 
     def __init__(self, time_shift=0):
         self.time_shift = time_shift
@@ -223,8 +234,29 @@ class TrackingGrid:
         self.record = None
         self.moves = 0.0
         self.seed_r = self.seed_p = None
+        self.last_seq = None
+        self.broken = True
 
-    def train(self, cfg, symbol, spectra, distance, abort, move):
+    def sequence(self, seq, lock_first=False):
+        """Sequence check of every symbol before it is processed.
+
+        A number other than the last plus one, or the lock flag, restarts the
+        rates at the next preamble. A number other than the expected one voids
+        the seed record.
+        """
+        if seq is None:
+            return
+        seq &= SEQ_MASK
+        if (self.last_seq is None or seq != (self.last_seq + 1) & SEQ_MASK or lock_first):
+            self.broken = True
+        self.last_seq = seq
+        if self.record is not None and self.record["expect"] is not None:
+            if seq != self.record["expect"]:
+                self.record = None
+            else:
+                self.record["expect"] = (seq + 1) & SEQ_MASK
+
+    def train(self, cfg, symbol, spectra, distance, abort, move, seq=None, l_code=None):
         """Tracking-only symbol: records its pilots for the seed at the next preamble."""
         if abort:
             self.moves += 2 * np.pi * move / cfg.n
@@ -233,15 +265,21 @@ class TrackingGrid:
         ls = spectra[:, mask] / reference_values(cfg.n)[mask]
         self.record = None
         if distance in (1, 2, 4):
-            self.record = (cfg.n, cfg.d, subcarriers(cfg.n)[mask], ls, distance)
+            self.record = dict(n=cfg.n, d=cfg.d, l=l_code, k=subcarriers(cfg.n)[mask], ls=ls,
+                               distance=distance,
+                               target=None if seq is None else (seq + distance) & SEQ_MASK,
+                               expect=None if seq is None else (seq + 1) & SEQ_MASK)
         self.moves = 0.0
 
     def seed(self, cfg, spectra, move):
         """Slope and common-phase change per symbol from the recorded pilots to this preamble.
 
         The slope change is removed from the common phase to first order.
+        Returns both rates and the slope change over the whole distance.
         """
-        n, d, k, stored, distance = self.record
+        record = self.record
+        n, d, k, stored, distance = (record["n"], record["d"], record["k"], record["ls"],
+                                     record["distance"])
         turn = self.moves + 2 * np.pi * move / n
         at = np.searchsorted(subcarriers(n), k)
         ls = spectra[:, at] / reference_values(n)[at]
@@ -252,17 +290,34 @@ class TrackingGrid:
         error_r = (np.angle(sum(z[m] * np.conj(z[prev]) for m, prev in pairs)) / lag
                    if pairs else 0.0)
         error_p = np.angle(np.sum(z * (1 - 1j * error_r * k)))
-        return error_r / distance, error_p / distance
+        return error_r / distance, error_p / distance, error_r
 
-    def preamble(self, cfg, spectra, move=0, abort=False):
-        if self.cfg is None or self.cfg.n != cfg.n:
-            self.rate_r = self.rate_p = 0.0
-        if (self.record is not None and not abort and self.record[0] == cfg.n
-                and self.record[1] == cfg.d):
-            self.seed_r, self.seed_p = self.seed(cfg, spectra, move)
-            if abs(self.seed_r) < self.SEED_LIMIT:
-                self.rate_r = self.seed_r
-                self.rate_p = self.seed_p
+    def record_holds(self, cfg, seq, l_code):
+        record = self.record
+        if record is None or record["n"] != cfg.n or record["d"] != cfg.d:
+            return False
+        if l_code is not None and record["l"] is not None and l_code != record["l"]:
+            return False
+        # the expected number has already been checked and advanced
+        return seq is None or record["target"] is None or (seq & SEQ_MASK) == record["target"]
+
+    def preamble(self, cfg, spectra, move=0, abort=False, seq=None, l_code=None):
+        restart = self.cfg is None or self.cfg.n != cfg.n or self.broken
+        if abort:
+            # the unit keeps no estimate after an aborted preamble
+            self.broken = True
+        else:
+            self.broken = False
+            if restart:
+                self.rate_r = self.rate_p = 0.0
+            if self.record_holds(cfg, seq, l_code):
+                self.seed_r, self.seed_p, change = self.seed(cfg, spectra, move)
+                # one sample per symbol from N 1,024 on, 2^22 of 2^32 below
+                bound = 2 * np.pi * 2.0 ** min(-10, -int(np.log2(cfg.n)))
+                if abs(self.seed_r) < bound:
+                    self.rate_r = self.seed_r
+                    if abs(change) * (13 * cfg.n // 32) <= X_MAX:
+                        self.rate_p = self.seed_p
         self.record = None
 
         self.cfg = cfg
@@ -345,10 +400,14 @@ class WindowReceiver:
             rows = np.asarray(samples, dtype=complex)
             keep = [a for a in range(rows.shape[0]) if (self.ant_en >> a) & 1]
             spectra = np.fft.fftshift(np.fft.fft(rows[keep], axis=1), axes=1)
-            abort = bool((desc.get("flags", 0) >> FLAG_ABORT) & 1)
+            flags = desc.get("flags", 0)
+            abort = bool((flags >> FLAG_ABORT) & 1)
+            if self.track:
+                self.grid.sequence(desc.get("seq"), bool((flags >> FLAG_LOCK_FIRST) & 1))
             if desc["sym"] == 0:
                 if self.track:
-                    self.grid.preamble(cfg, spectra, desc.get("move", 0), abort)
+                    self.grid.preamble(cfg, spectra, desc.get("move", 0), abort,
+                                       desc.get("seq"), desc.get("l_code"))
                 else:
                     self.grid.preamble(cfg, spectra)
                 continue
@@ -357,7 +416,7 @@ class WindowReceiver:
                 if self.track:
                     self.grid.train(cfg, desc["sym"], spectra,
                                     (desc.get("k", 0) + 1 - desc["sym"]) & 0xFF, abort,
-                                    desc.get("move", 0))
+                                    desc.get("move", 0), desc.get("seq"), desc.get("l_code"))
                 continue
             if self.grid.grid is None or self.grid.cfg.n != cfg.n or self.grid.cfg.d != cfg.d:
                 continue
