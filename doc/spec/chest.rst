@@ -609,15 +609,21 @@ drift_seed_from_lock          noiseless two-path channel, 5 ppm, K 2, one tracki
                               decision from the unit's H right
 drift_seed_variants           N 1,024 at 5 ppm: seed over two symbols through an aborted
                               tracking-only symbol with a move, and from stagger phase 0 with
-                              a higher block exponent, seed taken within 5 % and decisions right
+                              a higher block exponent, seed taken within 5 % and decisions
+                              right, and the first at 5 dB: neither rate seeded
 seed_gate                     N 1,024, K 2: a 5 dB single-antenna tracking-only symbol without
-                              drift leaves ρR at 0 or seeds it within E_FLOOR, noiseless 10 and
-                              350 ppm seeds at L 128 are taken within 5 %, and a noiseless drift
-                              of 1.2 samples per symbol is dropped by the plausibility bound
+                              drift seeds neither rate, noiseless 10 and 350 ppm seeds at L 128
+                              are taken within 5 %, a noiseless drift of 1.2 samples per symbol
+                              is dropped by the plausibility bound, and 350 ppm at -3 dB and
+                              noise alone are dropped with s below S_FLOOR
 seed_range_400ppm             N 256, D 6, 400 ppm, noiseless, L 32 with d 1, 2 and 4 and L 64
-                              with d 1: ρR seeded within 5 % each time, ρP seeded exactly when
-                              \|e\| ≤ E(256) and then within E_PHASE of the common-phase step
-                              of 0.01 rad
+                              with d 1: ρR seeded on its significance within 5 % each time, ρP
+                              seeded exactly when \|e\| ≤ E(256) and then within E_PHASE of the
+                              common-phase step of 0.01 rad, and L 32 with d 1 and the drift's
+                              interference within the symbol: ρR seeded on its significance
+                              alone and better than zero rates by E_FLOOR
+seed_precision_small_drift    N 256, D 6, L 64, 5 ppm at 40 dB, d 1: ρR seeded on its precision
+                              alone and better than zero rates by E_FLOOR
 seed_l_change                 N 1,024 at 50 ppm, L 256 in the record and L 64 at the preamble:
                               neither rate seeded
 seed_sequence_gap             N 1,024 at 50 ppm: a moved symbol missing between record and
@@ -629,11 +635,13 @@ common_phase_seed_from_lock   0.03 rad of common phase per symbol and 5 ppm, K 2
 common_phase_seed_not_taken   distance 3 and an aborted tracking-only symbol: neither rate
                               seeded, N 1,024 at 300 ppm with d 4 (x beyond x_max): ρR seeded
                               within 5 % and ρP left to the rate rule, and a 5 dB seed without
-                              drift: ρR at 0 or within E_FLOOR, ρP only together with ρR
-rate_restart_after_gap        N 1,024 at 50 ppm, rates learned over a frame, then a sequence gap
-                              before the next preamble, and a symbol with FLAG_LOCK_FIRST and
-                              no gap: ρR and ρP restart from zero without a record and take
-                              their seeds with one, and without a break they survive
+                              drift: neither rate seeded
+rate_restart_after_gap        N 1,024 at 50 ppm and 0.01 rad per symbol, rates learned over a
+                              frame: they survive the next preamble without a break, restart
+                              from zero after a gap before it or a data symbol with
+                              FLAG_LOCK_FIRST, every symbol before the preamble unchanged, and
+                              after a gap a tracking-only symbol with FLAG_LOCK_FIRST seeds both
+                              within 5 % and E_PHASE
 move_field_beyond_127         moves of 128, -129, 2,047, -2,048, 1,000 and -1,500, a tracking-only
                               symbol aborted with a move of -700 and a preamble moved by 300 at
                               the largest N, bit-exact, decisions right

@@ -30,9 +30,10 @@ class Stream:
 
     def __init__(self, num_ant=4, n=1024, d=12, bits=4, k=9, snr_db=30.0,
                  seed=1, taps=6, spread=24, level=2.0 ** 12, ant_en=None,
-                 backoff=0):
+                 backoff=0, ici=False):
         self.rng = np.random.default_rng(seed)
         self.backoff = backoff
+        self.ici = ici
         self.num_ant = num_ant
         self.cfg = tx.Config(n=n, l=max(8, n // 4), b=8, d=d, bits=bits, k=k)
         self.snr_db = snr_db
@@ -105,6 +106,9 @@ class Stream:
             noise = (self.rng.standard_normal(y.shape)
                      + 1j * self.rng.standard_normal(y.shape)) * sigma / np.sqrt(2)
             y = y + noise
+            if self.ici and drift:
+                y = y + self.interference(h_base * rot[None, :], x, used, drift / (n + cfg.l),
+                                          j == 0)
             for a in range(self.num_ant):
                 if not (self.ant_en >> a) & 1:
                     y[a] = 0
@@ -132,6 +136,24 @@ class Stream:
             self.seq += 1
         self.frame += 1
         return self.symbols
+
+    def interference(self, h, x, used, eps, preamble):
+        """Interference of the drift within a symbol, as noise of its power.
+
+        Subcarrier k turns by up to pi k eps on either side. A data symbol
+        receives (pi k eps)^2/3 of its own power. The odd subcarriers of a
+        preamble carry no signal and receive (pi k eps)^2/4 of the power of
+        their neighbours, the even ones (pi k eps)^2/12 of their own.
+        """
+        kk = tx.subcarriers(h.shape[1])
+        turn = (np.pi * kk * eps) ** 2
+        power = np.abs(h * self.level) ** 2
+        if preamble:
+            share = np.where(x != 0, turn / 12, np.where(used, turn / 4, 0.0))
+        else:
+            share = turn / 3 * np.abs(x) ** 2
+        sigma = np.sqrt(share * power / 2)
+        return sigma * (self.rng.standard_normal(h.shape) + 1j * self.rng.standard_normal(h.shape))
 
 
 # The unit uses only exponent differences, so the descriptor field is offset to

@@ -21,7 +21,7 @@ CLOCK = []
 STENCIL_LIMIT_DB = -40.0
 
 # Seed criteria of Seed Calibration, rad per symbol, and the noiseless seed tolerance
-E_SEED = 0.3
+E_FLOOR = 0.016
 E_PHASE = 0.004
 SEED_TOLERANCE = 0.05
 
@@ -551,37 +551,117 @@ async def drift_seed_from_lock(dut):
 
 @cocotb.test()
 async def drift_seed_variants(dut):
-    """Seed through a move and an aborted tracking-only symbol, and at stagger phase 0."""
+    """Seed through a move and an aborted tracking-only symbol, and at stagger phase 0, each
+    taken; the first at 5 dB dropped."""
     num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1
     n = 1024
     drift = 5e-6 * (n + n // 4)
+    ideal = drift / n * 2.0 ** 32
     # K 4: symbol 3 kept, symbol 4 aborted with a window move, so the seed spans two symbols;
     # K 1: symbol 1 of stagger phase 0 with another block exponent
-    for k, first, extra in ((4, 3, dict(abort={4: 1}, moves={4: 1})),
-                            (1, 1, dict(bexp_bump={1: 1}))):
-        st = Stream(num_ant=num_ant, n=n, d=12, bits=10, k=k, snr_db=300, seed=500 + k)
+    variants = ((4, 3, dict(abort={4: 1}, moves={4: 1}), 300.0, "taken"),
+                (1, 1, dict(bexp_bump={1: 1}), 300.0, "taken"),
+                (4, 3, dict(abort={4: 1}, moves={4: 1}), 5.0, "dropped"))
+    for k, first, extra, snr_db, outcome in variants:
+        label = f"K {k} at {snr_db:.0f} dB"
+        st = Stream(num_ant=num_ant, n=n, d=12, bits=10, k=k, snr_db=snr_db, seed=500 + k)
         st.delays = np.array([0, 2])
         rng = np.random.default_rng(600 + k)
         st.gains = np.exp(2j * np.pi * rng.random((num_ant, 2))) * np.array([0.85, 0.5])[None, :]
         st.frame_symbols(first=first, train=True, drift=drift, drift_preamble=True, **extra)
         st.frame_symbols(drift=drift, drift_preamble=True)
         symbols = st.symbols
-        outs, _ = await run_exact(dut, symbols, label=f"seed K={k}")
+        outs, _ = await run_exact(dut, symbols, label=label)
         pre = next(m for m, o in enumerate(outs) if not o.get("train"))
         seed = outs[pre].get("seed_rate")
-        ideal = drift / n * 2.0 ** 32
-        dut._log.info(f"K {k}: seeded rate {seed} against {ideal:.0f}")
-        assert seed is not None and abs(seed - ideal) < SEED_TOLERANCE * ideal, \
-            f"K {k}: seed {seed}"
-        assert outs[pre]["seed_kept"], f"K {k}: the seed was dropped"
+        rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
+        dut._log.info(f"{label}: seed {seed} against {ideal:.0f}, {gate_note(outs[pre])}, "
+                      f"rates {rate} {phase}")
+        assert seed is not None, f"{label}: the preamble measured no seed"
+        if outcome == "dropped":
+            assert rate == 0 and phase == 0, f"{label}: rates {rate} {phase} seeded"
+            continue
+        assert abs(seed - ideal) < SEED_TOLERANCE * ideal, f"{label}: seed {seed}"
+        assert outs[pre]["seed_kept"] and rate == seed, f"{label}: the seed was dropped"
         wrong = []
         for sym, o in zip(symbols[pre + 1:], outs[pre + 1:]):
             items = [[0] * 6 + [int(a) & 0xFFFF, int(b) & 0xFFFF]
                      for a, b in zip(o["h"][:, :, 0].reshape(-1), o["h"][:, :, 1].reshape(-1))]
             wrong.append(qam_decisions(sym, items, num_ant, 10))
-        dut._log.info(f"K {k}: (wrong decisions, worst error / half-distance) per data symbol "
+        dut._log.info(f"{label}: (wrong decisions, worst error / half-distance) per data symbol "
                       + " ".join(f"{w}:{e:.3f}" for w, e in wrong))
-        assert all(w == 0 for w, _ in wrong), f"K {k}: wrong 1024-QAM decisions"
+        assert all(w == 0 for w, _ in wrong), f"{label}: wrong 1024-QAM decisions"
+
+
+@cocotb.test()
+async def rate_restart_after_gap(dut):
+    """Rates learned over a frame survive the next preamble; a sequence gap or
+    FLAG_LOCK_FIRST before it restarts them from zero, and a record after the break
+    seeds them."""
+    num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1
+    n = 1024
+    drift = 50e-6 * (n + n // 4)
+    cpe = 0.01
+    ideal = drift / n * 2.0 ** 32
+    lock = 1 << chest.FLAG_LOCK_FIRST
+
+    def stream(record):
+        st = Stream(num_ant=num_ant, n=n, d=12, bits=10, k=8, snr_db=300, seed=1300)
+        st.delays = np.array([0, 3])
+        rng = np.random.default_rng(1301)
+        st.gains = np.exp(2j * np.pi * rng.random((num_ant, 2))) * np.array([0.85, 0.5])[None, :]
+        st.frame_symbols(drift=drift, cpe=cpe, drift_preamble=True)
+        if record:
+            st.frame_symbols(first=8, train=True, drift=drift, cpe=cpe, drift_preamble=True)
+        st.frame_symbols(count=3, drift=drift, cpe=cpe, drift_preamble=True)
+        return st.symbols
+
+    def shift_from(symbols, index, step):
+        for sym in symbols[index:]:
+            sym["desc"]["seq"] = (sym["desc"]["seq"] + step) & 0xFFFF
+        return symbols
+
+    def flag(symbols, index):
+        symbols[index]["desc"]["flags"] |= lock
+        return symbols
+
+    base = stream(False)
+    pre = 9
+    reference, model = run_model(base, num_ant, log2_nmax, ant_en, 1, 16)
+    learned = rates_after(base, pre - 1, num_ant, log2_nmax, ant_en)
+    assert base[pre]["desc"]["sym"] == 0 and all(learned), f"rates learned {learned}"
+    # label, stimulus, preamble index, expected rates after it
+    cases = (("no break", base, pre, "kept"),
+             ("gap", shift_from(stream(False), pre, 1), pre, "zero"),
+             ("lock flag", flag(stream(False), 6), pre, "zero"),
+             ("gap, record", flag(shift_from(stream(True), pre, 3), pre), pre + 1, "seeded"))
+    for label, symbols, at, outcome in cases:
+        outs, _ = await run_exact(dut, symbols, label=label)
+        out = outs[at]
+        rate, phase = rates_after(symbols, at, num_ant, log2_nmax, ant_en)
+        dut._log.info(f"{label}: rates {rate} {phase} after the preamble, {learned} before, "
+                      f"seed {out.get('seed_rate')} {out.get('seed_phase')} against {ideal:.0f}")
+        if outcome == "kept":
+            assert (rate, phase) == learned, f"{label}: rates {rate} {phase}"
+            continue
+        if outcome == "zero":
+            assert "seed_rate" not in out and rate == 0 and phase == 0, \
+                f"{label}: rates {rate} {phase}"
+            # the break changes nothing before the preamble and everything after it
+            for m in range(pre):
+                assert np.array_equal(outs[m]["h"], reference[m]["h"]), \
+                    f"{label}: symbol {m} before the preamble changed"
+            assert not np.array_equal(outs[pre + 1]["h"], reference[pre + 1]["h"]), \
+                f"{label}: the restart leaves the first data symbol unchanged"
+            continue
+        assert out["seed_kept"] and out["seed_phase_kept"], f"{label}: {gate_note(out)}"
+        assert rate == out["seed_rate"] and abs(rate - ideal) < SEED_TOLERANCE * ideal, \
+            f"{label}: slope rate {rate}"
+        error = abs(phase / 2.0 ** 32 * 2 * np.pi - cpe)
+        assert phase == out["seed_phase"] and error <= E_PHASE, \
+            f"{label}: common-phase rate {phase}, error {error:.4f} rad per symbol"
 
 
 def rates_after(symbols, pre, num_ant, log2_nmax, ant_en):
@@ -599,17 +679,31 @@ def first_preamble(outs):
     return next(m for m, o in enumerate(outs) if not o.get("train"))
 
 
+def gate_note(out):
+    """Gate terms of a seeding preamble for the log."""
+    return (f"s {out.get('seed_snr')}, pairs {out.get('seed_pairs')}, significance "
+            f"{out.get('seed_significance')}, precision {out.get('seed_precision')}, floor "
+            f"{out.get('seed_floor')}, plausible {out.get('seed_plausible')}")
+
+
+def worse_than_none(n, rate, ideal):
+    """Seed error beyond the turn that zero rates leave plus E_FLOOR."""
+    return band_edge_error(n, rate, ideal) > band_edge_error(n, 0, ideal) + E_FLOOR
+
+
 @cocotb.test()
 async def seed_gate(dut):
-    """Spread gate and plausibility bound: a 5 dB seed without drift is dropped or close,
-    noiseless 10 and 350 ppm seeds are taken, 1.2 samples per symbol is dropped."""
+    """S/N gate and plausibility bound: 5 dB without drift, -3 dB and noise alone dropped,
+    noiseless 10 and 350 ppm taken, 1.2 samples per symbol dropped by the bound."""
     num_ant, log2_nmax = params(dut)
     n, l = 1024, 128
     # label, drift in samples per symbol, SNR, antennas, expected outcome
-    cases = (("5 dB", 0.0, 5.0, 1, "gated"),
+    cases = (("5 dB", 0.0, 5.0, 1, "dropped"),
              ("10 ppm", 10e-6 * (n + l), 300.0, num_ant, "taken"),
              ("350 ppm", 350e-6 * (n + l), 300.0, num_ant, "taken"),
-             ("1.2 sample", 1.2, 300.0, num_ant, "dropped"))
+             ("1.2 sample", 1.2, 300.0, num_ant, "bound"),
+             ("-3 dB", 350e-6 * (n + l), -3.0, num_ant, "floor"),
+             ("noise", 350e-6 * (n + l), -60.0, num_ant, "floor"))
     for number, (label, drift, snr_db, antennas, outcome) in enumerate(cases):
         ant_en = (1 << antennas) - 1
         st = Stream(num_ant=num_ant, n=n, d=24, bits=4, k=2, snr_db=snr_db, seed=700 + number,
@@ -622,36 +716,42 @@ async def seed_gate(dut):
         symbols = st.symbols
         outs, _ = await run_exact(dut, symbols, ant_en=ant_en, label=label)
         pre = first_preamble(outs)
-        seed = outs[pre].get("seed_rate")
+        out = outs[pre]
+        seed = out.get("seed_rate")
         ideal = drift / n * 2.0 ** 32
         rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
-        dut._log.info(f"{label}: seed {seed} against {ideal:.0f}, spread "
-                      f"{outs[pre].get('seed_spread')}, rates after the preamble {rate} {phase}")
+        dut._log.info(f"{label}: seed {seed} against {ideal:.0f}, {gate_note(out)}, rates after "
+                      f"the preamble {rate} {phase}")
         assert seed is not None, f"{label}: the preamble measured no seed"
         if outcome == "taken":
             assert rate == seed and abs(seed - ideal) < SEED_TOLERANCE * ideal, \
                 f"{label}: rate {rate} after the preamble, ideal {ideal:.0f}"
-        elif outcome == "dropped":
+            continue
+        assert rate == 0 and phase == 0, f"{label}: rates {rate} {phase} were seeded"
+        if outcome == "bound":
             assert ideal >= chest.rate_bound(10), f"{label}: the case lies within the bound"
-            assert rate == 0 and phase == 0, f"{label}: rates {rate} {phase} were seeded"
+            assert out["seed_gate"] and not out["seed_plausible"], \
+                f"{label}: the gate, not the bound, dropped the seed"
+        elif outcome == "floor":
+            assert out["seed_snr"] is None or out["seed_snr"] < chest.S_FLOOR, \
+                f"{label}: s {out['seed_snr']} at or above the floor"
         else:
-            error = band_edge_error(n, rate, ideal)
-            dut._log.info(f"{label}: {'taken' if rate else 'dropped'}, band-edge error "
-                          f"{error:.4f} rad per symbol")
-            assert rate == 0 or error <= E_SEED, \
-                f"{label}: seed {rate} taken with a band-edge error of {error:.4f} rad"
+            error = band_edge_error(n, seed, ideal)
+            dut._log.info(f"{label}: dropped, the seed would have been off by {error:.4f} rad "
+                          f"per symbol at the band edge")
 
 
 def seed_frames(num_ant, n, l, d, distance, seed, drift=0.0, cpe=0.0, snr_db=300.0, extra=None,
-                pre_l=None):
+                pre_l=None, ici=False):
     """Lock frame whose last kept tracking-only symbol is `distance` from the preamble.
 
     The tracking-only symbols after it are aborted, as those of a lock frame
     whose windows were not stored. One frame follows, at L pre_l if given.
+    With ici, every symbol carries the interference of the drift within it.
     """
     k = {1: 2, 2: 4, 3: 4, 4: 8}[distance]
     first = k + 1 - distance
-    st = Stream(num_ant=num_ant, n=n, d=d, bits=10, k=k, snr_db=snr_db, seed=seed)
+    st = Stream(num_ant=num_ant, n=n, d=d, bits=10, k=k, snr_db=snr_db, seed=seed, ici=ici)
     st.cfg = st.cfg.with_changes(l=l)
     st.delays = np.array([0, 3])
     rng = np.random.default_rng(seed + 1)
@@ -668,37 +768,74 @@ def seed_frames(num_ant, n, l, d, distance, seed, drift=0.0, cpe=0.0, snr_db=300
 
 @cocotb.test()
 async def seed_range_400ppm(dut):
-    """400 ppm at N 256: the slope rate is seeded over d 1, 2 and 4 and at the longest
-    prefix, the common-phase rate exactly when the slope change lies within E(256)."""
+    """Noiseless 400 ppm at N 256: the slope rate is seeded over d 1, 2 and 4 and at the
+    longest prefix, the common-phase rate exactly when the slope change lies within E(256).
+    With the interference of the drift within the symbol as its only noise, the seed is
+    taken on its significance alone and is better than zero rates."""
     num_ant, log2_nmax = params(dut)
     ant_en = (1 << num_ant) - 1
     n, cpe = 256, 0.01
     limit = chest.PHASE_SEED_LIMIT[0]
-    for l, distance in ((32, 1), (32, 2), (32, 4), (64, 1)):
-        label = f"L {l} d {distance}"
+    for l, distance, ici in ((32, 1, False), (32, 2, False), (32, 4, False), (64, 1, False),
+                             (32, 1, True)):
+        label = f"L {l} d {distance}" + (" with interference" if ici else "")
         drift = 400e-6 * (n + l)
         ideal = drift / n * 2.0 ** 32
         symbols = seed_frames(num_ant, n, l, 6, distance, 1000 + distance + l, drift=drift,
-                              cpe=cpe)
+                              cpe=cpe, ici=ici)
         outs, _ = await run_exact(dut, symbols, label=label)
         pre = first_preamble(outs)
+        out = outs[pre]
         rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
         change = ideal * distance
         dut._log.info(f"{label}: rates {rate} {phase} against {ideal:.0f} and "
                       f"{cpe / (2 * np.pi) * 2.0 ** 32:.0f}, slope change {change:.0f} "
-                      f"(limit {limit}), measured {outs[pre].get('seed_e')}")
+                      f"(limit {limit}), measured {out.get('seed_e')}, {gate_note(out)}")
+        assert out.get("seed_significant") and out.get("seed_kept"), \
+            f"{label}: {gate_note(out)}"
+        assert rate == out["seed_rate"], f"{label}: slope rate {rate} against the seed"
+        if ici:
+            assert not out["seed_precise"], f"{label}: the precision rule passes as well"
+            error = band_edge_error(n, rate, ideal)
+            assert not worse_than_none(n, rate, ideal), \
+                f"{label}: seed {rate} off by {error:.4f} rad per symbol at the band edge"
+            continue
         assert abs(rate - ideal) < SEED_TOLERANCE * ideal, f"{label}: slope rate {rate}"
         # near the limit the measured change decides
         if abs(change - limit) > SEED_TOLERANCE * limit:
             phase_seeded = change <= limit
         else:
-            phase_seeded = abs(outs[pre]["seed_e"]) <= limit
+            phase_seeded = abs(out["seed_e"]) <= limit
         if phase_seeded:
             error = abs(phase / 2.0 ** 32 * 2 * np.pi - cpe)
             assert phase != 0 and error <= E_PHASE, \
                 f"{label}: common-phase rate {phase}, error {error:.4f} rad per symbol"
         else:
             assert phase == 0, f"{label}: common-phase rate {phase} seeded beyond E(256)"
+
+
+@cocotb.test()
+async def seed_precision_small_drift(dut):
+    """5 ppm at N 256 and 40 dB: a seed too small for its significance is taken on its
+    precision, and is closer to the true drift than zero rates plus E_FLOOR."""
+    num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1
+    n, l = 256, 64
+    drift = 5e-6 * (n + l)
+    ideal = drift / n * 2.0 ** 32
+    symbols = seed_frames(num_ant, n, l, 6, 1, 1050, drift=drift, snr_db=40.0)
+    outs, _ = await run_exact(dut, symbols, label="5 ppm")
+    pre = first_preamble(outs)
+    out = outs[pre]
+    rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
+    error = band_edge_error(n, rate, ideal)
+    dut._log.info(f"5 ppm: seed {out.get('seed_rate')} against {ideal:.0f}, {gate_note(out)}, "
+                  f"rates {rate} {phase}, band-edge error {error:.4f} rad per symbol, zero rates "
+                  f"leave {band_edge_error(n, 0, ideal):.4f}")
+    assert not out.get("seed_significant"), "5 ppm: the seed passes on its significance"
+    assert out.get("seed_precise") and rate == out["seed_rate"], f"5 ppm: rate {rate}"
+    assert not worse_than_none(n, rate, ideal), \
+        f"5 ppm: seed {rate} off by {error:.4f} rad per symbol at the band edge"
 
 
 @cocotb.test()
@@ -755,9 +892,9 @@ CPE_STEP = 0.03  # common phase per symbol, beyond what a 1024-QAM corner point 
 
 
 def lock_stream(num_ant, n, k, seed, drift=0.0, cpe=CPE_STEP, first=2, extra=None, bits=10,
-                snr_db=300.0, preamble_move=0):
+                snr_db=300.0, preamble_move=0, ici=False):
     """Lock frame with tracking-only symbols from `first` on, then one frame."""
-    st = Stream(num_ant=num_ant, n=n, d=12, bits=bits, k=k, snr_db=snr_db, seed=seed)
+    st = Stream(num_ant=num_ant, n=n, d=12, bits=bits, k=k, snr_db=snr_db, seed=seed, ici=ici)
     st.delays = np.array([0, 3])
     rng = np.random.default_rng(seed + 1)
     st.gains = np.exp(2j * np.pi * rng.random((num_ant, 2))) * np.array([0.85, 0.5])[None, :]
@@ -813,8 +950,8 @@ async def common_phase_seed_from_lock(dut):
 @cocotb.test()
 async def common_phase_seed_not_taken(dut):
     """No valid record (distance 3) and an aborted tracking-only symbol seed neither rate,
-    a slope change beyond E(N) seeds the slope rate alone, and a 5 dB seed either rate
-    only within the gate's error; each run bit-exact."""
+    a slope change beyond E(N) seeds the slope rate alone, and a 5 dB seed without drift
+    seeds neither; each run bit-exact."""
     num_ant, log2_nmax = params(dut)
     ant_en = (1 << num_ant) - 1
     n = 1024
@@ -823,7 +960,7 @@ async def common_phase_seed_not_taken(dut):
     cases = (("distance 3", 4, 2, 0.0, 300.0, dict(abort={3: 1, 4: 1}), "none"),
              ("aborted", 2, 2, 0.0, 300.0, dict(abort={2: 1}), "none"),
              ("300 ppm d 4", 8, 5, drift, 300.0, dict(abort={6: 1, 7: 1, 8: 1}), "slope"),
-             ("5 dB", 2, 2, 0.0, 5.0, {}, "gated"))
+             ("5 dB", 2, 2, 0.0, 5.0, {}, "dropped"))
     for number, (label, k, first, step, snr_db, extra, outcome) in enumerate(cases):
         symbols = lock_stream(num_ant, n, k, 900 + number, drift=step, extra=extra,
                               first=first, snr_db=snr_db)
@@ -832,7 +969,7 @@ async def common_phase_seed_not_taken(dut):
         rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
         ideal = step / n * 2.0 ** 32
         dut._log.info(f"{label}: slope seed {outs[pre].get('seed_rate')} against {ideal:.0f}, "
-                      f"rates after the preamble {rate} {phase}")
+                      f"{gate_note(outs[pre])}, rates after the preamble {rate} {phase}")
         if outcome == "none":
             assert "seed_rate" not in outs[pre], f"{label}: a record was used"
             assert rate == 0 and phase == 0, f"{label}: rates {rate} {phase} seeded"
@@ -842,10 +979,8 @@ async def common_phase_seed_not_taken(dut):
             assert abs(rate - ideal) < SEED_TOLERANCE * ideal, f"{label}: slope rate {rate}"
             assert phase == 0, f"{label}: common-phase rate {phase} seeded"
         else:
-            error = band_edge_error(n, rate, ideal)
-            assert rate == 0 or error <= E_SEED, \
-                f"{label}: seed {rate} taken with a band-edge error of {error:.4f} rad"
-            assert rate != 0 or phase == 0, f"{label}: common-phase rate {phase} seeded alone"
+            assert "seed_rate" in outs[pre], f"{label}: the preamble measured no seed"
+            assert rate == 0 and phase == 0, f"{label}: rates {rate} {phase} seeded"
 
 
 @cocotb.test()
