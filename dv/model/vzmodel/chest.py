@@ -37,9 +37,9 @@ GATE_W = 18           # significance and precision, two's complement
 # Seed calibration: SNR floor and gate constants in Q.10 log2 units, the
 # largest band-edge turn of a common-phase seed and its slope limit E(N) by
 # N code
-S_FLOOR = 0
-Q_SIG = 49020
-Q_ABS = 18600
+S_FLOOR = 510
+Q_SIG = 49872
+Q_ABS = 20013
 X_MAX = 0.4
 PHASE_SEED_LIMIT = {0: 2629097, 1: 1314548, 2: 657274, 3: 328637, 4: 164318}
 
