@@ -659,9 +659,9 @@ seed_range_400ppm             N 256, D 6, 400 ppm, noiseless, L 32 with d 1, 2 a
                               seeded exactly when \|e\| ≤ E(256) and then within E_PHASE of the
                               common-phase step of 0.01 rad, and L 32 with d 1 and the drift's
                               interference within the symbol: ρR seeded on its significance
-                              alone and better than zero rates by E_FLOOR
+                              alone, off by at most the turn of zero rates plus E_FLOOR
 seed_precision_small_drift    N 256, D 6, L 64, 5 ppm at 40 dB, d 1: ρR seeded on its precision
-                              alone and better than zero rates by E_FLOOR
+                              alone, off by at most the turn of zero rates plus E_FLOOR
 seed_l_change                 N 1,024 at 50 ppm, L 256 in the record and L 64 at the preamble:
                               neither rate seeded
 seed_sequence_gap             N 1,024 at 50 ppm: a moved symbol missing between record and

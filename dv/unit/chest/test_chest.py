@@ -771,7 +771,7 @@ async def seed_range_400ppm(dut):
     """Noiseless 400 ppm at N 256: the slope rate is seeded over d 1, 2 and 4 and at the
     longest prefix, the common-phase rate exactly when the slope change lies within E(256).
     With the interference of the drift within the symbol as its only noise, the seed is
-    taken on its significance alone and is better than zero rates."""
+    taken on its significance alone and is no worse than zero rates plus E_FLOOR."""
     num_ant, log2_nmax = params(dut)
     ant_en = (1 << num_ant) - 1
     n, cpe = 256, 0.01
@@ -817,7 +817,7 @@ async def seed_range_400ppm(dut):
 @cocotb.test()
 async def seed_precision_small_drift(dut):
     """5 ppm at N 256 and 40 dB: a seed too small for its significance is taken on its
-    precision, and is closer to the true drift than zero rates plus E_FLOOR."""
+    precision and is no worse than zero rates plus E_FLOOR."""
     num_ant, log2_nmax = params(dut)
     ant_en = (1 << num_ant) - 1
     n, l = 256, 64
