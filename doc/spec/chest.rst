@@ -383,7 +383,7 @@ precision decision              flag                         16
 L2(\|α\|)                       15 bits                      33
 significance                    18 bits, two's complement    34
 significance decision           flag                         35
-ρR and ρP take their seeds      flags                        36
+ρR takes its seed               flag                         36
 ==============================  ===========================  ======
 
 **Plausibility bound.** The bound passes when -B(N) < ρ < B(N) with
@@ -425,18 +425,79 @@ seed is ρP = (β·2^8) >> log2 d (arithmetic, modulo 2^32).
 The first-order removal is exact only for a power profile symmetric in g, and
 its error grows quickly with the band-edge turn x = 2π·\|e\|·Ku·2^-32 of the
 slope change. Near x = 4.3 rad on a flat channel Re(U) passes through zero and
-the seed takes the wrong sign. ρP therefore takes the seed only when ρR takes
-its seed and -E(N) ≤ e ≤ E(N), with E(N) = floor(x_max·2^32/(2π·Ku)) from the
-table of Seed Calibration. Otherwise ρP follows the rate rule of Phase and
-Slope Trackers. The seed is written before the next symbol starts (see Mode
-Changes, Errors and Reset).
+the seed takes the wrong sign. ρP therefore takes the seed only when
+-E(N) ≤ e ≤ E(N), with E(N) = floor(x_max·2^32/(2π·Ku)) from the table of
+Seed Calibration.
+
+**Common-phase gate.** ρP has a gate of its own, formed as the seed gate of
+Slope Rate Seed. It uses the CORDIC angle β of U in 24-bit units and the
+number m of grid points summed into Z0, which are the grid points of phase s
+other than 0. With ρs as in the seed gate the angle of Z0 has a variance of
+about σP² = 1/(m·a·ρs) rad². This is a quarter of the variance of the angle
+of Sd at equal counts, because each z(g) enters Z0 once and not in a product
+of two. The gate forms
+
+- baseP = L2(m) + L2(a) + s,
+- significanceP = 2·L2(\|β\|) + baseP,
+- precisionP = baseP + 2048·log2 d,
+
+and passes when significanceP ≥ Q_SIG_P or precisionP ≥ Q_ABS_P, with
+
+- Q_SIG_P = Q_SIG - 2048 = 47,824,
+- Q_ABS_P = Q_ABS - 6381 = 13,632.
+
+The thresholds follow from the calibrated constants through the variance
+model and are not calibrated themselves. Q_SIG_P asks for the same multiple
+of σP as Q_SIG does of σ, and 2048 removes the factor 4 of σ². Q_ABS_P limits
+the predicted error σP/d of ρP itself to the 0.0099 rad per symbol that
+Q_ABS allows the band-edge turn (13/3)·σ/d of the slope seed, and
+6381 = round(1024·log2(4·(13/3)²)). \|β\| of -2^23 is 2^23, and β is 0 when
+U is zero.
+
+ρP takes the seed when all of the following hold:
+
+- the preamble seeds (the record rules of Slope Rate Seed),
+- ΣA > ΣE and s ≥ S_FLOOR,
+- the plausibility bound on ρ passes,
+- -E(N) ≤ e ≤ E(N),
+- the common-phase gate passes.
+
+This is independent of the decision on ρR. A drift too small to be
+significant still leaves its measured e, and the slope removal uses that e in
+either case. Because E(N) lies below B(N) for every N, the plausibility bound
+never drops a seed that passes the range test, and it is listed for
+completeness. Otherwise ρP follows the rate rule of Phase and Slope Trackers.
+The seed is written before the next symbol starts (see Mode Changes, Errors
+and Reset).
+
+m is counted where Z0 is summed. It is at most 555 (N 4,096, D 6) and is held
+in 12 bits, so L2(m) is at most 12,282. The ranges of the other terms are
+those of the seed gate, so baseP, significanceP and precisionP lie within
+±2^17 and are held in 18 bits, two's complement, as are Q_SIG_P and Q_ABS_P.
+The common-phase terms are formed in the finisher steps of the table. The
+L2 unit is the one of the seed gate.
+
+==============================  ===========================  ======
+Term                            Width                        Step
+==============================  ===========================  ======
+L2(m)                           14 bits                      13
+baseP                           18 bits, two's complement    14
+precisionP                      18 bits, two's complement    15
+precisionP decision             flag                         16
+-E(N) ≤ e ≤ E(N)                flag                         36
+\|β\|                           24 bits                      63
+L2(\|β\|)                       15 bits                      67
+significanceP                   18 bits, two's complement    68
+ρP takes its seed               flag                         69
+ρP written                      32 bits                      70
+==============================  ===========================  ======
 
 The datapath is sized for the values that a taken seed can have, with
 x_max at most 0.4 rad. Then \|e\| ≤ E(256) < 2^22 and \|c\| < 2^21, so c is
 formed from the low 23 bits of e and held in 22 bits (two's complement). Z1
 lies within ±2^17·Σ\|g\| < 2^36, so \|c·Z1\| < 2^54, and Z0 lies within
-±2^33 per grid point, so \|Z0\|·2^13 < 2^56 and U fits 57 bits. When ρP does
-not take the seed, c and U are of no consequence and may wrap.
+±2^33 per grid point, so \|Z0\|·2^13 < 2^56 and U fits 57 bits. When e lies
+outside ±E(N), c, U and β are of no consequence and may wrap.
 
 Seed Calibration
 ----------------
@@ -601,8 +662,8 @@ processed normally.
 
 The input must leave at least 16 cycles between ``fft_eos`` and the next
 ``fft_sos`` (the shortest prefix gives 28), and at most one subcarrier per
-four cycles, as the FD bus guarantees. The trackers take 64 cycles after the
-statistics of a symbol are complete and finish 83 cycles after the fourth
+four cycles, as the FD bus guarantees. The trackers take 71 cycles after the
+statistics of a symbol are complete and finish 90 cycles after the fourth
 subcarrier above Ku has entered. At N 256 the next symbol cannot start
 within 94 cycles of that subcarrier.
 
