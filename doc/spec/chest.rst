@@ -441,18 +441,17 @@ of two. The gate forms
 - significanceP = 2·L2(\|β\|) + baseP,
 - precisionP = baseP + 2048·log2 d,
 
-and passes when significanceP ≥ Q_SIG_P or precisionP ≥ Q_ABS_P, with
+and passes when significanceP ≥ Q_SIG_P or precisionP ≥ Q_ABS_P, with the
+calibrated constants of Seed Calibration. The significance rule takes a seed
+whose angle is large against σP, and the precision rule a seed whose
+predicted error σP/d is small in rad per symbol. \|β\| of -2^23 is 2^23, and
+β is 0 when U is zero.
 
-- Q_SIG_P = Q_SIG - 2048 = 47,824,
-- Q_ABS_P = Q_ABS - 6381 = 13,632.
-
-The thresholds follow from the calibrated constants through the variance
-model and are not calibrated themselves. Q_SIG_P asks for the same multiple
-of σP as Q_SIG does of σ, and 2048 removes the factor 4 of σ². Q_ABS_P limits
-the predicted error σP/d of ρP itself to the 0.0099 rad per symbol that
-Q_ABS allows the band-edge turn (13/3)·σ/d of the slope seed, and
-6381 = round(1024·log2(4·(13/3)²)). \|β\| of -2^23 is 2^23, and β is 0 when
-U is zero.
+The constants cannot be derived from Q_SIG and Q_ABS through the two
+variance models. The model of Sd overstates the variance of its angle, so
+Q_SIG and Q_ABS hold a margin that a model as close as σP does not. The
+slope removal also carries the noise of e into β through the power centroid
+of the channel in g, which σP leaves out.
 
 ρP takes the seed when all of the following hold:
 
@@ -464,14 +463,18 @@ U is zero.
 
 This is independent of the decision on ρR. A drift too small to be
 significant still leaves its measured e, and the slope removal uses that e in
-either case. Because E(N) lies below B(N) for every N, the plausibility bound
+either case. The range test is made on the measured e as well. When ρR is not
+seeded, e can lie within ±E(N) while the true slope change lies beyond it, so
+the removal is then used beyond x_max. The calibration sets hold such seeds
+(offsets up to 400 ppm at every SNR), and they count against P_BAD like any
+other. Because E(N) lies below B(N) for every N, the plausibility bound
 never drops a seed that passes the range test, and it is listed for
 completeness. Otherwise ρP follows the rate rule of Phase and Slope Trackers.
 The seed is written before the next symbol starts (see Mode Changes, Errors
 and Reset).
 
 m is counted where Z0 is summed. It is at most 555 (N 4,096, D 6) and is held
-in 12 bits, so L2(m) is at most 12,282. The ranges of the other terms are
+in 12 bits, and L2(m) is at most 9,338. The ranges of the other terms are
 those of the seed gate, so baseP, significanceP and precisionP lie within
 ±2^17 and are held in 18 bits, two's complement, as are Q_SIG_P and Q_ABS_P.
 The common-phase terms are formed in the finisher steps of the table. The
@@ -502,12 +505,14 @@ outside ±E(N), c, U and β are of no consequence and may wrap.
 Seed Calibration
 ----------------
 
-The SNR floor S_FLOOR, the gate constants Q_SIG and Q_ABS and the largest
-band-edge turn x_max of the common-phase seed are chosen on channel
-realizations that no test uses (``dv/unit/chest/seed_gate_study.py``) and
-then fixed. The study runs the seed arithmetic of Slope Rate Seed on model
-spectra (about 8 minutes on two processes, ``--short`` takes 30 seeds per
-cell).
+The SNR floor S_FLOOR, the gate constants Q_SIG and Q_ABS, the constants
+Q_SIG_P and Q_ABS_P of the common-phase gate and the largest band-edge turn
+x_max of the common-phase seed are chosen on channel realizations that no
+test uses (``dv/unit/chest/seed_gate_study.py``) and then fixed. The study
+runs the seed arithmetic of Slope Rate Seed and Common-Phase Rate Seed on
+model spectra. The slope part takes about 8 minutes on two processes and the
+common-phase part (``--phase``) about 8 more. ``--short`` takes 30 seeds per
+cell.
 
 A seed is bad when its band-edge rate error \|ρ - ρtrue\|·2π·Ku·2^-32
 exceeds the band-edge turn \|ρtrue\|·2π·Ku·2^-32 that zero rates would
@@ -550,6 +555,8 @@ S_SAT        32,767 (s when ΣE = 0, not calibrated)
 S_FLOOR      510 (1.5 dB)
 Q_SIG        49,872 (\|α\| ≥ 4.0·σ)
 Q_ABS        20,013 (predicted band-edge rate error 0.0099 rad per symbol)
+Q_SIG_P      49,397 (\|β\| ≥ 6.8·σP)
+Q_ABS_P      15,965 (predicted common-phase rate error 0.0045 rad per symbol)
 x_max        0.40 rad
 ===========  ==========================================================
 
@@ -600,6 +607,51 @@ four antennas 99.5 % of the good noiseless and 30 dB seeds from 200 to
 
 With x ≤ x_max the pure-delay seeds have a common-phase rate error of at most
 0.0030 rad per symbol.
+
+Q_SIG_P and Q_ABS_P are calibrated in the same way with S_FLOOR held, on two
+further sets of the same cells, after the slope constants. In these sets the
+common-phase step is drawn up to 0.02 rad per symbol for half of the seeds
+and from 0.02 to 0.2 rad per symbol for the other half, which covers the
+carrier-offset residual of acquisition. A common-phase seed is bad when
+\|ρP - ρtrue\| exceeds \|ρtrue\| + E_FLOOR, both in rad per symbol, and the
+same P_BAD applies. The table compares the constants derived from Q_SIG and
+Q_ABS through the variance models (Q_SIG - 2048 and Q_ABS - 6381) with the
+calibrated ones on the second set, 356,400 seeds of which 250,394 are good.
+
+=================  ===========  ===========  ============  ===============  ==========
+Constants          Q_SIG_P      Q_ABS_P      Seeds taken   Taken and bad    Cells over
+=================  ===========  ===========  ============  ===============  ==========
+derived            47,824       13,632       100,582       303              54
+calibrated         49,397       15,965       79,679        20               3
+=================  ===========  ===========  ============  ===============  ==========
+
+The derived constants fail in three ways. At the precision threshold the
+predicted error is 0.0099 rad per symbol, and with σP close to the measured
+error a seed of zero rate then exceeds E_FLOOR about once in ten. The
+significance rule asks for 4.0·σP, so a seed whose true angle is near 2·σP
+is taken with an error of about 2·σP in some 2 % of cases. On exponential
+channels the rms error of β reaches 1.4·σP (5 dB, no drift, pooled over N, D
+and antennas) against 1.0 to 1.1·σP on flat channels, because σP leaves out
+the noise of e and the spread of the channel power. The three cells over P_BAD with the calibrated constants have 2 bad
+seeds of 100 each (N 256, D 24, one antenna, d 1, exponential channel, at
+30 dB without drift and from 50 to 200 ppm, and noiseless from 200 to
+400 ppm). On the calibration set no cell exceeds P_BAD and 79,786 of 250,545
+good seeds are taken. The table gives the share of the good seeds of the
+second set that are taken, pooled over the other cell dimensions.
+
+=========  ======  =========  ==========  ===========
+SNR        0 ppm   0-50 ppm   50-200 ppm  200-400 ppm
+=========  ======  =========  ==========  ===========
+0 dB       0.000   0.000      0.000       0.000
+5 dB       0.217   0.105      0.019       0.006
+10 dB      0.373   0.205      0.046       0.014
+15 dB      0.559   0.348      0.102       0.037
+20 dB      0.733   0.496      0.178       0.073
+30 dB      0.924   0.683      0.305       0.151
+noiseless  1.000   0.766      0.378       0.193
+=========  ======  =========  ==========  ===========
+
+Of the 79,679 seeds taken 43,405 are taken without the slope seed.
 
 Noise, Weights and SNR
 ----------------------
