@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# seed_gate_study.py : calibration of the rate-seed gate and x_max
+# seed_gate_study.py : calibration of the rate-seed and common-phase gates
 # =============================================================================
 
 import argparse
@@ -31,10 +31,21 @@ X_CEIL = 0.4
 S_SAT = 32767
 Q_DISABLED = (1 << 17) - 1
 
+# derived common-phase thresholds lie this far below Q_SIG and Q_ABS
+SIG_P_OFFSET = 2048
+ABS_P_OFFSET = 6381
+
 # held-out realizations: generator seeds no test uses
 CAL_SET = 7341
 CHECK_SET = 7342
 PHASE_SET = 7331
+PHASE_CAL_SET = 7343
+PHASE_CHECK_SET = 7344
+
+# common-phase steps of the phase-gate sets, rad per symbol: half of the seeds
+# up to STEP_SMALL, the other half from STEP_SMALL to STEP_LARGE
+STEP_SMALL = 0.02
+STEP_LARGE = 0.2
 
 SIZES = (256, 1024, 4096)
 SPACINGS = (6, 24)
@@ -103,7 +114,7 @@ def prefixes(n, band):
             if band[1] == 0 or min(400e-6, 0.5 / (n + p)) > band[0] * 1e-6]
 
 
-def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials):
+def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide):
     """Record pilots and preamble of a batch of seeds, with their true drift.
 
     The drift within a symbol turns subcarrier k by up to pi*k*eps either side
@@ -130,7 +141,13 @@ def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials):
         high = np.minimum(band[1] * 1e-6, np.minimum(400e-6, 0.5 / (n + prefix)))
         eps = rng.uniform(band[0] * 1e-6, high) * rng.choice((-1, 1), trials)
     drift = eps * (n + prefix)
-    phase_step = rng.uniform(-0.02, 0.02, trials)
+    if wide:
+        small = rng.random(trials) < 0.5
+        size = np.where(small, rng.uniform(0, STEP_SMALL, trials),
+                        rng.uniform(STEP_SMALL, STEP_LARGE, trials))
+        phase_step = size * rng.choice((-1, 1), trials)
+    else:
+        phase_step = rng.uniform(-STEP_SMALL, STEP_SMALL, trials)
     stagger = rng.integers(0, 3, trials)
     delay = rng.uniform(0, 8, trials)
     phase = rng.uniform(0, 2 * np.pi, trials)
@@ -168,7 +185,7 @@ def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials):
     y = y + np.sqrt(var / 2) * (rng.standard_normal(y.shape, np.float32)
                                 + 1j * rng.standard_normal(y.shape, np.float32))
     pre = block_float_rows(y)
-    return (rec_i, rec_q, b_rec), pre, stagger, drift
+    return (rec_i, rec_q, b_rec), pre, stagger, drift, phase_step
 
 
 # -----------------------------------------------------------------------------
@@ -188,7 +205,7 @@ def seed_grid(n, dsp, stagger):
     return gk, np.nonzero(ok)[0], prev[ok]
 
 
-def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials):
+def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide=False):
     """Gate terms and errors of a batch of seeds of one cell."""
     log2n = n.bit_length() - 1
     ku = 13 * n // 32
@@ -199,8 +216,8 @@ def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials):
     ref = reference(n)
     shift = dist.bit_length() - 1
     bound = 1 << min(22, 32 - log2n)
-    (ri, rq, b_rec), (pi_, pq, b_pre), stagger, drift = draw(
-        rng, n, dsp, num_ant, snr, dist, band, kind, trials)
+    (ri, rq, b_rec), (pi_, pq, b_pre), stagger, drift, phase_step = draw(
+        rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide)
     grids = [seed_grid(n, dsp, s) for s in range(3)]
 
     # preamble S/N over the enabled antennas
@@ -210,11 +227,13 @@ def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials):
     sum_a = pw[:, :, even].sum(axis=(1, 2))
     sum_e = pw[:, :, odd].sum(axis=(1, 2))
 
-    out = {key: np.zeros(trials, np.int64) for key in ("s", "sig", "prec", "pairs")}
-    for key in ("valid", "in_bound"):
+    limit = ch.PHASE_SEED_LIMIT[log2n - 8]
+    out = {key: np.zeros(trials, np.int64)
+           for key in ("s", "sig", "prec", "pairs", "sig_p", "prec_p")}
+    for key in ("valid", "in_bound", "in_range"):
         out[key] = np.zeros(trials, bool)
-    out["err"] = np.zeros(trials)
-    out["edge"] = np.zeros(trials)
+    for key in ("err", "edge", "err_p", "edge_p"):
+        out[key] = np.zeros(trials)
     for t in range(trials):
         gk, up, lo = grids[stagger[t]]
         idx = gk + n // 2
@@ -246,7 +265,23 @@ def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials):
         rho_true = -drift[t] * 2.0 ** 32 / n
         out["err"][t] = abs(rho - rho_true) * 2 * np.pi * ku / 2.0 ** 32
         out["edge"][t] = abs(rho_true) * 2 * np.pi * ku / 2.0 ** 32
+
+        # common-phase seed with the measured slope removed
+        z0_re, z0_im = int(zi.sum()), int(zq.sum())
+        z1_re, z1_im = int((gk * ti).sum()), int((gk * tq).sum())
+        c = (e_r * ch.TWO_PI_Q13) >> 16
+        _, beta, _ = ch.angle_of((z0_re << ch.Z0_SCALE) + c * z1_im,
+                                 (z0_im << ch.Z0_SCALE) - c * z1_re)
+        rho_p = ch._wrap(((beta << 8) >> shift) & M32, 32)
+        base_p = L2(gk.size) + L2(num_ant) + s
+        out["sig_p"][t] = 2 * L2(abs(beta)) + base_p
+        out["prec_p"][t] = base_p + 2048 * shift
+        out["in_range"][t] = -limit <= e_r <= limit
+        out["err_p"][t] = abs(np.angle(np.exp(1j * (rho_p * 2 * np.pi / 2.0 ** 32
+                                                    - phase_step[t]))))
+        out["edge_p"][t] = abs(phase_step[t])
     out["bad"] = out["err"] > out["edge"] + E_FLOOR
+    out["bad_p"] = out["err_p"] > out["edge_p"] + E_FLOOR
     return out
 
 
@@ -262,13 +297,13 @@ def cells_of():
 
 
 def run_cell(job):
-    base, cell_id, cell, trials = job
+    base, cell_id, cell, trials, wide = job
     rng = np.random.default_rng([base, cell_id])
-    return cell, cell_seeds(rng, *cell, trials)
+    return cell, cell_seeds(rng, *cell, trials, wide)
 
 
-def run_set(base, trials, jobs):
-    work = [(base, i, cell, trials) for i, cell in enumerate(cells_of())]
+def run_set(base, trials, jobs, wide=False):
+    work = [(base, i, cell, trials, wide) for i, cell in enumerate(cells_of())]
     if jobs > 1:
         with multiprocessing.Pool(jobs) as pool:
             results = pool.map(run_cell, work, chunksize=4)
@@ -293,6 +328,19 @@ def taken(flat, s_floor, q_sig, q_abs):
             & ((flat["sig"] >= q_sig) | (flat["prec"] >= q_abs)))
 
 
+def phase_view(flat):
+    """The common-phase terms under the names that calibrate() reads."""
+    view = dict(flat)
+    view.update(sig=flat["sig_p"], prec=flat["prec_p"], bad=flat["bad_p"],
+                in_bound=flat["in_bound"] & flat["in_range"])
+    return view
+
+
+def taken_p(flat, s_floor, q_sig_p, q_abs_p):
+    return (flat["valid"] & flat["in_bound"] & flat["in_range"] & (flat["s"] >= s_floor)
+            & ((flat["sig_p"] >= q_sig_p) | (flat["prec_p"] >= q_abs_p)))
+
+
 def feasible(bad, limit, s_floor, q_sig, q_abs):
     pick = taken(bad, s_floor, q_sig, q_abs)
     counts = np.bincount(bad["cell"][pick], minlength=limit.size)
@@ -314,13 +362,14 @@ def least_q(bad, limit, s_floor, q_sig, q_abs, which, low, high):
     return high
 
 
-def calibrate(flat, sizes):
+def calibrate(flat, sizes, floors=None):
     limit = np.floor(P_BAD * sizes + 1e-9).astype(np.int64)
     bad = {name: values[flat["bad"]] for name, values in flat.items()}
     good = {name: values[~flat["bad"]] for name, values in flat.items()}
     low = int(min(flat["sig"].min(), flat["prec"].min())) - 1
     best = None
-    floors = [round(db * 1024 * math.log2(10) / 10) for db in np.arange(0.0, 30.5, 0.5)]
+    if floors is None:
+        floors = [round(db * 1024 * math.log2(10) / 10) for db in np.arange(0.0, 30.5, 0.5)]
     for s_floor in floors:
         q_sig_least = least_q(bad, limit, s_floor, 0, Q_DISABLED, 0, low, Q_DISABLED)
         q_abs_least = least_q(bad, limit, s_floor, Q_DISABLED, 0, 1, low, Q_DISABLED)
@@ -478,17 +527,102 @@ def report(cells, s_floor, q_sig, q_abs):
             print(f"  N {n:4d} D {dsp:2d} {ant} ant {snr_name(snr):9s} {lost:3d} of {total}")
 
 
+def report_phase(cells, s_floor, q_sig_p, q_abs_p, slope):
+    """Common-phase seeds under thresholds q_sig_p and q_abs_p, slope = (Q_SIG, Q_ABS)."""
+    keys, flat, sizes = flatten(cells)
+    pick = taken_p(flat, s_floor, q_sig_p, q_abs_p)
+    bad = flat["bad_p"]
+    bad_taken = np.bincount(flat["cell"][pick & bad], minlength=len(keys))
+    good_all = np.bincount(flat["cell"][~bad], minlength=len(keys))
+    good_taken = np.bincount(flat["cell"][pick & ~bad], minlength=len(keys))
+    over = [(keys[i], bad_taken[i], sizes[i]) for i in range(len(keys))
+            if bad_taken[i] > P_BAD * sizes[i] + 1e-9]
+    sig = flat["sig_p"] >= q_sig_p
+    prec = flat["prec_p"] >= q_abs_p
+    print(f"\ncommon-phase seeds, Q_SIG_P = {q_sig_p}, "
+          f"Q_ABS_P = {q_abs_p}: {pick.sum()} of {sizes.sum()} taken, "
+          f"{(pick & bad).sum()} taken and bad, {(~bad).sum()} good")
+    print(f"taken on significance alone {(pick & sig & ~prec).sum()}, on precision alone "
+          f"{(pick & prec & ~sig).sum()}, on both {(pick & sig & prec).sum()}, "
+          f"without the slope seed {(pick & ~taken(flat, s_floor, *slope)).sum()}")
+    print(f"cells beyond P_BAD: {len(over)}")
+    for cell, count, size in over:
+        print(f"  {cell_name(cell)}: {count} of {size}")
+    print(f"largest share of a cell taken and bad: {max(bad_taken / sizes):.3f}")
+    worst = flat["err_p"][pick].max() if pick.any() else 0.0
+    print(f"largest error of a taken seed: {worst:.4f} rad per symbol")
+
+    print("\nshare of good common-phase seeds taken, by SNR and offset band")
+    print("SNR         " + "".join(f"{b[0]:>4d}-{b[1]:<4d}" for b in BANDS) + "  all")
+    for snr in SNRS:
+        row = []
+        for band in BANDS + (None,):
+            ids = [i for i, c in enumerate(keys) if c[3] == snr and (band is None or c[5] == band)]
+            total = good_all[ids].sum()
+            row.append(f"{good_taken[ids].sum() / total:9.3f}" if total else "        -")
+        print(f"{snr_name(snr):10s}" + "".join(row))
+
+
 def cell_name(cell):
     n, dsp, ant, snr, dist, band, kind = cell
     return f"N {n} D {dsp} {ant} ant {snr_name(snr)} d {dist} {band[0]}-{band[1]} ppm {kind}"
+
+
+def phase_gate(s_floor, q_sig, q_abs, trials, jobs, calibrated=True):
+    """Common-phase thresholds, derived and calibrated, on the sets with large steps."""
+    slope = (q_sig, q_abs)
+    derived = (q_sig - SIG_P_OFFSET, q_abs - ABS_P_OFFSET)
+    found = None
+    if calibrated:
+        cal = run_set(PHASE_CAL_SET, trials, jobs, wide=True)
+        keys, flat, sizes = flatten(cal)
+        print(f"\ncommon-phase calibration set, steps up to {STEP_LARGE} rad per symbol, "
+              f"thresholds derived from Q_SIG and Q_ABS")
+        report_phase(cal, s_floor, *derived, slope)
+        found = calibrate(phase_view(flat), sizes, floors=[s_floor])
+        if found is None:
+            print("\nno common-phase thresholds meet the criterion on the calibration set")
+        else:
+            count_p, _, q_sig_p, q_abs_p = found
+            good_p = int((~flat["bad_p"]).sum())
+            k_sig = math.sqrt(2.0 ** (q_sig_p / 1024) * (2 * math.pi / 2 ** 24) ** 2)
+            sigma_abs = math.sqrt(2.0 ** (-q_abs_p / 1024))
+            print(f"\nQ_SIG_P = {q_sig_p} (Q_SIG - {q_sig - q_sig_p}), "
+                  f"Q_ABS_P = {q_abs_p} (Q_ABS - {q_abs - q_abs_p})")
+            print(f"calibration set: {count_p} of {good_p} good seeds taken")
+            print(f"significance at the threshold: |beta| >= {k_sig:.2f} sigma_P; predicted "
+                  f"error at the precision threshold: {sigma_abs:.4f} rad per symbol")
+            report_phase(cal, s_floor, q_sig_p, q_abs_p, slope)
+
+    check = run_set(PHASE_CHECK_SET, trials, jobs, wide=True)
+    print("\ncommon-phase check set, thresholds derived from Q_SIG and Q_ABS")
+    report_phase(check, s_floor, *derived, slope)
+    if found is not None:
+        print("\ncommon-phase check set, calibrated thresholds")
+        report_phase(check, s_floor, q_sig_p, q_abs_p, slope)
+    if hasattr(ch, "Q_SIG_P"):
+        print("\ncommon-phase check set, thresholds of the model")
+        report_phase(check, s_floor, ch.Q_SIG_P, ch.Q_ABS_P, slope)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--short", action="store_true", help=f"{TRIALS_SHORT} seeds per cell")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--phase", action="store_true",
+                        help="common-phase gate only, on the model's slope constants")
+    parser.add_argument("--check", action="store_true",
+                        help="no calibration, the model's constants on the check sets only")
     args = parser.parse_args()
     trials = TRIALS_SHORT if args.short else TRIALS
+
+    if args.check or args.phase:
+        print(f"model constants S_FLOOR {ch.S_FLOOR}, Q_SIG {ch.Q_SIG}, Q_ABS {ch.Q_ABS}, "
+              f"{trials} seeds per cell")
+        if args.check:
+            report(run_set(CHECK_SET, trials, args.jobs), ch.S_FLOOR, ch.Q_SIG, ch.Q_ABS)
+        phase_gate(ch.S_FLOOR, ch.Q_SIG, ch.Q_ABS, trials, args.jobs, calibrated=args.phase)
+        return
 
     cal = run_set(CAL_SET, trials, args.jobs)
     keys, flat, sizes = flatten(cal)
@@ -506,6 +640,7 @@ def main():
           f"error at the precision threshold: {13 / 3 * sigma_abs:.4f} rad per symbol")
 
     report(run_set(CHECK_SET, trials, args.jobs), s_floor, q_sig, q_abs)
+    phase_gate(s_floor, q_sig, q_abs, trials, args.jobs)
 
     x_max, worst, worst_c, count = calibrate_phase(PHASE_TRIALS // 5 if args.short else PHASE_TRIALS)
     print(f"\nx_max = {x_max:.2f} rad from {count} pure-delay seeds, largest common-phase "
