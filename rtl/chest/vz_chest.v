@@ -116,6 +116,7 @@ module vz_chest #(
   wire [39:0]                sts_z1_im;
   wire [11:0]                sts_n;
   wire [11:0]                sts_pairs;
+  wire [11:0]                sts_points;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0]                 itp_occ;
@@ -219,7 +220,8 @@ module vz_chest #(
     .sts_z1_re     (sts_z1_re),
     .sts_z1_im     (sts_z1_im),
     .sts_n         (sts_n),
-    .sts_pairs     (sts_pairs)
+    .sts_pairs     (sts_pairs),
+    .sts_points    (sts_points)
   );
 
   // ===========================================================================
@@ -263,6 +265,7 @@ module vz_chest #(
     .sts_z1_im          (sts_z1_im),
     .sts_n              (sts_n),
     .sts_pairs          (sts_pairs),
+    .sts_points         (sts_points),
     .ce_snr_valid       (ce_snr_valid),
     .ce_snr_seq         (ce_snr_seq),
     .ce_snr             (ce_snr)

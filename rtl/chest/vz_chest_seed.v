@@ -26,10 +26,11 @@ module vz_chest_seed (
 
   // finisher steps
   input  wire                     fin_busy,
-  input  wire [5:0]               fin_step,
+  input  wire [6:0]               fin_step,
 
-  // seed noise: pairs of Sd, its angle and the preamble sums
+  // seed noise: pairs of Sd, points of Z0, the angle of Sd and the preamble sums
   input  wire [11:0]              sts_pairs,
+  input  wire [11:0]              sts_points,
   input  wire signed [23:0]       ang_sd,
   input  wire [47:0]              snr_sum_a,
   input  wire [47:0]              snr_sum_e,
@@ -161,6 +162,8 @@ module vz_chest_seed (
   localparam signed [17:0] GATE_S_FLOOR = 18'sd510;
   localparam signed [17:0] GATE_Q_SIG   = 18'sd49872;
   localparam signed [17:0] GATE_Q_ABS   = 18'sd20013;
+  localparam signed [17:0] PHASE_Q_SIG  = 18'sd49397;
+  localparam signed [17:0] PHASE_Q_ABS  = 18'sd15965;
   // s of a preamble whose odd subcarriers are exactly zero
   localparam signed [16:0] SNR_SAT      = 17'sd32767;
   // largest slope change E(N) of a common-phase seed, N = 256 to 4,096
@@ -173,27 +176,32 @@ module vz_chest_seed (
   // ===========================================================================
   // Finisher steps
   // ===========================================================================
-  localparam [5:0] STEP_DIFF  = 6'd5;
-  localparam [5:0] STEP_L2D   = 6'd6;
-  localparam [5:0] STEP_L2E   = 6'd7;
-  localparam [5:0] STEP_L2N   = 6'd8;
-  localparam [5:0] STEP_L2A   = 6'd9;
-  localparam [5:0] STEP_SNR   = 6'd13;
-  localparam [5:0] STEP_BASE  = 6'd14;
-  localparam [5:0] STEP_PREC  = 6'd15;
-  localparam [5:0] STEP_PCMP  = 6'd16;
-  localparam [5:0] STEP_ABS   = 6'd29;
-  localparam [5:0] STEP_L2ANG = 6'd30;
-  localparam [5:0] STEP_SIG   = 6'd34;
-  localparam [5:0] STEP_SCMP  = 6'd35;
-  localparam [5:0] STEP_RATE  = 6'd31;
-  localparam [5:0] STEP_PROD  = 6'd32;
-  localparam [5:0] STEP_PART  = 6'd33;
-  localparam [5:0] STEP_SUM   = 6'd34;
-  localparam [5:0] STEP_VEC   = 6'd35;
-  localparam [5:0] STEP_NORM  = 6'd36;
-  localparam [5:0] STEP_KEEP  = 6'd36;
-  localparam [5:0] STEP_LOAD  = 6'd37;
+  localparam [6:0] STEP_DIFF   = 7'd5;
+  localparam [6:0] STEP_L2D    = 7'd6;
+  localparam [6:0] STEP_L2E    = 7'd7;
+  localparam [6:0] STEP_L2N    = 7'd8;
+  localparam [6:0] STEP_L2A    = 7'd9;
+  localparam [6:0] STEP_L2M    = 7'd10;
+  localparam [6:0] STEP_SNR    = 7'd13;
+  localparam [6:0] STEP_BASE   = 7'd14;
+  localparam [6:0] STEP_PREC   = 7'd15;
+  localparam [6:0] STEP_PCMP   = 7'd16;
+  localparam [6:0] STEP_ABS    = 7'd29;
+  localparam [6:0] STEP_L2ANG  = 7'd30;
+  localparam [6:0] STEP_SIG    = 7'd34;
+  localparam [6:0] STEP_SCMP   = 7'd35;
+  localparam [6:0] STEP_RATE   = 7'd31;
+  localparam [6:0] STEP_PROD   = 7'd32;
+  localparam [6:0] STEP_PART   = 7'd33;
+  localparam [6:0] STEP_SUM    = 7'd34;
+  localparam [6:0] STEP_VEC    = 7'd35;
+  localparam [6:0] STEP_NORM   = 7'd36;
+  localparam [6:0] STEP_KEEP   = 7'd36;
+  localparam [6:0] STEP_LOAD   = 7'd37;
+  localparam [6:0] STEP_BETA   = 7'd63;
+  localparam [6:0] STEP_L2BETA = 7'd64;
+  localparam [6:0] STEP_SIGP   = 7'd68;
+  localparam [6:0] STEP_PKEEP  = 7'd69;
   localparam       L2_DELAY   = 3;
   localparam [16:0] TWO_PI_Q13 = 17'd51472;
 
@@ -212,6 +220,9 @@ module vz_chest_seed (
   wire step_sum   = fin_busy & (fin_step == STEP_SUM);
   wire step_vec   = fin_busy & (fin_step == STEP_VEC);
   wire step_norm  = fin_busy & (fin_step == STEP_NORM);
+  wire step_beta  = fin_busy & (fin_step == STEP_BETA);
+  wire step_sigp  = fin_busy & (fin_step == STEP_SIGP);
+  wire step_pkeep = fin_busy & (fin_step == STEP_PKEEP);
 
   // ===========================================================================
   // Seed gate, steps 5 to 16 and 29 to 35
@@ -234,6 +245,13 @@ module vz_chest_seed (
   reg                floor_pass;
   reg                prec_pass;
   reg                sig_pass;
+  reg  [15:0]        l2_points;
+  reg  [23:0]        beta_abs;
+  reg  [15:0]        l2_beta;
+  reg  signed [17:0] phase_base;
+  reg  signed [17:0] phase_prec;
+  reg  signed [17:0] phase_sig;
+  reg                phase_prec_pass;
 
   // Every result stays below 49,152, so the upper bits are always zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -250,12 +268,14 @@ module vz_chest_seed (
     l2_in = 48'd0;
     if (fin_busy) begin
       case (fin_step)
-        STEP_L2D:   l2_in = snr_diff[47:0];
-        STEP_L2E:   l2_in = snr_sum_e;
-        STEP_L2N:   l2_in = {36'd0, sts_pairs};
-        STEP_L2A:   l2_in = {45'd0, snr_ant_count};
-        STEP_L2ANG: l2_in = {24'd0, alpha_abs};
-        default:    l2_in = 48'd0;
+        STEP_L2D:    l2_in = snr_diff[47:0];
+        STEP_L2E:    l2_in = snr_sum_e;
+        STEP_L2N:    l2_in = {36'd0, sts_pairs};
+        STEP_L2A:    l2_in = {45'd0, snr_ant_count};
+        STEP_L2M:    l2_in = {36'd0, sts_points};
+        STEP_L2ANG:  l2_in = {24'd0, alpha_abs};
+        STEP_L2BETA: l2_in = {24'd0, beta_abs};
+        default:     l2_in = 48'd0;
       endcase
     end
   end
@@ -295,6 +315,7 @@ module vz_chest_seed (
   reg  [NCODE_W-1:0] seed_ncode;
   reg                rate_in_bound;
   reg                phase_in_range;
+  reg                phase_range;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) seed_ncode <= {NCODE_W{1'b0}};
@@ -333,11 +354,16 @@ module vz_chest_seed (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seed_kept  <= 1'b0;
-      phase_kept <= 1'b0;
-    end else if (step_keep) begin
-      seed_kept  <= floor_pass & (sig_pass | prec_pass) & rate_in_bound;
-      phase_kept <= floor_pass & (sig_pass | prec_pass) & rate_in_bound & phase_in_range;
+      seed_kept   <= 1'b0;
+      phase_range <= 1'b0;
+      phase_kept  <= 1'b0;
+    end else begin
+      if (step_keep) begin
+        seed_kept   <= floor_pass & (sig_pass | prec_pass) & rate_in_bound;
+        phase_range <= floor_pass & rate_in_bound & phase_in_range;
+      end
+      // the significance decision is folded into the keep step
+      if (step_pkeep) phase_kept <= phase_range & (phase_prec_pass | (phase_sig >= PHASE_Q_SIG));
     end
   end
 
@@ -444,6 +470,22 @@ module vz_chest_seed (
   assign seed_load = fin_busy & (fin_step == STEP_LOAD);
   assign seed_x    = norm_re[23:0];
   assign seed_y    = norm_im[23:0];
+
+  // ===========================================================================
+  // Common-phase gate, steps 13 to 16 and 63 to 68
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (fin_busy & (fin_step == STEP_L2M + L2_DELAY)) l2_points <= l2_result[15:0];
+    if (step_base) phase_base <= $signed({2'b00, l2_points}) + $signed({2'b00, l2_ants})
+                                 + $signed({snr_s[16], snr_s});
+    if (step_prec) phase_prec <= phase_base + $signed({5'd0, seed_shift, 11'd0});
+    if (step_pcmp) phase_prec_pass <= (phase_prec >= PHASE_Q_ABS);
+
+    // a zero U counts as angle 0, whatever the CORDIC returns for it
+    if (step_beta) beta_abs <= vec_zero ? 24'd0 : (ang_seed[23] ? (~ang_seed + 24'd1) : ang_seed);
+    if (fin_busy & (fin_step == STEP_L2BETA + L2_DELAY)) l2_beta <= l2_result[15:0];
+    if (step_sigp) phase_sig <= $signed({1'b0, l2_beta, 1'b0}) + phase_base;
+  end
 
   // ===========================================================================
   // Common-phase rate seed

@@ -48,7 +48,8 @@ module vz_chest_stats #(
   output reg  [39:0]              sts_z1_re,
   output reg  [39:0]              sts_z1_im,
   output reg  [11:0]              sts_n,
-  output reg  [11:0]              sts_pairs
+  output reg  [11:0]              sts_pairs,
+  output reg  [11:0]              sts_points
 );
 
 // The shared include files hold constants for every unit
@@ -405,16 +406,20 @@ module vz_chest_stats #(
   reg  signed [30:0]   gz_im_t5;
   reg  [47:0]          z0_re;
   reg  [47:0]          z0_im;
+  reg  [11:0]          z0_count;
   reg  [39:0]          z1_re;
   reg  [39:0]          z1_im;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seed_t4 <= 1'b0;
-      seed_t5 <= 1'b0;
+      seed_t4  <= 1'b0;
+      seed_t5  <= 1'b0;
+      z0_count <= 12'd0;
     end else begin
       seed_t4 <= seed_done_t3;
       seed_t5 <= seed_t4;
+      if (sos_t3) z0_count <= 12'd0;
+      else if (seed_t4) z0_count <= z0_count + 12'd1;
     end
   end
 
@@ -531,6 +536,7 @@ module vz_chest_stats #(
       sts_z1_im <= z1_im;
       sts_n     <= n_acc;
       sts_pairs <= pair_count;
+      sts_points <= z0_count;
     end
   end
 

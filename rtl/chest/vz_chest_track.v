@@ -53,6 +53,7 @@ module vz_chest_track #(
   input  wire [39:0]                 sts_z1_im,
   input  wire [11:0]                 sts_n,
   input  wire [11:0]                 sts_pairs,
+  input  wire [11:0]                 sts_points,
 
   // SNR report
   output wire                        ce_snr_valid,
@@ -68,7 +69,7 @@ module vz_chest_track #(
 
   localparam        KP        = 2;
   localparam        KI        = 4;
-  localparam [5:0]  FIN_LAST  = 6'd63;
+  localparam [6:0]  FIN_LAST  = 7'd70;
 
   // ===========================================================================
   // Descriptor fields
@@ -182,8 +183,12 @@ module vz_chest_track #(
   wire [2:0]  snr_ant_count;
   wire signed [23:0] ang_sd;
   reg  signed [31:0] e_r;
-  reg  [5:0]         fin_step;
+  reg  [6:0]         fin_step;
   reg                fin_busy;
+
+  // The angle and noise steps all lie below 64, so their modules see only
+  // the low bits, with the later steps masked off.
+  wire               fin_head = fin_busy & ~fin_step[6];
 
   vz_chest_seed u_seed (
     .clk          (clk),
@@ -200,6 +205,7 @@ module vz_chest_track #(
     .fin_busy     (fin_busy),
     .fin_step     (fin_step),
     .sts_pairs     (sts_pairs),
+    .sts_points    (sts_points),
     .ang_sd        (ang_sd),
     .snr_sum_a     (snr_sum_a),
     .snr_sum_e     (snr_sum_e),
@@ -243,8 +249,8 @@ module vz_chest_track #(
     .clk       (clk),
     .rst_n     (rst_n),
     .sts_done  (sts_done),
-    .fin_busy  (fin_busy),
-    .fin_step  (fin_step),
+    .fin_busy  (fin_head),
+    .fin_step  (fin_step[5:0]),
     .sts_sp_re (sts_sp_re),
     .sts_sp_im (sts_sp_im),
     .sts_sd_re (sts_sd_re),
@@ -274,8 +280,8 @@ module vz_chest_track #(
     .est_sos_p0         (est_sos_p0),
     .est_desc_p0        (est_desc_p0),
     .su_step            (su_step),
-    .fin_busy           (fin_busy),
-    .fin_step           (fin_step),
+    .fin_busy           (fin_head),
+    .fin_step           (fin_step[5:0]),
     .trk_est            (trk_est),
     .trk_upd            (trk_upd),
     .s_pre              (s_pre),
@@ -308,7 +314,7 @@ module vz_chest_track #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       su_step      <= 4'd0;
-      fin_step     <= 6'd0;
+      fin_step     <= 7'd0;
       fin_busy     <= 1'b0;
       trk_est      <= 1'b0;
       trk_upd      <= 1'b0;
@@ -408,26 +414,26 @@ module vz_chest_track #(
       if (sts_done) begin
         if (trk_upd) begin
           fin_busy <= 1'b1;
-          fin_step <= 6'd0;
+          fin_step <= 7'd0;
         end
       end else if (fin_busy) begin
-        fin_step <= fin_step + 6'd1;
+        fin_step <= fin_step + 7'd1;
         if (fin_step == FIN_LAST) fin_busy <= 1'b0;
       end
 
       if (fin_busy) begin
         case (fin_step)
-          6'd29: begin
+          7'd29: begin
             er_hi   <= $signed({{3{ang_sd[23]}}, ang_sd[23:12]}) * 39'sd21846;
             er_lo   <= $signed({3'd0, ang_sd[11:0]}) * 39'sd21846;
           end
-          6'd30: begin
+          7'd30: begin
             e_r   <= er_sum[31:0];
           end
-          6'd34: begin
+          7'd34: begin
             e_p <= {{8{ang_sp[23]}}, ang_sp} << 8;
           end
-          6'd38: begin
+          7'd38: begin
             if (s_pre) begin
               // the preamble slope is half the angle of the two-apart pairs
               r_post <= e_p >>> 1;
@@ -447,13 +453,13 @@ module vz_chest_track #(
               lab_b[s_s] <= s_bexp;
             end
           end
-          6'd39: begin
+          7'd39: begin
             if (!s_pre) begin
               lab_r[s_s] <= r_post;
               lab_p[s_s] <= p_post;
             end
           end
-          6'd63: begin
+          7'd70: begin
             if (s_pre & trk_seed & phase_kept) p_rate <= phase_rate;
           end
           default: ;
