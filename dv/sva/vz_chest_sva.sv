@@ -50,6 +50,14 @@ module vz_chest_sva #(
   input wire [15:0]             seed_l2_alpha,
   input wire signed [17:0]      seed_gate_sig,
   input wire signed [17:0]      seed_gate_prec,
+  input wire                    phase_keep_step,
+  input wire                    phase_beta_step,
+  input wire [11:0]             seed_points,
+  input wire [15:0]             seed_l2_points,
+  input wire [15:0]             seed_l2_beta,
+  input wire signed [17:0]      seed_phase_sig,
+  input wire signed [17:0]      seed_phase_prec,
+  input wire signed [31:0]      seed_e_r,
   input wire                    pair_wrap,
   input wire                    desc_first,
   input wire                    rate_restart,
@@ -185,9 +193,35 @@ module vz_chest_sva #(
       |-> (((seed_vec_re[63:56] == 8'h00) || (seed_vec_re[63:56] == 8'hFF))
            && ((seed_vec_im[63:56] == 8'h00) || (seed_vec_im[63:56] == 8'hFF))));
 
-  // all three CORDIC results are back before the last tracker step
+  // A taken common-phase seed passed the floor, the slope range and one of
+  // its own two rules, recomputed here from the logarithms.
+  localparam signed [19:0] PHASE_Q_SIG = 20'sd49397;
+  localparam signed [19:0] PHASE_Q_ABS = 20'sd15965;
+
+  wire signed [19:0] phase_prec_exact = $signed({4'd0, seed_l2_points}) + $signed({4'd0, seed_l2_ants})
+                                        + $signed({{3{seed_snr_s[16]}}, seed_snr_s})
+                                        + $signed({7'd0, seed_shift, 11'd0});
+  wire signed [19:0] phase_sig_exact  = $signed({4'd0, seed_l2_beta}) * 20'sd2
+                                        + $signed({4'd0, seed_l2_points}) + $signed({4'd0, seed_l2_ants})
+                                        + $signed({{3{seed_snr_s[16]}}, seed_snr_s});
+  wire [31:0] e_abs   = seed_e_r[31] ? (~seed_e_r + 32'd1) : seed_e_r;
+  wire [31:0] e_limit = (seed_ncode == 3'd0) ? 32'd2629097 : (seed_ncode == 3'd1) ? 32'd1314548
+                        : (seed_ncode == 3'd2) ? 32'd657274 : (seed_ncode == 3'd3) ? 32'd328637
+                        : 32'd164318;
+
+  a_phase_gate: assert property (@(posedge clk) disable iff (!rst_n)
+    (pre_phase_step && phase_seed_taken)
+      |-> (seed_floor_pass && (e_abs <= e_limit)
+           && ((phase_sig_exact >= PHASE_Q_SIG) || (phase_prec_exact >= PHASE_Q_ABS))));
+  a_phase_gate_terms: assert property (@(posedge clk) disable iff (!rst_n)
+    phase_keep_step |-> ((seed_points <= 12'd555) && (seed_l2_points <= 16'd9338)
+                         && (seed_l2_beta <= 16'd23563)
+                         && (phase_sig_exact == $signed({{2{seed_phase_sig[17]}}, seed_phase_sig}))
+                         && (phase_prec_exact == $signed({{2{seed_phase_prec[17]}}, seed_phase_prec}))));
+
+  // all three CORDIC results are back when the gate takes the angle of U
   a_phase_seed_angle: assert property (@(posedge clk) disable iff (!rst_n)
-    pre_phase_step |-> (cord_count == 2'd3));
+    phase_beta_step |-> (cord_count == 2'd3));
 
   // ---------------------------------------------------------------------------
   // Tracking-only symbols leave no item and no report
@@ -329,17 +363,17 @@ bind vz_chest vz_chest_sva #(
   .desc_k       (u_track.u_seed.d_kdata),
   .ram_read     (u_est.u_align.rd_req),
   .trk_seed     (trk_seed),
-  .pre_rate_step (u_track.fin_busy && (u_track.fin_step == 6'd38) && u_track.s_pre),
+  .pre_rate_step (u_track.fin_busy && (u_track.fin_step == 7'd38) && u_track.s_pre),
   .rate_seed_taken (u_track.seed_kept),
   .trk_r_rate   (u_track.r_rate),
-  .pre_phase_step (u_track.fin_busy && (u_track.fin_step == 6'd63) && u_track.s_pre),
+  .pre_phase_step (u_track.fin_busy && (u_track.fin_step == 7'd70) && u_track.s_pre),
   .phase_seed_taken (u_track.trk_seed && u_track.phase_kept),
   .trk_p_rate   (u_track.p_rate),
   .seed_ncode   (u_track.u_seed.seed_ncode),
   .seed_floor_pass (u_track.u_seed.floor_pass),
   .seed_sig_pass (u_track.u_seed.sig_pass),
   .seed_prec_pass (u_track.u_seed.prec_pass),
-  .seed_keep_step (u_track.fin_busy && (u_track.fin_step == 6'd36) && u_track.s_pre),
+  .seed_keep_step (u_track.fin_busy && (u_track.fin_step == 7'd36) && u_track.s_pre),
   .seed_shift   (u_track.u_seed.seed_shift),
   .seed_snr_s   (u_track.u_seed.snr_s),
   .seed_l2_diff (u_track.u_seed.l2_diff),
@@ -349,6 +383,15 @@ bind vz_chest vz_chest_sva #(
   .seed_l2_alpha (u_track.u_seed.l2_alpha),
   .seed_gate_sig (u_track.u_seed.gate_sig),
   .seed_gate_prec (u_track.u_seed.gate_prec),
+  .phase_keep_step (u_track.fin_busy && (u_track.fin_step == 7'd69) && u_track.s_pre
+                    && u_track.trk_seed),
+  .phase_beta_step (u_track.fin_busy && (u_track.fin_step == 7'd63) && u_track.s_pre),
+  .seed_points  (u_track.u_seed.sts_points),
+  .seed_l2_points (u_track.u_seed.l2_points),
+  .seed_l2_beta (u_track.u_seed.l2_beta),
+  .seed_phase_sig (u_track.u_seed.phase_sig),
+  .seed_phase_prec (u_track.u_seed.phase_prec),
+  .seed_e_r     (u_track.e_r),
   .pair_wrap    (u_stats.pair_t7 && (u_stats.pair_count == 12'hFFF)),
   .desc_first   (u_track.d_first),
   .rate_restart (u_track.rate_restart),
