@@ -487,7 +487,7 @@ L2(m)                           14 bits                      13
 baseP                           18 bits, two's complement    14
 precisionP                      18 bits, two's complement    15
 precisionP decision             flag                         16
--E(N) ≤ e ≤ E(N)                flag                         36
+floor, bound and range of e     flag                         36
 \|β\|                           24 bits                      63
 L2(\|β\|)                       15 bits                      67
 significanceP                   18 bits, two's complement    68
