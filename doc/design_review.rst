@@ -662,9 +662,14 @@ by RS1. The second, on the spread of two half seeds, was built and missed its
 target run. It dropped the noiseless 400 ppm seed of ``drift_schedule_moves``,
 whose halves the drift's own interference keeps apart, and let some noisy 5 dB
 seeds through. The third, on the significance and precision of the seed against
-the preamble's S/N, was reviewed before its RTL (RG1 to RG6) and is the final
-design. The tables give the findings on the first and third designs and what
-the final design does with each.
+the preamble's S/N, was reviewed before its RTL (RG1 to RG6). Without drift
+it never took the slope seed, and the common-phase seed, which was taken only
+with it, was lost with it, so two top-level tests that had passed lost
+decisions to the acquisition's CFO residual. The fourth design, the final one,
+gives the common-phase seed a gate of its own on the angle β of U and the
+count m of grid points of Z0. It was reviewed before its RTL (RP1 to RP4). The
+table gives the findings on the first, third and fourth designs and what the
+final design does with each.
 
 .. list-table::
    :header-rows: 1
@@ -787,4 +792,38 @@ the final design does with each.
        numbers or a symbol with ``FLAG_LOCK_FIRST``, unless it takes a seed.
      - chest ``rate_restart_after_gap``, top ``dc_offset_per_antenna``,
        assertion ``a_rate_restart``
+   * - RP1
+     - The precision limit of the common-phase gate was derived from Q_ABS,
+       whose variance model overstates the slope's. At zero rate (N 4,096,
+       D 24, one antenna, 20 dB) 5.8 to 9 % of the seeds were taken and bad.
+     - high
+     - Q_ABS_P is calibrated on held-out seeds with common-phase steps up to
+       0.2 rad per symbol: 15,965 (a predicted error of 0.0045 rad per
+       symbol).
+     - ``make study-seed``, chest ``common_phase_seed_not_taken``
+   * - RP2
+     - The derived significance threshold (4.0·σP) leaves about 2 % of seeds
+       bad where the true angle is near 2·σP (N 1,024, D 24, one antenna,
+       flat, 10 dB: 2.4 %).
+     - high
+     - Q_SIG_P is calibrated: 49,397 (\|β\| ≥ 6.8·σP).
+     - ``make study-seed``
+   * - RP3
+     - The slope removal carries the noise of e into β through the channel's
+       power centroid, which σP leaves out (rms up to 1.8·σP on one-antenna
+       exponential channels at N 256).
+     - medium
+     - Covered by the calibration, with channel kinds as cells of their own.
+       The model term was not added, because it needs the magnitudes of Z0
+       and Z1 and more logarithm steps than the finisher has left at N 256.
+       Three cells of the check set have 2 of 100 seeds bad, which is listed.
+     - ``make study-seed``, listed
+   * - RP4
+     - The range test \|e\| ≤ E(N) uses the measured e, so when ρR is not
+       seeded the removal can act beyond x_max.
+     - medium
+     - The calibration sets hold such seeds (up to 400 ppm at every SNR) and
+       count them against P_BAD. A margin of 3·σe on the slope's variance
+       model would drop the seed of the N 512, L 8 acquisition case.
+     - ``make study-seed``
 

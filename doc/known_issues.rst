@@ -115,7 +115,10 @@ reported by ``make test`` without failing it.
        take less than a tenth of their good seeds, ``make study-seed``). One cell
        of the check set (N 4,096, D 6, one antenna, 5 dB, d 1, 0 to 50 ppm,
        exponential channel) has 2 % of its seeds taken with an error above the
-       criterion against the 1 % allowed.
+       criterion against the 1 % allowed. The common-phase seed has a gate of
+       its own, which takes 79,679 of the 356,400 seeds of its check set, 20 of
+       them bad. Three of its cells (N 256, D 24, one antenna, d 1, exponential
+       channel) have 2 of 100 seeds taken with an error above the criterion.
    * - Cold-start convergence under clock drift
      - Both rates are seeded from a tracking-only window of a frame that is not
        demodulated. No such window exists when the first region is data symbol
