@@ -43,6 +43,11 @@ Q_ABS = 20013
 X_MAX = 0.4
 PHASE_SEED_LIMIT = {0: 2629097, 1: 1314548, 2: 657274, 3: 328637, 4: 164318}
 
+# The common-phase gate thresholds follow from Q_SIG and Q_ABS through the
+# variance model and are not calibrated themselves
+Q_SIG_P = Q_SIG - 2048
+Q_ABS_P = Q_ABS - 6381
+
 
 def rate_bound(log2n):
     """B(N) of the plausibility bound."""
@@ -221,20 +226,38 @@ def preamble_snr(a_sum, e_sum):
     return log2_q10(a_sum - e_sum) - log2_q10(e_sum)
 
 
+def gate_terms(snr, count, antennas, angle, shift):
+    """Significance and precision of a seed angle, 18 bits, two's complement."""
+    base = log2_q10(count) + log2_q10(antennas) + snr
+    significance = _wrap(2 * log2_q10(abs(angle)) + base, GATE_W)
+    precision = _wrap(base + 2048 * shift, GATE_W)
+    return significance, precision
+
+
 def seed_gate(snr, pairs, antennas, angle, shift):
     """Floor, significance and precision decisions of a slope seed.
 
     snr is s from preamble_snr, pairs the count of pairs in Sd, angle the
     CORDIC angle of Sd in 24-bit units and shift log2 d.
     """
-    base = log2_q10(pairs) + log2_q10(antennas) + snr
-    significance = _wrap(2 * log2_q10(abs(angle)) + base, GATE_W)
-    precision = _wrap(base + 2048 * shift, GATE_W)
+    significance, precision = gate_terms(snr, pairs, antennas, angle, shift)
     floor = snr >= S_FLOOR
     return dict(seed_floor=floor, seed_significance=significance,
                 seed_precision=precision, seed_significant=significance >= Q_SIG,
                 seed_precise=precision >= Q_ABS,
                 seed_gate=floor and (significance >= Q_SIG or precision >= Q_ABS))
+
+
+def phase_seed_gate(snr, points, antennas, beta, shift):
+    """Common-phase gate on the angle beta of U and the count of grid points in Z0.
+
+    The SNR floor is not part of it and is applied with the other conditions.
+    """
+    significance, precision = gate_terms(snr, points, antennas, beta, shift)
+    return dict(seed_phase_significance=significance, seed_phase_precision=precision,
+                seed_phase_significant=significance >= Q_SIG_P,
+                seed_phase_precise=precision >= Q_ABS_P,
+                seed_phase_gate=significance >= Q_SIG_P or precision >= Q_ABS_P)
 
 
 # -----------------------------------------------------------------------------
@@ -683,8 +706,6 @@ class Chest:
         bound = rate_bound(log2n)
         plausible = -bound < rate < bound
         kept = gate["seed_gate"] and plausible
-        limit = PHASE_SEED_LIMIT[log2n - 8]
-        phase_kept = kept and -limit <= e_r <= limit
 
         # common-phase change with the slope change removed to first order
         z0_re, z0_im = int(zi.sum()), int(zq.sum())
@@ -695,9 +716,21 @@ class Chest:
         u_im = (z0_im << Z0_SCALE) - c * z1_re
         _, beta, _ = angle_of(u_re, u_im)
         phase = ((beta << 8) >> self.train_shift) & M32
+
+        # common-phase gate, independent of the slope decision
+        limit = PHASE_SEED_LIMIT[log2n - 8]
+        in_range = -limit <= e_r <= limit
+        points = len(sel)
+        if snr is None:
+            phase_gate = dict(seed_phase_gate=False)
+        else:
+            phase_gate = phase_seed_gate(snr, points, antennas, beta, self.train_shift)
+        phase_kept = (gate["seed_floor"] and plausible and in_range
+                      and phase_gate["seed_phase_gate"])
         return dict(seed_rate=rate, seed_phase=_wrap(phase, 32), seed_e=e_r, seed_angle=ang_d,
-                    seed_pairs=pairs, seed_snr=snr, seed_plausible=plausible,
-                    seed_kept=kept, seed_phase_kept=phase_kept, **gate)
+                    seed_beta=beta, seed_pairs=pairs, seed_points=points, seed_snr=snr,
+                    seed_plausible=plausible, seed_in_range=in_range, seed_kept=kept,
+                    seed_phase_kept=phase_kept, **gate, **phase_gate)
 
     # -------------------------------------------------------------------------
     @staticmethod
