@@ -2,6 +2,8 @@
 # test_chest_seed.py : rate seeds of the estimator model and the float chain
 # =============================================================================
 
+import itertools
+
 import numpy as np
 import pytest
 
@@ -285,6 +287,91 @@ def test_seed_at_400ppm(train_sym):
         assert model.p_rate == 0
 
 
+def grid_points(cfg, stagger):
+    """Grid points of a stagger phase other than subcarrier 0."""
+    gsp = cfg.d // 3
+    k = np.arange(-cfg.ku, cfg.ku + 1)
+    return int(np.count_nonzero((k % gsp == 0) & ((k // gsp) % 3 == stagger) & (k != 0)))
+
+
+def test_phase_gate_arithmetic():
+    # thresholds from the calibrated constants
+    assert chest.Q_SIG_P == chest.Q_SIG - 2048 == 47824
+    assert chest.Q_ABS_P == chest.Q_ABS - 6381 == 13632
+
+    # precision from Q_ABS_P on, 2048 per step of log2 d
+    one = chest.log2_q10(1)
+    precise = chest.Q_ABS_P - 2 * one
+    gate = chest.phase_seed_gate(precise, 1, 1, 0, 0)
+    assert gate["seed_phase_precise"] and gate["seed_phase_gate"]
+    assert gate["seed_phase_precision"] == chest.Q_ABS_P
+    assert not chest.phase_seed_gate(precise - 1, 1, 1, 0, 0)["seed_phase_gate"]
+    assert chest.phase_seed_gate(precise - 4096, 1, 1, 0, 2)["seed_phase_precise"]
+    assert not chest.phase_seed_gate(precise - 4097, 1, 1, 0, 2)["seed_phase_gate"]
+
+    # significance from Q_SIG_P on, whatever the sign of beta
+    beta = 1 << 20
+    needed = chest.Q_SIG_P - 2 * chest.log2_q10(beta) - 2 * one
+    for sign in (1, -1):
+        gate = chest.phase_seed_gate(needed, 1, 1, sign * beta, 0)
+        assert gate["seed_phase_significant"] and gate["seed_phase_gate"]
+        assert not chest.phase_seed_gate(needed - 1, 1, 1, sign * beta, 0)["seed_phase_gate"]
+    # a seed below Q_SIG but above Q_SIG_P: the phase gate alone passes
+    sig = chest.seed_gate(needed, 1, 1, beta, 0)
+    assert sig["seed_floor"] and not sig["seed_gate"]
+
+    # the floor is not part of the gate itself
+    assert chest.phase_seed_gate(chest.S_FLOOR - 1, 555, 4, 1 << 23, 2)["seed_phase_gate"]
+
+    # widest operands: m of 555 at N 4,096 and D 6, |beta| of 2^23
+    wide = Config(n=4096, l=1024, b=16, d=6, bits=10, k=2)
+    assert max(grid_points(wide, stagger) for stagger in range(3)) == 555
+    assert chest.log2_q10(555) <= 12282
+    high = chest.phase_seed_gate(49146, 555, 4, -(1 << 23), 2)
+    assert high["seed_phase_significance"] == (2 * 23563 + chest.log2_q10(555) + 2059
+                                               + 49146) < 1 << 17
+    assert high["seed_phase_precision"] == chest.log2_q10(555) + 2059 + 49146 + 4096 < 1 << 17
+    assert chest.phase_seed_gate(-49146, 0, 0, 0, 0)["seed_phase_significance"] == -49146
+
+
+@pytest.mark.parametrize("snr_db", [None, 30.0])
+def test_common_phase_seed_without_drift(snr_db):
+    # 0.03 rad of common phase per symbol and no drift at N 1,024 over d 1
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=2)
+    out, model = seed_run(cfg, 2, 0.03, 0.0, snr_db=snr_db)
+    radians = 2 * np.pi / TURN
+    error = abs(out["seed_phase"] - rate_units(0.03)) * radians
+    assert out["seed_points"] == grid_points(cfg, 1)
+    assert out["seed_phase_kept"] and model.p_rate == out["seed_phase"] & chest.M32
+    assert error <= (E_PHASE if snr_db is None else E_FLOOR), f"error {error:.4f} rad"
+    if snr_db is None:
+        # an empty odd half: the slope seed passes on its precision with a rate near 0
+        assert out["seed_snr"] == chest.S_SAT and out["seed_precise"] and out["seed_kept"]
+        assert not bad_seed(cfg, out["seed_rate"], 0.0)
+    else:
+        assert not out["seed_significant"] and not out["seed_precise"]
+        assert not out["seed_kept"] and model.r_rate == 0
+
+
+def test_phase_seed_worse_than_none():
+    # no drift and no common phase, N 1,024: in each cell at most P_BAD of the
+    # seeds may be taken and bad
+    runs = 100
+    misses = []
+    for d, num_ant, snr_db in itertools.product((6, 24), (1, 4), (10.0, 20.0)):
+        cfg = Config(n=1024, l=256, b=16, d=d, bits=10, k=2)
+        taken = bad = 0
+        for realization in range(runs):
+            out, _ = seed_run(cfg, 2, 0.0, 0.0, num_ant=num_ant, snr_db=snr_db,
+                              realization=3000 + realization)
+            if out["seed_phase_kept"]:
+                taken += 1
+                bad += bad_phase_seed(out["seed_phase"], 0.0)
+        if bad > P_BAD * runs:
+            misses.append(f"D {d}, {num_ant} antennas, {snr_db:.0f} dB: {bad} of {taken}")
+    assert not misses, "common-phase seeds taken and worse than none: " + "; ".join(misses)
+
+
 def test_phase_seed_limit():
     # N 1,024 at 300 ppm over d 4: the slope seeds, the band-edge turn is beyond x_max
     cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=8)
@@ -293,7 +380,9 @@ def test_phase_seed_limit():
     slope = rate_units(2 * np.pi * delay_step / cfg.n)
     assert out["seed_kept"] and abs(out["seed_rate"] - slope) < 0.05 * slope
     x = 2 * np.pi * abs(out["seed_e"]) * cfg.ku / TURN
-    assert x > chest.X_MAX and not out["seed_phase_kept"]
+    assert x > chest.X_MAX and not out["seed_in_range"] and not out["seed_phase_kept"]
+    # the common-phase gate itself passes, so the range test alone drops the seed
+    assert out["seed_phase_gate"] and out["seed_floor"] and out["seed_plausible"]
     assert model.p_rate == 0 and model.r_rate == out["seed_rate"] & chest.M32
 
 
@@ -304,6 +393,9 @@ def test_phase_seed_limit_table():
     # c and U are sized for the largest limit
     assert chest.PHASE_SEED_LIMIT[0] < 1 << 22
     assert (chest.PHASE_SEED_LIMIT[0] * chest.TWO_PI_Q13 >> 16) < 1 << 21
+    # a slope change within E(N) always lies within the plausibility bound
+    for code in range(5):
+        assert chest.PHASE_SEED_LIMIT[code] < chest.rate_bound(8 + code)
 
 
 def bad_seed(cfg, rate, true_rate):
@@ -311,12 +403,18 @@ def bad_seed(cfg, rate, true_rate):
     return band_edge_error(cfg, rate, true_rate) > band_edge_error(cfg, 0, true_rate) + E_FLOOR
 
 
+def bad_phase_seed(rate, true_rate):
+    """A common-phase seed worse than none, by the same rule as a slope seed."""
+    radians = 2 * np.pi / TURN
+    return abs(rate - true_rate) * radians > abs(true_rate) * radians + E_FLOOR
+
+
 @pytest.mark.parametrize("num_ant", [1, 2])
 def test_noisy_seed_without_drift(num_ant):
     # 5 dB tracking-only symbols and preambles without drift are dropped
     cfg = Config(n=1024, l=128, b=16, d=24, bits=4, k=2)
     runs = 50
-    taken = bad = 0
+    taken = bad = phase_taken = phase_bad = 0
     for realization in range(runs):
         out, model = seed_run(cfg, 2, 0.0, 0.0, num_ant=num_ant, snr_db=5.0,
                               realization=1000 + realization)
@@ -324,8 +422,15 @@ def test_noisy_seed_without_drift(num_ant):
             taken += 1
             bad += bad_seed(cfg, out["seed_rate"], 0.0)
         else:
-            assert model.r_rate == 0 and model.p_rate == 0
+            assert model.r_rate == 0
+        if out["seed_phase_kept"]:
+            phase_taken += 1
+            phase_bad += bad_phase_seed(out["seed_phase"], 0.0)
+        else:
+            assert model.p_rate == 0
     assert bad <= P_BAD * runs, f"{bad} of {taken} taken seeds worse than none"
+    assert phase_bad <= P_BAD * runs, \
+        f"{phase_bad} of {phase_taken} taken common-phase seeds worse than none"
 
 
 def test_significance_takes_a_large_seed():
