@@ -731,10 +731,15 @@ seed_sequence_gap             N 1,024 at 50 ppm: a moved symbol missing between 
 common_phase_seed_from_lock   0.03 rad of common phase per symbol and 5 ppm, K 2, one tracking-only
                               symbol, N 1,024 and N 4,096 (large build): seed within 2 % of the
                               common-phase step, every 1024-QAM decision right
+common_phase_seed_no_drift    0.03 rad of common phase per symbol without drift, N 1,024, K 2:
+                              noiseless, ρP seeded within E_PHASE and ρR seeded on its precision
+                              no worse than zero rates plus E_FLOOR, at 30 dB ρP seeded within
+                              E_FLOOR and ρR not seeded, and at 5 dB neither rate seeded
 common_phase_seed_not_taken   distance 3 and an aborted tracking-only symbol: neither rate
                               seeded, N 1,024 at 300 ppm with d 4 (x beyond x_max): ρR seeded
-                              within 5 % and ρP left to the rate rule, and a 5 dB seed without
-                              drift: neither rate seeded
+                              within 5 % and ρP left to the rate rule by the range test alone,
+                              its gate passing, and a 5 dB seed without drift: neither rate
+                              seeded
 rate_restart_after_gap        N 1,024 at 50 ppm and 0.01 rad per symbol, rates learned over a
                               frame: they survive the next preamble without a break, restart
                               from zero after a gap before it or a data symbol with

@@ -683,7 +683,10 @@ def gate_note(out):
     """Gate terms of a seeding preamble for the log."""
     return (f"s {out.get('seed_snr')}, pairs {out.get('seed_pairs')}, significance "
             f"{out.get('seed_significance')}, precision {out.get('seed_precision')}, floor "
-            f"{out.get('seed_floor')}, plausible {out.get('seed_plausible')}")
+            f"{out.get('seed_floor')}, plausible {out.get('seed_plausible')}, points "
+            f"{out.get('seed_points')}, common-phase significance "
+            f"{out.get('seed_phase_significance')}, precision {out.get('seed_phase_precision')}, "
+            f"in range {out.get('seed_in_range')}")
 
 
 def worse_than_none(n, rate, ideal):
@@ -948,10 +951,49 @@ async def common_phase_seed_from_lock(dut):
 
 
 @cocotb.test()
+async def common_phase_seed_no_drift(dut):
+    """0.03 rad of common phase per symbol without drift, N 1,024, K 2: the common-phase rate
+    is seeded on its own gate noiseless and at 30 dB, the slope rate at 30 dB is not, and at
+    5 dB neither is; each run bit-exact."""
+    num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1
+    n = 1024
+    ideal = CPE_STEP / (2 * np.pi) * 2.0 ** 32
+    # label, SNR, expected outcome
+    cases = (("noiseless", 300.0, "both"), ("30 dB", 30.0, "phase"), ("5 dB", 5.0, "none"))
+    for number, (label, snr_db, outcome) in enumerate(cases):
+        symbols = lock_stream(num_ant, n, 2, 1400 + number, snr_db=snr_db)
+        outs, _ = await run_exact(dut, symbols, label=label)
+        pre = first_preamble(outs)
+        out = outs[pre]
+        rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
+        error = abs(phase - ideal) * 2 * np.pi / 2.0 ** 32
+        dut._log.info(f"{label}: rates {rate} {phase} against 0 and {ideal:.0f}, common-phase "
+                      f"error {error:.4f} rad per symbol, {gate_note(out)}")
+        assert "seed_rate" in out, f"{label}: the preamble measured no seed"
+        if outcome == "none":
+            assert not out["seed_phase_kept"] and rate == 0 and phase == 0, \
+                f"{label}: rates {rate} {phase} seeded"
+            continue
+        assert out["seed_phase_kept"] and phase == out["seed_phase"], \
+            f"{label}: common-phase rate {phase}, {gate_note(out)}"
+        bound = E_PHASE if outcome == "both" else E_FLOOR
+        assert error <= bound, f"{label}: common-phase error {error:.4f} rad per symbol"
+        if outcome == "both":
+            # no noise on the odd subcarriers saturates s, so the precision rule takes the
+            # slope seed, which must then lie near the true zero rate
+            assert out["seed_kept"] and out["seed_precise"] and rate == out["seed_rate"], \
+                f"{label}: slope rate {rate}, {gate_note(out)}"
+            assert not worse_than_none(n, rate, 0.0), f"{label}: slope rate {rate}"
+        else:
+            assert not out["seed_kept"] and rate == 0, f"{label}: slope rate {rate} seeded"
+
+
+@cocotb.test()
 async def common_phase_seed_not_taken(dut):
     """No valid record (distance 3) and an aborted tracking-only symbol seed neither rate,
-    a slope change beyond E(N) seeds the slope rate alone, and a 5 dB seed without drift
-    seeds neither; each run bit-exact."""
+    a slope change beyond E(N) seeds the slope rate alone although the common-phase gate
+    passes, and a 5 dB seed without drift seeds neither; each run bit-exact."""
     num_ant, log2_nmax = params(dut)
     ant_en = (1 << num_ant) - 1
     n = 1024
@@ -978,6 +1020,9 @@ async def common_phase_seed_not_taken(dut):
             assert turn > 1.05 * chest.X_MAX, f"{label}: band-edge turn {turn:.2f} rad"
             assert abs(rate - ideal) < SEED_TOLERANCE * ideal, f"{label}: slope rate {rate}"
             assert phase == 0, f"{label}: common-phase rate {phase} seeded"
+            # the common-phase gate passes, so the range test alone drops the seed
+            assert outs[pre]["seed_phase_gate"] and not outs[pre]["seed_in_range"], \
+                f"{label}: {gate_note(outs[pre])}"
         else:
             assert "seed_rate" in outs[pre], f"{label}: the preamble measured no seed"
             assert rate == 0 and phase == 0, f"{label}: rates {rate} {phase} seeded"
