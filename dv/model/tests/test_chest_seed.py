@@ -295,9 +295,7 @@ def grid_points(cfg, stagger):
 
 
 def test_phase_gate_arithmetic():
-    # thresholds from the calibrated constants
-    assert chest.Q_SIG_P == chest.Q_SIG - 2048 == 47824
-    assert chest.Q_ABS_P == chest.Q_ABS - 6381 == 13632
+    assert (chest.Q_SIG_P, chest.Q_ABS_P) == (49397, 15965)
 
     # precision from Q_ABS_P on, 2048 per step of log2 d
     one = chest.log2_q10(1)
@@ -326,12 +324,13 @@ def test_phase_gate_arithmetic():
     # widest operands: m of 555 at N 4,096 and D 6, |beta| of 2^23
     wide = Config(n=4096, l=1024, b=16, d=6, bits=10, k=2)
     assert max(grid_points(wide, stagger) for stagger in range(3)) == 555
-    assert chest.log2_q10(555) <= 12282
+    assert chest.log2_q10(555) == 9338
     high = chest.phase_seed_gate(49146, 555, 4, -(1 << 23), 2)
     assert high["seed_phase_significance"] == (2 * 23563 + chest.log2_q10(555) + 2059
                                                + 49146) < 1 << 17
     assert high["seed_phase_precision"] == chest.log2_q10(555) + 2059 + 49146 + 4096 < 1 << 17
     assert chest.phase_seed_gate(-49146, 0, 0, 0, 0)["seed_phase_significance"] == -49146
+    assert max(chest.Q_SIG_P, chest.Q_ABS_P) < 1 << 17
 
 
 @pytest.mark.parametrize("snr_db", [None, 30.0])

@@ -34,19 +34,16 @@ RATE_BOUND_LOG2 = 22  # plausibility bound 2^min(22, 32 - log2 N)
 S_SAT = 32767         # preamble S/N when the odd subcarriers carry nothing
 GATE_W = 18           # significance and precision, two's complement
 
-# Seed calibration: SNR floor and gate constants in Q.10 log2 units, the
-# largest band-edge turn of a common-phase seed and its slope limit E(N) by
-# N code
+# Seed calibration: SNR floor and gate constants of both seeds in Q.10 log2
+# units, the largest band-edge turn of a common-phase seed and its slope
+# limit E(N) by N code
 S_FLOOR = 510
 Q_SIG = 49872
 Q_ABS = 20013
+Q_SIG_P = 49397
+Q_ABS_P = 15965
 X_MAX = 0.4
 PHASE_SEED_LIMIT = {0: 2629097, 1: 1314548, 2: 657274, 3: 328637, 4: 164318}
-
-# The common-phase gate thresholds follow from Q_SIG and Q_ABS through the
-# variance model and are not calibrated themselves
-Q_SIG_P = Q_SIG - 2048
-Q_ABS_P = Q_ABS - 6381
 
 
 def rate_bound(log2n):
