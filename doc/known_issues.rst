@@ -119,6 +119,12 @@ reported by ``make test`` without failing it.
        its own, which takes 79,679 of the 356,400 seeds of its check set, 20 of
        them bad. Three of its cells (N 256, D 24, one antenna, d 1, exponential
        channel) have 2 of 100 seeds taken with an error above the criterion.
+   * - 5 ppm seed at N 256 on the small build (``chest/seed_precision_small_drift``)
+     - With two antennas at 40 dB the precision term is 19,662 against Q_ABS
+       20,013 (a predicted band-edge error of 0.0113 against 0.0099 rad per
+       symbol), so the slope seed is dropped where the test expects it taken.
+       Zero rates leave 0.0041 rad per symbol, below E_FLOOR. The large build
+       takes the seed.
    * - Cold-start convergence under clock drift
      - Both rates are seeded from a tracking-only window of a frame that is not
        demodulated. No such window exists when the first region is data symbol
