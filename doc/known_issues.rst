@@ -205,17 +205,18 @@ reported by ``make test`` without failing it.
        slower than Verilator, past the time budget of a landing. Unit tests
        run on both.
    * - Hold margins below 10 ps
-     - Seven units end between +7.6 ps and +9.3 ps of hold slack at the fast
-       corner (vz_sbc +7.8 ps, ``make pnr``), below the 10 ps margin that hold
-       repair aims at. Every hold check passes. An input minimum delay of 52 ps
+     - Seven units end between +6.2 ps (vz_sbc) and +9.0 ps of hold slack at
+       the fast corner (``make pnr``), below the 10 ps margin that hold repair
+       aims at. Every hold check passes. An input minimum delay of 52 ps
        against about 300 ps of clock insertion makes hold repair pad every path from
        an input, and in vz_sbc these buffers had put a path from ``in_td_time`` 2.2
        ps past the clock until the region start test was registered.
-   * - Layout figures of units changed after their run
-     - The rows of vz_seq, vz_stats and vz_irq in ``syn/results.rst`` come
-       from layout runs before this release's changes, and their RTL is
-       unchanged since. vz_regs was laid out after the SBC_MODE word was
-       added. The other ten units were laid out again on the final RTL.
+   * - Whole small build 5 ps short in the synthesis estimate
+     - ``make synth-small`` estimates the whole small build 5 ps short of the
+       clock on the 48-bit sum Z0 of the channel estimator. The unit laid out
+       alone meets setup with +188.2 ps (``make pnr``) and the large build's
+       estimate meets the clock with +59 ps (``make synth``). The sum was not
+       split into halves.
    * - Gate-level one-frame run checks unknowns to cycle 34,560
      - The one-frame test passes on the synthesized small build under Verilator
        (``make gate-top-frame``), which is two-state and reads the cells through
