@@ -1,6 +1,6 @@
 # Vicenza-OFDMRX
 
-Vicenza-OFDMRX is an OFDM inner receiver for a fixed-wireless baseband ASIC.
+Release 1.0. Vicenza-OFDMRX is an OFDM inner receiver for a fixed-wireless baseband ASIC.
 It takes time-domain samples from up to four antennas and delivers 6-bit
 max-log soft bits on one AXI4-Stream port and a per-symbol report (timing,
 delay spread, CFO, SNR) on a second. It measures each link's delay spread by
@@ -34,7 +34,9 @@ is Verilog-2005 for one 384 MHz clock on ASAP7.
   N up to 2,048) from one RTL, selected by `NUM_ANT` and `LOG2_NMAX`.
 - Run-time FFT sizes 256 to 4,096, prefix L from B to N/4 in steps of 8,
   subblock B of 8, 16 or 32, pilot spacing 6, 12 or 24, QPSK to 1024-QAM.
-- Preamble acquisition with plateau midpoint timing and coarse CFO.
+- Preamble acquisition with plateau midpoint timing and coarse CFO taken from
+  the group of the largest plateau coefficient, or from the run sum of P
+  below an SNR of about 9 dB.
 - Subblock correlation with two banks offset by B/2, moving average over 1 to
   16 symbols, threshold and maximum without division or square root, and
   fractional CFO from the ISI-free subblocks.
@@ -43,7 +45,11 @@ is Verilog-2005 for one 384 MHz clock on ASAP7.
 - Radix-2² single-path delay feedback FFT, antenna-interleaved, with block
   floating point and natural-order output at constant latency.
 - Staggered-pilot channel estimation with time and frequency interpolation,
-  common-phase and timing-slope tracking and noise-variance estimation.
+  common-phase and timing-slope tracking and noise-variance estimation. The
+  tracking rates are seeded at lock over the supported sampling-clock offset
+  (400 ppm, at most half a sample per symbol) by gates on the significance and
+  precision of each seed against the preamble's S/N, and they restart after a
+  break in the symbol sequence.
 - Maximum-ratio combining with post-combining SINR and SINR-scaled LLRs.
 - Symbol-granular output buffer that drops whole symbols with a flag.
 - Configuration applied at a named frame with a tag carried through every unit.
@@ -98,8 +104,13 @@ the relative threshold mode with T² 0.94.
 | Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow, no drop and no wrong decision at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary) | `make test-top` (`throughput_decoder_stalls`) |
 | Lock step, window spacing and preamble placement after lock | every frame windowed whole or counted as skipped, preambles ahead of their regions | passes at N 256 to 4,096, K 1 to 3, steps up to the acquisition bound, N changes at the next preamble | `make test-top` (parts `lockstep`, `newn`, `spacing`, `shortn`, `seed`) |
 | Acquisition at 5 dB, N 1,024, L 256 | every window in the ISI-free region | passes on both builds | `make test-top` (`acquisition_isi_free_5db`) |
-| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | worst setup +109.3 ps (vz_input), worst hold +6.2 ps (vz_sbc); every unit proved equal to its RTL, vz_win with two unreachable unknowns in its reference | `make pnr` |
-| Full large build, synthesis estimate | no negative slack | +62 ps, 312,874 cells | `make synth` |
+| Coarse CFO, noiseless, one path or every path delay below L, every N | ≤ 0.0005 subcarrier | at most 0.00003 on both builds | `make test-acq` (`coarse_cfo_noiseless`) |
+| Coarse CFO in AWGN, 5 to 30 dB, two or four streams | ≤ 0.05 subcarrier | at most 0.0144 (N 512) | `make test-acq` (`search_sweep`) |
+| Sampling-clock offset of 400 ppm at N 256 from lock | EVM after a schedule move within 3 dB of the median | -23.4 against -26.2 dB (large), -24.8 against -25.7 dB (small), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
+| 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | 2, 0 and 1 wrong in frames 1 to 3, as the float chain on the same windows (missed in frame 3, listed) | `make test-top` (`drift_converged_from_lock`) |
+| DC offset of 3 to 5 % of full scale per antenna at the reset shift | settling as specified, decisions within the float chain's count once settled | time constants 16,174 to 16,429 groups against 16,383; 16 and 0 wrong against 13 and 0 after settling; a false lock during settling (listed) | `make test-top` (`dc_offset_per_antenna`) |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out again on the release RTL: worst setup +97.7 ps (vz_acq), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
+| Full large build, synthesis estimate | no negative slack | +59 ps, 319,040 cells | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.5 % lines, 96.5 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the input-stage change | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the earlier netlist; event simulator from X to cycle 34,560 of 59,472 with every control output known | `make gate-top-frame`, `make gate-top-event` |
