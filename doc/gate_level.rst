@@ -56,28 +56,24 @@ Results
 =======
 
 The synthesis figures of the small build are given in the table below
-(``make synth-small``, two threads). They are those of the netlist that the
-event-simulator runs below used, synthesized after the RAM wrappers gained
-their reset and the DC removal began to follow N.
+(``make synth-small``, one thread). They are those of the netlist of the
+release 1.0 RTL, which the runs below used.
 
 ================================  ==============================================
 Figure                            Value
 ================================  ==============================================
-Cells                             284,398
-Registers                         65,284
-Area                              125,946.0 um²
-Setup slack, ideal clock          -230.7 ps (TNS -18,072.9 ps)
-Setup slack, layout estimate      -17 ps
+Cells                             316,720
+Registers                         73,465
+Area                              131,282.5 um²
+Setup slack, ideal clock          -322.6 ps (TNS -56,217.0 ps)
+Setup slack, layout estimate      -5 ps
 Clock relaxed                     no
-Wall time                         108 s
 ================================  ==============================================
 
-The layout estimate misses the clock by 17 ps on a path of the correlator's
-running sums (``u_sbc.u_hist``), which neither change touches. A synthesis
-of the same checkout with only the wrapper reset gave +62 ps on the same
-path, so the estimate of that path moves by about 80 ps from run to run.
-The earlier figures of this section (265,682 cells, +51 ps) were taken on an
-older checkout.
+The layout estimate misses the clock by 5 ps on the 48-bit sum Z0 of the
+channel estimator (``u_chest.u_stats``). The unit laid out alone meets setup
+with +188.2 ps (``make pnr``), and the estimate of such a path has moved by
+tens of picoseconds from run to run.
 
 The gate-level runs gave the results below.
 
@@ -88,8 +84,7 @@ Reset from X          pass: the seven control outputs (sb_tvalid, sb_tlast,
 (``gate-top-reset``)  rp_tvalid, rp_tlast, apb_pready, apb_pslverr, irq)
                       were known in reset and in the 16 cycles after it.
                       sb_tdata, sb_tuser and rp_tdata were partly unknown
-                      with their valid low. The run took 9 s, and the
-                      new netlist gave the same result in 8 s.
+                      with their valid low.
 One frame on the      no unknown control output: with
 event simulator       ``GATE_TOP_EVENT_PS=90000000`` the run reached its
 (``gate-top-event``)  time limit at 89,999.5 ns (cycle 34,560) without a

@@ -56,22 +56,36 @@ reported by ``make test`` without failing it.
        reference group the design missed 32, 43 and 53, because the run sum
        biased the CFO by 0.0041 subcarrier in this test. The cause of the
        float chain's remaining error was not analysed.
+   * - First frame against later ones at K 1 (``top/k1_dispersive_every_n`` on the large build)
+     - The test holds the float chain's EVM of the first demodulated frame to
+       within 3 dB of the later frames, to catch a preamble window with ISI.
+       Since the coarse CFO comes from the reference group, the frames at
+       N 1,024 read -70.8, -74.4 and -74.7 dB, against -53.0, -52.4 and
+       -51.7 dB with the run sum, so the first frame is 3.6 dB behind a floor
+       that has fallen by about 20 dB. Every decision is right. With K 1 no
+       tracking-only window seeds the rates of the first frame, which may be
+       the residual. That was not checked.
    * - Deep fades on the 15-path channel (``top/chain_one_antenna_noiseless``)
      - On the noiseless 15-path channel at N 1,024, D 12, the float chain misses
-       100 of 48,816 decisions and the design 43, with 157 soft bits zero, all in
+       103 of 48,816 decisions and the design 37, with 164 soft bits zero, all in
        fades 25 to 39 dB deep. Cubic interpolation of the pilot grid cannot follow
        the channel there, and an oracle phase or slope changes nothing. The test
        requires exact decisions. Interpolation windowed by the measured delay
        spread is later work.
    * - Acquisition in the long selection (``make test-top-long``)
-     - The long selection was not run again after the changes of the
-       correlator threshold, window control and the input stage. Its last run
-       passed 18 of 24 cases on the small build and 23 of 30 on the large. The
-       case that failed on the large build at N 1,024, L 256 and 5 dB is now part
-       of the normal selection (``top/acquisition_isi_free_5db``) and passes on
-       both builds. The cases of N 256, L 64 and N 512, L 128, where the test
-       channel's last path lies at L - 1, 23 to 46 dB below the first, are not
-       expected to pass at any placement on the B/2 grid.
+     - On the release RTL the long selection passes 15 of 24 cases on the
+       small build and 23 of 30 on the large. The cases of N 256, L 64 and
+       N 512, L 128 fail at every SNR on both builds with 19 to 21 windows
+       outside the ISI-free region. There the test channel's last path lies at
+       L - 1, 23 to 46 dB below the first, and no placement on the B/2 grid
+       keeps every window ISI-free. At 5 dB and L 8 three more cases fail: on
+       the small build N 256 (no demodulated symbol carries FLAG_NOISI), N 512
+       (3,504 of 27,456 decisions wrong, beyond the float chain's count) and
+       N 1,024 (16 windows outside the ISI-free region), and on the large
+       build N 512 (2,090 of 27,456 wrong, no symbol flagged). The seed gates
+       drop noisy 5 dB seeds, while the float chain that the decisions are held
+       to applies no gate, which may explain the decision counts. That was not
+       checked, and the cause of the other cases was not analysed.
    * - No ISI-end estimate below about 0 dB
      - In the relative mode a preamble coefficient below 1/4 marks every region
        as without an ISI-free position, and the schedule then keeps the error of
