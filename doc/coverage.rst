@@ -149,17 +149,18 @@ unit testbench (every parameter set) and the top-level selection of both
 builds as ``make test`` ran it with coverage, then merged and judged by
 ``make coverage-report``. Every unit's tests passed apart from their listed
 known issues, and the top-level runs failed only tests listed in
-``dv/known_failures.txt``. The data were taken by the last ``.ci/run`` on
-a fresh clone of the final design state, and its coverage report gave the
-figures in the table. Three exclusion rows had followed their moved lines in
-the delay line and window control before that run.
+``dv/known_failures.txt`` and ``k1_dispersive_every_n`` on the large build,
+which was listed after the run. The data were taken by the ``.ci/run`` of
+release 1.0 on a fresh clone, and its coverage report gave the figures in the
+table. The exclusion rows of the delay line and window control follow their
+moved lines.
 
 ==========================================  =============================
 Figure                                      Value
 ==========================================  =============================
-Line coverage (``--filter-type line``)      95.5 % (7,187 of 7,527)
-Branch coverage (``--filter-type branch``)  96.5 % (10,512 of 10,896)
-Design points kept, excluded                18,423, 31 by 9 rows
+Line coverage (``--filter-type line``)      95.6 % (7,267 of 7,605)
+Branch coverage (``--filter-type branch``)  96.6 % (10,703 of 11,080)
+Design points kept, excluded                18,685, 31 by 9 rows
 Cover points hit                            39 of 39
 ==========================================  =============================
 

@@ -79,10 +79,13 @@ above it have moved by its exact text within 40 lines. File paths
 are relative to ``rtl``, and a killed row names the tests that failed or the
 assertion that stopped the simulator.
 
-The last ``.ci/run`` on a fresh clone of the final design state ran every
-row again with ``make mutants``: 26 killed, 3 proved equivalent (rows 8, 18
-and 25) and 1 waived (row 11), none surviving. Every row found its line,
-where edits had moved it, by its exact text. Row 28 is now killed: after the
+The ``.ci/run`` of release 1.0 on a fresh clone ran every row again with
+``make mutants``: 26 killed, 3 proved equivalent (rows 8, 18 and 25) and 1
+waived (row 11), none surviving. Every row found its line, where edits had
+moved it, by its exact text. The line of row 11 stands twice within 40 lines
+of its table position in ``vz_chest_stats.v`` since the estimator gained its
+pair count, and the nearer one, the reset of ``pc_count`` that its waiver
+describes, was taken. Row 28 was killed in the run before: after the
 running-sum adds of the correlator were split over two stages, the stray
 write after reset reaches the first region, which gives one estimate more
 than the model, and assertions of ``vz_sbc_sva`` fail with it. Its waiver was
