@@ -85,27 +85,23 @@ Reset from X          pass: the seven control outputs (sb_tvalid, sb_tlast,
                       were known in reset and in the 16 cycles after it.
                       sb_tdata, sb_tuser and rp_tdata were partly unknown
                       with their valid low.
-One frame on the      no unknown control output: with
-event simulator       ``GATE_TOP_EVENT_PS=90000000`` the run reached its
-(``gate-top-event``)  time limit at 89,999.5 ns (cycle 34,560) without a
-                      failed assertion of the harness, which requires
-                      sb_tvalid, rp_tvalid, irq and the APB response to be
-                      known and TDATA, TUSER and TLAST to be known while
-                      TVALID is high. By then the receiver had locked and
-                      delivered 27 report beats and 764 soft-bit beats (4
-                      of the 8 data symbols), each equal to the same beat
-                      of the test on the RTL. The run took 4,505 s (about
-                      7.7 cycles a second, no waveform dump). Runs to
-                      28,000 and 64,000 ns gave the same up to their
-                      limits. An earlier run on an older netlist was
-                      stopped at cycle 1,002. Before the delay-line change
-                      of section 3, rp_tvalid became unknown at 1,768 ns
-                      (cycle 679) and sb_tvalid at 2,656 ns.
+One frame on the      stopped before its end on the release netlist: started
+event simulator       with ``GATE_TOP_EVENT_PS=170000000`` to run the whole
+(``gate-top-event``)  test, it was stopped after 81 minutes, while other
+                      runs shared the machine. By then it had captured 12
+                      report beats, the last in cycle 11,083, and no soft-bit
+                      beat, and the harness had flagged no unknown control
+                      output. An earlier netlist ran with the limit at
+                      90,000 ns to cycle 34,560 in 75 minutes with every
+                      control output known, and delivered 27 report beats
+                      and 764 soft-bit beats equal to those of the RTL.
 One frame under       pass: one lock, one skipped frame, no overflow or
 Verilator             drop, the 8 data symbols of the frame delivered once
 (``gate-top-frame``)  with matching reports, and 3,056 soft bits with no
                       wrong sign and none at zero, as on the RTL. The test
-                      ends at 154,865 ns (59,472 cycles).
+                      ends at 154,865 ns (59,472 cycles). The target took
+                      1,638 s after flattening, of which the test run took
+                      469 s.
 ====================  ======================================================
 
 The wall times of the one-frame run under Verilator are listed in the table

@@ -231,12 +231,14 @@ reported by ``make test`` without failing it.
        alone meets setup with +188.2 ps (``make pnr``) and the large build's
        estimate meets the clock with +59 ps (``make synth``). The sum was not
        split into halves.
-   * - Gate-level one-frame run checks unknowns to cycle 34,560
-     - The one-frame test passes on the synthesized small build under Verilator
-       (``make gate-top-frame``), which is two-state and reads the cells through
-       their Liberty functions. On the event simulator with the platform's cell
-       models, from unknown state, the test ran to cycle 34,560 of 59,472 in 75
-       minutes (``make gate-top-event GATE_TOP_EVENT_PS=90000000``) with every
-       control output known and the 27 report beats and 764 soft-bit beats
-       delivered by then equal to the RTL run. That netlist was synthesized before
-       the window-control and correlator changes were merged.
+   * - Gate-level one-frame run on the event simulator not finished
+     - The one-frame test passes on the synthesized small build of the release
+       under Verilator (``make gate-top-frame``), which is two-state and reads
+       the cells through their Liberty functions. On the event simulator with
+       the platform's cell models, from unknown state, the run of the release
+       netlist (``make gate-top-event GATE_TOP_EVENT_PS=170000000``) was
+       stopped after 81 minutes on a shared machine. Its last captured
+       transfer was a report beat in cycle 11,083 of 59,472, no soft-bit beat
+       had been delivered, and no unknown control output had been flagged.
+       An earlier netlist reached cycle 34,560 in 75 minutes with every
+       control output known.

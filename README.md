@@ -112,8 +112,8 @@ the relative threshold mode with T² 0.94.
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out again on the release RTL: worst setup +97.7 ps (vz_acq), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +59 ps, 319,040 cells | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.6 % lines, 96.6 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
-| Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the input-stage change | `make gate-top-reset` |
-| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the earlier netlist; event simulator from X to cycle 34,560 of 59,472 with every control output known | `make gate-top-frame`, `make gate-top-event` |
+| Synthesized small build from unknown state through reset | every control output known | passes on the release netlist | `make gate-top-reset` |
+| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the release netlist (59,472 cycles); on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged | `make gate-top-frame`, `make gate-top-event` |
 
 `make test-top-long` runs the acquisition test from search at every N of
 each build, L of 8 and N/4, at 5, 15 and 30 dB, on the release RTL. It
@@ -215,7 +215,8 @@ them are in `dv/known_failures.txt`.
 - The top-level selection runs under Verilator only.
 - Seven units end with hold slack below 10 ps.
 - The whole small build is estimated 5 ps short of the clock in synthesis.
-- @GATE_EVENT@
+- The event-simulator run of the one-frame test on the release netlist was
+  stopped in the session after cycle 11,083, short of its 59,472 cycles.
 
 ## Use
 
