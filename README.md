@@ -216,7 +216,7 @@ them are in `dv/known_failures.txt`.
 - Seven units end with hold slack below 10 ps.
 - The whole small build is estimated 5 ps short of the clock in synthesis.
 - The event-simulator run of the one-frame test on the release netlist was
-  stopped in the session after cycle 11,083, short of its 59,472 cycles.
+  stopped after cycle 11,083, short of its 59,472 cycles.
 
 ## Use
 
