@@ -476,23 +476,25 @@ def snr_name(snr):
     return "noiseless" if snr is None else f"{snr} dB"
 
 
-def report(cells, s_floor, q_sig, q_abs):
-    keys, flat, sizes = flatten(cells)
-    pick = taken(flat, s_floor, q_sig, q_abs)
-    bad_taken = np.bincount(flat["cell"][pick & flat["bad"]], minlength=len(keys))
-    good_all = np.bincount(flat["cell"][~flat["bad"]], minlength=len(keys))
-    good_taken = np.bincount(flat["cell"][pick & ~flat["bad"]], minlength=len(keys))
+def cell_counts(keys, flat, sizes, pick, bad):
+    """Per cell: seeds taken and bad, good seeds, good seeds taken, cells beyond P_BAD."""
+    bad_taken = np.bincount(flat["cell"][pick & bad], minlength=len(keys))
+    good_all = np.bincount(flat["cell"][~bad], minlength=len(keys))
+    good_taken = np.bincount(flat["cell"][pick & ~bad], minlength=len(keys))
     over = [(keys[i], bad_taken[i], sizes[i]) for i in range(len(keys))
             if bad_taken[i] > P_BAD * sizes[i] + 1e-9]
-    print(f"\ncheck set: {len(keys)} cells, {sizes.sum()} seeds, "
-          f"{pick.sum()} taken, {(pick & flat['bad']).sum()} taken and bad")
+    return bad_taken, good_all, good_taken, over
+
+
+def print_over(over, bad_taken, sizes):
     print(f"cells beyond P_BAD: {len(over)}")
     for cell, count, size in over:
         print(f"  {cell_name(cell)}: {count} of {size}")
-    worst = max(bad_taken / sizes)
-    print(f"largest share of a cell taken and bad: {worst:.3f}")
+    print(f"largest share of a cell taken and bad: {max(bad_taken / sizes):.3f}")
 
-    print("\nshare of good seeds taken, by SNR and offset band (all other cells pooled)")
+
+def print_snr_bands(title, keys, good_all, good_taken):
+    print(title)
     print("SNR         " + "".join(f"{b[0]:>4d}-{b[1]:<4d}" for b in BANDS) + "  all")
     for snr in SNRS:
         row = []
@@ -501,6 +503,18 @@ def report(cells, s_floor, q_sig, q_abs):
             total = good_all[ids].sum()
             row.append(f"{good_taken[ids].sum() / total:9.3f}" if total else "        -")
         print(f"{snr_name(snr):10s}" + "".join(row))
+
+
+def report(cells, s_floor, q_sig, q_abs):
+    keys, flat, sizes = flatten(cells)
+    pick = taken(flat, s_floor, q_sig, q_abs)
+    bad_taken, good_all, good_taken, over = cell_counts(keys, flat, sizes, pick, flat["bad"])
+    print(f"\ncheck set: {len(keys)} cells, {sizes.sum()} seeds, "
+          f"{pick.sum()} taken, {(pick & flat['bad']).sum()} taken and bad")
+    print_over(over, bad_taken, sizes)
+
+    print_snr_bands("\nshare of good seeds taken, by SNR and offset band (all other cells pooled)",
+                    keys, good_all, good_taken)
 
     print("\nshare of good seeds taken, by N, D and antennas (noiseless and 30 dB, d 1)")
     for n, dsp, ant in itertools.product(SIZES, SPACINGS, ANTENNAS):
@@ -532,11 +546,7 @@ def report_phase(cells, s_floor, q_sig_p, q_abs_p, slope):
     keys, flat, sizes = flatten(cells)
     pick = taken_p(flat, s_floor, q_sig_p, q_abs_p)
     bad = flat["bad_p"]
-    bad_taken = np.bincount(flat["cell"][pick & bad], minlength=len(keys))
-    good_all = np.bincount(flat["cell"][~bad], minlength=len(keys))
-    good_taken = np.bincount(flat["cell"][pick & ~bad], minlength=len(keys))
-    over = [(keys[i], bad_taken[i], sizes[i]) for i in range(len(keys))
-            if bad_taken[i] > P_BAD * sizes[i] + 1e-9]
+    bad_taken, good_all, good_taken, over = cell_counts(keys, flat, sizes, pick, bad)
     sig = flat["sig_p"] >= q_sig_p
     prec = flat["prec_p"] >= q_abs_p
     print(f"\ncommon-phase seeds, Q_SIG_P = {q_sig_p}, "
@@ -545,22 +555,12 @@ def report_phase(cells, s_floor, q_sig_p, q_abs_p, slope):
     print(f"taken on significance alone {(pick & sig & ~prec).sum()}, on precision alone "
           f"{(pick & prec & ~sig).sum()}, on both {(pick & sig & prec).sum()}, "
           f"without the slope seed {(pick & ~taken(flat, s_floor, *slope)).sum()}")
-    print(f"cells beyond P_BAD: {len(over)}")
-    for cell, count, size in over:
-        print(f"  {cell_name(cell)}: {count} of {size}")
-    print(f"largest share of a cell taken and bad: {max(bad_taken / sizes):.3f}")
+    print_over(over, bad_taken, sizes)
     worst = flat["err_p"][pick].max() if pick.any() else 0.0
     print(f"largest error of a taken seed: {worst:.4f} rad per symbol")
 
-    print("\nshare of good common-phase seeds taken, by SNR and offset band")
-    print("SNR         " + "".join(f"{b[0]:>4d}-{b[1]:<4d}" for b in BANDS) + "  all")
-    for snr in SNRS:
-        row = []
-        for band in BANDS + (None,):
-            ids = [i for i, c in enumerate(keys) if c[3] == snr and (band is None or c[5] == band)]
-            total = good_all[ids].sum()
-            row.append(f"{good_taken[ids].sum() / total:9.3f}" if total else "        -")
-        print(f"{snr_name(snr):10s}" + "".join(row))
+    print_snr_bands("\nshare of good common-phase seeds taken, by SNR and offset band",
+                    keys, good_all, good_taken)
 
 
 def cell_name(cell):
