@@ -577,6 +577,44 @@ def test_float_chain_restarts_rates_after_a_break():
         assert (grid.rate_r, grid.rate_p) == ((0.0, 0.0) if restart else rates)
 
 
+def test_float_chain_start_rates():
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=4)
+    rng = np.random.default_rng(11)
+    gains = rng.uniform(0.5, 1.0, 2) * np.exp(2j * np.pi * rng.uniform(size=2))
+    step_r = 2 * np.pi * 0.01 / cfg.n
+    step_p = 0.01
+
+    def spectra(j, preamble=False):
+        r = spectrum(cfg, gains, 0.3 + step_p * j, 1.0 + 0.01 * j, preamble=preamble)
+        return (r[:, :, 0] + 1j * r[:, :, 1]).T
+
+    # slope error after the first data symbol, from zero and from the drift
+    errors = {}
+    for start in (None, (step_r, step_p)):
+        grid = rx_float.TrackingGrid(1, start)
+        grid.preamble(cfg, spectra(0, True))
+        assert (grid.rate_r, grid.rate_p) == (start or (0.0, 0.0))
+        grid.symbol(1, spectra(1), 0)
+        errors[start is None] = abs(grid.post_r - 2 * np.pi * 1.01 / cfg.n)
+    assert errors[True] > 0.5 * step_r
+    assert errors[False] < 0.05 * step_r
+
+    # given rates take the place of a seed at a restart
+    for start in (None, (0.0, 0.0)):
+        grid = rx_float.TrackingGrid(1, start)
+        grid.sequence(0)
+        grid.preamble(cfg, spectra(0, True), seq=0, l_code=cfg.l_code)
+        grid.sequence(1)
+        grid.train(cfg, cfg.k, spectra(1), 1, False, 0, 1, cfg.l_code)
+        grid.sequence(2, lock_first=True)
+        grid.preamble(cfg, spectra(2, True), seq=2, l_code=cfg.l_code)
+        assert grid.seed_r is not None
+        if start is None:
+            assert abs(grid.rate_r - step_r) < 0.02 * step_r
+        else:
+            assert (grid.rate_r, grid.rate_p) == start
+
+
 # -----------------------------------------------------------------------------
 # Rates across a sequence break
 # -----------------------------------------------------------------------------

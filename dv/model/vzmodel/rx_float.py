@@ -221,13 +221,17 @@ class TrackingGrid:
     and this chain shows what the seed itself delivers, so a useful seed
     dropped by the unit shows up as a loss against it. Sequence numbers are
     checked only when the caller gives them.
+
+    With start_rates given (timing slope and common phase per symbol,
+    radians), a restart takes them in place of zero and of any seed.
     """
 
     KP = 2.0 ** -2
     KI = 2.0 ** -4
 
-    def __init__(self, time_shift=0):
+    def __init__(self, time_shift=0, start_rates=None):
         self.time_shift = time_shift
+        self.start_rates = None if start_rates is None else tuple(start_rates)
         self.cfg = None
         self.grid = None
         self.rate_r = self.rate_p = 0.0
@@ -308,13 +312,14 @@ class TrackingGrid:
             self.broken = True
         else:
             self.broken = False
+            given = restart and self.start_rates is not None
             if restart:
-                self.rate_r = self.rate_p = 0.0
+                self.rate_r, self.rate_p = self.start_rates if given else (0.0, 0.0)
             if self.record_holds(cfg, seq, l_code):
                 self.seed_r, self.seed_p, change = self.seed(cfg, spectra, move)
                 # one sample per symbol from N 1,024 on, 2^22 of 2^32 below
                 bound = 2 * np.pi * 2.0 ** min(-10, -int(np.log2(cfg.n)))
-                if abs(self.seed_r) < bound:
+                if not given and abs(self.seed_r) < bound:
                     self.rate_r = self.seed_r
                     if abs(change) * (13 * cfg.n // 32) <= X_MAX:
                         self.rate_p = self.seed_p
@@ -379,13 +384,15 @@ class WindowReceiver:
     The descriptor supplies the symbol index, the window move and the N, D
     and modulation codes. Antennas outside ant_en are left out of the
     combining. With track set, stored estimates are aligned as the channel
-    estimator aligns them; otherwise they are used as stored.
+    estimator aligns them; otherwise they are used as stored. start_rates
+    goes to the trackers.
     """
 
-    def __init__(self, ant_en=0xF, time_shift=1, track=True):
+    def __init__(self, ant_en=0xF, time_shift=1, track=True, start_rates=None):
         self.ant_en = ant_en
         self.track = track
-        self.grid = TrackingGrid(time_shift) if track else EstimateGrid(time_shift)
+        self.grid = (TrackingGrid(time_shift, start_rates) if track
+                     else EstimateGrid(time_shift))
 
     def run(self, windows, weights=None):
         """Combined values y/g of every data window, keyed by seq.
