@@ -518,9 +518,9 @@ async def first_windows_before_decision(dut):
 # -----------------------------------------------------------------------------
 
 
-def float_evm_by_frame(report, stimulus, windows, base, ant_en):
+def float_evm_by_frame(report, stimulus, windows, base, ant_en, equal=False):
     """EVM of the float chain against the transmitted points, per frame."""
-    weights = {m.seq: m.weights for m in report.model_symbols}
+    weights = None if equal else {m.seq: m.weights for m in report.model_symbols}
     real = [(d, x) for d, x in windows if ((d["frame"] - base) & 0xFFFF) < len(stimulus.configs)]
     zs = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(real, weights)
     tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
@@ -586,6 +586,11 @@ async def k1_dispersive_every_n(dut):
             evms = float_evm_by_frame(report, stimulus, windows, base, ant_en)
             report.note(f"{label}float chain EVM per frame: "
                         + ", ".join(f"{f}: {e:.1f} dB" for f, e in sorted(evms.items())))
+            # On a noiseless link the estimator's weights follow quantization
+            # noise, so the figure with equal weights shows what they cost.
+            equal = float_evm_by_frame(report, stimulus, windows, base, ant_en, equal=True)
+            report.note(f"{label}float chain EVM per frame with equal weights: "
+                        + ", ".join(f"{f}: {e:.1f} dB" for f, e in sorted(equal.items())))
             if report.check(len(evms) >= 2, f"{label}EVM of fewer than two frames"):
                 first = min(evms)
                 later = max(e for f, e in evms.items() if f != first)
