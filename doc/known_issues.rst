@@ -59,12 +59,18 @@ reported by ``make test`` without failing it.
    * - First frame against later ones at K 1 (``top/k1_dispersive_every_n`` on the large build)
      - The test holds the float chain's EVM of the first demodulated frame to
        within 3 dB of the later frames, to catch a preamble window with ISI.
-       Since the coarse CFO comes from the reference group, the frames at
-       N 1,024 read -70.8, -74.4 and -74.7 dB, against -53.0, -52.4 and
-       -51.7 dB with the run sum, so the first frame is 3.6 dB behind a floor
-       that has fallen by about 20 dB. Every decision is right. With K 1 no
-       tracking-only window seeds the rates of the first frame, which may be
-       the residual. That was not checked.
+       At N 1,024 the frames read -70.8, -74.4 and -74.7 dB, no window holds
+       ISI and every decision is right (``make test-top``). The float chain
+       combines with the estimator's weights, which on this noiseless link
+       follow quantization noise, and those of the first frame put 89 % of the
+       weight on one antenna. With equal weights the frames read -73.5, -74.9
+       and -74.0 dB, as the test notes. Most of the rest lies in the 16
+       subcarriers nearest DC, where the DC removal follows the signal's own
+       content. The rates are not the cause. The first frame's rates are
+       seeded from the lock frame's tracking-only window, and on the captured
+       windows the float chain started from zero rates or from the later
+       frames' rates moves no frame by more than 0.1 dB (run outside the make
+       targets, with the float chain's start_rates option).
    * - Deep fades on the 15-path channel (``top/chain_one_antenna_noiseless``)
      - On the noiseless 15-path channel at N 1,024, D 12, the float chain misses
        103 of 48,816 decisions and the design 37, with 164 soft bits zero, all in
