@@ -827,3 +827,86 @@ final design does with each.
        model would drop the seed of the N 512, L 8 acquisition case.
      - ``make study-seed``
 
+
+Review of the DFT-Domain Interpolation
+======================================
+
+The DFT-domain interpolation of release 1.1 was reviewed before design work
+against the requirements and the channel estimator's specification. Each
+finding was worked as a concrete case, and the architecture was changed before
+the specification was written. The sections named in the table are those of
+DFT-Domain Interpolation in the receiver specification. The covering tests are
+listed in its section Tests of Release 1.1 and are written together with the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR11
+     - N 1,024, D 12, backoff 32, paths at 0 and 10, delay spread 16. The
+       window 32 samples before the prefix end delays both paths by 32, while
+       the kept taps were placed from the delay spread alone, so neither path
+       was kept and every DFT item carried an estimate near zero. With the
+       test channel, paths beyond 73 samples were cut.
+     - high
+     - The kept taps run from x - Δ - pre to x - Δ + d + post in the
+       slope-removed frame, with x = L - w the distance from the window start
+       to the scheduled prefix end and Δ the delay of the set's slope (Tap
+       Window).
+     - chest ``dft_window_backoff``
+   * - DR12
+     - One path, pure delay, backoff 32, N 1,024, G 4. The captured grid
+       turns by π/4 per grid point, so the straight-line fill across the guard
+       band is wrong by twice \|H\|² in mean square, its error lands inside
+       the window, and about 60 subcarriers at each band edge are 6 dB off.
+     - high
+     - Every grid value is turned back by g·R_ref before the fill and the
+       transforms, and every DFT value is turned forward by k·Rpred on the
+       read path (Slope Removal and Fill, Read Path).
+     - chest ``dft_pure_delay_fill``
+   * - DR13
+     - The common phase restarts at every preamble, so a set used across a
+       preamble is off by the phase of a whole frame, about 0.40 rad at K 30
+       and 0.79 rad at K 60 with 0.013 rad per symbol. A preamble set had no
+       predicted phase at all.
+     - high
+     - A preamble set takes R0, phase zero and its own exponent. A per-lock
+       offset Φ, advanced at every preamble by the phase predicted for it,
+       puts every set and symbol on one phase scale (Capture, Lock Phase
+       Scale).
+     - chest ``dft_read_alignment``, top ``dft_phase_across_preamble``
+   * - DR14
+     - N 1,024, G 4. Each forward pass took a block exponent of its own while
+       the set had one reference, so items with k ≡ 0 mod 4 could be 6 dB off
+       from those with k ≡ 2, and 16-QAM outer points were decided as inner
+       ones.
+     - high
+     - All forward passes use one fixed scaling schedule chosen by M, and the
+       set's exponent is that of the inverse transform plus the schedule's
+       (Forward Passes).
+     - chest ``dft_residue_scale`` and ``dft_set_every_size``
+   * - DR15
+     - Large build, N 1,024, D 6, L 64, K 1. A set takes about 3.3 symbol
+       periods, the next preamble came after 2 and abandoned it, so no set was
+       ever published and nothing was counted.
+     - high
+     - A busy engine skips the preamble snapshot and finishes the set in
+       flight. Sets are abandoned only on an N or D change, a change to
+       cubic, a break of the sequence or a reset, and skipped and abandoned
+       snapshots are counted (Snapshots, Reconfiguration, Errors and Reset,
+       Memories and Cycle Budget).
+     - chest ``dft_snapshot_schedule``, top ``dft_short_frames``
+   * - DR16
+     - DFT, then cubic for 1,000 frames, then DFT again. Data symbols 1 to 3
+       of the first DFT frame used a set 1,000 frames old, possibly one
+       finished after the change to cubic.
+     - low
+     - Every cubic symbol voids both halves and abandons the set in the
+       engine (Reconfiguration, Errors and Reset).
+     - chest ``dft_void_rules``, top ``dft_mode_changes``
