@@ -135,8 +135,10 @@ preamble,
 
     Φ' = Φ + Ppost + ρP (mod 2^32),
 
-with Ppost and ρP as they stand at the preamble's ``fft_sos``, before the
-preamble changes them. A symbol's phase on the lock scale is then its Ppred
+with Ppost and ρP as they stand at the preamble's ``fft_sos``, after the
+update of the previous symbol and before the preamble changes them (the
+trackers finish before the next symbol starts, Channel Estimator, Mode
+Changes, Errors and Reset). A symbol's phase on the lock scale is then its Ppred
 plus Φ, and a set's phase reference Pset is on that scale. A set of the
 previous frame therefore stays valid across the preamble, which the first data
 symbols of every frame need while the preamble's own set is in the engine.
@@ -234,6 +236,12 @@ delay n, not its index, enters the forward turn below. The two differ by a
 multiple of M for a window that wraps, which it usually does, because Δ is
 about x plus the mean delay of the channel and a is then negative.
 
+For example, at N 1,024, D 12 (M 256), L 256 and a backoff of 32 (w 224,
+x 32), a slope for a delay of 35.3 samples gives Δ = 35. With d 16, pre 8 and
+post 16 the kept taps are the delays -11 to 29 (W 41), stored at indices 245
+to 255 and 0 to 29, and the paths at 0 and 10 of the channel lie at -3
+and 7.
+
 The exponent of the response is formed over the kept taps only, so that the
 fill error and noise outside the window do not set the scale. b is the bit
 length (0 to 17) of the OR of the one's complement magnitudes (v, or ~v when
@@ -250,8 +258,9 @@ the first forward pass starts.
 Forward Passes
 --------------
 
-For each residue r = 0 to G - 1 the engine runs one forward pass of size M.
-The input of index i is the turned tap
+For each residue r = 0 to G - 1 the engine runs one forward pass of size M,
+input in natural order like the inverse pass. The input of index i is the
+turned tap
 
     x(i) = rot(t(i), -r·n·2^(32-log2 N), 0)
 
@@ -622,7 +631,8 @@ used subcarriers is at least 35 dB below the rms of the set for noiseless
 input without saturation. The margin covers the rounding of the
 fixed-schedule passes at M 2,048 for a single tap whose largest component is
 near 2^13. The top-level tests run under Verilator on the
-builds named.
+builds named. None of them has been run yet, because the RTL and the model of
+release 1.1 are written from this section.
 
 ==============================  =============================================================
 Test                            Checks
