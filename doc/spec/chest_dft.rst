@@ -78,14 +78,15 @@ The data symbols are limited to j <= K - 3 so that their set is complete
 before the next preamble (see Memories and Cycle Budget), which can then take its own
 snapshot. Data symbols with j > K - 3 are not snapshots and are not counted.
 
-A set is in progress from the ``fft_sos`` of the snapshot that starts it until
-its last value is written, or until it is abandoned, and the engine counts as
-busy for that whole time, capture included. A snapshot
-is handled as follows.
+A set is in progress from the ``fft_sos`` of the snapshot that starts it
+through its end cycle, in which it is complete or refused (see Forward
+Passes), or until it is abandoned. The engine counts as busy for that whole
+time, capture included. A snapshot is handled as follows.
 
 1. When the engine is busy, the snapshot is skipped and counted. The set in
-   flight goes on and is published. Only a preamble can find the engine
-   busy, and a bound assertion checks that no data snapshot does.
+   flight goes on, and it is published unless it is refused. Only a preamble
+   can find the engine busy, and a bound assertion checks that no data
+   snapshot does.
 2. Otherwise ``reg_dft_pre``, ``reg_dft_post`` and ``reg_dft_edge`` are
    sampled, and the snapshot is refused and counted when the descriptor
    carries ``FLAG_NOISI`` or when the window is longer than M, that is
@@ -203,8 +204,9 @@ computes the address of each value. Tap index i corresponds to a delay of i
 samples modulo M, so the response repeats every M samples.
 
 The unit starts the pass with ``eng_first`` in a cycle in which ``eng_slot``
-is 0, with ``eng_log2m`` = n, ``eng_inverse`` = 1 and ``eng_fixed`` = 0. It
-starts the first forward pass after the inverse pass's ``res_done``, again at
+is 0, with ``eng_log2m`` = n, ``eng_inverse`` = 1 and ``eng_fixed`` = 0. When
+the inverse pass has not saturated, the unit starts the first forward pass
+after the inverse pass's check cycle (see Forward Passes), again at
 ``eng_slot`` 0, with ``eng_inverse`` = 0 and ``eng_fixed`` = 1, and feeds the
 G forward passes back to back (Transform Engine, Passes and Handshake). The
 engine's ``res_exp`` covers every tap and is not used.
@@ -309,9 +311,40 @@ and q·2^e_set is the estimate in the units of the FFT output (FFT, Block
 floating point) with the slope R_ref removed. e_set lies within -22 to +19
 and is held in 6 bits, two's complement.
 
-A set is refused and counted when ``res_sat_count`` is not zero after its
-inverse pass or after any forward pass, because a clipped value lies at the strongest
-subcarriers, where the cubic value is good. The set is then not published.
+The fixed schedule and the one exponent b serve every antenna, which limits
+the precision of a set at large M. A single kept tap with its largest
+component at 2^14 gives a stored value of 256 at M 2,048, so a flat channel
+is held with about 8 bits. With a double-precision transform in place of the
+engine, a single path on an integer delay gives an rms error of -51 dB
+against the float chain of Tests of Release 1.1 at N 4,096 and G 2, and
+-88 dB at N 1,024 and G 4. An antenna weaker than the one that sets b loses
+its level difference in full. In a bit-level model of the chain at N 4,096
+and D 6, a noiseless 9-path channel with W 125 gives -40.8 dB on the antenna
+that sets b, -20.8 dB on an antenna 20 dB weaker and -11.0 dB on one 30 dB
+weaker, each against that antenna's own rms. At N 1,024 and D 12 the antenna
+20 dB weaker is at -35.1 dB. The cubic path keeps such an antenna near its
+16-bit quantization. A schedule chosen by b for all G passes of a set would
+keep that precision and still give the set one exponent. Release 1.1 keeps
+the schedule chosen by M, and the loss is a stated limit of the DFT path.
+These figures come from NumPy models written from this section and not from
+the project's model, so no make target has measured them yet.
+
+The unit checks ``res_sat_count`` in the cycle after every ``res_done`` of a
+set, the pass's check cycle. A set is refused when the count is not zero,
+because a clipped value lies at the strongest subcarriers, where the cubic
+value is good. The check cycle that completes or refuses a set is its end
+cycle. It is the check cycle of the last forward pass for a complete set,
+and the first check cycle with a non-zero count for a refused one.
+
+In the end cycle of a refused set the unit raises DFT_REFUSE and pulses
+``eng_abandon``, which drops the forward passes still in flight. No pass is
+started after a pass that saturated, so a saturated inverse pass is followed
+by no forward pass, and the pulse then finds the engine idle. Nothing of the
+refused set is written from its end cycle on, and ``eng_busy`` is low from
+the next cycle, when the set path is idle and a new snapshot can take the
+engine. The words that the refused set wrote into the back half are never
+read, because a half is read only after a complete set has been written into
+it. The front set stays in use, and DFT_ABANDON is not raised.
 
 Set Storage and Publication
 ---------------------------
@@ -337,8 +370,9 @@ e_set          6      exponent of the set, two's complement
 edge           11     edge band sampled at the snapshot
 =============  =====  ===============================================
 
-A set is complete when its last value is written without saturation. At the
-next ``fft_sos`` of any symbol the halves swap: the complete set becomes the
+The last value of a set is written no later than its end cycle, and a set
+without saturation is complete from then on. At the first ``fft_sos`` of any
+symbol after the end cycle the halves swap: the complete set becomes the
 front half with its record, and the published event is raised. The symbol of
 that ``fft_sos`` is the first to read it. Every symbol reads the half that was
 the front at its own ``fft_sos``, so a symbol never mixes two sets. The tail
@@ -395,7 +429,11 @@ At every ``fft_sos`` the unit applies the rules below in the order given, and
 then the swap, the snapshot decision and the read-path selection. To void a
 half clears its valid bit. To abandon a set pulses ``eng_abandon``, which
 drops every item in flight, and frees the capture RAM at once. A complete set still
-waiting for its swap is abandoned in the same way.
+waiting for its swap is abandoned in the same way. An ``fft_sos`` in the end
+cycle of a set finds the set still in progress. A preamble snapshot in that
+cycle is skipped, no swap is made, and the rules below act on the set as on
+any set in progress. A set abandoned by them in its end cycle counts as
+abandoned only, whether it was complete or refused.
 
 1. A symbol that breaks the sequence voids both halves, abandons the set in
    the engine and clears Φ. Every new lock starts with such a symbol, because
@@ -424,11 +462,12 @@ change to DFT at a frame                   its preamble is the first snapshot, c
                                            set is published
 change to cubic at a frame                 both halves void and a set in the engine abandoned
                                            at its first symbol
-preamble while the engine is busy          the set in flight completes and is published, the
-                                           snapshot is skipped and counted
+preamble while the engine is busy          the set in flight goes on and is published unless
+                                           it is refused, the snapshot is skipped and counted
 window moves between snapshot and use      restored on the read path
-refused set (FLAG_NOISI, W > M,            counted, the front set stays in use while it is
-saturation)                                usable, else cubic
+refused set (FLAG_NOISI, W > M,            counted, the engine idle from the cycle after
+saturation)                                the end cycle, the front set stays in use while
+                                           it is usable, else cubic
 break of the sequence (new lock)           both halves void, a set in the engine abandoned,
                                            Φ cleared
 aborted symbol                             reads the front set like any data symbol, is no
@@ -450,8 +489,8 @@ table lists them. Each adds one to its counter.
 Event           Raised
 ==============  ============================================================
 DFT_PUBLISH     at every swap of a complete set into the front half
-DFT_REFUSE      at every refused snapshot, at its ``fft_sos`` or when its
-                set saturates
+DFT_REFUSE      at every refused snapshot, at its ``fft_sos`` or in the end
+                cycle of its set when the set saturates
 DFT_SKIP        at every preamble snapshot that finds the engine busy
 DFT_ABANDON     at every set abandoned in the engine or waiting for its
                 swap, except by reset
@@ -597,21 +636,34 @@ shortest prefix with one backward move), so four symbol periods are at least
 complete before the next data snapshot and before the next preamble, which
 the bound assertion of Snapshots checks.
 
-**Busy preambles.** The next preamble starts at least 4·(K + 1)·(N + L - 1)
-cycles after a preamble, and it finds the engine busy when T is longer. The
-table gives the largest L for which that happens ("all" for every legal L).
-From K 3 on the engine is always free, and so it is for every G and K that
-the table leaves out.
+**Busy preambles.** A preamble finds the engine busy when T is longer than
+the time to the previous preamble. When the frame keeps the L and B of the
+previous frame, every window of the previous frame is at least N + L - 1
+groups from the next, so the time is at least 4·(K + 1)·(N + L - 1) cycles,
+with K and L of the previous frame. When the frame has a new L or B, the
+window offset of its preamble takes the new target at once, and only the
+spacing rule of Window Placement holds for the last interval, so the time is
+at least 4·(K·(N + L - 1) + N + 7) cycles. A new N or D abandons the set
+instead (see Reconfiguration, Errors and Reset). The table gives the largest
+L of the previous frame for which a preamble can find the engine busy, first
+for a frame with the same L and B and then for one with a new L or B ("all"
+for every legal L). From K 3 on the engine is always free, and so it is for
+every G and K that the table leaves out.
 
-=======  ===  ===  =========  =========  ============
-Build    G    K    N 256      N 1,024    largest N
-=======  ===  ===  =========  =========  ============
-large    2    1    all        all        all
-large    2    2    48         160        576
-large    4    1    all        all        all
-large    8    1    56         168        608
-small    2    1    48         112        192
-=======  ===  ===  =========  =========  ============
+=======  ===  ===  ============  ============  ============
+Build    G    K    N 256         N 1,024       largest N
+=======  ===  ===  ============  ============  ============
+large    2    1    all, all      all, all      all, all
+large    2    2    48, all       160, 232      576, 864
+large    4    1    all, all      all, all      all, all
+large    8    1    56, all       168, all      608, all
+small    2    1    48, all       112, 216      192, 376
+=======  ===  ===  ============  ============  ============
+
+The table assumes sets that complete. A set refused for saturation frees the
+engine at its end cycle, so a preamble that the table counts as busy can
+then take its own snapshot. The tests therefore take the expected skips from
+the model and not from the table.
 
 A skipped preamble leaves the engine to the set in flight, which is published
 during the next frame, and the preamble after it finds the engine free. Sets
@@ -626,11 +678,23 @@ estimator's testbench (``dv/unit/chest``) against the bit-exact model on both
 builds, and compare every set word, the set records, the events and every
 item. They also compare each set with the float chain of the same steps
 (exact rotations, fill without rounding, double-precision transforms, the
-same window and exponent), against which the rms error of every set over its
-used subcarriers is at least 35 dB below the rms of the set for noiseless
-input without saturation. The margin covers the rounding of the
-fixed-schedule passes at M 2,048 for a single tap whose largest component is
-near 2^13. The top-level tests run under Verilator on the
+same window and exponent). The float criterion applies to noiseless input
+without saturation whose largest grid component (I or Q of any antenna) is at
+least 2^13, and it has two parts:
+
+* the rms error over the used subcarriers of every antenna, pooled, is at
+  least 35 dB below the pooled rms of the set,
+* the rms error of each antenna's set is at least 35 dB below the rms of the
+  strongest antenna's set.
+
+The second part is taken against the strongest antenna because one exponent
+serves every antenna, and a weaker antenna loses its level difference (see
+Forward Passes). In the bit-level model named there, the worst pooled error
+of 600 random single-antenna sets at N 4,096 and G 2 (M 2,048), with windows
+up to W 2,025 and the largest grid component between 2^13 and 32,000, was
+-39.6 dB. A set whose grid magnitude is about 500 gave -33.6 dB, because the
+rounding of the inverse pass is then raised by the normalization, and the
+input level leaves it out. The top-level tests run under Verilator on the
 builds named. None of them has been run yet, because the RTL and the model of
 release 1.1 are written from this section.
 
@@ -638,7 +702,8 @@ release 1.1 are written from this section.
 Test                            Checks
 ==============================  =============================================================
 chest dft_set_every_size        every M from 32 to 2^(LOG2_NMAX-1), random channels within
-                                the window, sets bit-exact and within the float criterion
+                                the window, sets bit-exact and within the float criterion,
+                                antennas 10, 20 and 30 dB below the strongest
 chest dft_window_backoff        one path at backoffs 0, 8 and 32 and the two paths at 0 and
                                 10 with spread 16 at N 1,024, D 12, backoff 32: both paths
                                 inside the window, and for a single path on an integer
@@ -647,21 +712,28 @@ chest dft_window_backoff        one path at backoffs 0, 8 and 32 and the two pat
 chest dft_pure_delay_fill       noiseless pure delays with every backoff at D 6, 12 and 24,
                                 band-edge and inner errors reported against the cubic mode
 chest dft_residue_scale         channels whose residues differ in peak at G 2, 4 and 8, one
-                                exponent per set, a set that saturates refused and counted
+                                exponent per set, sets that saturate in the inverse pass
+                                and in a middle forward pass refused in their end cycle
+                                with DFT_REFUSE only and the engine idle from the next
+                                cycle, an fft_sos in the end cycle and one in the cycle
+                                after it
 chest dft_refused_sets          FLAG_NOISI, W = M and W = M + 1, the previous set kept in
                                 use, cubic without one
 chest dft_read_alignment        window moves of ±1 and a preamble move after the snapshot,
                                 exponent steps, Φ across preambles, edge bands 0, 16 and Ku
-chest dft_snapshot_schedule     K 1 to 9, snapshots at j = 4 and 8 only when j <= K - 3,
-                                busy preamble skipped, swap at the next fft_sos
+chest dft_snapshot_schedule     K 1 to 12, snapshots at j = 4 and 8 only when j <= K - 3,
+                                the half that every symbol from j 5 to j 12 reads, a data
+                                set replacing a data set, busy preamble skipped, swap at
+                                the next fft_sos
 chest dft_void_rules            N and D change, change to cubic with a set in the engine and
                                 one waiting for its swap, sequence gap, FLAG_LOCK_FIRST,
                                 reset in the middle of a set, counters of every case
 top dft_phase_across_preamble   drift and a residual CFO at K 30 and K 60, data symbols 1 to
                                 3 of every frame on the previous frame's set, EVM of those
                                 symbols within 1 dB of the later ones
-top dft_short_frames            large build, D 6 and D 12, K 1, 2 and 3 with short L: sets
-                                published, DFT flags and the four counters as the budget says
+top dft_short_frames            large build, D 6 and D 12, K 1, 2 and 3 with short L and one
+                                change of L at K 1 and at K 2: sets published, DFT flags and
+                                the four counters as the model gives them
 top dft_mode_changes            random mode changes over 40 frames with N and D changes, the
                                 DFT flag of every symbol in TUSER and in its report checked
                                 against the rules of this section
