@@ -910,3 +910,161 @@ RTL.
      - Every cubic symbol voids both halves and abandons the set in the
        engine (Reconfiguration, Errors and Reset).
      - chest ``dft_void_rules``, top ``dft_mode_changes``
+
+
+Review of the DFT-Domain Interpolation Specification
+====================================================
+
+The rows below came from a review of the release 1.1 specification of the
+DFT-domain interpolation, against the architecture, the transform engine's
+specification and the released units. DR17 to DR23 record where the
+specification departs from the architecture or adds to it, DR17 and DR23 as
+notes on the cycle budget and the precision. DR24 to DR27 are faults found in
+the specification afterwards. Every fix was made in the specification. The
+covering tests are listed in its section Tests of Release 1.1, and none of
+them has been run yet, because the RTL and the model of release 1.1 are
+written from that specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR17
+     - Large build, N 1,024, D 12 (G 4), L 256, K 1. A preamble's set takes
+       up to 11,128 cycles and the next preamble comes 8·1,279 = 10,232
+       cycles later, so it finds the engine busy. The architecture named
+       only L below 3N/16 in the large build at K 1, which is the D 24
+       figure. D 6 is busy at every L with K 1, and so is the small build at
+       D 6 and K 1 up to L 112 at N 1,024.
+     - low
+     - No design change, because the skip rule handles every case. The
+       budget gives the busy cases per build, G and K (Memories and Cycle
+       Budget), with the limits for a new L or B of DR25.
+     - top ``dft_short_frames`` (not yet run)
+   * - DR18
+     - N 1,024, D 12 (M 256), x 32, paths at 0 and 10. The kept taps start
+       below delay 0, so the delays -11 to -1 sit at indices 245 to 255.
+       Turning a tap by its index instead of its delay adds exp(-j2πr/G) to
+       every wrapped tap, 90° at r 1, and the error of the set against the
+       float chain rises from -57.3 dB to +1.8 dB.
+     - high
+     - Each kept tap has a signed delay n from a to e, is stored at index
+       n mod M and is turned by n (Tap Window, Forward Passes).
+     - chest ``dft_window_backoff`` and ``dft_set_every_size`` (not yet run)
+   * - DR19
+     - Lock lost and regained. The first region of the new lock is not
+       windowed when its window has passed at its issue, so the new lock
+       reaches the estimator without FLAG_LOCK_FIRST, and "sets taken since
+       the last lock" had no signal to act on. Symbols of the new lock read a
+       set of the old one, turned by the old lock's Φ.
+     - high
+     - Every symbol that breaks the sequence (a gap in the sequence numbers
+       or FLAG_LOCK_FIRST) voids both halves, abandons the set in the engine
+       and clears Φ. Every new lock starts with such a symbol
+       (Reconfiguration, Errors and Reset).
+     - chest ``dft_void_rules``, top ``dft_lock_loss`` (not yet run)
+   * - DR20
+     - Every set. The architecture gave the DC grid point its cubic value,
+       but subcarrier 0 is a guard with h = 0 in the cubic path, and the
+       weight ROM has no f = 0 row, so the inverse transform had no defined
+       input at DC.
+     - medium
+     - DC takes the stencil-5 Lagrange value at k = 0 in the slope-removed
+       frame, with weights -10,923, 43,691, 43,691 and -10,923. They sum to
+       65,536, so a flat grid is kept (Slope Removal and Fill).
+     - chest ``dft_pure_delay_fill`` and ``dft_set_every_size`` (not yet run)
+   * - DR21
+     - N 1,024, D 12, L 256, backoff 32 (w 224). Read as window control's
+       offset w, the window offset placed the kept taps at 181 to 221 with
+       Δ 35, pre 8, d 16 and post 16, while the paths lie at -3 and 7, which
+       repeats DR11.
+     - high
+     - The descriptor carries w and the stored spread d, and the delay that
+       the placement adds is x = L - w (Tap Window; Registers, Descriptor
+       and Streams).
+     - chest ``dft_window_backoff`` (not yet run)
+   * - DR22
+     - A set whose forward pass clips. The architecture counted the
+       saturation but did not say whether the set was used, and the clipped
+       values lie at the strongest subcarriers, where the cubic value is
+       good.
+     - medium
+     - A set with a saturated item in its inverse pass or in any forward
+       pass is refused and counted, and the previous set stays in use. The
+       clamp of the final rounding is not a saturation, because it acts
+       only at v = 131,070 and 131,071 with an error of one LSB (Forward
+       Passes).
+     - chest ``dft_residue_scale`` and ``dft_refused_sets`` (not yet run)
+   * - DR23
+     - N 4,096, G 2 (M 2,048). With h(M) = 6 a single kept tap at 2^14 is
+       stored as 256, so a flat channel is held with about 8 bits. With a
+       double-precision transform in place of the engine, a single integer
+       path is 51 dB below the float chain's set, against 88 dB at N 1,024
+       and G 4.
+     - low
+     - None in release 1.1. The schedule stays chosen by M, and the loss is
+       a stated limit (Forward Passes). A schedule chosen by the set's
+       exponent b, one for all G passes, would keep the cubic path's
+       precision and remains open, with the antenna figures of DR27.
+     - chest ``dft_set_every_size`` (not yet run)
+   * - DR24
+     - Large build, N 1,024, D 6 (M 512), L 64, K 1. The inverse pass of
+       preamble P0 saturates, with its res_done about 7,970 cycles after P0.
+       If the forward passes still run, the engine is busy up to 14,224
+       cycles and P1, 8·1,087 = 8,696 cycles after P0, is skipped, so frame 2
+       has no set. If they are dropped, P1 takes a snapshot and publishes.
+       The specification allowed both, so a model and an RTL could differ in
+       the skip and abandon counts and in the DFT items of whole frames.
+     - high
+     - The unit checks res_sat_count in the cycle after every res_done. At
+       the first non-zero count, the set's end cycle, it raises DFT_REFUSE
+       only, pulses eng_abandon and starts no further pass, and the engine
+       is idle from the next cycle. An fft_sos in the end cycle still finds
+       the set in progress, and a set abandoned in that cycle counts as
+       abandoned only (Forward Passes; Reconfiguration, Errors and Reset).
+     - chest ``dft_residue_scale``, top ``dft_short_frames`` (not yet run)
+   * - DR25
+     - Large build, N 1,024, D 24 (G 8), K 1, L 256, backoff 32 (w 224),
+       stored spread 8, B 16, next frame L 16 (w 12). P1 follows P0 by
+       1,280 + 1,280 + 12 - 224 = 2,348 groups, 9,392 cycles, and the set
+       takes 9,584, so P1 is skipped. The busy-preamble table assumed
+       4·(K + 1)·(N + L - 1) cycles and named G 8, K 1 busy only up to
+       L 168.
+     - low
+     - For a frame with a new L or B the bound is 4·(K·(N + L - 1) + N + 7)
+       cycles. Large G 2, K 2 is then busy up to L 232 at N 1,024 and 864 at
+       N 4,096, large G 8, K 1 at every L, and small G 2, K 1 up to 216 at
+       N 1,024 and 376 at N 2,048. The engine stays free from K 3 on. Tests
+       take the expected skips from the model (Memories and Cycle Budget).
+     - top ``dft_short_frames`` with a change of L at K 1 and at K 2 (not
+       yet run)
+   * - DR26
+     - ``dft_snapshot_schedule`` ran K 1 to 9, while a snapshot at j 8 needs
+       K 11. A data set replacing a data set, the budget between two data
+       snapshots and a capture while the earlier data set is the front were
+       never tested.
+     - low
+     - K runs from 1 to 12, and the half that every symbol from j 5 to j 12
+       reads is checked (Tests of Release 1.1).
+     - chest ``dft_snapshot_schedule`` (not yet run)
+   * - DR27
+     - The 35 dB float criterion named neither the antennas nor an input
+       level. Per antenna it fails, because one schedule and one exponent
+       serve every antenna. At N 4,096 and D 6 a noiseless 9-path channel
+       with W 125 gives -40.8 dB on the antenna that sets b, -20.8 dB on an
+       antenna 20 dB weaker and -11.0 dB at 30 dB, and at N 1,024 and D 12
+       -35.1 dB at 20 dB. A single antenna at a grid magnitude of about 500
+       gives -33.6 dB.
+     - low
+     - The criterion holds for a largest grid component of at least 2^13. It
+       is pooled over the antennas, and each antenna's error is bounded
+       against the strongest antenna's rms, both at 35 dB. The worst pooled
+       error of 600 random sets at M 2,048 at that level was -39.6 dB in a
+       bit-level model. The weak-antenna loss is stated with DR23, which
+       stays open (Tests of Release 1.1).
+     - chest ``dft_set_every_size`` (not yet run)
