@@ -166,57 +166,22 @@ last changes before the release were these:
 - `make pnr-payload` generates the table of payload outputs unknown after
   reset from the gate-level runs.
 
-The known issues of the release are listed below, one line each. Each has
-its reason and figures in `doc/known_issues.rst`, and the failing tests among
-them are in `dv/known_failures.txt`.
+## Known issues
 
-- The delay-spread target is missed: 93.3 % of symbols in range against 95 %.
-- On the study channels the delay spread reads below the reference for 2.2 %
-  of estimates at 30 dB and more at low SNR.
-- The worked case reads an ISI end of 132 to 136 in the relative mode, still
-  eight subblocks.
-- From lock at N 4,096 and 5 ppm one decision of frame 3 is wrong, as in the
-  float chain.
-- At K 1 and N 1,024 the first frame's float-chain EVM is 3.6 dB behind the
-  later frames (-70.8 against -74.4 dB), where the check allows 3 dB.
-- Deep fades of the noiseless 15-path channel cost 37 decisions (the float
-  chain 103).
-- The long acquisition selection fails the cases whose last path lies at
-  L - 1 and three 5 dB cases at L 8 (15 of 24 and 23 of 30 pass).
-- Below about 0 dB no ISI-end estimate is found in the relative mode.
-- The first windows after lock can start past the prefix end when the
-  ISI-free run is shorter than 3B/2.
-- The combined correlator testbench reads the delay spread in range for
-  94.9 % of symbols.
-- At L 8 and 5 dB the first region can leave window offsets of -3 to 0.
-- Locks with K = 1 skip two frames, and split or deferred steps one more.
-- The REPORT_LEAD deadline itself is reached by no legal configuration.
-- Rate seeds are dropped in weak configurations, and three study cells take
-  2 % bad seeds against 1 %.
-- On the small build the 5 ppm seed at N 256 and 40 dB falls below the
-  precision threshold.
-- Without a tracking-only window the trackers start from zero rates.
-- The DC removal settles in 295 FFT lengths at the reset shift.
-- A DC offset settling after reset can give a false lock before the real one.
-- The output buffer's proof of complete symbols is bounded.
-- The acquisition timing bound was measured in AWGN only.
-- With one stream at 5 dB and N 256 about 0.5 % of coarse CFO errors exceed
-  0.05 subcarrier.
-- Near a delay spread of L the noiseless coarse CFO error reaches 3·10^-4
-  subcarrier in the model.
-- ACQ_THRESH resets to Ta 0.25, while the acquisition bounds were measured
+Every known issue, with its reason, figures and the make target that
+measured them, is listed in `doc/known_issues.rst`, and the failing tests
+among them are in `dv/known_failures.txt`. An integrator should know these
+before using the block:
+
+- The delay-spread estimate meets its target for 93.3 % of symbols against
+  95 %, and reads below the reference more often at low SNR. The MAC should
+  not shorten the prefix on a report taken at low SNR.
+- Below about 0 dB no ISI-end estimate is found, and the window keeps the
+  error of its lock step.
+- Every lock with K = 1 skips two frames before demodulation starts.
+- `ACQ_THRESH` resets to Ta 0.25, while the acquisition bounds were measured
   at 0.5.
-- Hold uses an uncertainty of 20 ps.
-- The large build is synthesized but not laid out.
-- Next to subcarrier 0 at D 24 the large build's estimate reaches -39.97 dB
-  against -40 dB.
-- The output buffer relies on the units in front of it to close every
-  symbol.
-- The top-level selection runs under Verilator only.
-- Seven units end with hold slack below 10 ps.
-- The whole small build is estimated 5 ps short of the clock in synthesis.
-- The event-simulator run of the one-frame test on the release netlist was
-  stopped after cycle 11,083, short of its 59,472 cycles.
+- The large build is synthesized and timed whole but not laid out.
 
 ## Use
 
