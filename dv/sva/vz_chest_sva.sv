@@ -59,6 +59,8 @@ module vz_chest_sva #(
   input wire signed [17:0]      seed_phase_prec,
   input wire signed [31:0]      seed_e_r,
   input wire                    pair_wrap,
+  input wire                    sts_capture,
+  input wire                    z0_pending,
   input wire                    desc_first,
   input wire                    rate_restart,
   input wire signed [21:0]      seed_slope_c,
@@ -178,6 +180,10 @@ module vz_chest_sva #(
     seed_keep_step |-> ((sig_exact == $signed({{2{seed_gate_sig[17]}}, seed_gate_sig}))
                         && (prec_exact == $signed({{2{seed_gate_prec[17]}}, seed_gate_prec}))));
   a_gate_pairs: assert property (@(posedge clk) disable iff (!rst_n) !pair_wrap);
+
+  // both halves of Z0 are summed when the statistics are captured
+  a_z0_whole: assert property (@(posedge clk) disable iff (!rst_n)
+    sts_capture |-> !z0_pending);
 
   // a preamble keeps the common-phase rate unless it takes the seed
   a_phase_seed_only: assert property (@(posedge clk) disable iff (!rst_n)
@@ -393,6 +399,8 @@ bind vz_chest vz_chest_sva #(
   .seed_phase_prec (u_track.u_seed.phase_prec),
   .seed_e_r     (u_track.e_r),
   .pair_wrap    (u_stats.pair_t7 && (u_stats.pair_count == 12'hFFF)),
+  .sts_capture  (u_stats.eos_dly[4]),
+  .z0_pending   (u_stats.seed_t4 || u_stats.z0_hi_on_t5),
   .desc_first   (u_track.d_first),
   .rate_restart (u_track.rate_restart),
   .seed_slope_c (u_track.u_seed.slope_c),

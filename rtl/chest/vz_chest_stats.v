@@ -404,8 +404,6 @@ module vz_chest_stats #(
   reg                  seed_t5;
   reg  signed [30:0]   gz_re_t5;
   reg  signed [30:0]   gz_im_t5;
-  reg  [47:0]          z0_re;
-  reg  [47:0]          z0_im;
   reg  [11:0]          z0_count;
   reg  [39:0]          z1_re;
   reg  [39:0]          z1_im;
@@ -434,18 +432,68 @@ module vz_chest_stats #(
     gz_re_t5 <= k_t4 * zt_re_t4;
     gz_im_t5 <= k_t4 * zt_im_t4;
     if (sos_t3) begin
-      z0_re <= 48'd0;
-      z0_im <= 48'd0;
-    end else if (seed_t4) begin
-      z0_re <= z0_re + {{13{zf_re_t4[34]}}, zf_re_t4};
-      z0_im <= z0_im + {{13{zf_im_t4[34]}}, zf_im_t4};
-    end
-    if (sos_t3) begin
       z1_re <= 40'd0;
       z1_im <= 40'd0;
     end else if (seed_t5) begin
       z1_re <= z1_re + {{9{gz_re_t5[30]}}, gz_re_t5};
       z1_im <= z1_im + {{9{gz_im_t5[30]}}, gz_im_t5};
+    end
+  end
+
+  // ===========================================================================
+  // T4 and T5 : Z0 in halves
+  // ===========================================================================
+  // The high half adds the carry of the low half one cycle later, so Z0 is
+  // whole two cycles after the last seed_t4. That is still well ahead of the
+  // capture at the end of the symbol, because the end marker trails the last
+  // grid point by at least four subcarriers.
+  localparam Z0_W    = 48;
+  localparam Z0_HALF = 24;
+  localparam ZF_W    = 35;
+  localparam ZF_HIGH = ZF_W - Z0_HALF;
+
+  reg                  z0_hi_on_t5;
+  reg                  z0_re_carry_t5;
+  reg                  z0_im_carry_t5;
+  reg  [ZF_HIGH-1:0]   zf_re_high_t5;
+  reg  [ZF_HIGH-1:0]   zf_im_high_t5;
+  reg  [Z0_HALF-1:0]   z0_re_lo;
+  reg  [Z0_HALF-1:0]   z0_im_lo;
+  reg  [Z0_HALF-1:0]   z0_re_hi;
+  reg  [Z0_HALF-1:0]   z0_im_hi;
+
+  wire [Z0_HALF:0]     z0_re_lo_sum = {1'b0, z0_re_lo} + {1'b0, zf_re_t4[Z0_HALF-1:0]};
+  wire [Z0_HALF:0]     z0_im_lo_sum = {1'b0, z0_im_lo} + {1'b0, zf_im_t4[Z0_HALF-1:0]};
+  wire [Z0_HALF-1:0]   zf_re_hi_add = {{(Z0_W-ZF_W){zf_re_high_t5[ZF_HIGH-1]}}, zf_re_high_t5};
+  wire [Z0_HALF-1:0]   zf_im_hi_add = {{(Z0_W-ZF_W){zf_im_high_t5[ZF_HIGH-1]}}, zf_im_high_t5};
+  wire [Z0_W-1:0]      z0_re = {z0_re_hi, z0_re_lo};
+  wire [Z0_W-1:0]      z0_im = {z0_im_hi, z0_im_lo};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) z0_hi_on_t5 <= 1'b0;
+    else z0_hi_on_t5 <= seed_t4 & ~sos_t3;
+  end
+
+  always @(posedge clk) begin
+    if (seed_t4) begin
+      z0_re_carry_t5 <= z0_re_lo_sum[Z0_HALF];
+      z0_im_carry_t5 <= z0_im_lo_sum[Z0_HALF];
+      zf_re_high_t5  <= zf_re_t4[ZF_W-1:Z0_HALF];
+      zf_im_high_t5  <= zf_im_t4[ZF_W-1:Z0_HALF];
+    end
+    if (sos_t3) begin
+      z0_re_lo <= {Z0_HALF{1'b0}};
+      z0_im_lo <= {Z0_HALF{1'b0}};
+    end else if (seed_t4) begin
+      z0_re_lo <= z0_re_lo_sum[Z0_HALF-1:0];
+      z0_im_lo <= z0_im_lo_sum[Z0_HALF-1:0];
+    end
+    if (sos_t3) begin
+      z0_re_hi <= {Z0_HALF{1'b0}};
+      z0_im_hi <= {Z0_HALF{1'b0}};
+    end else if (z0_hi_on_t5) begin
+      z0_re_hi <= z0_re_hi + zf_re_hi_add + {{(Z0_HALF-1){1'b0}}, z0_re_carry_t5};
+      z0_im_hi <= z0_im_hi + zf_im_hi_add + {{(Z0_HALF-1){1'b0}}, z0_im_carry_t5};
     end
   end
 
