@@ -70,10 +70,11 @@ Setup slack, layout estimate      -5 ps
 Clock relaxed                     no
 ================================  ==============================================
 
-The layout estimate misses the clock by 5 ps on the 48-bit sum Z0 of the
-channel estimator (``u_chest.u_stats``). The unit laid out alone meets setup
-with +188.2 ps (``make pnr``), and the estimate of such a path has moved by
-tens of picoseconds from run to run.
+The layout estimate of that netlist misses the clock by 5 ps on the 48-bit
+sum Z0 of the channel estimator (``u_chest.u_stats``). Z0 has since been
+summed in two halves, and ``make synth-small`` now meets the clock by the
+estimate with +55 ps (317,845 cells, ``syn/results.rst``). The runs below
+were not repeated on the new netlist.
 
 The gate-level runs gave the results below.
 

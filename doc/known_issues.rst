@@ -225,12 +225,13 @@ reported by ``make test`` without failing it.
        against about 300 ps of clock insertion makes hold repair pad every path from
        an input, and in vz_sbc these buffers had put a path from ``in_td_time`` 2.2
        ps past the clock until the region start test was registered.
-   * - Whole small build 5 ps short in the synthesis estimate
-     - ``make synth-small`` estimates the whole small build 5 ps short of the
-       clock on the 48-bit sum Z0 of the channel estimator. The unit laid out
-       alone meets setup with +188.2 ps (``make pnr``) and the large build's
-       estimate meets the clock with +59 ps (``make synth``). The sum was not
-       split into halves.
+   * - Channel estimator alone 18 ps short in the synthesis estimate
+     - Synthesized alone, as the first step of ``make pnr-unit UNIT=vz_chest``,
+       the unit is estimated 18 ps short of the clock on the 48-bit noise sum
+       of the trackers (``u_track.u_noise.sum_e``). The unit meets setup after
+       layout with +118.5 ps at WC, and both whole builds meet the estimate
+       (+92 ps by ``make synth``, +55 ps by ``make synth-small``). The sum
+       was not split.
    * - Gate-level one-frame run on the event simulator not finished
      - The one-frame test passes on the synthesized small build of the release
        under Verilator (``make gate-top-frame``), which is two-state and reads

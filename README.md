@@ -109,8 +109,8 @@ the relative threshold mode with T² 0.94.
 | Sampling-clock offset of 400 ppm at N 256 from lock | EVM after a schedule move within 3 dB of the median | -23.4 against -26.2 dB (large), -24.8 against -25.7 dB (small), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
 | 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | 2, 0 and 1 wrong in frames 1 to 3, as the float chain on the same windows (missed in frame 3, listed) | `make test-top` (`drift_converged_from_lock`) |
 | DC offset of 3 to 5 % of full scale per antenna at the reset shift | settling as specified, decisions within the float chain's count once settled | time constants 16,174 to 16,429 groups against 16,383; 16 and 0 wrong against 13 and 0 after settling; a false lock during settling (listed) | `make test-top` (`dc_offset_per_antenna`) |
-| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out again on the release RTL: worst setup +97.7 ps (vz_acq), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
-| Full large build, synthesis estimate | no negative slack | +59 ps, 319,040 cells | `make synth` |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out again on the release RTL, vz_chest once more after Z0 was split: worst setup +97.7 ps (vz_acq), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
+| Full large build, synthesis estimate | no negative slack | +92 ps, 318,475 cells | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.6 % lines, 96.6 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the release netlist | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the release netlist (59,472 cycles); on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged | `make gate-top-frame`, `make gate-top-event` |
@@ -214,7 +214,8 @@ them are in `dv/known_failures.txt`.
   symbol.
 - The top-level selection runs under Verilator only.
 - Seven units end with hold slack below 10 ps.
-- The whole small build is estimated 5 ps short of the clock in synthesis.
+- The channel estimator synthesized alone is estimated 18 ps short of the
+  clock.
 - The event-simulator run of the one-frame test on the release netlist was
   stopped after cycle 11,083, short of its 59,472 cycles.
 
