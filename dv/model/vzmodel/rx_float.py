@@ -6,6 +6,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from . import dft_float
 from .chest import X_MAX
 from .tx import (constellation, data_mask, pam_levels, pilot_mask,
                  preamble_mask, reference_values, subcarriers, time_scale)
@@ -159,15 +160,25 @@ class FloatReceiver:
     rows holds one received row per enabled antenna, sample 0 at transmit time
     -offset. Every window starts backoff samples before the body. weights are
     the per-antenna combining weights 1/sigma^2 (equal when omitted).
+
+    With dft (a DftWindow) and a delay spread, data items take the DFT set of
+    the last snapshot, taken at the preamble and at every fourth data symbol.
+    A set is used from its own snapshot symbol on, with no publishing delay.
     """
 
-    def __init__(self, rows, offset=0, backoff=0, weights=None, time_shift=0):
+    SNAPSHOT_EVERY = 4
+
+    def __init__(self, rows, offset=0, backoff=0, weights=None, time_shift=0, dft=None,
+                 spread=None):
         self.rows = np.atleast_2d(rows)
         self.offset = offset
         self.backoff = backoff
         self.weights = (np.ones(self.rows.shape[0]) if weights is None
                         else np.asarray(weights, dtype=float))
         self.grid = EstimateGrid(time_shift)
+        self.dft = dft
+        self.spread = spread
+        self.dft_set = None
 
     def spectra(self, sym, shift=0):
         start = sym.body_start + self.offset - self.backoff + shift
@@ -176,6 +187,14 @@ class FloatReceiver:
         if window.shape[1] != n:
             raise ValueError(f"window of symbol {sym.frame}.{sym.index} runs past the input")
         return np.fft.fftshift(np.fft.fft(window, axis=1), axes=1) / time_scale(n)
+
+    def snapshot(self, cubic):
+        """DFT set of the current grid, None when its window is refused."""
+        grid = self.grid
+        n = grid.cfg.n
+        self.dft_set = dft_float.dft_set(n, grid.cfg.d // 3, grid.grid_k, grid.grid, grid.slope,
+                                         cubic[:, n // 2], self.backoff, self.spread,
+                                         self.dft.pre, self.dft.post)
 
     def run(self, symbols, shifts=None):
         """Float results of every data symbol after the first preamble."""
@@ -188,11 +207,18 @@ class FloatReceiver:
                 break
             if sym.is_preamble:
                 self.grid.preamble(sym.cfg, spectra)
+                if self.dft is not None:
+                    self.snapshot(self.grid.interpolate())
                 continue
             if self.grid.grid is None:
                 continue
             self.grid.update(sym.index, spectra)
             estimate = self.grid.interpolate()
+            if self.dft is not None:
+                if sym.index % self.SNAPSHOT_EVERY == 0:
+                    self.snapshot(estimate)
+                if self.dft_set is not None:
+                    estimate = dft_float.merge(sym.cfg.n, self.dft_set, estimate, self.dft.edge)
             mask = data_mask(sym.cfg, sym.index)
             h = estimate[:, mask]
             r = spectra[:, mask]
