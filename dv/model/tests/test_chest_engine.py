@@ -2,6 +2,8 @@
 # test_chest_engine.py : transform engine model against NumPy
 # =============================================================================
 
+import math
+
 import numpy as np
 import pytest
 
@@ -33,12 +35,12 @@ def test_within_bound(m, inverse, fixed):
 
 
 def test_bound_table():
-    halving = [8.9, 9.7, 13.1, 13.8, 17.2, 17.9, 21.3]
-    schedule = [30.1, 49.5, 76.8, 142.7, 197.3, 340.5, 449.8]
+    halving = [9.0, 9.7, 13.1, 13.8, 17.2, 17.9, 21.4]
+    schedule = [30.2, 49.5, 76.8, 142.8, 197.4, 340.6, 449.9]
     safe = [8190, 4094, 4093, 2045, 2044, 1021, 1020]
     for m, a, b, c in zip(SIZES, halving, schedule, safe):
-        assert round(engine.error_bound(m), 1) == a
-        assert round(engine.error_bound(m, True), 1) == b
+        assert math.ceil(10 * engine.error_bound(m)) / 10 == a
+        assert math.ceil(10 * engine.error_bound(m, True)) / 10 == b
         assert engine.safe_input(m, True) == c
 
 

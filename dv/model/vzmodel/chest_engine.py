@@ -108,11 +108,10 @@ def error_bound(m, fixed=False):
     keep = keep_below(m, fixed)
     bound = 0.0
     for d in range(m - 1, -1, -1):
-        gain = 2.0 ** min(d, keep)
-        if d >= keep:
-            bound += gain / math.sqrt(2)
+        bound = bound + 1 / math.sqrt(2) if d >= keep else 2 * bound
         if d in TWIDDLE_DELAYS_LOG2:
-            bound += gain * (1 / math.sqrt(2) + 2)
+            # the rounded twiddles have a gain of up to 1 + 2^-16
+            bound = bound * (1 + 2.0 ** -16) + 1 / math.sqrt(2) + 2
     return bound
 
 
