@@ -71,6 +71,45 @@ def fill(ui, uq, size):
             part[:, high + j] = low + ((weight * step + (1 << 15)) >> 16)
 
 
+def inverse_input(n, spacing, captured, r_ref):
+    """Slope-removed and filled grid (antennas, M), the inverse pass's input."""
+    size = n // spacing
+    index, point = grid_points(size)
+    ci = np.real(captured).astype(np.int64)
+    cq = np.imag(captured).astype(np.int64)
+    ui = np.zeros_like(ci)
+    uq = np.zeros_like(cq)
+    theta = (-(point * spacing) * r_ref) & M32
+    ui[:, index], uq[:, index] = rot(ci[:, index], cq[:, index], theta[None, :])
+    fill(ui, uq, size)
+    return ui + 1j * uq
+
+
+def forward_inputs(n, spacing, response, first, last):
+    """Turned taps of every residue from the impulse response in tap order.
+
+    Returns the inputs (residues, antennas, M) and the bit length b.
+    """
+    size = n // spacing
+    log2n = n.bit_length() - 1
+    vi = np.real(response).astype(np.int64)
+    vq = np.imag(response).astype(np.int64)
+    delays = np.arange(first, last + 1)
+    kept = delays % size
+    b = engine.bitlength_max(vi[:, kept], vq[:, kept])
+    if b <= 14:
+        ti, tq = vi[:, kept] << (14 - b), vq[:, kept] << (14 - b)
+    else:
+        rnd = 1 << (b - 15)
+        ti, tq = (vi[:, kept] + rnd) >> (b - 14), (vq[:, kept] + rnd) >> (b - 14)
+    out = np.zeros((spacing,) + response.shape, dtype=complex)
+    for residue in range(spacing):
+        turn = (-residue * delays * (1 << (32 - log2n))) & M32
+        xi, xq = rot(ti, tq, turn[None, :])
+        out[residue][:, kept] = xi + 1j * xq
+    return out, b
+
+
 def compute_set(n, spacing, captured, r_ref, bexp_ref, offset, spread, pre, post, noisi=False):
     """One estimate set from the captured grid.
 
@@ -81,60 +120,29 @@ def compute_set(n, spacing, captured, r_ref, bexp_ref, offset, spread, pre, post
     """
     size = n // spacing
     m = size.bit_length() - 1
-    log2n = n.bit_length() - 1
     if noisi:
         return {"refused": "noisi"}
     if pre + spread + post + 1 > size:
         return {"refused": "window"}
 
-    # slope removal and fill
-    index, point = grid_points(size)
-    ci = np.real(captured).astype(np.int64)
-    cq = np.imag(captured).astype(np.int64)
-    ui = np.zeros_like(ci)
-    uq = np.zeros_like(cq)
-    theta = (-(point * spacing) * r_ref) & M32
-    ui[:, index], uq[:, index] = rot(ci[:, index], cq[:, index], theta[None, :])
-    fill(ui, uq, size)
-
-    # inverse pass
-    inv = engine.transform(ui + 1j * uq, m, inverse=True)
+    inv = engine.transform(inverse_input(n, spacing, captured, r_ref), m, inverse=True)
     if inv["sat_count"]:
         return {"refused": "saturation"}
-    vi = engine.natural(inv["re"], m)
-    vq = engine.natural(inv["im"], m)
+    response = engine.natural(inv["re"], m) + 1j * engine.natural(inv["im"], m)
 
-    # window and normalization
     first, last = window(n, r_ref, offset, spread, pre, post)
-    delays = np.arange(first, last + 1)
-    kept = delays % size
-    b = engine.bitlength_max(vi[:, kept], vq[:, kept])
-    if b <= 14:
-        ti, tq = vi[:, kept] << (14 - b), vq[:, kept] << (14 - b)
-    else:
-        rnd = 1 << (b - 15)
-        ti, tq = (vi[:, kept] + rnd) >> (b - 14), (vq[:, kept] + rnd) >> (b - 14)
-
-    # forward passes
-    ants = captured.shape[0]
-    qi = np.zeros((ants, n), dtype=np.int64)
-    qq = np.zeros((ants, n), dtype=np.int64)
+    inputs, b = forward_inputs(n, spacing, response, first, last)
+    q = np.zeros((captured.shape[0], n), dtype=complex)
     bins = bitrev(np.arange(size), m)
     for residue in range(spacing):
-        xi = np.zeros((ants, size), dtype=np.int64)
-        xq = np.zeros((ants, size), dtype=np.int64)
-        turn = (-residue * delays * (1 << (32 - log2n))) & M32
-        xi[:, kept], xq[:, kept] = rot(ti, tq, turn[None, :])
-        fwd = engine.transform(xi + 1j * xq, m, fixed=True)
+        fwd = engine.transform(inputs[residue], m, fixed=True)
         if fwd["sat_count"]:
             return {"refused": "saturation"}
         k = (spacing * bins + residue + n // 2) % n
-        qi[:, k] = _sat16((fwd["re"] + 2) >> 2)
-        qq[:, k] = _sat16((fwd["im"] + 2) >> 2)
+        q[:, k] = _sat16((fwd["re"] + 2) >> 2) + 1j * _sat16((fwd["im"] + 2) >> 2)
 
     e_set = bexp_ref + engine.halvings(m, True) + b - 16
-    return {"refused": None, "q": qi + 1j * qq, "e_set": e_set, "b": b,
-            "first": first, "last": last}
+    return {"refused": None, "q": q, "e_set": e_set, "b": b, "first": first, "last": last}
 
 
 # -----------------------------------------------------------------------------
