@@ -162,8 +162,9 @@ class FloatReceiver:
     the per-antenna combining weights 1/sigma^2 (equal when omitted).
 
     With dft (a DftWindow) and a delay spread, data items take the DFT set of
-    the last snapshot, taken at the preamble and at every fourth data symbol.
-    A set is used from its own snapshot symbol on, with no publishing delay.
+    the last snapshot, taken at the preamble and at every fourth data symbol
+    up to K - 3. A set is used from its own snapshot symbol on, with no
+    publishing delay.
     """
 
     SNAPSHOT_EVERY = 4
@@ -215,7 +216,7 @@ class FloatReceiver:
             self.grid.update(sym.index, spectra)
             estimate = self.grid.interpolate()
             if self.dft is not None:
-                if sym.index % self.SNAPSHOT_EVERY == 0:
+                if sym.index % self.SNAPSHOT_EVERY == 0 and sym.index <= sym.cfg.k - 3:
                     self.snapshot(estimate)
                 if self.dft_set is not None:
                     estimate = dft_float.merge(sym.cfg.n, self.dft_set, estimate, self.dft.edge)
