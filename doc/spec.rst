@@ -171,6 +171,7 @@ it, and its report is marked as not demodulated.
 .. include:: spec/seq.rst
 .. include:: spec/fft.rst
 .. include:: spec/chest.rst
+.. include:: spec/chest_engine.rst
 .. include:: spec/mrc.rst
 .. include:: spec/demap.rst
 .. include:: spec/obuf.rst
