@@ -8,7 +8,8 @@ module vz_fft_stage #(
   parameter NUM_ANT    = 4,
   parameter LOG2_DELAY = 0,
   parameter DATA_W     = 18,
-  parameter RAM_BITS   = 4096
+  parameter RAM_BITS   = 4096,
+  parameter KEEP_CODE  = 0
 ) (
   input  wire              clk,
   input  wire              rst_n,
@@ -313,15 +314,79 @@ module vz_fft_stage #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Full sums on request
+  // ---------------------------------------------------------------------------
+  // With KEEP_CODE set, the N code field of an item carries a keep count, and
+  // a butterfly whose count exceeds LOG2_DELAY keeps its sum and difference
+  // unhalved. The default leaves every stage halving, as the FFT needs.
+  wire [DATA_W-1:0] out_re_res;
+  wire [DATA_W-1:0] out_im_res;
+  wire [DATA_W-1:0] wb_re_res;
+  wire [DATA_W-1:0] wb_im_res;
+  wire              out_ovf;
+  wire              wb_ovf;
+
+  generate
+    if (KEEP_CODE == 1) begin : g_keep
+      localparam [DATA_W-1:0] MAX_POS = {1'b0, {(DATA_W-1){1'b1}}};
+      localparam [DATA_W-1:0] MAX_NEG = {1'b1, {(DATA_W-1){1'b0}}};
+
+      reg               keep_s2;
+      wire              out_re_full_ovf;
+      wire              out_im_full_ovf;
+      wire              wb_re_full_ovf;
+      wire              wb_im_full_ovf;
+      wire [DATA_W-1:0] out_re_full;
+      wire [DATA_W-1:0] out_im_full;
+      wire [DATA_W-1:0] wb_re_full;
+      wire [DATA_W-1:0] wb_im_full;
+
+      always @(posedge clk)
+        keep_s2 <= bf_s1 & ({29'd0, ncode_s1} > LOG2_DELAY);
+
+      // saturate the unhalved sums
+      assign out_re_full_ovf = out_re_s2[RAW_W-1] != out_re_s2[DATA_W-1];
+      assign out_im_full_ovf = out_im_s2[RAW_W-1] != out_im_s2[DATA_W-1];
+      assign wb_re_full_ovf  = wb_re_s2[RAW_W-1] != wb_re_s2[DATA_W-1];
+      assign wb_im_full_ovf  = wb_im_s2[RAW_W-1] != wb_im_s2[DATA_W-1];
+
+      assign out_re_full = !out_re_full_ovf   ? out_re_s2[DATA_W-1:0] :
+                           out_re_s2[RAW_W-1] ? MAX_NEG : MAX_POS;
+      assign out_im_full = !out_im_full_ovf   ? out_im_s2[DATA_W-1:0] :
+                           out_im_s2[RAW_W-1] ? MAX_NEG : MAX_POS;
+      assign wb_re_full  = !wb_re_full_ovf    ? wb_re_s2[DATA_W-1:0] :
+                           wb_re_s2[RAW_W-1]  ? MAX_NEG : MAX_POS;
+      assign wb_im_full  = !wb_im_full_ovf    ? wb_im_s2[DATA_W-1:0] :
+                           wb_im_s2[RAW_W-1]  ? MAX_NEG : MAX_POS;
+
+      assign out_re_res = keep_s2 ? out_re_full : out_re_rnd;
+      assign out_im_res = keep_s2 ? out_im_full : out_im_rnd;
+      assign wb_re_res  = keep_s2 ? wb_re_full  : wb_re_rnd;
+      assign wb_im_res  = keep_s2 ? wb_im_full  : wb_im_rnd;
+      assign out_ovf    = keep_s2 ? (out_re_full_ovf | out_im_full_ovf) :
+                                    (out_re_ovf | out_im_ovf);
+      assign wb_ovf     = keep_s2 ? (wb_re_full_ovf | wb_im_full_ovf) :
+                                    (wb_re_ovf | wb_im_ovf);
+    end else begin : g_halve
+      assign out_re_res = out_re_rnd;
+      assign out_im_res = out_im_rnd;
+      assign wb_re_res  = wb_re_rnd;
+      assign wb_im_res  = wb_im_rnd;
+      assign out_ovf    = out_re_ovf | out_im_ovf;
+      assign wb_ovf     = wb_re_ovf | wb_im_ovf;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     out_ncode <= out_ncode_s2;
-    out_sat   <= out_sat_s2 | out_re_ovf | out_im_ovf;
-    out_re    <= out_re_rnd;
-    out_im    <= out_im_rnd;
+    out_sat   <= out_sat_s2 | out_ovf;
+    out_re    <= out_re_res;
+    out_im    <= out_im_res;
     wb_ncode  <= wb_ncode_s2;
-    wb_sat    <= wb_sat_s2 | wb_re_ovf | wb_im_ovf;
-    wb_re     <= wb_re_rnd;
-    wb_im     <= wb_im_rnd;
+    wb_sat    <= wb_sat_s2 | wb_ovf;
+    wb_re     <= wb_re_res;
+    wb_im     <= wb_im_res;
   end
 
 endmodule
