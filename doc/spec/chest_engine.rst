@@ -81,8 +81,9 @@ configuration) and feeds its G forward passes back to back.
 
 An eng_abandon pulse drops every pass in flight, including one whose input
 is incomplete. eng_busy is low in the next cycle, and a pass of any
-configuration may start from that cycle. No res_valid or res_done of a
-dropped pass appears. Items of a dropped pass may still be inside the delay
+configuration may start from that cycle. From that cycle on, no res_valid,
+res_last or res_done of a dropped pass appears, and res_exp and
+res_sat_count keep their values. Items of a dropped pass may still be inside the delay
 lines, but they leave ahead of the next pass and are never combined with its
 items, so the outputs of the next pass are exactly those of a pass that
 started from reset.
