@@ -180,21 +180,22 @@ K(d) = min(d, k) on a fixed-schedule pass and 0 on a halving pass,
 
 Each halving stage rounds by at most 1/sqrt(2). Each multiplier rounds by at
 most 1/sqrt(2) and adds at most 2 from the table error (2^-17 per component
-on a value of at most 2^17·sqrt(2)). A halving stage or a multiplier never
-enlarges an earlier error, while a keeping stage at most doubles it, and K(d)
-counts the keeping stages after the stage or multiplier of delay 2^d. The
-table lists E in output LSBs.
+on a value of at most 2^17·sqrt(2)). A halving stage never enlarges an
+earlier error, a multiplier enlarges it by at most a factor 1 + 2^-16, and a
+keeping stage at most doubles it. K(d) counts the keeping stages after the
+stage or multiplier of delay 2^d. The table lists E in output LSBs, rounded
+up, with the factor of every multiplier included.
 
 =====  =============  ==================
 M      halving pass   fixed-schedule pass
 =====  =============  ==================
-32     8.9            30.1
+32     9.0            30.2
 64     9.7            49.5
 128    13.1           76.8
-256    13.8           142.7
-512    17.2           197.3
-1,024  17.9           340.5
-2,048  21.3           449.8
+256    13.8           142.8
+512    17.2           197.4
+1,024  17.9           340.6
+2,048  21.4           449.9
 =====  =============  ==================
 
 The bound is a worst case over every input. Rounding errors of random data
