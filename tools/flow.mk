@@ -87,13 +87,17 @@ synth-gate:
 FLOW_UNIT_DIR     = $(FLOW_DIR)/$(BUILD)/$(UNIT)
 FLOW_UNIT_LIST    = $(FLOW_UNIT_DIR)/unit.f
 
-# The unit's own folder, the common wrappers and the macro models
+# The unit's own folder, the common wrappers and the macro models. A unit
+# built from another unit's modules names that folder in FLOW_UNIT_DIRS_<unit>.
+FLOW_UNIT_DIRS_vz_chest_engine := rtl/fft
+
 synth-unit-list:
 	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
 	@src=$$(ls $(ROOT)/rtl/*/$(UNIT).v 2>/dev/null | head -1); \
 	  test -n "$$src" || { echo "no rtl/*/$(UNIT).v"; exit 1; }; \
 	  dir=$$(dirname $$src); mkdir -p $(FLOW_UNIT_DIR); \
 	  { echo "+incdir+$(ROOT)/rtl/include"; ls $$dir/*.v; \
+	    $(foreach d,$(FLOW_UNIT_DIRS_$(UNIT)),ls $(ROOT)/$(d)/*.v;) \
 	    test "$$dir" = "$(ROOT)/rtl/common" || ls $(ROOT)/rtl/common/*.v; \
 	    ls $(ROOT)/rtl/macros/*.v; } > $(FLOW_UNIT_LIST); \
 	  params=""; \
