@@ -264,3 +264,19 @@ twiddle table         513 × 36 bits, per multiplier   same
 
 The one-port lines take 308,448 bits in the large build and 75,840 bits in
 the small one.
+
+Pipelining
+----------
+
+Each butterfly stage takes three cycles and each multiplier eight, as in the
+FFT. The register pair stage of the small build takes three cycles too, so
+both builds follow one latency formula. The input register, the bypass delay
+δ(m) and the output register make up the rest of P(m). Every active stage
+keeps running between passes, so the drain of a pass needs no input.
+
+``make synth-unit UNIT=vz_chest_engine BUILD=small`` and ``BUILD=large``
+synthesized the engine alone at the slow corner. The synthesis estimate of
+the layout meets the 2,604 ps clock with 2 ps to spare in the small build
+(46,122 cells, 10 RAM macros) and 1 ps in the large one (56,040 cells, 20 RAM
+macros). As in the FFT, the 18×18 products of the multipliers are the
+longest paths. The engine has not been placed and routed.
