@@ -271,8 +271,8 @@ Pipelining
 Each butterfly stage takes three cycles and each multiplier eight, as in the
 FFT. The register pair stage of the small build takes three cycles too, so
 both builds follow one latency formula. The input register, the bypass delay
-δ(m) and the output register make up the rest of P(m). Every active stage
-keeps running between passes, so the drain of a pass needs no input.
+δ(m) and the output register make up the rest of P(m). Every stage advances
+in every cycle, so a pass drains without further input.
 
 ``make synth-unit UNIT=vz_chest_engine BUILD=small`` and ``BUILD=large``
 synthesized the engine alone at the slow corner. The synthesis estimate of
