@@ -83,10 +83,10 @@ An eng_abandon pulse drops every pass in flight, including one whose input
 is incomplete. eng_busy is low in the next cycle, and a pass of any
 configuration may start from that cycle. From that cycle on, no res_valid,
 res_last or res_done of a dropped pass appears, and res_exp and
-res_sat_count keep their values. Items of a dropped pass may still be inside the delay
-lines, but they leave ahead of the next pass and are never combined with its
-items, so the outputs of the next pass are exactly those of a pass that
-started from reset.
+res_sat_count keep their values. Items of a dropped pass may still be inside
+the delay lines, but they leave ahead of the next pass and are never combined
+with its items, so the outputs of the next pass are exactly those of a pass
+that started from reset.
 
 Arithmetic
 ----------
@@ -118,18 +118,17 @@ The steps below then act on the swapped values.
 5. The pipeline leaves transform bin (forward) or tap (inverse)
    bitrev_m(q) at output position q.
 
-Every active stage halves on an inverse pass and on a forward pass without
-eng_fixed. With eng_fixed, the stages with d < k(M), k(M) = floor(m/2), keep
-and the others halve, so the first s(M) = m - k(M) active stages halve. The
-result is
+A pass without eng_fixed is a halving pass, in which every active stage
+halves, whatever the direction. With eng_fixed, the stages with d < k(M),
+k(M) = floor(m/2), keep and the others halve, so the first s(M) = m - k(M)
+active stages halve. The result is
 
    v_a(q) ≈ 4·2^-s · sum over n of x_a(n)·exp(∓j·2·pi·n·bitrev_m(q)/M)
 
 with the minus sign for a forward pass and the plus sign for an inverse pass,
 and s = m for a halving pass. The table gives the schedule for every size.
 The last column is the largest input magnitude \|x\| for which no
-saturation can occur, from the error bound below. Inputs above it can
-saturate only where the transform adds more than 2^k(M) of them in phase.
+saturation can occur on a fixed-schedule pass, from the error bound below.
 
 =====  ==  ==============  ================  ==========  ===  ===  ============
 M      m   active stages   rotating          keeping     s    k    safe \|x\|
@@ -147,8 +146,8 @@ M      m   active stages   rotating          keeping     s    k    safe \|x\|
 On a halving pass the exact partial results never exceed 4·max\|x\|, so no
 saturation occurs while every input satisfies \|x\| <= 32,760, as in the FFT.
 Halving the first stages keeps every exact partial result of a fixed-schedule
-pass below 2^k times the input peak, so only values that grow beyond 18 bits
-in the keeping stages can saturate.
+pass at most 4·2^k·max\|x\|, so only values that grow in the keeping stages
+can saturate.
 
 An item saturates when any butterfly or multiplier clamps one of its
 components. The flag travels with the item and is ORed into both results of
