@@ -1,5 +1,5 @@
 # =============================================================================
-# test_chest_engine.py : transform engine model against NumPy
+# test_engine_model.py : transform engine model against NumPy
 # =============================================================================
 
 import math
