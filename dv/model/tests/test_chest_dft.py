@@ -182,3 +182,170 @@ def test_edge_band_items():
     use = chest_dft.use_dft(k, 1024, 16)
     assert use[np.abs(k) == 416 - 16].all() and not use[np.abs(k) == 416 - 15].any()
     assert not chest_dft.use_dft(k, 1024, 416)[k != 0].any()
+
+
+# -----------------------------------------------------------------------------
+# Snapshots, swap, voids and selection
+# -----------------------------------------------------------------------------
+
+
+class Link:
+    """Symbols of successive frames with their start cycles and a flat grid."""
+
+    def __init__(self, num_ant=4):
+        self.path = chest_dft.DftPath(num_ant)
+        self.num_ant = num_ant
+        self.now = 0
+        self.seq = 0
+        self.results = []
+
+    def frame(self, n=1024, d_code=1, k=8, l=256, interp=1, spread=20, woff=248, flags=0,
+              regs=(8, 16, 16), p_post=0, p_rate=0):
+        n_code = n.bit_length() - 9
+        spacing = 2 << d_code
+        ku = 13 * n // 32
+        rows = np.arange(-ku, ku + 1, spacing).size
+        flat = np.full((rows, self.num_ant), 8000)
+        out = {"grid_i": flat, "grid_q": 0 * flat, "r_zero": 0, "r_pred": 0, "p_pred": 0}
+        found = []
+        for j in range(k + 1):
+            desc = dict(sym=j, n_code=n_code, d_code=d_code, k=k, l=l, flags=flags, seq=self.seq,
+                        tag=1, bexp=0, interp=interp, spread=spread, woff=woff)
+            result = self.path.symbol(desc, self.now, p_post, p_rate, out, regs)
+            assert not result["ambiguous"] and not result["busy_data"]
+            engine = self.path.engine
+            result["started"] = engine is not None and engine["start"] == self.now
+            found.append(result)
+            self.now += 4 * (n + l)
+            self.seq += 1
+        self.results.append(found)
+        return found
+
+
+@pytest.mark.parametrize("k", range(1, 10))
+def test_snapshot_schedule(k):
+    link = Link()
+    found = link.frame(k=k)
+    started = [j for j, result in enumerate(found) if result["started"]]
+    assert started == [0] + [j for j in (4, 8) if j <= k - 3]
+
+
+def test_set_used_from_the_next_symbol_start():
+    link = Link()
+    first = link.frame(k=9)
+    second = link.frame(k=9)
+    # the preamble's set takes about 11k cycles, 2.1 symbol periods at L 256
+    assert [r["flag"] for r in first] == [False, False, False, True] + [True] * 6
+    assert "publish" in first[3]["events"]
+    assert all(r["flag"] for r in second[1:])
+    assert link.path.counts == {"publish": 4, "refuse": 0, "skip": 0, "abandon": 0}
+
+
+def test_busy_preamble_skipped_every_other_frame():
+    """Large build, N 1,024, D 6, L 64, K 1: a set outlasts a frame."""
+    link = Link()
+    for _ in range(8):
+        link.frame(d_code=0, k=1, l=64)
+    # the last set is still in the engine
+    assert link.path.counts["skip"] == 4
+    assert link.path.counts["publish"] == 3
+    assert link.path.counts["abandon"] == 0
+    starts = [r[0]["started"] for r in link.results]
+    assert starts == [True, False] * 4
+
+
+def test_mode_change_voids_and_abandons():
+    link = Link()
+    link.frame(k=1)
+    # the preamble's set outlasts a frame of K 1, so it is in the engine at the change
+    cubic = link.frame(k=9, interp=0)
+    assert not any(r["flag"] for r in cubic)
+    assert link.path.front is None and link.path.engine is None
+    assert link.path.counts["abandon"] == 1
+    back = link.frame(k=9)
+    assert [r["flag"] for r in back[:4]] == [False] * 3 + [True]
+
+
+def test_size_change_abandons_set_in_flight():
+    link = Link()
+    link.frame(k=1)
+    link.frame(n=2048, k=1)
+    assert link.path.counts["abandon"] == 1
+    assert link.path.front is None
+
+
+def test_sequence_break_clears_phase_scale():
+    link = Link()
+    link.frame(k=9, p_post=1000, p_rate=10)
+    link.frame(k=9, p_post=2000, p_rate=20)
+    # the first symbol after reset breaks the sequence, so the first preamble adds nothing
+    assert link.path.phi == 2020
+    link.seq += 5
+    found = link.frame(k=9, p_post=4000, p_rate=40)
+    assert link.path.phi == 0
+    assert not any(r["flag"] for r in found[:3])
+
+
+def test_previous_set_serves_the_next_frame():
+    link = Link()
+    link.frame(k=9, p_post=1000, p_rate=10)
+    found = link.frame(k=9, p_post=500, p_rate=5)
+    # data symbols 1 to 3 read the data snapshot of the frame before, on the lock scale
+    assert all(r["flag"] for r in found[1:4])
+    assert found[1]["front"]["p_set"] == 0
+    assert link.path.phi == 505
+
+
+def test_refused_window_keeps_front():
+    link = Link()
+    link.frame(k=9)
+    found = link.frame(k=9, spread=250)
+    assert "refuse" in found[0]["events"] and "refuse" in found[4]["events"]
+    assert all(r["flag"] for r in found[1:])
+    noisi = link.frame(k=9, flags=1 << chest_dft.FLAG_NOISI)
+    assert all(r["flag"] for r in noisi[1:])
+    assert link.path.counts["refuse"] == 4
+
+
+# -----------------------------------------------------------------------------
+# With the estimator
+# -----------------------------------------------------------------------------
+
+
+@pytest.mark.parametrize("d_code", (0, 1, 2))
+@pytest.mark.parametrize("offset", (0, 8, 32))
+def test_estimator_single_path(d_code, offset):
+    """A path on an integer delay through the estimator: DFT items against the channel."""
+    from vzmodel import chest
+
+    cfg = tx.Config(n=1024, l=256, d=tx.D_VALUES[d_code], k=9)
+    n = cfg.n
+    k = tx.subcarriers(n)
+    gains = np.array([0.9, 0.5j, -0.7, 0.3 + 0.4j])
+    h = 8000 * gains[:, None] * np.exp(-2j * np.pi * k * offset / n)[None, :]
+    estimator = chest.Chest(4)
+    path = chest_dft.DftPath(4)
+    edge = 16
+    items = (np.abs(k) >= 1) & chest_dft.use_dft(k, n, edge)
+    used = 0
+    for seq in range(2 * (cfg.k + 1)):
+        j = seq % (cfg.k + 1)
+        mask = tx.preamble_mask(n) if j == 0 else tx.used_mask(n)
+        y = h * (chest.Chest.reference(n) * mask)[None, :]
+        r = np.stack([np.round(y.real).T, np.round(y.imag).T], axis=2).astype(np.int64)
+        desc = dict(seq=seq, sym=j, n_code=cfg.n_code, l_code=cfg.l_code, d_code=d_code,
+                    move=0, bexp=0, flags=0, k=cfg.k)
+        p_post, p_rate = estimator.p_post, estimator.p_rate
+        out = estimator.symbol(desc, r, 0xF, 1, 16)
+        result = path.symbol(dict(desc, l=cfg.l, tag=0, interp=1, spread=0,
+                                  woff=cfg.l - offset),
+                             seq * 4 * (n + cfg.l), p_post, p_rate, out, (8, 16, edge))
+        if not result["flag"]:
+            continue
+        front = result["front"]
+        hi, hq = chest_dft.read(front["q"][:, items], k[items][None, :], out["r_pred"],
+                                out["p_pred"], path.phi, front["p_set"], front["e_set"], 0)
+        error = hi + 1j * hq - h[:, items]
+        assert np.mean(np.abs(error) ** 2) < 10 ** (FLOAT_DB / 10) * np.mean(np.abs(h) ** 2)
+        used += 1
+    assert used >= cfg.k + 3

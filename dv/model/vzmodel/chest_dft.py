@@ -161,3 +161,161 @@ def read(q, k, r_pred, p_pred, phi, p_set, e_set, bexp):
 def use_dft(k, n, edge):
     """Data items of a selected symbol that take the DFT value."""
     return np.abs(np.asarray(k)) <= 13 * n // 32 - edge
+
+
+# -----------------------------------------------------------------------------
+# Snapshots, records, swap and selection
+# -----------------------------------------------------------------------------
+FLAG_NOISI = 0
+FLAG_ABORT = 2
+FLAG_LOCK_FIRST = 5
+FLAG_TRAIN = 6
+SEQ_MASK = 0xFFFF
+EVENTS = ("publish", "refuse", "skip", "abandon")
+SLACK_MAX = 48
+
+
+def set_time(n, spacing, num_ant, preamble, slack):
+    """Cycles from the snapshot's fft_sos to the set's last write."""
+    size = n // spacing
+    pipe = engine.PIPELINE[num_ant][size.bit_length() - 1]
+    capture = (29 * n) // 8 + (106 if preamble else 0)
+    return capture + num_ant * (3 * size + n - 2) + 2 * pipe + slack
+
+
+class DftPath:
+    """DFT path of the estimator from one fft_sos to the next.
+
+    The caller gives each symbol's start cycle, the estimator's Ppost and
+    rho_P before the symbol and its result. A set counts as complete at the
+    spec's bound on the set time with the set path's own pipelines at their
+    largest. A symbol start that falls within that allowance is reported as
+    ambiguous, and a test should not depend on it.
+    """
+
+    def __init__(self, num_ant=4):
+        self.num_ant = num_ant
+        self.reset()
+
+    def reset(self):
+        self.front = None
+        self.back = None
+        self.engine = None
+        self.phi = 0
+        self.seq_last = None
+        self.pre_nd = None
+        self.counts = dict.fromkeys(EVENTS, 0)
+
+    def _event(self, events, name):
+        events.append(name)
+        self.counts[name] += 1
+
+    def _abandon(self, events, keep=lambda record: False):
+        for slot in ("engine", "back"):
+            record = getattr(self, slot)
+            if record is not None and not keep(record):
+                setattr(self, slot, None)
+                self._event(events, "abandon")
+
+    def symbol(self, desc, now, p_post, p_rate, out, regs):
+        """One symbol start. desc holds sym, n_code, d_code, k, l, flags, seq, tag,
+        bexp, interp, spread and woff, out the estimator's result and regs the
+        sampled (pre, post, edge). Returns the symbol's flag, the front record
+        it reads, its events and whether a completion was ambiguous.
+        """
+        events = []
+        flags = desc["flags"]
+        pre = desc["sym"] == 0
+        abort = bool((flags >> FLAG_ABORT) & 1)
+        train = bool((flags >> FLAG_TRAIN) & 1) and not pre
+        nd = (desc["n_code"], desc["d_code"])
+        seq = desc["seq"] & SEQ_MASK
+        breaks = (self.seq_last is None or seq != (self.seq_last + 1) & SEQ_MASK
+                  or bool((flags >> FLAG_LOCK_FIRST) & 1))
+        self.seq_last = seq
+
+        # completion of the set in the engine
+        ambiguous = False
+        if self.engine is not None:
+            record = self.engine
+            ambiguous = record["start"] + record["least"] <= now < record["done_at"]
+            if now >= record["done_at"]:
+                self.engine = None
+                if record["refused"]:
+                    self._event(events, "refuse")
+                else:
+                    self.back = record
+
+        # voids and the lock phase scale
+        if breaks:
+            self.front = None
+            self._abandon(events)
+            self.phi = 0
+        if not desc["interp"]:
+            self.front = None
+            self._abandon(events)
+        if pre and not abort:
+            if self.front is not None and self.front["nd"] != nd:
+                self.front = None
+            self._abandon(events, keep=lambda record: record["nd"] == nd)
+            if not breaks:
+                self.phi = (self.phi + p_post + p_rate) & M32
+            self.pre_nd = nd
+        elif pre:
+            self.pre_nd = None
+
+        # swap
+        if self.back is not None:
+            self.front, self.back = self.back, None
+            self._event(events, "publish")
+
+        # snapshot
+        j = desc["sym"]
+        if pre:
+            snapshot = not abort
+        else:
+            snapshot = (j % 4 == 0 and 4 <= j <= desc["k"] - 3 and not abort and not train
+                        and nd == self.pre_nd)
+        busy_data = False
+        if desc["interp"] and snapshot:
+            if self.engine is not None:
+                self._event(events, "skip")
+                busy_data = not pre
+            else:
+                self._take(desc, now, out, regs, events)
+
+        # read-path selection
+        flag = (not pre and bool(desc["interp"]) and nd == self.pre_nd and not train
+                and self.front is not None and self.front["nd"] == nd)
+        return {"flag": flag, "front": self.front if flag else None, "events": events,
+                "ambiguous": ambiguous, "busy_data": busy_data}
+
+    def _take(self, desc, now, out, regs, events):
+        pre_margin, post_margin, edge = regs
+        pre = desc["sym"] == 0
+        n = 256 << desc["n_code"]
+        spacing = 2 << desc["d_code"]
+        size = n // spacing
+        spread = desc["spread"]
+        if (desc["flags"] >> FLAG_NOISI) & 1 or pre_margin + spread + post_margin + 1 > size:
+            self._event(events, "refuse")
+            return
+        r_ref = out["r_zero"] if pre else out["r_pred"]
+        p_set = self.phi if pre else (out["p_pred"] + self.phi) & M32
+        bexp = ((int(desc["bexp"]) + 32) % 64) - 32
+
+        # grid rows from -Ku to Ku, subcarrier 0 included
+        ku = 13 * n // 32
+        grid = np.arange(-ku, ku + 1, spacing)
+        values = np.asarray(out["grid_i"]) + 1j * np.asarray(out["grid_q"])
+        captured = np.zeros((values.shape[1], size), dtype=complex)
+        keep = grid != 0
+        captured[:, (grid[keep] // spacing) % size] = values[keep].T
+
+        result = compute_set(n, spacing, captured, r_ref, bexp, desc["l"] - desc["woff"],
+                             spread, pre_margin, post_margin)
+        self.engine = dict(result, nd=(desc["n_code"], desc["d_code"]), tag=desc["tag"],
+                           seq=desc["seq"], p_set=p_set, edge=edge, start=now,
+                           refused=result["refused"] is not None,
+                           least=set_time(n, spacing, self.num_ant, pre, 0),
+                           done_at=now + set_time(n, spacing, self.num_ant, pre, SLACK_MAX))

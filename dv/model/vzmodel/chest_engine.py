@@ -11,6 +11,10 @@ from .fft import (DATA_MAX, DATA_MIN, IN_SHIFT, TW_FRAC, TWIDDLE_DELAYS_LOG2, bi
 
 LOG2_MMIN = 5
 
+# pipeline constant P(m) of the latency, per NUM_ANT
+PIPELINE = {4: {5: 35, 6: 39, 7: 47, 8: 51, 9: 63, 10: 67, 11: 75},
+            2: {5: 34, 6: 36, 7: 48, 8: 50, 9: 62, 10: 64}}
+
 
 def keep_below(m, fixed):
     """Stages with d below this keep, the others halve."""

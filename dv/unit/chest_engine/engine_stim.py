@@ -25,9 +25,7 @@ Q_LSB = 28
 COLUMNS = ("cycle", "rst_n", "slot", "busy", "first", "abandon", "valid", "res_first",
            "res_last", "ant", "i", "q", "sat", "done", "exp", "sat_count")
 
-# pipeline constant P(m) of the latency, per NUM_ANT
-PIPELINE = {4: {5: 35, 6: 39, 7: 47, 8: 51, 9: 63, 10: 67, 11: 75},
-            2: {5: 34, 6: 36, 7: 48, 8: 50, 9: 62, 10: 64}}
+PIPELINE = model.PIPELINE
 
 
 def disk(rng, ants, size, radius):
