@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-seed test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dft study-seed test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -83,6 +83,10 @@ study-seed:
 # Linear and cubic frequency interpolation on the two-path test channel (model only)
 study-chest:
 	$(PYTHON) dv/unit/chest/interp_study.py
+
+# Margins and edge band of the DFT interpolation on held-out realizations (model only)
+study-dft:
+	$(PYTHON) dv/unit/chest/dft_study.py
 
 # Acquisition at every N and SNR on both builds, outside the CI selection
 test-top-long:
