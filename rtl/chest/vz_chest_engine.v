@@ -49,7 +49,7 @@ module vz_chest_engine #(
   localparam COUNT_W     = LOG2_NMAX + 2;
   localparam MAG_W       = DATA_W - 1;
 
-  // cycles from the input register to the input of stage j
+  // chain latency to stage j
   function integer chain_lat;
     input integer j;
     input integer d_top;
@@ -65,7 +65,7 @@ module vz_chest_engine #(
     end
   endfunction
 
-  // cycles from the first input item to the first output item
+  // first input to first output
   function integer first_out;
     input integer m;
     input integer d_top;
@@ -77,7 +77,7 @@ module vz_chest_engine #(
     end
   endfunction
 
-  // bit length of a one's complement magnitude
+  // bit length of a magnitude
   function [4:0] bit_length;
     input [MAG_W-1:0] mag;
     integer b;

@@ -317,7 +317,7 @@ module vz_chest_engine_pair #(
     end
   end
 
-  // output, the stored result of one group back outside butterflies
+  // output, stored result outside butterflies
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_tok   <= 1'b0;
