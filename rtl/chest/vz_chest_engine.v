@@ -51,13 +51,13 @@ module vz_chest_engine #(
 
   // chain latency to stage j
   function integer chain_lat;
-    input integer j;
+    input integer stage;
     input integer d_top;
     integer i;
     integer d;
     begin
       chain_lat = 0;
-      for (i = 0; i < j; i = i + 1) begin
+      for (i = 0; i < stage; i = i + 1) begin
         d = d_top - i;
         chain_lat = chain_lat + STAGE_LAT +
                     (((d % 2 == 0) && (d >= 2)) ? TWIDDLE_LAT : 0);
