@@ -152,7 +152,8 @@ reported by ``make test`` without failing it.
        earlier fixed shift. ``top/dc_offset_per_antenna`` measures time constants
        of 16,174 to 16,429 groups at N 256 against 16,383, and 1 % settling after
        75,747 groups against 75,449.
-   * - False lock during DC settling (``top/dc_offset_per_antenna``)
+   * - False lock during DC settling (``top/dc_offset_per_antenna``,
+       ``top/dc_step_in_search``)
      - With DC offsets of 3 to 5 % of full scale from reset and noise at the
        input, the DC residual correlates with itself at the lag N/2, and as it
        decays through the acquisition threshold about three time constants after
@@ -162,9 +163,12 @@ reported by ``make test`` without failing it.
        the first real preamble. Because the rates restart after a new lock, the
        decisions of the real lock are within the float chain's count (465 and 16
        wrong against 462 and 13 on the small build, before the step and after its
-       settling). Holding search until the DC removal has settled after reset, or
-       a short shift while searching, would remove the false lock. Neither was
-       built.
+       settling). A step of 5 % of full scale on one antenna while searching
+       gives the same false lock, 2.96 time constants after the step on the
+       small build (LOCK_ACQ 2, LOCK_LOST 1), while the same step in lock
+       passes (``top/dc_step_in_lock``). Holding search until the DC removal has
+       settled after reset, or a short shift while searching, would remove the
+       false lock. Neither was built.
    * - Output buffer proof bounded at beat level
      - Symbol admission, drop outcome, header order and that a refused symbol
        takes no buffer word are proved without a bound, but the claims that

@@ -32,11 +32,12 @@ TB_PARAMS_small := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
-TOP_PARTS                := frames decisions reconfiguration acquisition dc all one \
+TOP_PARTS                := dcstep frames decisions reconfiguration acquisition dc all one \
                            resets drift throughput lockstep newn spacing shortn seed spread \
                            seedgap stepwait
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
+TOP_PART_dcstep          := dc_step_
 TOP_PART_decisions       := hard_decisions
 TOP_PART_reconfiguration := (reconfiguration_run|commit_race)
 TOP_PART_acquisition     := (acquisition_from_search|evm_n)

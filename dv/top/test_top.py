@@ -1754,6 +1754,15 @@ DC_STEP_VALUE = 0.035 + 0.015j
 DC_STEP_FRAME = 2
 FULL_SCALE = 1 << 15
 
+# Step of the two step cases, 5 % of full scale on antenna DC_STEP_ANTENNA of
+# a front end without offset, and the frames of the case that steps in search
+DC_STEP_FIVE = 0.040 - 0.030j
+DC_SEARCH_STEP_FRAMES = 6
+
+# Search on noise after a step in search has settled, eight power windows at
+# the reset value of PWR_LEN
+DC_SEARCH_MARGIN = 8192
+
 # A symbol is judged once every offset change before it has settled to 1 %.
 DC_SETTLED = 0.01
 
@@ -1780,11 +1789,22 @@ class DcRun:
     tau: float
     settle: int
     gain: float
+    search_tau: float
+    search_settle: int
+    search_gain: float
     stimulus: object
     clean: list
     offsets: list
     step_at: int
     step: float
+
+    @property
+    def step_in_search(self):
+        return self.step_at < self.stimulus.lead
+
+    @property
+    def step_settle(self):
+        return self.search_settle if self.step_in_search else self.settle
 
 
 def to_lsb(fraction):
@@ -1796,6 +1816,11 @@ def dc_settling(shift):
     gain = 2.0 ** -shift
     tau = -1.0 / np.log1p(-gain)
     return tau, int(np.ceil(np.log(DC_SETTLED) / np.log1p(-gain)))
+
+
+def dc_search_shift(shift, cfg):
+    """Effective shift of the DC removal while the receiver searches."""
+    return shift + cfg.n_code
 
 
 def add_offsets(stimulus, offsets):
@@ -1810,12 +1835,21 @@ def add_offsets(stimulus, offsets):
     return clean
 
 
-def dc_run(num_ant, shift):
+def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_search=False,
+           frames=21):
+    """Frames after a lead-in of noise, one offset per antenna and one step.
+
+    The first preamble (or a step in search) follows the settling from reset
+    in search by two FFT lengths. A step in search is followed by its
+    settling and DC_SEARCH_MARGIN groups before the first preamble.
+    """
     cfg = Config(n=256, l=32, b=16, d=12, bits=8, k=16)
-    frames = 21
     effective = shift + cfg.n_code
     tau, settle = dc_settling(effective)
-    lead = settle + 2 * cfg.n
+    search_effective = dc_search_shift(shift, cfg)
+    search_tau, search_settle = dc_settling(search_effective)
+    quiet = search_settle + 2 * cfg.n
+    lead = quiet + search_settle + DC_SEARCH_MARGIN if in_search else quiet
     # A carrier offset turns the residual DC into a tone between subcarriers
     # after the NCO, so a residual reaches the decisions next to DC instead
     # of staying in the unused DC bin.
@@ -1825,13 +1859,14 @@ def dc_run(num_ant, shift):
                               paths=scenario.flat_gains(rng, num_ant), snr=30.0, cfo=cfo,
                               lead=lead, seed=171)
     count = int(np.count_nonzero(stimulus.strobes.valid[:, 0]))
-    step_at = lead + DC_STEP_FRAME * cfg.frame_len + cfg.frame_len // 2
-    offsets = [np.full(count, to_lsb(DC_OFFSETS[a])) for a in range(num_ant)]
+    step_at = quiet if in_search else lead + DC_STEP_FRAME * cfg.frame_len + cfg.frame_len // 2
+    offsets = [np.full(count, to_lsb(initial[a])) for a in range(num_ant)]
     before = offsets[DC_STEP_ANTENNA][0]
-    offsets[DC_STEP_ANTENNA][step_at:] = to_lsb(DC_STEP_VALUE)
+    offsets[DC_STEP_ANTENNA][step_at:] = to_lsb(step_value)
     clean = add_offsets(stimulus, offsets)
-    return DcRun(cfg, frames, cfo, tau, settle, 2.0 ** -effective, stimulus, clean, offsets,
-                 step_at, abs(to_lsb(DC_STEP_VALUE) - before))
+    return DcRun(cfg, frames, cfo, tau, settle, 2.0 ** -effective, search_tau, search_settle,
+                 2.0 ** -search_effective, stimulus, clean, offsets, step_at,
+                 abs(to_lsb(step_value) - before))
 
 
 def place_windows(run, windows):
@@ -1924,27 +1959,62 @@ async def poll_lead_in(harness, lead, window):
     return readings
 
 
-def check_dc_lead_in(report, run, readings, window):
-    """Settling from reset on the power of the noise lead-in; no lock there."""
+def lead_in_changes(run):
+    """Offset changes settling in the lead-in as (antenna, sample, size, end sample)."""
     lead = run.stimulus.lead
-    for antenna in range(len(run.clean)):
-        floor = np.mean(np.abs(run.clean[antenna][:lead]) ** 2)
-        level = abs(run.offsets[antenna][0]) ** 2
-        times, values = [], []
+    changes = []
+    for antenna, offset in enumerate(run.offsets):
+        if abs(offset[0]):
+            stepped = antenna == DC_STEP_ANTENNA and run.step_in_search
+            changes.append((antenna, 0, abs(offset[0]), run.step_at if stepped else lead))
+    if run.step_in_search:
+        changes.append((DC_STEP_ANTENNA, run.step_at, run.step, lead))
+    return changes
+
+
+def check_dc_lead_in(report, run, readings, window):
+    """Settling in search on the power of the noise lead-in; no lock there.
+
+    A window that starts once a change has settled must read no more than its
+    offset-free power with a residual of DC_SETTLED of the change plus the
+    estimate's own wobble on the noise, taken at full correlation.
+    """
+    lead = run.stimulus.lead
+    for antenna, start, size, end in lead_in_changes(run):
+        clean = run.clean[antenna]
+        floor = np.mean(np.abs(clean[:lead]) ** 2)
+        wobble = np.sqrt(floor * run.search_gain / (2 - run.search_gain))
+        residual = DC_SETTLED * size + DC_RESIDUAL_SIGMAS * wobble
+        label = (f"antenna {antenna} " + ("from reset" if start == 0 else
+                                          f"after the step at sample {start:,}"))
+        times, values, high = [], [], []
         for index, (reading, _) in sorted(readings.items()):
-            middle = index * window + window / 2
-            if level * (1 - run.gain) ** (2 * middle) >= DC_POWER_FIT_FLOOR * floor:
+            first = index * window
+            if first < start or first + window > end:
+                continue
+            middle = first + window / 2 - start
+            if size ** 2 * (1 - run.search_gain) ** (2 * middle) >= DC_POWER_FIT_FLOOR * floor:
                 times.append(middle)
                 values.append(max(reading[antenna] - floor, 1.0))
-        if report.check(len(times) >= 8, f"antenna {antenna}: {len(times)} power windows "
-                                         "to fit the settling from reset"):
-            measured = fit_time_constant(times, values, power=True)
-            report.note(f"antenna {antenna} from reset: time constant {measured:,.0f} groups "
-                        f"over {len(times)} power windows, IN_PWR {values[0] + floor:,.0f} "
-                        f"falling to {values[-1] + floor:,.0f}, noise {floor:,.0f}")
-            report.check(abs(measured / run.tau - 1) <= DC_TAU_TOLERANCE,
-                         f"antenna {antenna}: time constant {measured:,.0f} groups from reset, "
-                         f"specified {run.tau:,.0f}")
+            if first >= start + run.search_settle:
+                power = np.mean(np.abs(clean[first: first + window]) ** 2)
+                bound = power + residual ** 2 + 2 * np.sqrt(power) * residual
+                if reading[antenna] > bound:
+                    high.append((index, reading[antenna], round(bound)))
+        report.check(not high, f"{label}: {len(high)} power windows after the settling read "
+                               f"above the noise with {residual:.0f} LSB of residual DC, first "
+                               f"(window, IN_PWR, bound) {high[:3]}")
+        if len(times) < 8:
+            report.note(f"{label}: the change stays above the noise for {len(times)} power "
+                        "windows, too few to fit its time constant")
+            continue
+        measured = fit_time_constant(times, values, power=True)
+        report.note(f"{label}: time constant {measured:,.0f} groups over {len(times)} power "
+                    f"windows, IN_PWR {values[0] + floor:,.0f} falling to "
+                    f"{values[-1] + floor:,.0f}, noise {floor:,.0f}")
+        report.check(abs(measured / run.search_tau - 1) <= DC_TAU_TOLERANCE,
+                     f"{label}: time constant {measured:,.0f} groups, specified "
+                     f"{run.search_tau:,.0f}")
 
     # The preamble of frame 0 starts after the lead-in, so a lock counted in
     # it was found on the decaying offset in noise.
@@ -1952,17 +2022,58 @@ def check_dc_lead_in(report, run, readings, window):
     sample = (locked[0] + 1) * window + window // 2 if locked else 0
     if locked:
         noise = np.sqrt(np.mean([np.mean(np.abs(c[:lead]) ** 2) for c in run.clean]))
-        residual = [abs(o[0]) * (1 - run.gain) ** sample for o in run.offsets]
-        report.note(f"lock counted by sample {sample:,} of the lead-in ({sample / run.tau:.2f} "
-                    f"time constants), residual DC predicted {np.round(residual).tolist()} LSB, "
-                    f"noise {noise:.0f} LSB rms per antenna")
+        residual = [abs(o[0]) * (1 - run.search_gain) ** sample for o in run.offsets]
+        since = sample
+        if run.step_in_search and sample > run.step_at:
+            since = sample - run.step_at
+            residual[DC_STEP_ANTENNA] = run.step * (1 - run.search_gain) ** since
+        report.note(f"lock counted by sample {sample:,} of the lead-in, "
+                    f"{since / run.search_tau:.2f} time constants after "
+                    f"{'the step' if since < sample else 'reset'}, residual DC predicted "
+                    f"{np.round(residual).tolist()} LSB, noise {noise:.0f} LSB rms per antenna")
+    if run.step_in_search:
+        before = max([locks for index, (_, locks) in readings.items()
+                      if (index + 1) * window <= run.step_at], default=0)
+        report.note(f"locks counted in the lead-in: {before} before the step, "
+                    f"{max([0] + [locks for _, locks in readings.values()]) - before} after it")
     report.check(not locked, f"lock acquired in the lead-in before sample {sample:,}, where "
                              "only noise and the settling offsets are present")
 
 
+def check_locked_step(report, run, residual):
+    """Time constant and settling of a step while locked, on the window residuals."""
+    n, step_at = run.cfg.n, run.step_at
+    times, values = [], []
+    crossings = {}
+    for first, dc in sorted(residual.values(), key=lambda item: item[0]):
+        if first < step_at:
+            continue
+        elapsed = first + n / 2 - step_at
+        for fraction in (np.exp(-1), 0.1, DC_SETTLED):
+            if fraction not in crossings and dc[DC_STEP_ANTENNA] <= fraction * run.step:
+                crossings[fraction] = elapsed
+        if (1 - run.gain) ** elapsed >= DC_STEP_FIT_FLOOR:
+            times.append(elapsed)
+            values.append(dc[DC_STEP_ANTENNA])
+    if report.check(len(times) >= 8, f"{len(times)} windows to fit the settling after the step"):
+        measured = fit_time_constant(times, values)
+        report.note(f"antenna {DC_STEP_ANTENNA} after the step of {run.step:.0f} LSB: time "
+                    f"constant {measured:,.0f} groups over {len(times)} windows, residual "
+                    f"{values[0]:.0f} LSB falling to {values[-1]:.0f}")
+        report.check(abs(measured / run.tau - 1) <= DC_TAU_TOLERANCE,
+                     f"time constant {measured:,.0f} groups after the step, "
+                     f"specified {run.tau:,.0f}")
+    for fraction, label in ((np.exp(-1), "1/e"), (0.1, "10 %"), (DC_SETTLED, "1 %")):
+        predicted = np.log(fraction) / np.log1p(-run.gain)
+        seen = crossings.get(fraction)
+        report.note(f"step residual below {label}: specified after {predicted:,.0f} groups, "
+                    f"measured {'never' if seen is None else f'{seen:,.0f}'}")
+    report.check(DC_SETTLED in crossings, f"the step never settled to {DC_SETTLED:.0%}")
+
+
 def check_dc_windows(report, run, windows, delivered, ant_en):
     """Settling after the step and decisions after settling, against the float chain."""
-    cfg, n, step_at, settle = run.cfg, run.cfg.n, run.step_at, run.settle
+    cfg, n, step_at, settle = run.cfg, run.cfg.n, run.step_at, run.search_settle
     num_ant = len(run.clean)
     placed = place_windows(run, windows)
 
@@ -2018,32 +2129,11 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
                  f"a window departs by {worst_rms.max():.1f} LSB rms from the input plus a DC")
 
     # Settling after the step
-    times, values = [], []
-    crossings = {}
-    for first, dc in sorted(residual.values(), key=lambda item: item[0]):
-        if first < step_at:
-            continue
-        elapsed = first + n / 2 - step_at
-        for fraction in (np.exp(-1), 0.1, DC_SETTLED):
-            if fraction not in crossings and dc[DC_STEP_ANTENNA] <= fraction * run.step:
-                crossings[fraction] = elapsed
-        if (1 - run.gain) ** elapsed >= DC_STEP_FIT_FLOOR:
-            times.append(elapsed)
-            values.append(dc[DC_STEP_ANTENNA])
-    if report.check(len(times) >= 8, f"{len(times)} windows to fit the settling after the step"):
-        measured = fit_time_constant(times, values)
-        report.note(f"antenna {DC_STEP_ANTENNA} after the step of {run.step:.0f} LSB: time "
-                    f"constant {measured:,.0f} groups over {len(times)} windows, residual "
-                    f"{values[0]:.0f} LSB falling to {values[-1]:.0f}")
-        report.check(abs(measured / run.tau - 1) <= DC_TAU_TOLERANCE,
-                     f"time constant {measured:,.0f} groups after the step, "
-                     f"specified {run.tau:,.0f}")
-    for fraction, label in ((np.exp(-1), "1/e"), (0.1, "10 %"), (DC_SETTLED, "1 %")):
-        predicted = np.log(fraction) / np.log1p(-run.gain)
-        seen = crossings.get(fraction)
-        report.note(f"step residual below {label}: specified after {predicted:,.0f} groups, "
-                    f"measured {'never' if seen is None else f'{seen:,.0f}'}")
-    report.check(DC_SETTLED in crossings, f"the step never settled to {DC_SETTLED:.0%}")
+    if run.step_in_search:
+        report.note(f"the step settled in search, {run.stimulus.lead - step_at:,} groups "
+                    "before the first preamble")
+    else:
+        check_locked_step(report, run, residual)
 
     # Judged symbols
     lead = run.stimulus.lead
@@ -2059,7 +2149,7 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
             if first < settle:
                 early.append(desc["seq"])
                 continue
-            if first < step_at + settle and first + n > step_at:
+            if first < step_at + run.step_settle and first + n > step_at:
                 unsettled.append(desc["seq"])
                 continue
             judged.add(desc["seq"])
@@ -2074,7 +2164,7 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
                 f"sample {settle:,})")
     if unsettled:
         report.note(f"{len(unsettled)} data windows excluded from the step to its settling "
-                    f"(samples {step_at - n + 1:,} to {step_at + settle - 1:,}), seqs "
+                    f"(samples {step_at - n + 1:,} to {step_at + run.step_settle - 1:,}), seqs "
                     f"{min(unsettled)} to {max(unsettled)}")
     report.note(f"residual DC on judged windows, worst per antenna {np.round(worst).tolist()} "
                 f"LSB, signal's own share {np.round(wobble, 1).tolist()} LSB rms")
@@ -2125,7 +2215,8 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
     columns = "wrong, float chain without DC wrong, soft bits, float chain with DC wrong"
     report.note(f"decisions per frame ({columns}): {dict(sorted(per_frame.items()))}")
     report.note(f"decisions ({columns}): {rows}")
-    judged_rows = [rows["before the step"], rows["after settling"]]
+    sides = ["after settling"] if run.step_in_search else ["before the step", "after settling"]
+    judged_rows = [rows[side] for side in sides]
     wrong, float_wrong, total, _ = np.sum(judged_rows, axis=0).tolist()
     report.check(all(row[2] for row in judged_rows), "no judged symbol on one side of the step")
     allow = float_wrong + FLOAT_MARGIN * total
@@ -2145,9 +2236,8 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
                                   [(d, x) for d, x in pairs if d["seq"] in judged], base, 0)
 
 
-@cocotb.test()
-async def dc_offset_per_antenna(dut):
-    """Own DC offset per antenna, one stepping mid-run, removed at the reset shift."""
+async def dc_case(dut, initial, step_value, in_search=False, frames=21):
+    """Removal at the reset shift of one offset per antenna and a step on one."""
     harness = await start(dut)
     report = Report(dut._log)
     num_ant = harness.num_ant
@@ -2157,12 +2247,14 @@ async def dc_offset_per_antenna(dut):
     shift = await harness.read("DC_SHIFT")
     report.check(shift == HDL["RV_DC_SHIFT"],
                  f"DC_SHIFT reads {shift} after reset, reset value {HDL['RV_DC_SHIFT']}")
-    run = dc_run(num_ant, shift)
+    run = dc_run(num_ant, shift, initial, step_value, in_search, frames)
     cfg = run.cfg
     report.note(f"DC removal k {shift}, N {cfg.n}, s {shift + cfg.n_code}: time constant "
                 f"{run.tau:,.0f} groups ({run.tau / cfg.n:.1f} FFT lengths), settled to "
                 f"{DC_SETTLED:.0%} after {run.settle:,} groups ({run.settle / cfg.n:.1f} FFT "
                 f"lengths, {run.settle / cfg.symbol_len:.1f} symbols of N + L)")
+    report.note(f"in search s {dc_search_shift(shift, cfg)}: time constant "
+                f"{run.search_tau:,.0f} groups, settled after {run.search_settle:,} groups")
     strobes = run.stimulus.strobes
     peak = max(np.abs(strobes.i).max(), np.abs(strobes.q).max())
     report.check(peak < FULL_SCALE - 1, f"a sample with an offset reaches {peak}, so it clips")
@@ -2186,3 +2278,21 @@ async def dc_offset_per_antenna(dut):
     check_dc_lead_in(report, run, readings, window)
     check_dc_windows(report, run, windows, delivered, ant_en)
     report.done()
+
+
+@cocotb.test()
+async def dc_offset_per_antenna(dut):
+    """Own DC offset per antenna, one stepping mid-run, removed at the reset shift."""
+    await dc_case(dut, DC_OFFSETS, DC_STEP_VALUE)
+
+
+@cocotb.test()
+async def dc_step_in_search(dut):
+    """A step of 5 % of full scale on one antenna in search, settled before the preamble."""
+    await dc_case(dut, (0j,) * 4, DC_STEP_FIVE, in_search=True, frames=DC_SEARCH_STEP_FRAMES)
+
+
+@cocotb.test()
+async def dc_step_in_lock(dut):
+    """A step of 5 % of full scale on one antenna in frame 2 while locked."""
+    await dc_case(dut, (0j,) * 4, DC_STEP_FIVE)
