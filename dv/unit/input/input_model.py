@@ -17,6 +17,7 @@ CLIP_LATENCY = 3      # release cycle + 3 + antenna
 DC_READ = 2           # integrator read in release cycle + 2 + antenna
 DC_ADD = 2            # step added at the end of read cycle + 2
 DC_FRAC = 19          # fraction bits of the integrator
+DC_SEARCH_GEAR = 6    # shift in place of k while not locked, at most k
 PWR_LATENCY = 9       # release cycle of the last group + 9 + NUM_ANT
 
 
@@ -85,8 +86,18 @@ def read_capture(path, num_ant):
                 inc=int(f[5], 16), ovf=int(f[6], 16), clip=int(f[7], 16),
                 lop=int(f[8], 16), pwr_valid=int(f[9], 16),
                 pwr=[(pwr >> (32 * a)) & MASK32 for a in range(num_ant)],
-                ant_en=int(f[11], 16)))
+                ant_en=int(f[11], 16), dc_hold=int(f[12], 16)))
     return rows
+
+
+def dc_gear(shift, lock):
+    """Shift in force for a sample read with reg_dc_shift shift and seq_lock lock."""
+    return shift if lock else min(shift, DC_SEARCH_GEAR)
+
+
+def dc_hold_groups(ncode):
+    """Released groups of the DC hold after an event, 2N."""
+    return 2 * (256 << ncode)
 
 
 def model(stim, num_ant):
@@ -99,7 +110,8 @@ def model(stim, num_ant):
         time=np.zeros(n, dtype=np.int64), inc=np.zeros(n, dtype=np.int64),
         ovf=np.zeros(n, dtype=np.int64), clip=np.zeros(n, dtype=np.int64),
         lop=np.zeros(n, dtype=np.int64), pwr_valid=np.zeros(n, dtype=np.int64),
-        pwr=np.zeros((n, num_ant), dtype=np.int64), ant_en=np.zeros(n, dtype=np.int64))
+        pwr=np.zeros((n, num_ant), dtype=np.int64), ant_en=np.zeros(n, dtype=np.int64),
+        dc_hold=np.zeros(n, dtype=np.int64))
     groups = []  # (release cycle, samples, angle, first, last, length)
 
     state = None
@@ -108,10 +120,11 @@ def model(stim, num_ant):
             # registers during cycle k are their reset values
             state = dict(slot=0, en_init=1, ant_en=0, fifo=[[] for _ in range(num_ant)],
                          inc=0, coarse=0, integ=0, est=0, est_valid=0, gate=0,
-                         phase=0, time=0, win_cnt=0, win_len=0, rst_cycle=k)
+                         phase=0, time=0, win_cnt=0, win_len=0, rst_cycle=k, hold=0)
             if not stim.rst_n[k]:
                 state["in_reset"] = True
                 exp["slot"][k] = 1
+                exp["dc_hold"][k] = 1
                 continue
         s = state
         if s.get("in_reset"):
@@ -179,6 +192,16 @@ def model(stim, num_ant):
         s.update(coarse=coarse, integ=integ, gate=gate, inc=inc,
                  est_valid=nxt_est_valid, est=nxt_est & MASK32)
 
+        # DC hold count, cleared by a new shift or N code, else one per released group
+        limit = dc_hold_groups(int(stim.ncode[k]))
+        exp["dc_hold"][k] = int(s["hold"] < limit)
+        changed = k > 0 and (stim.dc_shift[k] != stim.dc_shift[k - 1]
+                             or stim.ncode[k] != stim.ncode[k - 1])
+        if changed:
+            s["hold"] = 0
+        elif release:
+            s["hold"] = min(s["hold"] + 1, limit)
+
         if en_load:
             s["ant_en"] = int(stim.ant_en[k]) & allmask
         s["en_init"] = 0
@@ -223,6 +246,7 @@ def model(stim, num_ant):
             read = min(c + DC_READ + a, n - 1)
             shift = int(stim.dc_shift[read])
             ncode = int(stim.ncode[read])
+            gear = dc_gear(shift, stim.lock[read])
             # a zero shift from the last read on drops its step and clears the integrator
             if zero_count[read] > zero_count[last_read[a]]:
                 dc_i[a] = dc_q[a] = 0
@@ -239,8 +263,8 @@ def model(stim, num_ant):
             else:
                 y_i = x_i - (dc_i[a] >> DC_FRAC)
                 y_q = x_q - (dc_q[a] >> DC_FRAC)
-                step_i[a] = y_i << (DC_FRAC - shift - ncode)
-                step_q[a] = y_q << (DC_FRAC - shift - ncode)
+                step_i[a] = y_i << (DC_FRAC - gear - ncode)
+                step_q[a] = y_q << (DC_FRAC - gear - ncode)
             clip = x_i in (32767, -32768) or x_q in (32767, -32768)
             if clip and c + CLIP_LATENCY + a < limit:
                 exp["clip"][c + CLIP_LATENCY + a] |= 1 << a

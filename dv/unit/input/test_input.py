@@ -74,7 +74,7 @@ def compare(rows, exp, stim, ants, label):
             assert got == want, f"{where}: TD (i, q, time) {got} expected {want}"
             groups += row["slot"] == 0
         assert row["inc"] == exp["inc"][k], f"{where}: inc {row['inc']:#x} != {exp['inc'][k]:#x}"
-        for name in ("ovf", "clip", "lop", "pwr_valid", "ant_en"):
+        for name in ("ovf", "clip", "lop", "pwr_valid", "ant_en", "dc_hold"):
             assert row[name] == exp[name][k], f"{where}: {name} {row[name]} != {exp[name][k]}"
         assert row["pwr"] == list(exp["pwr"][k]), f"{where}: pwr {row['pwr']} != {list(exp['pwr'][k])}"
     return groups
@@ -223,6 +223,13 @@ async def dc_shift_rewritten(dut):
     while k < n:
         stop = min(n, k + int(rng.integers(40, 400)))
         stim.dc_shift[k:stop] = int(rng.choice([0, 1, 3, 6, 10, 15]))
+        k = stop
+    # Lock is held over random stretches, because shifts above the search
+    # gear reach the removal only in the tracking gear.
+    k = 0
+    while k < n:
+        stop = min(n, k + int(rng.integers(100, 1500)))
+        stim.lock[k:stop] = int(rng.integers(0, 2))
         k = stop
     exp, groups = im.model(stim, ants)
     rows = await play(dut, stim)
@@ -480,9 +487,10 @@ def tone_turn(rows, antenna, n, sign, periods):
 
 @cocotb.test()
 async def dc_shift_scaled_with_n(dut):
-    """The effective shift is reg_dc_shift plus the N code: at N 256 and
-    N 4,096 and k 14 the DC removal turns subcarrier +-1 by the same
-    0.14 degrees, and with k 8 a DC step settles in 2^(k-8) FFT lengths."""
+    """The effective shift in the tracking gear is reg_dc_shift plus the N
+    code: at N 256 and N 4,096 and k 14 the DC removal turns subcarrier +-1
+    by the same 0.14 degrees, and with k 8 a DC step settles in 2^(k-8) FFT
+    lengths."""
     await start(dut)
     ants = num_ant(dut)
     rng = np.random.default_rng(13)
@@ -493,6 +501,7 @@ async def dc_shift_scaled_with_n(dut):
         cycles = 4 * periods * n + 200
         stim = base_stim(cycles, ants, rng, dc_shift=14, amp=0)
         stim.ncode[:] = ncode
+        stim.lock[:] = 1
         for a in range(ants):
             strobe(stim, a, 8, cycles, 0)
         t = (np.arange(cycles) - 8) // 4
@@ -513,6 +522,7 @@ async def dc_shift_scaled_with_n(dut):
         settle = 4 * 4 * n + 200
         stim = base_stim(settle, ants, rng, dc_shift=8, amp=0)
         stim.ncode[:] = ncode
+        stim.lock[:] = 1
         for a in range(ants):
             strobe(stim, a, 8, settle, 0)
         stim.i[:, :ants] = 5000
@@ -524,3 +534,211 @@ async def dc_shift_scaled_with_n(dut):
         decay = next(m for m, v in enumerate(first) if v < 5000 / np.e)
         dut._log.info(f"N {n}: DC step at 1/e after {decay} groups ({decay / n:.3f} N)")
         assert abs(decay / n - 1.0) < 0.05, f"N {n}: DC step at 1/e after {decay} groups"
+
+
+# -----------------------------------------------------------------------------
+# DC gears and hold
+# -----------------------------------------------------------------------------
+
+
+def bus_values(rows, antenna):
+    """I of every group of the antenna on the bus, by group index."""
+    return np.array([signed16(r["i"]) for r in rows if r["td_valid"] and r["slot"] == antenna],
+                    dtype=float)
+
+
+def dc_tau(shift):
+    return -1.0 / math.log1p(-2.0 ** -shift)
+
+
+@cocotb.test()
+async def dc_gear_switch(dut):
+    """A constant offset on every antenna, seq_lock rising and falling at
+    every phase of the antenna slots, at N 256 and 1,024 with k 14 and at
+    N 256 with k 5: bit-exact against the model, no step of the estimate at
+    a switch, decay with 2^(min(k, 6) + n) out of lock and 2^(k + n) in lock."""
+    await start(dut)
+    ants = num_ant(dut)
+    for ncode, shift in ((0, 14), (2, 14), (0, 5)):
+        n = 256 << ncode
+        gears = (im.dc_gear(shift, 0) + ncode, im.dc_gear(shift, 1) + ncode)
+        # search, lock, search, lock, in groups
+        spans = [int(dc_tau(gears[0]) / 2), min(2000, int(2 * dc_tau(gears[1]))),
+                 int(dc_tau(gears[0]) / 2), min(2000, int(2 * dc_tau(gears[1])))]
+        cycles = 4 * sum(spans) + 200
+        rng = np.random.default_rng(21 + ncode)
+        stim = base_stim(cycles, ants, rng, dc_shift=shift, amp=0)
+        stim.ncode[:] = ncode
+        offset = [(6000 - 700 * a, -4000 + 500 * a) for a in range(ants)]
+        for a in range(ants):
+            strobe(stim, a, 8, cycles, a % 4)
+            stim.i[:, a] = offset[a][0]
+            stim.q[:, a] = offset[a][1]
+        _, groups = im.model(stim, ants)
+
+        # lock changes in the read cycle of a different antenna at every switch
+        switches = []
+        first = 0
+        for index, span in enumerate(spans[:-1]):
+            first += span
+            cycle = groups[first]["cycle"] + im.DC_READ + index % 4
+            stim.lock[cycle:] = 1 - index % 2
+            switches.append(cycle)
+        exp, groups = im.model(stim, ants)
+        rows = await play(dut, stim)
+        label = f"gear N {n} k {shift}"
+        compare(rows, exp, stim, ants, label)
+
+        for a in range(ants):
+            y = bus_values(rows, a)
+            # first group of each phase read after its switch
+            edges = [0] + [next(g for g, grp in enumerate(groups)
+                                if grp["cycle"] + im.DC_READ + a >= c) for c in switches]
+            edges.append(len(y))
+            for phase, (lo, hi) in enumerate(zip(edges[:-1], edges[1:])):
+                gear = gears[phase % 2]
+                span = np.arange(lo + 1, hi - 1)
+                span = span[np.abs(y[span]) >= 50]
+                slope = np.polyfit(span, np.log(np.abs(y[span])), 1)[0]
+                measured = -1.0 / slope
+                dut._log.info(f"{label} antenna {a} phase {phase}: time constant "
+                              f"{measured:,.1f} groups over {span.size}, 2^{gear} gives "
+                              f"{dc_tau(gear):,.1f}")
+                assert abs(measured / dc_tau(gear) - 1) < 0.05, \
+                    f"{label} antenna {a} phase {phase}: time constant {measured:.1f}"
+                if lo:
+                    # the estimate moves by one step of the old gear at most
+                    old = gears[(phase - 1) % 2]
+                    jump = abs(y[lo] - y[lo - 1])
+                    allow = abs(y[lo - 1]) * 2.0 ** -old + 3
+                    assert jump <= allow, (f"{label} antenna {a}: the output moves by "
+                                           f"{jump:.0f} at the switch into phase {phase}, "
+                                           f"one step is {allow:.0f}")
+
+
+@cocotb.test()
+async def dc_search_gear_scaled_with_n(dut):
+    """Out of lock the effective shift is min(k, 6) plus the N code: at k 14
+    a DC step falls to 1/e after N/4 groups at N 256 and N 4,096, and
+    subcarriers +1 and -1 are turned and scaled as the search gear's
+    high-pass gives."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(14)
+    for n, ncode in ((256, 0), (4096, 4)):
+        gear = im.dc_gear(14, 0) + ncode
+        omega = 2 * np.pi / n
+        rate = 2.0 ** -gear
+        response = (1 - np.exp(-1j * omega)) / (1 - (1 - rate) * np.exp(-1j * omega))
+        periods = 6
+        cycles = 4 * periods * n + 200
+        stim = base_stim(cycles, ants, rng, dc_shift=14, amp=0)
+        stim.ncode[:] = ncode
+        for a in range(ants):
+            strobe(stim, a, 8, cycles, 0)
+        t = (np.arange(cycles) - 8) // 4
+        wave = 9000 * np.exp(1j * omega * t) + 6000 * np.exp(-1j * omega * t + 0.7j)
+        stim.i[:, :ants] = np.round(wave.real)[:, None]
+        stim.q[:, :ants] = np.round(wave.imag)[:, None]
+        exp, groups = im.model(stim, ants)
+        rows = await play(dut, stim)
+        compare(rows, exp, stim, ants, f"search gear tone N {n}")
+        for a in range(ants):
+            up = tone_turn(rows, a, n, 1, periods // 2) / 9000
+            down = tone_turn(rows, a, n, -1, periods // 2) / (6000 * np.exp(0.7j))
+            dut._log.info(f"N {n} antenna {a}: subcarrier +1 {abs(up):.4f} at "
+                          f"{np.degrees(np.angle(up)):.3f} deg, -1 {abs(down):.4f} at "
+                          f"{np.degrees(np.angle(down)):.3f} deg, high-pass "
+                          f"{abs(response):.4f} at {np.degrees(np.angle(response)):.3f} deg")
+            for name, got, want in (("+1", up, response), ("-1", down, np.conj(response))):
+                assert abs(np.degrees(np.angle(got / want))) < 0.1 and \
+                    abs(abs(got) / abs(want) - 1) < 0.005, (n, a, name, got, want)
+
+        # DC step: the residual falls to 1/e after 2^(6 + n) groups, N/4
+        settle = 4 * n + 200
+        stim = base_stim(settle, ants, rng, dc_shift=14, amp=0)
+        stim.ncode[:] = ncode
+        for a in range(ants):
+            strobe(stim, a, 8, settle, 0)
+        stim.i[:, :ants] = 5000
+        stim.q[:, :ants] = -3000
+        exp, groups = im.model(stim, ants)
+        rows = await play(dut, stim)
+        compare(rows, exp, stim, ants, f"search gear step N {n}")
+        first = bus_values(rows, 0)
+        decay = next(m for m, v in enumerate(first) if v < 5000 / np.e)
+        dut._log.info(f"N {n}: DC step at 1/e after {decay} groups ({decay / n:.4f} N) "
+                      "out of lock")
+        assert abs(decay / (n / 4) - 1.0) < 0.05, f"N {n}: DC step at 1/e after {decay} groups"
+
+
+def release_cycles(rows):
+    """Decision cycles of the groups seen on the bus."""
+    return np.array([k - im.TD_LATENCY for k, r in enumerate(rows)
+                     if r["td_valid"] and r["slot"] == 0], dtype=np.int64)
+
+
+@cocotb.test()
+async def dc_hold_events(dut):
+    """in_dc_hold after reset, a reset in mid-run, changes of reg_dc_shift
+    (to zero and back among them) and of the N code up to the build's
+    largest, and a change inside a running hold, with strobe gaps and lock
+    changes: high for exactly 2N released groups after every event,
+    bit-exact against the model."""
+    await start(dut)
+    ants = num_ant(dut)
+    top_code = int(dut.LOG2_NMAX.value) - 8
+    rng = np.random.default_rng(22)
+
+    # Events with their cycles. Every hold runs out before the next event
+    # except the second and fifth, which restart a running hold.
+    def span(code):
+        return int(4 * 1.1 * im.dc_hold_groups(code)) + 3000
+
+    plan = [(3600, "dc_shift", 10), (4600, "dc_shift", 12), (9000, "ncode", 1),
+            (18000, "dc_shift", 0), (18300, "dc_shift", 14), (24000, "ncode", top_code)]
+    reset_at = 24000 + span(top_code)
+    plan.append((reset_at + span(top_code), "ncode", 0))
+    n = plan[-1][0] + span(0)
+    stim = base_stim(n, ants, rng, dc_shift=14, amp=3000)
+
+    def gap(k):
+        return (k // 4) % 211 < 9 or 12000 <= k < 12800
+
+    for a in range(ants):
+        strobe(stim, a, 8, n, a % 4, drop=gap)
+    for cycle, name, value in plan:
+        getattr(stim, name)[cycle:] = value
+    stim.rst_n[reset_at: reset_at + 3] = 0
+    k = 0
+    while k < n:
+        stop = min(n, k + int(rng.integers(500, 5000)))
+        stim.lock[k:stop] = int(rng.integers(0, 2))
+        k = stop
+    exp, groups = im.model(stim, ants)
+    rows = await play(dut, stim)
+    compare(rows, exp, stim, ants, "dc_hold")
+
+    # Each event's hold, counted on the bus alone, as (first, last) cycle
+    released = release_cycles(rows)
+    hold = np.array([r["dc_hold"] for r in rows])
+    events = sorted([(0, 3), (reset_at, reset_at + 2)] + [(c, c) for c, _, _ in plan])
+    for index, (_, event) in enumerate(events):
+        following = events[index + 1][0] if index + 1 < len(events) else n
+        code = int(stim.ncode[event + 1])
+        want = im.dc_hold_groups(code)
+        low = np.flatnonzero(hold[event + 1: following] == 0)
+        count = int(np.count_nonzero((released > event) & (released < following)))
+        if not low.size:
+            assert count < want, (f"event at cycle {event}: {count} groups released with the "
+                                  f"hold high until the next event at {following}")
+            dut._log.info(f"event at cycle {event}: hold still high after {count} groups, "
+                          f"when the next event starts another")
+            continue
+        fall = event + 1 + int(low[0])
+        count = int(np.count_nonzero((released > event) & (released < fall)))
+        dut._log.info(f"event at cycle {event} (N {256 << code}): hold high for {count} "
+                      f"released groups, until cycle {fall}")
+        assert count == want, f"event at cycle {event}: hold of {count} groups, 2N is {want}"
+        assert not hold[fall:following].any(), \
+            f"event at cycle {event}: hold high again before the next event"
