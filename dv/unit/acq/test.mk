@@ -19,10 +19,12 @@ TB_FILES          := rtl/common/vz_cordic.v \
 TB_PARAMS_small   := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large   := NUM_ANT=4 LOG2_NMAX=12
 
-# Parts of a run start in parallel; the search sweep is most of each run
-TB_PARTS_small          := sweep cfo
+# Parts of a run start in parallel; the search sweeps are most of each run
+TB_PARTS_small          := sweep gear cfo
 TB_PART_small_sweep     := search_sweep
+TB_PART_small_gear      := sweep_through_search_gear
 TB_PART_small_cfo       := coarse_cfo_noiseless
-TB_PARTS_large          := sweep cfo
+TB_PARTS_large          := sweep gear cfo
 TB_PART_large_sweep     := search_sweep
+TB_PART_large_gear      := sweep_through_search_gear
 TB_PART_large_cfo       := coarse_cfo_noiseless

@@ -55,6 +55,7 @@ class Scenario:
         self.cfg = np.zeros(n, dtype=np.int64)
         self.thresh = np.zeros(n, dtype=np.int64)
         self.plateau = np.zeros(n, dtype=np.int64)
+        self.hold = np.zeros(n, dtype=np.int64)
         self.lag = np.zeros(self.groups, dtype=np.int64)
 
     def cycle_of(self, group, slot=0):
@@ -88,7 +89,7 @@ class Scenario:
                         w |= (int(v) & 0xFFFF) << off
                 w |= int(self.cfg[c]) << 135 | int(self.thresh[c]) << 161
                 w |= int(self.plateau[c]) << 177 | (int(self.sched[c]) & MASK32) << 189
-                w |= int(self.desc[c]) << 221
+                w |= int(self.desc[c]) << 221 | int(self.hold[c]) << 313
                 handle.write(f"{w:080x}\n")
 
     def model(self):
@@ -118,19 +119,21 @@ class Scenario:
             act = n_cfg(c)
             change = self.search[c] and act != prev_act
             prev_act = act
+            # the DC hold in search restarts as a search start does
+            request = self.search_start[c] or (self.hold[c] and self.search[c])
             if is_group and pending is not None:
                 due = count == 0 if pending[0] == "count" else \
                     ((self.time_of(g) - pending[1]) & MASK32) < 2 ** 31
-                if due and not (self.search_start[c] or change):
+                if due and not (request or change):
                     restarts.append(g)
                     n_force = act if pending[0] == "count" else pending[2]
                     n_after.append(n_force)
                     pending = None
                 elif pending[0] == "count":
                     count -= 1
-            if self.search_start[c]:
+            if request:
                 starts.append(c)
-            if self.search_start[c] or change:
+            if request or change:
                 pending, count = ("count", None, None), 8
                 invalid.append(g + 1 if s > 0 else g)
             elif self.rgn_valid[c] and ((self.desc[c] >> 32) & 0xFF) == 0 and not self.search[c]:
@@ -180,6 +183,8 @@ class Scenario:
             event["ref"] = am.plateau_reference(prm, pim, rm, mask)
         for f in found:
             f["cycle"] = int(result_cycle[f["index"]]) + FOUND_LATENCY - RESULT_LATENCY
+        # a result after a cycle of DC hold is dropped with its reference
+        found = [f for f in found if not self.hold[min(f["cycle"], self.cycles) - 1]]
         for r_ in results:
             r_["cycle"] = int(result_cycle[r_["index"]]) + CHECK_LATENCY - RESULT_LATENCY
         return found, results, trace
@@ -635,3 +640,232 @@ async def plateau_reference(dut):
         dut._log.info("%d dB: references %s, (SNR/(1 + SNR))^2 %.3f", snr,
                       ", ".join(f"{x:.3f}" for x in v), (g / (1 + g)) ** 2)
         assert all(abs(x - (g / (1 + g)) ** 2) < 0.06 for x in v)
+
+
+# -----------------------------------------------------------------------------
+# DC hold
+# -----------------------------------------------------------------------------
+def dc_hold_scenario(dut, rng, n, l, frames, lead, snr=20, cfo=0.3):
+    ants = int(dut.NUM_ANT.value)
+    r_i, r_q, t0s = am.make_stream(n, l, 1, frames, lead, rng, snr, cfo, ants, tail=n)
+    scen = Scenario(ants, r_i, r_q, t_off=int(rng.integers(0, 2 ** 32)))
+    scen.lag[:] = n
+    scen.cfg[:] = cfg_word(n, l)
+    scen.thresh[:] = int(0.5 * 65536)
+    scen.plateau[:] = 16
+    return scen, t0s
+
+
+def found_preambles(scen, found, t0s, n):
+    """Index of the preamble each found event lies on within the position bound."""
+    out = []
+    for f in found:
+        errs = [abs(s32(f["pre"] - scen.time_of(t0))) for t0 in t0s]
+        best = int(np.argmin(errs))
+        out.append(best if errs[best] <= n // 32 + 8 else None)
+    return out
+
+
+def after_hold(scen, got):
+    """acq_found events in a cycle that follows a cycle of DC hold."""
+    return [f for f in got[0] if scen.hold[f["cycle"] - 1]]
+
+
+@cocotb.test()
+async def dc_hold_in_search(dut):
+    """The DC hold in search: 2N groups from reset over the first preamble, a
+    pulse over the second preamble and its plateau, and a pulse that rises
+    while the result of the fourth preamble is in flight. Bit-exact events
+    and references, no result after a cycle of hold, and the third and fifth
+    preambles found within the position bound."""
+    await start(dut)
+    rng = np.random.default_rng(41)
+    refs = []
+    watch = cocotb.start_soon(watch_references(dut, refs))
+    n, l = 512, 64
+    scen, t0s = dc_hold_scenario(dut, rng, n, l, 5, n)
+    scen.hold[: scen.cycle_of(2 * n)] = 1
+    scen.hold[scen.cycle_of(t0s[1] + 236): scen.cycle_of(t0s[1] + n + l + n // 2 + 100)] = 1
+
+    # the last pulse rises 20 cycles before the fourth preamble's result
+    free, _, _ = scen.model()
+    fourth = [f for f, index in zip(free, found_preambles(scen, free, t0s, n)) if index == 3]
+    assert fourth, f"the model finds no fourth preamble without the hold: {free}"
+    rise = fourth[0]["cycle"] - 20
+    scen.hold[rise: rise + 4 * 64] = 1
+
+    got = await play(dut, scen)
+    e_found, _ = compare(scen, got, "hold in search")
+    watch.cancel()
+    want = expected_references(scen)
+    assert refs == want, f"references {refs} expected {want}"
+    assert not after_hold(scen, got), f"results after a cycle of hold: {after_hold(scen, got)}"
+    seen = found_preambles(scen, got[0], t0s, n)
+    dut._log.info(f"hold in search: found events on preambles {seen}")
+    assert seen == [2, 4], f"found events on preambles {seen}, expected 2 and 4"
+
+
+@cocotb.test()
+async def dc_hold_tracking(dut):
+    """The DC hold while tracking leaves the preamble checks as they are,
+    and a hold still high when search resumes restarts the sums there: the
+    preamble inside it is not found, the next ones are."""
+    await start(dut)
+    rng = np.random.default_rng(42)
+    n, l = 512, 64
+    scen, expect = tracked(dut, rng, n, n, l, 3, 4)
+    lead = 3 * n // 2
+    frame = 2 * (n + l)
+    t0s = [lead + f * frame for f in range(7)]
+    # a hold over the third preamble's check while tracking
+    scen.hold[scen.cycle_of(t0s[2] - 200): scen.cycle_of(t0s[2] + n + l + n // 2)] = 1
+    # lock ends between the fourth and fifth preambles, inside a hold that
+    # lasts past the fifth preamble's plateau
+    resume = scen.cycle_of(t0s[3] + frame - 400)
+    scen.search[resume:] = 1
+    scen.search_start[resume] = 1
+    without, _, _ = scen.model()
+    scen.hold[resume - 800: scen.cycle_of(t0s[4] + n + l + n // 2 + 50)] = 1
+
+    got = await play(dut, scen)
+    compare(scen, got, "hold while tracking")
+    checks = [c["ok"] for c in got[1]]
+    assert checks == [int(x) for x in expect[:3]], f"checks {got[1]} expected {expect[:3]}"
+    assert not after_hold(scen, got), f"results after a cycle of hold: {after_hold(scen, got)}"
+    seen = found_preambles(scen, got[0], t0s, n)
+    before = found_preambles(scen, without, t0s, n)
+    dut._log.info(f"hold while tracking: checks {checks}, found on preambles {seen}, "
+                  f"without the last hold {before}")
+    assert 4 in before, f"the fifth preamble is not found even without the hold: {before}"
+    assert seen == [0, 5, 6], f"found events on preambles {seen}, expected 0, 5 and 6"
+
+
+def hold_scenario_at(dut, n, l, t0, hold):
+    """One noiseless frame whose first prefix sample is t0 groups after reset."""
+    scen, t0s = dc_hold_scenario(dut, np.random.default_rng(43), n, l, 1, t0, snr=np.inf,
+                                 cfo=0.2)
+    if hold:
+        scen.hold[: scen.cycle_of(2 * n)] = 1
+    return scen, t0s
+
+
+def earliest_found(dut, n, l, hold, limit):
+    """Earliest t0 at which the model finds the preamble within the bound."""
+    def found_at(t0):
+        scen, t0s = hold_scenario_at(dut, n, l, t0, hold)
+        found, _, _ = scen.model()
+        return 0 in found_preambles(scen, found, t0s, n)
+
+    if found_at(0):
+        return 0
+    low, high = 0, limit
+    assert found_at(high), f"N {n}: a preamble {limit} groups after reset is not found"
+    while high - low > 1:
+        middle = (low + high) // 2
+        if found_at(middle):
+            high = middle
+        else:
+            low = middle
+    return high
+
+
+@cocotb.test()
+async def dc_hold_acquisition_time(dut):
+    """The cost of the 2N hold from reset at every N: the earliest noiseless
+    preamble after reset that is found, and its acq_found, with and without
+    the hold, found by the model and confirmed on the design at that start
+    and one group earlier."""
+    await start(dut)
+    for n in sizes(dut):
+        l = n // 8
+        result = {}
+        for hold in (False, True):
+            first = earliest_found(dut, n, l, hold, 3 * n)
+            for t0 in ([first - 1] if first else []) + [first]:
+                scen, t0s = hold_scenario_at(dut, n, l, t0, hold)
+                got = await play(dut, scen)
+                label = f"N {n} {'with' if hold else 'without'} hold, t0 {t0}"
+                compare(scen, got, label)
+                seen = found_preambles(scen, got[0], t0s, n)
+                assert (0 in seen) == (t0 == first), f"{label}: found events {got[0]}"
+                if t0 == first:
+                    found = [f for f, index in zip(got[0], seen) if index == 0][0]
+                    result[hold] = (t0, (found["cycle"] - BASE) / 4)
+        added = result[True][1] - result[False][1]
+        dut._log.info(f"N {n}: earliest preamble found at {result[False][0]} groups after "
+                      f"reset without the hold and {result[True][0]} with it, acq_found "
+                      f"{result[False][1]:,.0f} and {result[True][1]:,.0f} groups after reset, "
+                      f"{added:,.0f} groups ({added / n:.3f} N) added")
+        assert result[True][0] > result[False][0], f"N {n}: the hold costs nothing"
+        assert result[True][0] <= 2 * n + 8 + n // 2, \
+            f"N {n}: earliest preamble with the hold {result[True][0]} groups after reset"
+
+
+def search_gear(r_i, r_q, ncode, shift=14):
+    """The input stage's DC removal out of lock on every antenna's groups."""
+    rate = 19 - min(shift, 6) - ncode
+    out_i = np.zeros_like(r_i)
+    out_q = np.zeros_like(r_q)
+    acc_i = np.zeros(r_i.shape[1], dtype=np.int64)
+    acc_q = np.zeros(r_q.shape[1], dtype=np.int64)
+    for t in range(r_i.shape[0]):
+        y_i = r_i[t] - (acc_i >> 19)
+        y_q = r_q[t] - (acc_q >> 19)
+        acc_i += y_i << rate
+        acc_q += y_q << rate
+        out_i[t] = np.clip(y_i, -32768, 32767)
+        out_q[t] = np.clip(y_q, -32768, 32767)
+    return out_i, out_q
+
+
+@cocotb.test()
+async def sweep_through_search_gear(dut):
+    """The search sweep through the search gear: a DC offset of 3 to 5 % of
+    full scale on every antenna from reset, removed at k 14 out of lock, and
+    the 2N hold from reset. Bit-exact events, every preamble found within
+    the position bound, coarse CFO within 0.05 subcarrier, no other event."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(44)
+    worst_pos, worst_cfo = {}, {}
+    failures = []
+    for n in sizes(dut):
+        for l in (max(8, n // 32), n // 4):
+            for snr in (5, 30):
+                cfo = float(rng.uniform(-0.9, 0.9))
+                lead = 2 * n + int(rng.integers(0, n))
+                r_i, r_q, t0s = am.make_stream(n, l, 1, 2, lead, rng, snr, cfo, ants, tail=n)
+                size = rng.uniform(0.03, 0.05, ants) * 32768
+                angle = rng.uniform(0, 2 * np.pi, ants)
+                r_i = np.clip(r_i + np.round(size * np.cos(angle)).astype(np.int64), -32768, 32767)
+                r_q = np.clip(r_q + np.round(size * np.sin(angle)).astype(np.int64), -32768, 32767)
+                r_i, r_q = search_gear(r_i, r_q, ncode(n))
+                scen = Scenario(ants, r_i, r_q, int(rng.integers(0, 2 ** 32)))
+                scen.lag[:] = n
+                scen.cfg[:] = cfg_word(n, l)
+                scen.thresh[:] = int(0.5 * 65536)
+                scen.plateau[:] = 16
+                scen.hold[: scen.cycle_of(2 * n)] = 1
+                got = await play(dut, scen)
+                label = f"N={n} L={l} {snr} dB cfo {cfo:+.3f}"
+                differ, _, _ = mismatches(scen, got, label)
+                failures += differ
+                for t0 in t0s:
+                    f, err = event_near(scen, got[0], t0, n // 4)
+                    if f is None:
+                        failures.append(f"{label}: preamble at {t0} not found ({err})")
+                        continue
+                    cfo_err = cfo_error(f["inc"], n, cfo)
+                    worst_pos[n] = max(worst_pos.get(n, 0), abs(err))
+                    worst_cfo[n] = max(worst_cfo.get(n, 0.0), abs(cfo_err))
+                    if abs(err) > n // 32 + 8:
+                        failures.append(f"{label}: position error {err}")
+                    if abs(cfo_err) > 0.05:
+                        failures.append(f"{label}: CFO error {cfo_err:.4f}")
+                if len(got[0]) != len(t0s):
+                    failures.append(f"{label}: extra found events {got[0]}")
+    for n in sorted(worst_pos):
+        dut._log.info("search gear N=%d worst position error %d (bound %d), worst CFO error "
+                      "%.4f subcarrier (bound 0.05)", n, worst_pos[n], n // 32 + 8,
+                      worst_cfo.get(n, float("nan")))
+    assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
