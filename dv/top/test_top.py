@@ -1747,7 +1747,8 @@ async def signal_loss_reacquisition(dut):
 # -----------------------------------------------------------------------------
 
 # Front-end offsets as fractions of full scale, one per antenna, and the value
-# that antenna 1 steps to in the middle of frame 2
+# that antenna 1 steps to in lock, in the middle of the frame DC_STEP_FRAME
+# frames after the first settling in lock
 DC_OFFSETS = (0.030 + 0.012j, -0.040 + 0.020j, 0.020 - 0.035j, -0.015 - 0.045j)
 DC_STEP_ANTENNA = 1
 DC_STEP_VALUE = 0.035 + 0.015j
@@ -1755,13 +1756,19 @@ DC_STEP_FRAME = 2
 FULL_SCALE = 1 << 15
 
 # Step of the two step cases, 5 % of full scale on antenna DC_STEP_ANTENNA of
-# a front end without offset, and the frames of the case that steps in search
+# a front end without offset
 DC_STEP_FIVE = 0.040 - 0.030j
-DC_SEARCH_STEP_FRAMES = 6
 
-# Search on noise after a step in search has settled, eight power windows at
-# the reset value of PWR_LEN
+# Search on noise once the offsets in the lead-in have settled, eight power
+# windows at the reset value of PWR_LEN
 DC_SEARCH_MARGIN = 8192
+
+# Removal out of lock, min(k, 6), and the acquisition hold of 2N groups
+DC_SEARCH_GEAR = 6
+DC_HOLD_FFTS = 2
+
+# Frames judged after every settling
+DC_JUDGED_FRAMES = 3
 
 # A symbol is judged once every offset change before it has settled to 1 %.
 DC_SETTLED = 0.01
@@ -1797,6 +1804,7 @@ class DcRun:
     offsets: list
     step_at: int
     step: float
+    lock_at: int
 
     @property
     def step_in_search(self):
@@ -1820,7 +1828,7 @@ def dc_settling(shift):
 
 def dc_search_shift(shift, cfg):
     """Effective shift of the DC removal while the receiver searches."""
-    return shift + cfg.n_code
+    return min(shift, DC_SEARCH_GEAR) + cfg.n_code
 
 
 def add_offsets(stimulus, offsets):
@@ -1835,21 +1843,31 @@ def add_offsets(stimulus, offsets):
     return clean
 
 
-def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_search=False,
-           frames=21):
+def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_search=False):
     """Frames after a lead-in of noise, one offset per antenna and one step.
 
-    The first preamble (or a step in search) follows the settling from reset
-    in search by two FFT lengths. A step in search is followed by its
-    settling and DC_SEARCH_MARGIN groups before the first preamble.
+    The first preamble (or a step in search) follows the acquisition hold or
+    the settling from reset in search, whichever is longer, by two FFT
+    lengths and DC_SEARCH_MARGIN groups. A step in search is followed by its
+    settling and DC_SEARCH_MARGIN groups before the first preamble. The
+    estimate that the search gear holds at lock settles in the tracking gear
+    like an offset change at the end of frame 0, where lock is declared, so
+    a step in lock comes DC_STEP_FRAME frames after that settling.
     """
     cfg = Config(n=256, l=32, b=16, d=12, bits=8, k=16)
     effective = shift + cfg.n_code
     tau, settle = dc_settling(effective)
     search_effective = dc_search_shift(shift, cfg)
     search_tau, search_settle = dc_settling(search_effective)
-    quiet = search_settle + 2 * cfg.n
-    lead = quiet + search_settle + DC_SEARCH_MARGIN if in_search else quiet
+    quiet = max(search_settle, DC_HOLD_FFTS * cfg.n) + 2 * cfg.n + DC_SEARCH_MARGIN
+    settle_frames = -(-settle // cfg.frame_len)
+    if in_search:
+        lead = quiet + search_settle + DC_SEARCH_MARGIN
+        frames = 1 + settle_frames + DC_JUDGED_FRAMES
+    else:
+        lead = quiet
+        step_frame = 1 + settle_frames + DC_STEP_FRAME
+        frames = step_frame + 1 + settle_frames + DC_JUDGED_FRAMES
     # A carrier offset turns the residual DC into a tone between subcarriers
     # after the NCO, so a residual reaches the decisions next to DC instead
     # of staying in the unused DC bin.
@@ -1859,14 +1877,14 @@ def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_sear
                               paths=scenario.flat_gains(rng, num_ant), snr=30.0, cfo=cfo,
                               lead=lead, seed=171)
     count = int(np.count_nonzero(stimulus.strobes.valid[:, 0]))
-    step_at = quiet if in_search else lead + DC_STEP_FRAME * cfg.frame_len + cfg.frame_len // 2
+    step_at = quiet if in_search else lead + step_frame * cfg.frame_len + cfg.frame_len // 2
     offsets = [np.full(count, to_lsb(initial[a])) for a in range(num_ant)]
     before = offsets[DC_STEP_ANTENNA][0]
     offsets[DC_STEP_ANTENNA][step_at:] = to_lsb(step_value)
     clean = add_offsets(stimulus, offsets)
     return DcRun(cfg, frames, cfo, tau, settle, 2.0 ** -effective, search_tau, search_settle,
                  2.0 ** -search_effective, stimulus, clean, offsets, step_at,
-                 abs(to_lsb(step_value) - before))
+                 abs(to_lsb(step_value) - before), lead + cfg.frame_len)
 
 
 def place_windows(run, windows):
@@ -2071,9 +2089,37 @@ def check_locked_step(report, run, residual):
     report.check(DC_SETTLED in crossings, f"the step never settled to {DC_SETTLED:.0%}")
 
 
+def note_carried(report, run, residual, power, wobble):
+    """Residual DC of the first windows after lock and its decay, per antenna.
+
+    Out of lock the estimate follows the signal near DC, and lock keeps it,
+    so the first windows of a lock carry it until the tracking gear has
+    taken it down. The decay is fitted while the residual stays above four
+    times the signal's own share.
+    """
+    ordered = sorted((item for item in residual.values()
+                      if run.step_in_search or item[0] + run.cfg.n <= run.step_at),
+                     key=lambda item: item[0])
+    if not ordered:
+        return
+    start = ordered[0][0]
+    for antenna in range(len(run.clean)):
+        first = ordered[0][1][antenna]
+        floor = DC_RESIDUAL_SIGMAS * wobble[antenna]
+        times = [f - start for f, dc in ordered
+                 if first * (1 - run.gain) ** (f - start) >= floor]
+        values = [dc[antenna] for f, dc in ordered
+                  if first * (1 - run.gain) ** (f - start) >= floor]
+        fitted = (f", time constant {fit_time_constant(times, values):,.0f} groups over "
+                  f"{len(times)} windows" if len(times) >= 8 else "")
+        report.note(f"antenna {antenna}: residual DC {first:.0f} LSB in the first window of the "
+                    f"lock, {first / np.sqrt(power[antenna]):.1%} of the signal rms{fitted}")
+
+
 def check_dc_windows(report, run, windows, delivered, ant_en):
     """Settling after the step and decisions after settling, against the float chain."""
-    cfg, n, step_at, settle = run.cfg, run.cfg.n, run.step_at, run.search_settle
+    cfg, n, step_at = run.cfg, run.cfg.n, run.step_at
+    settle = run.lock_at + run.settle
     num_ant = len(run.clean)
     placed = place_windows(run, windows)
 
@@ -2135,10 +2181,13 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
     else:
         check_locked_step(report, run, residual)
 
-    # Judged symbols
+    # Estimate carried into lock
     lead = run.stimulus.lead
     power = [np.mean(np.abs(c[lead:lead + run.frames * cfg.frame_len]) ** 2) for c in run.clean]
     wobble = [np.sqrt(p * run.gain / (2 - run.gain)) for p in power]
+    note_carried(report, run, residual, power, wobble)
+
+    # Judged symbols
     judged, early, unsettled, high = set(), [], [], []
     worst = np.zeros(num_ant)
     for _, _, on in periods:
@@ -2160,8 +2209,8 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
                 if dc[antenna] > bound:
                     high.append((desc["seq"], antenna, round(dc[antenna]), round(bound)))
                 worst[antenna] = max(worst[antenna], dc[antenna])
-    report.note(f"{len(early)} data windows excluded before the initial settling (start before "
-                f"sample {settle:,})")
+    report.note(f"{len(early)} data windows excluded before the estimate carried into lock "
+                f"settled (start before sample {settle:,})")
     if unsettled:
         report.note(f"{len(unsettled)} data windows excluded from the step to its settling "
                     f"(samples {step_at - n + 1:,} to {step_at + run.step_settle - 1:,}), seqs "
@@ -2236,7 +2285,7 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
                                   [(d, x) for d, x in pairs if d["seq"] in judged], base, 0)
 
 
-async def dc_case(dut, initial, step_value, in_search=False, frames=21):
+async def dc_case(dut, initial, step_value, in_search=False):
     """Removal at the reset shift of one offset per antenna and a step on one."""
     harness = await start(dut)
     report = Report(dut._log)
@@ -2247,7 +2296,7 @@ async def dc_case(dut, initial, step_value, in_search=False, frames=21):
     shift = await harness.read("DC_SHIFT")
     report.check(shift == HDL["RV_DC_SHIFT"],
                  f"DC_SHIFT reads {shift} after reset, reset value {HDL['RV_DC_SHIFT']}")
-    run = dc_run(num_ant, shift, initial, step_value, in_search, frames)
+    run = dc_run(num_ant, shift, initial, step_value, in_search)
     cfg = run.cfg
     report.note(f"DC removal k {shift}, N {cfg.n}, s {shift + cfg.n_code}: time constant "
                 f"{run.tau:,.0f} groups ({run.tau / cfg.n:.1f} FFT lengths), settled to "
@@ -2289,10 +2338,10 @@ async def dc_offset_per_antenna(dut):
 @cocotb.test()
 async def dc_step_in_search(dut):
     """A step of 5 % of full scale on one antenna in search, settled before the preamble."""
-    await dc_case(dut, (0j,) * 4, DC_STEP_FIVE, in_search=True, frames=DC_SEARCH_STEP_FRAMES)
+    await dc_case(dut, (0j,) * 4, DC_STEP_FIVE, in_search=True)
 
 
 @cocotb.test()
 async def dc_step_in_lock(dut):
-    """A step of 5 % of full scale on one antenna in frame 2 while locked."""
+    """A step of 5 % of full scale on one antenna while locked."""
     await dc_case(dut, (0j,) * 4, DC_STEP_FIVE)
