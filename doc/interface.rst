@@ -374,11 +374,15 @@ SBC_MODE        0       1             1 tests against T² times the reference co
 ==============  ======  ============  ===========================================================
 
 DC_SHIFT sets a DC-removal time constant of 2^(k-8) FFT lengths of the active
-N, so one value serves every configuration and the corner stays near
-2^(8-k)/(2π) subcarrier spacings (0.0025 at the reset value). The input stage
-adds log2 N - 8 to k itself. Writing 0 clears the DC estimate of every
-antenna, and the removal starts again from zero when a non-zero value is
-written.
+N while the receiver tracks, so one value serves every configuration and the
+corner stays near 2^(8-k)/(2π) subcarrier spacings (0.0025 at the reset
+value). The input stage adds log2 N - 8 to k itself. While the receiver does
+not track, the removal uses min(k, 6) in place of k, a quarter of an FFT
+length, so that an offset settles before acquisition can lock on it. Writing 0
+clears the DC estimate of every antenna, and the removal starts again from
+zero when a non-zero value is written. After a change of DC_SHIFT or of the
+active N, and after a reset or soft reset, acquisition finds no preamble for
+2N groups while the estimate settles.
 
 SBC_AVG accepts 1 to 16. A write of 0 or 17 to 31 (with lane 0 strobed) is
 answered with PSLVERR and leaves the register unchanged.

@@ -22,6 +22,7 @@ seq_search_start    1           in    receiver enters search
 reg_act_cfg         CFG_W       in    active configuration (N and L used)
 reg_acq_thresh      16          in    threshold Ta, Q0.16
 reg_acq_plateau     12          in    plateau length in groups, 0 counts as 1
+in_dc_hold          1           in    DC estimate still settling, no preamble
 win_rgn_valid       1           in    region descriptor strobe
 win_rgn_sched       32          in    scheduled prefix start
 win_rgn_desc        DESC_W      in    descriptor (symbol index, N, L, B used)
@@ -93,14 +94,60 @@ Cause                                            Restart point and N in force af
 reset                                            8th group after reset, N of ``reg_act_cfg`` then
 ``seq_search_start``                             8 groups later, N of ``reg_act_cfg`` then
 N field of ``reg_act_cfg`` changes in search     8 groups later, N of ``reg_act_cfg`` then
+``in_dc_hold`` in search                         8 groups after the last such cycle,
+                                                 N of ``reg_act_cfg`` then
 preamble descriptor (symbol index 0) while not   first group with time - (sched - 2B + 8) >= 0,
 searching, with N different from the N in force  the descriptor's N
 ===============================================  ====================================================
 
-Search start and an N change in search make the metric invalid at once. The
-delay of 8 groups keeps every product of the old lag out of the new sums,
+Search start, an N change in search and the DC hold in search make the
+metric invalid at once. The delay of 8 groups keeps every product of the old lag out of the new sums,
 because the taps switch lag at the region start (sched - 2B) while tracking
 and a few cycles after the register change in search.
+
+DC hold
+-------
+
+Acquisition declares no preamble while the input stage's DC estimate may
+still be settling, that is for 2N groups after reset, the soft reset, a
+change of N or a change of DC_SHIFT (input stage specification, DC Hold).
+The input stage counts the hold and shows it on ``in_dc_hold``. Every cycle
+in which ``in_dc_hold`` and ``seq_search`` are both high acts as a restart
+request, as ``seq_search_start`` does. The sums are cleared, the run in
+progress is dropped without a report, no run is counted, and the restart
+point is the 8th group after the last such cycle. In addition ``acq_found``
+is low in every cycle that follows a cycle with ``in_dc_hold`` high, so a
+result in flight when the hold starts is dropped and gives no reference.
+
+The hold does not act while tracking. An N change at an application point
+or a change of DC_SHIFT while locked leaves the preamble check and its
+reference as they are. A hold still running when the lock ends takes effect
+in the search that follows.
+
+Every sum after the hold holds only products whose older sample lies at
+least 2N + 8 - N/2 groups after the event, where the search gear has taken
+an offset present at the event down to about e^-6. A settling offset in the
+search gear cannot hold the metric above Ta = 0.25 (input stage
+specification, Search Gear), so the hold serves the accuracy of the first
+lock rather than the false alarm.
+
+The hold delays the restart after reset by 2N groups, and the first preamble
+that can be found starts 2N groups later than without it. A preamble whose
+plateau lies within the hold or within N/2 + 8 groups after it is not found
+whole, and the receiver locks on the next one, one frame later. The table
+gives the added acquisition time from reset, in groups and at the largest
+group rate of 96 million groups per second (one group per four cycles at
+384 MHz).
+
+======  ==============  ==============
+N       Added groups    Added time
+======  ==============  ==============
+256     512             5.3 µs
+512     1,024           10.7 µs
+1,024   2,048           21.3 µs
+2,048   4,096           42.7 µs
+4,096   8,192           85.3 µs
+======  ==============  ==============
 
 Threshold test
 --------------

@@ -23,7 +23,7 @@ reg_pwr_len           4                 in    power window 2^P groups
 reg_lop_level         16                in    loss-of-power level, 0 disables
 reg_cfo_shift         4                 in    loop gain 2^-reg_cfo_shift
 seq_search_start      1                 in    receiver enters search
-seq_lock              1                 in    receiver is tracking
+seq_lock              1                 in    receiver is tracking, selects the DC gear
 win_sym_bound         1                 in    symbol boundary, increment update
 acq_found             1                 in    preamble found in search
 acq_cfo_inc           32                in    residual CFO measured on the preamble
@@ -38,13 +38,14 @@ in_pwr_valid          1                 out   new window powers
 in_ovf                NUM_ANT           out   sample lost, one pulse per sample
 in_clip               NUM_ANT           out   full-scale sample, one pulse per sample
 in_lop                1                 out   loss of power
+in_dc_hold            1                 out   DC estimate still settling, acquisition held
 ====================  ================  ====  =========================================
 
 Structure
 ---------
 
-``vz_input`` holds the slot count, the antenna enable, the increment control
-and the group release registers (S0), and places the submodules listed in the
+``vz_input`` holds the slot count, the antenna enable, the increment control,
+the DC hold count and the group release registers (S0), and places the submodules listed in the
 table. They form one pipeline in slot order.
 
 ====================  ============================================================
@@ -98,14 +99,15 @@ DC removal
 
 Each enabled antenna has one integrator A per component, 37 bits signed with
 19 fraction bits, reset to zero. The estimate of a sample is read in its read
-cycle r = c + 2 + a, and the shift k = ``reg_dc_shift`` and the N code n =
-``reg_act_ncode`` (log2 N - 8, the N field of ``reg_act_cfg``) are taken in
-the same cycle. For a sample x of a released group the stage computes the
-following.
+cycle r = c + 2 + a, and the shift k = ``reg_dc_shift``, the N code n =
+``reg_act_ncode`` (log2 N - 8, the N field of ``reg_act_cfg``) and
+``seq_lock`` are taken in the same cycle. For a sample x of a released group
+the stage computes the following.
 
 1. d = floor(A / 2^19) and y = x - d (18 bits, no overflow).
-2. With k from 1 to 15 and the effective shift s = k + n (1 to 19), A becomes
-   A + floor(y·2^19 / 2^s) at the end of cycle r + 2.
+2. With k from 1 to 15, the gear g is k when ``seq_lock`` is high and
+   min(k, 6) when it is low. With the effective shift s = g + n (1 to 19), A
+   becomes A + floor(y·2^19 / 2^s) at the end of cycle r + 2.
 3. The bus sample is y saturated to 16 bits.
 
 A sample read with k = 0 passes unchanged (y = x) and gives no step. A
@@ -113,19 +115,15 @@ disabled antenna's slot carries y = 0, gives no step, and its integrators
 keep their value. Because s never exceeds 19, every step equals y·2^(19-s)
 exactly.
 
-The time constant is about 2^s groups, which is 2^(k-8) FFT lengths at every
-N. A change Δ of the input DC leaves Δ·(1 - 2^-s)^t after t groups, so the
-estimate settles to 1 % of the change after ln(100)·2^s, about 4.6·2^s
-groups, which is 295 FFT lengths at the reset value (75,449 groups at N 256).
-Once settled, the estimate still follows the signal's own content near DC,
-about rms·2^(-(s+1)/2). The high-pass corner lies near 2^(8-k)/(2π) subcarrier spacings whatever
-N, so the reset value k = 14 places it at 0.0025 of a spacing and turns
-subcarrier ±1 by 0.14°. With k = 10 the corner would be at 0.04 of a spacing
-and subcarrier ±1 would turn by 2.3°, more than a 1024-QAM decision allows and
-too narrow a bend for the pilots to follow. A holds the estimate on one scale
-for every shift, so a change of N at an application point while samples flow,
-or a change of k between non-zero values, changes the time constant from the
-next read cycle on and leaves the estimate where it is.
+The removal therefore runs in two gears. While the receiver tracks it uses
+the tracking gear g = k, and at all other times (from reset, while idle and
+while searching) the search gear g = min(k, 6). The gear sets only the step
+of each sample, and A is never written when it changes. The estimate has no
+step when lock is declared or lost, and the first sample read with the new
+``seq_lock`` takes the new step. A holds the estimate on one scale for every
+shift, so a change of N at an application point while samples flow, or a
+change of k between non-zero values, likewise changes the time constant from
+the next read cycle on and leaves the estimate where it is.
 
 While k is 0 the removal is off. Every integrator of every antenna is cleared
 at the end of each cycle in which k is 0, whether samples flow or not, and the
@@ -140,6 +138,115 @@ as well.
 The step is shifted in S1 and held in a register of S2, and A takes the sum
 at the end of S2 (cycle r + 2). The next sample of the same antenna is read
 four or more cycles later and therefore uses the updated value.
+
+Tracking gear
+-------------
+
+In the tracking gear the time constant is about 2^s groups, which is 2^(k-8)
+FFT lengths at every N. A change Δ of the input DC leaves Δ·(1 - 2^-s)^t after t groups, so the
+estimate settles to 1 % of the change after ln(100)·2^s, about 4.6·2^s
+groups, which is 295 FFT lengths at the reset value (75,449 groups at N 256).
+Once settled, the estimate still follows the signal's own content near DC,
+about rms·2^(-(s+1)/2). The high-pass corner lies near 2^(8-k)/(2π)
+subcarrier spacings whatever N, so the reset value k = 14 places it at 0.0025
+of a spacing and turns subcarrier ±1 by 0.14°. With k = 10 the corner would
+be at 0.04 of a spacing and subcarrier ±1 would turn by 2.3°, more than a
+1024-QAM decision allows and too narrow a bend for the pilots to follow.
+
+Search gear
+-----------
+
+The search gear has the time constant 2^(6+n) groups, N/4 at every N, and
+its corner lies at 0.64 subcarrier spacings. The value 6 is the longest shift
+at which a settling offset cannot look like a preamble to acquisition at the
+reset threshold Ta = 0.25. It was chosen from the three effects below.
+
+An offset that settles leaves a residual that falls by the factor 1 - 2^-s
+per group. Every product of the residual at the lag N/2 is then
+(1 - 2^-s)^(N/2) times the energy of its older half, and R is the older half's
+energy plus the noise. Without noise the acquisition metric \|P\|/R of the
+residual is therefore exactly (1 - 2^-s)^(N/2), whatever the offset and the
+number of antennas, and noise only lowers its mean. Noise in the window adds a spread of about
+(N/2)^(-1/2) per antenna, as it does without an offset. The table gives this
+ceiling for each gear, with the share of the signal that the estimate holds
+(below).
+
+=====  ===========  ===========================  =================================
+Gear   Ceiling      Estimate, units of p         Estimate, share of rms at N 256
+                                                 and 4,096
+=====  ===========  ===========================  =================================
+5      0.018        3.0                          12.1 % and 3.0 %
+6      0.135        1.07                         7.2 % and 1.8 %
+7      0.368        0.32                         3.9 % and 1.0 %
+8      0.607        0.08                         2.0 % and 0.5 %
+14     0.992        2·10^-5                      0.03 % and 0.01 %
+=====  ===========  ===========================  =================================
+
+At gear 6 the ceiling is e^-2, about half of Ta = 0.25, so the residual of a
+5 % step that arrives while searching never holds a run above the threshold
+by itself, and it raises the false-alarm rate of the noise only where its
+ceiling and the noise spread add up to Ta. At gear 7 the ceiling of e^-1 lies
+above the reset threshold. A residual well above the noise then stays above
+Ta for several time constants, about N groups, which is a run between the
+plateau length and 2N and is reported as a preamble. The same holds for the
+tracking gear, where the run is longer than 2N but breaks into reportable
+pieces as the residual falls through Ta in noise.
+
+While the gear holds, the removal is a linear, time-invariant high-pass
+filter. It keeps the half-symbol periodicity of the preamble and the phase
+between its halves, so the plateau and the angle of P are unchanged once
+the state of the preceding signal has decayed, within the first half of the
+preamble at gear 6. The filter takes at most 0.46 % of the preamble's power
+at N 256 and 0.03 % at N 4,096, for carrier offsets up to one subcarrier.
+The timing bound, the CFO bounds and the detection at 5 dB of the
+acquisition specification were measured at the taps and are expected to
+hold. They were not measured again through the search gear.
+
+The estimate of the search gear follows the signal's own content near DC.
+With the used subcarriers f = ±1 to ±13N/32, each of power p, it holds
+p·Σ\|L(f)\|², with L(f) = 1/(1 + j·2π·f·2^(g-8)) the low-pass response
+of the estimate, given in the table in units of p. The DC subcarrier is
+unused, but subcarriers ±1 lie inside the corner of gear 6, so the estimate
+holds about one subcarrier's power. At the switch into lock this estimate is
+kept and then settles with the tracking gear like any offset change, to 1 %
+after 4.6·2^s groups. After derotation it lies at minus the carrier offset,
+between subcarriers, and until it settles it reaches the subcarriers next to
+DC of the first frames of a lock. At an offset of 0.3 subcarrier,
+subcarrier -1 receives 0.14 of its power (-8.7 dB) and subcarrier -2 0.023
+(-16.4 dB). A longer search gear would reduce this, by 6 dB per step, only
+at the price of the ceiling.
+
+DC hold
+-------
+
+The stage holds acquisition with ``in_dc_hold`` while the estimate may still
+be settling. A count C is cleared at reset and at the end of every cycle in
+which k or n differs from its value in the cycle before. Otherwise C rises by
+one at the end of every decision cycle that releases a group, up to 2N.
+``in_dc_hold`` is high in every cycle in which C is below 2N, with N from
+``reg_act_ncode`` in that cycle. The soft reset of the receive path is a
+reset of the stage and starts the hold too. A write of DC_SHIFT or a commit
+that leaves the value unchanged changes nothing in the removal and is not an
+event.
+
+The hold lasts 2N groups, eight time constants of the search gear. Since
+acquisition restarts 8 groups after the hold and its first valid metric
+reaches back N/2 groups, the earliest sample it uses lies about 1.5N groups
+after the event. An offset present at the event is down to e^-6 = 0.25 %
+there (4 LSB of a 5 % offset), well below the 3 % of the rms at which the
+acquisition specification notes a rise of the coarse CFO error. With k below
+6 the removal settles sooner. The hold runs whatever the gear and k, and
+acquisition takes it in search only. The table gives its length at each N.
+
+======  =============  =========================
+N       Hold (groups)  Search time constant
+======  =============  =========================
+256     512            64
+512     1,024          128
+1,024   2,048          256
+2,048   4,096          512
+4,096   8,192          1,024
+======  =============  =========================
 
 Clipping
 --------
@@ -224,6 +331,7 @@ Reset
 -----
 
 ``rst_n`` empties the FIFOs, clears the integrators, power windows, phase,
-increment registers and time base, and drops every group in flight. A sample
+increment registers and time base, drops every group in flight and starts the
+DC hold. A sample
 strobed in the first cycle after reset is accepted with the enables read in
 that cycle.
