@@ -6,6 +6,8 @@ module vz_acq_sva (
   input wire        clk,
   input wire        rst_n,
   input wire        seq_search,
+  input wire        in_dc_hold,
+  input wire        restart_pending_q,
   input wire        acq_found,
   input wire        acq_chk_valid,
   input wire        acq_chk_ok,
@@ -25,6 +27,12 @@ module vz_acq_sva (
     acq_found |=> !acq_found);
   a_chk_track: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     acq_chk_valid |-> !$past(seq_search));
+
+  // DC hold: no preamble, sums held in restart while searching
+  a_hold_no_found: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    in_dc_hold |=> !acq_found);
+  a_hold_restart: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (in_dc_hold && seq_search) |=> (restart_pending_q && fill_q == 12'd0));
 
   // fill never passes N/2
   a_fill_bound: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -124,6 +132,8 @@ bind vz_acq vz_acq_sva u_vz_acq_sva (
   .clk           (clk),
   .rst_n         (rst_n),
   .seq_search    (seq_search),
+  .in_dc_hold    (in_dc_hold),
+  .restart_pending_q(restart_pending_q),
   .acq_found     (acq_found),
   .acq_chk_valid (acq_chk_valid),
   .acq_chk_ok    (acq_chk_ok),

@@ -11,6 +11,9 @@ module vz_input_sva #(
   input wire               release_grp,
   input wire [NUM_ANT-1:0] adc_valid,
   input wire               seq_lock,
+  input wire [3:0]         reg_dc_shift,
+  input wire [2:0]         reg_act_ncode,
+  input wire               in_dc_hold,
   input wire               win_sym_bound,
   input wire               in_td_valid,
   input wire [1:0]         in_td_slot,
@@ -23,6 +26,7 @@ module vz_input_sva #(
 
   reg        seen_group;
   reg [31:0] last_time;
+  reg [13:0] dc_released;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -33,6 +37,21 @@ module vz_input_sva #(
       last_time  <= in_td_time;
     end
   end
+
+  // groups released since reset or the last change of the shift or N code
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dc_released <= 14'd0;
+    else if (reg_dc_shift != $past(reg_dc_shift) || reg_act_ncode != $past(reg_act_ncode))
+      dc_released <= 14'd0;
+    else if (release_grp && dc_released != 14'h3FFF) dc_released <= dc_released + 14'd1;
+  end
+
+  // DC hold of 2N groups
+  a_dc_hold_len: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    in_dc_hold == ({18'd0, dc_released} < (32'd512 << reg_act_ncode)));
+  a_dc_hold_event: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ($past(rst_n) && (reg_dc_shift != $past(reg_dc_shift) ||
+                      reg_act_ncode != $past(reg_act_ncode))) |=> in_dc_hold);
 
   // release and FIFO discipline
   a_release_slot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -83,6 +102,13 @@ module vz_input_dc_sva (
   input wire        clk,
   input wire        rst_n,
   input wire [3:0]  reg_dc_shift,
+  input wire [2:0]  reg_act_ncode,
+  input wire        seq_lock,
+  input wire [4:0]  s1_shift,
+  input wire        s2_step_valid,
+  input wire [1:0]  s2_slot,
+  input wire [36:0] s2_step_i,
+  input wire [36:0] acc0_i,
   input wire        in_valid,
   input wire [17:0] dc_est_i,
   input wire [17:0] dc_est_q
@@ -91,6 +117,17 @@ module vz_input_dc_sva (
   // A zero shift leaves every integrator at zero for the next read
   a_dc_cleared: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     ($past(rst_n) && $past(reg_dc_shift) == 4'd0) |-> (dc_est_i == 18'd0 && dc_est_q == 18'd0));
+
+  // search gear min(k, 6) unless tracking, taken with the read
+  a_dc_gear: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    $past(rst_n) |-> s1_shift == {1'b0, ($past(seq_lock) || $past(reg_dc_shift) < 4'd6) ?
+                                        $past(reg_dc_shift) : 4'd6} + {2'b00, $past(reg_act_ncode)});
+
+  // The integrator moves only by a sample's step or a clear, never at a gear change
+  a_dc_no_step: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ($past(rst_n) && acc0_i != $past(acc0_i)) |->
+      ($past(reg_dc_shift) == 4'd0 ||
+       ($past(s2_step_valid) && $past(s2_slot) == 2'd0 && acc0_i == $past(acc0_i) + $past(s2_step_i))));
 
   // The estimate stays in the sample range, so y = x - d never overflows
   a_dc_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -108,6 +145,9 @@ bind vz_input vz_input_sva #(
   .release_grp   (release_grp),
   .adc_valid     (adc_valid),
   .seq_lock      (seq_lock),
+  .reg_dc_shift  (reg_dc_shift),
+  .reg_act_ncode (reg_act_ncode),
+  .in_dc_hold    (in_dc_hold),
   .win_sym_bound (win_sym_bound),
   .in_td_valid   (in_td_valid),
   .in_td_slot    (in_td_slot),
@@ -131,6 +171,13 @@ bind vz_input_dc vz_input_dc_sva u_vz_input_dc_sva (
   .clk           (clk),
   .rst_n         (rst_n),
   .reg_dc_shift  (reg_dc_shift),
+  .reg_act_ncode (reg_act_ncode),
+  .seq_lock      (seq_lock),
+  .s1_shift      (s1_shift),
+  .s2_step_valid (s2_step_valid),
+  .s2_slot       (s2_slot),
+  .s2_step_i     (s2_step_i),
+  .acc0_i        (dc_acc_i[0]),
   .in_valid      (in_valid),
   .dc_est_i      (dc_est_i),
   .dc_est_q      (dc_est_q)

@@ -30,6 +30,7 @@ module vz_acq #(
     input wire [`VZ_CFG_W-1:0] reg_act_cfg,
     input wire [         15:0] reg_acq_thresh,
     input wire [         11:0] reg_acq_plateau,
+    input wire                 in_dc_hold,
 
     input wire                  win_rgn_valid,
     input wire [`VZ_TIME_W-1:0] win_rgn_sched,
@@ -99,6 +100,8 @@ module vz_acq #(
   wire [ TIME_W-1:0] region_lead;
   wire [ TIME_W-1:0] region_restart;
   wire               search_change;
+  wire               hold_search;
+  wire               search_restart;
 
   assign half_n         = {{(FILL_W - 1) {1'b0}}, 1'b1} << (LOG2_NMIN - 1 + ncode_q);
   assign group_start    = sbc_tap_valid & (sbc_tap_slot == 2'd0);
@@ -109,6 +112,8 @@ module vz_acq #(
   assign region_lead    = {{(TIME_W - 6) {1'b0}}, 6'd16} << desc_bcode;
   assign region_restart = win_rgn_sched - region_lead + CLR_GUARD;
   assign search_change  = seq_search & (act_ncode != act_prev_q);
+  assign hold_search    = seq_search & in_dc_hold;
+  assign search_restart = seq_search_start | hold_search;
 
   // A lag change restarts the sums CLR_GUARD groups after the taps switch,
   // so that no product of the old lag is ever added. In search the restart
@@ -146,7 +151,7 @@ module vz_acq #(
       end
 
       // restart requests
-      if (seq_search_start || search_change) begin
+      if (search_restart || search_change) begin
         restart_pending_q <= 1'b1;
         restart_timed_q   <= 1'b0;
         restart_count_q   <= CLR_GUARD[3:0];
@@ -272,7 +277,7 @@ module vz_acq #(
       .clk             (clk),
       .rst_n           (rst_n),
       .seq_search      (seq_search),
-      .seq_search_start(seq_search_start),
+      .seq_search_start(search_restart),
       .ncode           (ncode_q),
       .reg_acq_plateau (reg_acq_plateau),
       .metric_valid    (metric_valid),
@@ -322,10 +327,15 @@ module vz_acq #(
   wire cfo_launch;
   wire cfo_found;
 
+  // A result that completes during the DC hold is dropped, with its reference.
+  wire cfo_search;
+
+  assign cfo_search = seq_search & ~in_dc_hold;
+
   vz_acq_cfo u_cfo (
       .clk         (clk),
       .rst_n       (rst_n),
-      .seq_search  (seq_search),
+      .seq_search  (cfo_search),
       .ncode       (ncode_q),
       .act_lcode   (act_lcode),
       .run_done    (run_done),

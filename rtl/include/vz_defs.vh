@@ -97,6 +97,14 @@ localparam REF_EXP_W     = 8;
 localparam ACQ_ERR_SHIFT = 4;
 
 // -----------------------------------------------------------------------------
+// DC removal gears and acquisition hold
+// -----------------------------------------------------------------------------
+// The search gear keeps the lag-N/2 metric of a settling offset below e^-2,
+// half the reset threshold, at every N.
+localparam [3:0] DC_SEARCH_SHIFT = 4'd6;
+localparam       DC_HOLD_LOG2    = 1;  // hold of 2N groups
+
+// -----------------------------------------------------------------------------
 // Default configuration after rst_n (N 1,024, L 256, B 16, D 12, 16-QAM, K 16)
 // -----------------------------------------------------------------------------
 localparam [NCODE_W-1:0] CFG_DEF_N = NCODE_1K;

@@ -44,7 +44,8 @@ module vz_input #(
     output wire                         in_pwr_valid,
     output wire [          NUM_ANT-1:0] in_ovf,
     output wire [          NUM_ANT-1:0] in_clip,
-    output wire                         in_lop
+    output wire                         in_lop,
+    output wire                         in_dc_hold
 );
 
   // The shared include holds constants for every unit, and LOG2_NMAX is only
@@ -56,6 +57,8 @@ module vz_input #(
   localparam PAIR_W = 2 * SAMPLE_W;
   localparam ANT_W = (NUM_ANT > 1) ? $clog2(NUM_ANT) : 1;
   localparam WIN_W = 15;
+  localparam HOLD_W = LOG2_NMAX + DC_HOLD_LOG2 + 1;
+  localparam HOLD_MIN_LOG2 = LOG2_NMIN + DC_HOLD_LOG2;
   localparam ANGLE_W = 16;
 
   localparam [SLOT_W-1:0] SLOT_LAST = {SLOT_W{1'b1}};
@@ -212,6 +215,35 @@ module vz_input #(
   end
 
   // ===========================================================================
+  // DC hold
+  // ===========================================================================
+  // The hold counts released groups after reset and after every change of the
+  // shift or the N code, and acquisition finds no preamble while it runs.
+  reg  [       3:0] dc_hold_shift_q;
+  reg  [       2:0] dc_hold_ncode_q;
+  reg  [HOLD_W-1:0] dc_hold_count_q;
+  wire              dc_hold_event;
+  wire [HOLD_W-1:0] dc_hold_groups;
+  wire              dc_hold_on;
+
+  assign dc_hold_event  = (reg_dc_shift != dc_hold_shift_q) | (reg_act_ncode != dc_hold_ncode_q);
+  assign dc_hold_groups = {{(HOLD_W - 1) {1'b0}}, 1'b1} << (HOLD_MIN_LOG2 + reg_act_ncode);
+  assign dc_hold_on     = (dc_hold_count_q < dc_hold_groups);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_hold_shift_q <= 4'd0;
+      dc_hold_ncode_q <= 3'd0;
+      dc_hold_count_q <= {HOLD_W{1'b0}};
+    end else begin
+      dc_hold_shift_q <= reg_dc_shift;
+      dc_hold_ncode_q <= reg_act_ncode;
+      if (dc_hold_event) dc_hold_count_q <= {HOLD_W{1'b0}};
+      else if (release_grp && dc_hold_on) dc_hold_count_q <= dc_hold_count_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // S0: slot select
   // ===========================================================================
   reg                 s0_valid;
@@ -266,6 +298,7 @@ module vz_input #(
       .rst_n        (rst_n),
       .reg_dc_shift (reg_dc_shift),
       .reg_act_ncode(reg_act_ncode),
+      .seq_lock     (seq_lock),
       .in_valid     (s0_valid),
       .in_slot      (s0_slot),
       .in_i         (s0_i),
@@ -328,5 +361,6 @@ module vz_input #(
 
   assign in_ant_en  = ant_en_q;
   assign in_nco_inc = inc_q;
+  assign in_dc_hold = dc_hold_on;
 
 endmodule

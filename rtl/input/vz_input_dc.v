@@ -12,6 +12,7 @@ module vz_input_dc #(
 
     input wire [3:0] reg_dc_shift,
     input wire [2:0] reg_act_ncode,
+    input wire       seq_lock,
 
     input wire                    in_valid,
     input wire [             1:0] in_slot,
@@ -34,8 +35,11 @@ module vz_input_dc #(
     output wire [     NUM_ANT-1:0] clip
 );
 
-  localparam SAMPLE_W = `VZ_SAMPLE_W;
-  localparam SLOT_W = 2;
+  // only the DC constants of the shared include are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vz_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam DC_FRAC = 19;
   localparam SHIFT_W = 5;
   localparam DC_W = SAMPLE_W + DC_FRAC + 2;
@@ -70,6 +74,7 @@ module vz_input_dc #(
   wire signed [  DIFF_W-1:0] dc_est_i;
   wire signed [  DIFF_W-1:0] dc_est_q;
   wire                       in_clip;
+  wire        [         3:0] dc_gear;
 
   // integrator value with DC_FRAC fraction bits, floored
   assign dc_est_i = dc_acc_i[in_slot[ANT_W-1:0]][DC_W-1-:DIFF_W];
@@ -77,8 +82,11 @@ module vz_input_dc #(
   assign in_clip  = (in_i == SAMPLE_MAX) | (in_i == SAMPLE_MIN) |
                     (in_q == SAMPLE_MAX) | (in_q == SAMPLE_MIN);
 
-  // The shift and the N code are taken with the integrator read, and their
-  // sum sets the step of this sample only.
+  // search gear unless tracking
+  assign dc_gear = (seq_lock || reg_dc_shift < DC_SEARCH_SHIFT) ? reg_dc_shift : DC_SEARCH_SHIFT;
+
+  // The gear and the N code are taken with the integrator read and set the
+  // step of this sample only, so a gear change never writes the integrator.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -88,7 +96,7 @@ module vz_input_dc #(
     end else begin
       s1_valid <= in_valid;
       s1_on    <= (reg_dc_shift != 4'd0);
-      s1_shift <= {1'b0, reg_dc_shift} + {2'b00, reg_act_ncode};
+      s1_shift <= {1'b0, dc_gear} + {2'b00, reg_act_ncode};
       for (a = 0; a < NUM_ANT; a = a + 1)
       clip_q[a] <= in_valid & in_clip & (in_slot == a[SLOT_W-1:0]);
     end

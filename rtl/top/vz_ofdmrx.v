@@ -130,6 +130,7 @@ module vz_ofdmrx #(
   wire [NUM_ANT-1:0]          in_ovf;
   wire [NUM_ANT-1:0]          in_clip;
   wire                        in_lop;
+  wire                        in_dc_hold;
 
   // subblock correlator
   wire                        sbc_tap_valid;
@@ -296,7 +297,8 @@ module vz_ofdmrx #(
     .in_pwr_valid     (in_pwr_valid),
     .in_ovf           (in_ovf),
     .in_clip          (in_clip),
-    .in_lop           (in_lop)
+    .in_lop           (in_lop),
+    .in_dc_hold       (in_dc_hold)
   );
 
   // ===========================================================================
@@ -373,6 +375,7 @@ module vz_ofdmrx #(
     .reg_act_cfg      (reg_act_cfg),
     .reg_acq_thresh   (reg_acq_thresh),
     .reg_acq_plateau  (reg_acq_plateau),
+    .in_dc_hold       (in_dc_hold),
     .win_rgn_valid    (win_rgn_valid),
     .win_rgn_sched    (win_rgn_sched),
     .win_rgn_desc     (win_rgn_desc),

@@ -79,6 +79,7 @@ module tb_input #(
   wire [NUM_ANT-1:0]              in_ovf;
   wire [NUM_ANT-1:0]              in_clip;
   wire                            in_lop;
+  wire                            in_dc_hold;
 
   assign rst_n     = drive[0];
   assign adc_valid = drive[1+:NUM_ANT];
@@ -119,15 +120,16 @@ module tb_input #(
     .in_pwr_valid     (in_pwr_valid),
     .in_ovf           (in_ovf),
     .in_clip          (in_clip),
-    .in_lop           (in_lop)
+    .in_lop           (in_lop),
+    .in_dc_hold       (in_dc_hold)
   );
 
   // one line per played cycle, sampled before the next edge
   always @(negedge clk) begin
     if (playing)
-      $fwrite(fd, "%h %h %h %h %h %h %h %h %h %h %h %h\n", in_td_valid, in_td_slot,
+      $fwrite(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h\n", in_td_valid, in_td_slot,
               in_td_i, in_td_q, in_td_time, in_nco_inc, in_ovf, in_clip, in_lop,
-              in_pwr_valid, in_pwr, in_ant_en);
+              in_pwr_valid, in_pwr, in_ant_en, in_dc_hold);
   end
 
 endmodule
