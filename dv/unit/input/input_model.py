@@ -90,9 +90,29 @@ def read_capture(path, num_ant):
     return rows
 
 
-def dc_gear(shift, lock):
-    """Shift in force for a sample read with reg_dc_shift shift and seq_lock lock."""
-    return shift if lock else min(shift, DC_SEARCH_GEAR)
+def search_gear(shift):
+    """Gear out of lock, and the lowest of the schedule, for reg_dc_shift shift."""
+    return min(shift, DC_SEARCH_GEAR)
+
+
+def schedule_groups(shift, ncode):
+    """Released groups from lock until the schedule reaches the gear k."""
+    return ((1 << shift) - (1 << search_gear(shift))) << ncode
+
+
+def next_gear(gear, dwell, shift, ncode, lock, slot0):
+    """Schedule gear and dwell count at the end of a cycle."""
+    low = search_gear(shift)
+    if not lock:
+        return low, (1 << (low + ncode)) - 1
+    if gear < low or gear > shift:
+        gear = min(max(gear, low), shift)
+        return gear, (1 << (gear + ncode)) - 1
+    if slot0 and gear < shift:
+        if dwell == 0:
+            return gear + 1, (1 << (gear + 1 + ncode)) - 1
+        return gear, dwell - 1
+    return gear, dwell
 
 
 def dc_hold_groups(ncode):
@@ -113,6 +133,7 @@ def model(stim, num_ant):
         pwr=np.zeros((n, num_ant), dtype=np.int64), ant_en=np.zeros(n, dtype=np.int64),
         dc_hold=np.zeros(n, dtype=np.int64))
     groups = []  # (release cycle, samples, angle, first, last, length)
+    gears = np.zeros(n, dtype=np.int64)  # schedule gear register in each cycle
 
     state = None
     for k in range(n):
@@ -120,7 +141,8 @@ def model(stim, num_ant):
             # registers during cycle k are their reset values
             state = dict(slot=0, en_init=1, ant_en=0, fifo=[[] for _ in range(num_ant)],
                          inc=0, coarse=0, integ=0, est=0, est_valid=0, gate=0,
-                         phase=0, time=0, win_cnt=0, win_len=0, rst_cycle=k, hold=0)
+                         phase=0, time=0, win_cnt=0, win_len=0, rst_cycle=k, hold=0,
+                         gear=0, dwell=0, reads=[])
             if not stim.rst_n[k]:
                 state["in_reset"] = True
                 exp["slot"][k] = 1
@@ -192,6 +214,13 @@ def model(stim, num_ant):
         s.update(coarse=coarse, integ=integ, gate=gate, inc=inc,
                  est_valid=nxt_est_valid, est=nxt_est & MASK32)
 
+        # gear schedule, stepped at the read cycle of slot 0 of every group
+        gears[k] = s["gear"]
+        slot0 = k in s["reads"]
+        s["reads"] = [r for r in s["reads"] if r > k] + ([k + DC_READ] if release else [])
+        s["gear"], s["dwell"] = next_gear(s["gear"], s["dwell"], int(stim.dc_shift[k]),
+                                          int(stim.ncode[k]), stim.lock[k], slot0)
+
         # DC hold count, cleared by a new shift or N code, else one per released group
         limit = dc_hold_groups(int(stim.ncode[k]))
         exp["dc_hold"][k] = int(s["hold"] < limit)
@@ -246,7 +275,8 @@ def model(stim, num_ant):
             read = min(c + DC_READ + a, n - 1)
             shift = int(stim.dc_shift[read])
             ncode = int(stim.ncode[read])
-            gear = dc_gear(shift, stim.lock[read])
+            low = search_gear(shift)
+            gear = min(max(int(gears[read]), low), shift) if stim.lock[read] else low
             # a zero shift from the last read on drops its step and clears the integrator
             if zero_count[read] > zero_count[last_read[a]]:
                 dc_i[a] = dc_q[a] = 0

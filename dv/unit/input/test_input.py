@@ -80,6 +80,12 @@ def compare(rows, exp, stim, ants, label):
     return groups
 
 
+def largest_n(dut):
+    """The build's largest N and its code."""
+    code = int(dut.LOG2_NMAX.value) - 8
+    return 256 << code, code
+
+
 def signed16(value):
     return value - 65536 if value >= 32768 else value
 
@@ -225,10 +231,10 @@ async def dc_shift_rewritten(dut):
         stim.dc_shift[k:stop] = int(rng.choice([0, 1, 3, 6, 10, 15]))
         k = stop
     # Lock is held over random stretches, because shifts above the search
-    # gear reach the removal only in the tracking gear.
+    # gear reach the removal only through the schedule of a lock.
     k = 0
     while k < n:
-        stop = min(n, k + int(rng.integers(100, 1500)))
+        stop = min(n, k + int(rng.integers(500, 8000)))
         stim.lock[k:stop] = int(rng.integers(0, 2))
         k = stop
     exp, groups = im.model(stim, ants)
@@ -485,29 +491,38 @@ def tone_turn(rows, antenna, n, sign, periods):
     return np.sum(values * np.exp(-2j * np.pi * sign * times / n)) / span
 
 
+def geared_up(cycles, ants, rng, shift, ncode):
+    """Stimulus locked from reset that reaches the gear k at N 256 on a zero
+    input before it turns to the given N code; returns it and the first
+    cycle and group of that N."""
+    lead = im.schedule_groups(shift, 0) + 64
+    first = 8 + 4 * lead
+    stim = base_stim(first + cycles, ants, rng, dc_shift=shift, amp=0)
+    stim.ncode[first:] = ncode
+    stim.lock[:] = 1
+    for a in range(ants):
+        strobe(stim, a, 8, first + cycles, 0)
+    return stim, first, lead
+
+
 @cocotb.test()
 async def dc_shift_scaled_with_n(dut):
-    """The effective shift in the tracking gear is reg_dc_shift plus the N
-    code: at N 256 and N 4,096 and k 14 the DC removal turns subcarrier +-1
-    by the same 0.14 degrees, and with k 8 a DC step settles in 2^(k-8) FFT
-    lengths."""
+    """The effective shift at the programmed gear is reg_dc_shift plus the N
+    code: at N 256 and the build's largest N and k 14 the DC removal turns
+    subcarrier +-1 by the same 0.14 degrees, and with k 8 a DC step settles
+    in 2^(k-8) FFT lengths."""
     await start(dut)
     ants = num_ant(dut)
     rng = np.random.default_rng(13)
     expect = np.degrees(np.arctan(2.0 ** (8 - 14) / (2 * np.pi)))
-    for n, ncode in ((256, 0), (4096, 4)):
+    for n, ncode in ((256, 0), largest_n(dut)):
         # two tones at subcarriers +1 and -1, three periods, the last two measured
         periods = 3
-        cycles = 4 * periods * n + 200
-        stim = base_stim(cycles, ants, rng, dc_shift=14, amp=0)
-        stim.ncode[:] = ncode
-        stim.lock[:] = 1
-        for a in range(ants):
-            strobe(stim, a, 8, cycles, 0)
-        t = (np.arange(cycles) - 8) // 4
+        stim, first, _ = geared_up(4 * periods * n + 200, ants, rng, 14, ncode)
+        t = (np.arange(stim.n) - 8) // 4
         wave = 9000 * np.exp(2j * np.pi * t / n) + 6000 * np.exp(-2j * np.pi * t / n + 0.7j)
-        stim.i[:, :ants] = np.round(wave.real)[:, None]
-        stim.q[:, :ants] = np.round(wave.imag)[:, None]
+        stim.i[first:, :ants] = np.round(wave.real[first:])[:, None]
+        stim.q[first:, :ants] = np.round(wave.imag[first:])[:, None]
         exp, groups = im.model(stim, ants)
         rows = await play(dut, stim)
         compare(rows, exp, stim, ants, f"dc_tone N {n}")
@@ -519,19 +534,14 @@ async def dc_shift_scaled_with_n(dut):
             assert abs(up - expect) < 0.04 and abs(down + expect) < 0.04, (n, a, up, down)
 
         # DC step with k 8: the residual falls to 1/e after 2^(k + n) groups, one FFT length
-        settle = 4 * 4 * n + 200
-        stim = base_stim(settle, ants, rng, dc_shift=8, amp=0)
-        stim.ncode[:] = ncode
-        stim.lock[:] = 1
-        for a in range(ants):
-            strobe(stim, a, 8, settle, 0)
-        stim.i[:, :ants] = 5000
-        stim.q[:, :ants] = -3000
+        stim, first, lead = geared_up(4 * 4 * n + 200, ants, rng, 8, ncode)
+        stim.i[first:, :ants] = 5000
+        stim.q[first:, :ants] = -3000
         exp, groups = im.model(stim, ants)
         rows = await play(dut, stim)
         compare(rows, exp, stim, ants, f"dc_step N {n}")
-        first = [signed16(r["i"]) for r in rows if r["td_valid"] and r["slot"] == 0]
-        decay = next(m for m, v in enumerate(first) if v < 5000 / np.e)
+        step = bus_values(rows, 0)[lead:]
+        decay = next(m for m, v in enumerate(step) if v < 5000 / np.e)
         dut._log.info(f"N {n}: DC step at 1/e after {decay} groups ({decay / n:.3f} N)")
         assert abs(decay / n - 1.0) < 0.05, f"N {n}: DC step at 1/e after {decay} groups"
 
@@ -551,23 +561,77 @@ def dc_tau(shift):
     return -1.0 / math.log1p(-2.0 ** -shift)
 
 
+def schedule_starts(groups, antenna, from_cycle, first_gear, shift, ncode):
+    """First group of each gear of the schedule for the antenna: first_gear
+    from the first group read at or after from_cycle, and each gear g below
+    k for 2^(g+n) groups counted at slot 0, whose later slots already take
+    the next gear."""
+    read = [g["cycle"] + im.DC_READ for g in groups]
+    begin = next(j for j, r in enumerate(read) if r + antenna >= from_cycle)
+    base = next(j for j, r in enumerate(read) if r >= from_cycle)
+    starts = {first_gear: begin}
+    for gear in range(first_gear, shift):
+        base += 1 << (gear + ncode)
+        starts[gear + 1] = base - (1 if antenna else 0)
+    return starts
+
+
+def check_gears(dut, label, y, marks, steps, ncode):
+    """Decay of every interval of one gear against 2^(g+n), fitted after the
+    input step inside it, and no step of the estimate where the gear changes."""
+    marks = sorted(m for m in marks if m[0] < len(y))
+    for index, (lo, gear, cause) in enumerate(marks):
+        hi = marks[index + 1][0] if index + 1 < len(marks) else len(y)
+        inside = [s for s in steps if lo <= s < hi]
+        span = np.arange(inside[0] + 2 if inside else lo + 1, hi - 1)
+        span = span[np.abs(y[span]) >= 50]
+        assert span.size >= 8, f"{label} groups {lo} to {hi}: no decay seen"
+        measured = -1.0 / np.polyfit(span, np.log(np.abs(y[span])), 1)[0]
+        dut._log.info(f"{label} groups {lo} to {hi}: gear {gear}, time constant "
+                      f"{measured:,.1f} groups over {span.size}, 2^{gear + ncode} gives "
+                      f"{dc_tau(gear + ncode):,.1f}")
+        assert abs(measured / dc_tau(gear + ncode) - 1) < 0.05, \
+            f"{label} groups {lo} to {hi}: time constant {measured:.1f}"
+        if index and cause and lo not in steps:
+            # the estimate moves by one step of the gear before at most
+            before = marks[index - 1][1]
+            jump = abs(y[lo] - y[lo - 1])
+            allow = abs(y[lo - 1]) * 2.0 ** -(before + ncode) + 3
+            assert jump <= allow, (f"{label}: the output moves by {jump:.0f} at group {lo} "
+                                   f"({cause}), one step is {allow:.0f}")
+
+
+def add_steps(stim, ants, steps):
+    """Input steps of alternating sign at the given groups on every antenna."""
+    for number, group in enumerate(sorted(steps)):
+        for a in range(ants):
+            stim.i[8 + 4 * group + a % 4:, a] += 2500 if number % 2 else -2500
+
+
 @cocotb.test()
-async def dc_gear_switch(dut):
-    """A constant offset on every antenna, seq_lock rising and falling at
-    every phase of the antenna slots, at N 256 and 1,024 with k 14 and at
-    N 256 with k 5: bit-exact against the model, no step of the estimate at
-    a switch, decay with 2^(min(k, 6) + n) out of lock and 2^(k + n) in lock."""
+async def dc_gear_schedule(dut):
+    """A constant offset on every antenna out of lock, then lock with a DC
+    step at the start of every gear, loss of lock and lock again, at N 256
+    with k 14, N 1,024 with k 10 and N 256 with k 5: bit-exact against the
+    model, decay with 2^(min(k, 6) + n) out of lock, each gear g of the
+    schedule for 2^(g+n) groups with that time constant, k reached after
+    (2^k - 2^min(k, 6))·2^n groups, the search gear at once on loss of lock
+    and the schedule from its start at the next lock, and no step of the
+    estimate at any change of gear."""
     await start(dut)
     ants = num_ant(dut)
-    for ncode, shift in ((0, 14), (2, 14), (0, 5)):
+    for ncode, shift in ((0, 14), (2, 10), (0, 5)):
         n = 256 << ncode
-        gears = (im.dc_gear(shift, 0) + ncode, im.dc_gear(shift, 1) + ncode)
-        # search, lock, search, lock, in groups
-        spans = [int(dc_tau(gears[0]) / 2), min(2000, int(2 * dc_tau(gears[1]))),
-                 int(dc_tau(gears[0]) / 2), min(2000, int(2 * dc_tau(gears[1])))]
-        cycles = 4 * sum(spans) + 200
-        rng = np.random.default_rng(21 + ncode)
-        stim = base_stim(cycles, ants, rng, dc_shift=shift, amp=0)
+        low = im.search_gear(shift)
+        search = 32 << ncode
+        schedule = im.schedule_groups(shift, ncode)
+        at_k = min(2000, 2 << (shift + ncode))
+        relock = 3 << (low + ncode)
+        # search, lock through the schedule, search, lock again for two gears
+        spans = [search, schedule + at_k, search, relock]
+        cycles = 8 + 4 * sum(spans) + 200
+        stim = base_stim(cycles, ants, np.random.default_rng(21 + ncode), dc_shift=shift,
+                         amp=0)
         stim.ncode[:] = ncode
         offset = [(6000 - 700 * a, -4000 + 500 * a) for a in range(ants)]
         for a in range(ants):
@@ -576,57 +640,126 @@ async def dc_gear_switch(dut):
             stim.q[:, a] = offset[a][1]
         _, groups = im.model(stim, ants)
 
-        # lock changes in the read cycle of a different antenna at every switch
-        switches = []
-        first = 0
-        for index, span in enumerate(spans[:-1]):
-            first += span
-            cycle = groups[first]["cycle"] + im.DC_READ + index % 4
+        # lock changes in the read cycle of a different antenna each time
+        edges = np.cumsum(spans)[:-1]
+        changes = [groups[int(g)]["cycle"] + im.DC_READ + index % 4
+                   for index, g in enumerate(edges)]
+        for index, cycle in enumerate(changes):
             stim.lock[cycle:] = 1 - index % 2
-            switches.append(cycle)
+
+        # a step of the input a few groups into every gear of both locks and
+        # after the loss of lock
+        total = sum(spans)
+        steps = [int(edges[1]) + 4]
+        for lock_from, end in ((changes[0], int(edges[1])), (changes[2], total)):
+            starts = schedule_starts(groups, 0, lock_from, low, shift, ncode)
+            steps += [first + 4 for first in starts.values() if first + 16 < end]
+        add_steps(stim, ants, steps)
         exp, groups = im.model(stim, ants)
         rows = await play(dut, stim)
         label = f"gear N {n} k {shift}"
         compare(rows, exp, stim, ants, label)
 
         for a in range(ants):
-            y = bus_values(rows, a)
-            # first group of each phase read after its switch
-            edges = [0] + [next(g for g, grp in enumerate(groups)
-                                if grp["cycle"] + im.DC_READ + a >= c) for c in switches]
-            edges.append(len(y))
-            for phase, (lo, hi) in enumerate(zip(edges[:-1], edges[1:])):
-                gear = gears[phase % 2]
-                span = np.arange(lo + 1, hi - 1)
-                span = span[np.abs(y[span]) >= 50]
-                slope = np.polyfit(span, np.log(np.abs(y[span])), 1)[0]
-                measured = -1.0 / slope
-                dut._log.info(f"{label} antenna {a} phase {phase}: time constant "
-                              f"{measured:,.1f} groups over {span.size}, 2^{gear} gives "
-                              f"{dc_tau(gear):,.1f}")
-                assert abs(measured / dc_tau(gear) - 1) < 0.05, \
-                    f"{label} antenna {a} phase {phase}: time constant {measured:.1f}"
-                if lo:
-                    # the estimate moves by one step of the old gear at most
-                    old = gears[(phase - 1) % 2]
-                    jump = abs(y[lo] - y[lo - 1])
-                    allow = abs(y[lo - 1]) * 2.0 ** -old + 3
-                    assert jump <= allow, (f"{label} antenna {a}: the output moves by "
-                                           f"{jump:.0f} at the switch into phase {phase}, "
-                                           f"one step is {allow:.0f}")
+            marks = [(0, low, None)]
+            for lock_from, stop in ((changes[0], changes[1]), (changes[2], None)):
+                starts = schedule_starts(groups, a, lock_from, low, shift, ncode)
+                marks += [(first, gear, "lock" if gear == low else "gear")
+                          for gear, first in starts.items()
+                          if stop is None or groups[first]["cycle"] + im.DC_READ + a < stop]
+                if stop is not None:
+                    fall = next(j for j, g in enumerate(groups)
+                                if g["cycle"] + im.DC_READ + a >= stop)
+                    marks.append((fall, low, "loss of lock"))
+            check_gears(dut, f"{label} antenna {a}", bus_values(rows, a), marks, steps, ncode)
+            reach = schedule_starts(groups, a, changes[0], low, shift, ncode)[shift]
+            lock = schedule_starts(groups, 0, changes[0], low, shift, ncode)[low]
+            dut._log.info(f"{label} antenna {a}: gear {shift} from group {reach}, "
+                          f"{reach - lock:,} groups after lock, specified {schedule:,}")
+
+
+@cocotb.test()
+async def dc_gear_shift_change(dut):
+    """Changes of k while locked at N 512: k 14 lowered to 8 inside gear 9
+    takes gear 8 at once, raised to 12 continues from gear 8 for a whole
+    dwell, and 0 then 14 restarts the schedule at gear 6. Bit-exact against
+    the model, with the decay of every gear and no step at any change."""
+    await start(dut)
+    ants = num_ant(dut)
+    ncode = 1
+    rng = np.random.default_rng(23)
+    # groups of each change: lock, k 8, k 12, k 0, k 14
+    lock_at = 64
+    lower = lock_at + im.schedule_groups(9, ncode) + 300
+    raise_at = lower + 800
+    zero = raise_at + (3 << (8 + ncode)) + (1 << (9 + ncode)) + 200
+    on = zero + 100
+    total = on + (3 << (6 + ncode)) + 100
+    cycles = 8 + 4 * total + 200
+    stim = base_stim(cycles, ants, rng, dc_shift=14, amp=0)
+    stim.ncode[:] = ncode
+    for a in range(ants):
+        strobe(stim, a, 8, cycles, a % 4)
+        stim.i[:, a] = 6000 - 700 * a
+        stim.q[:, a] = -4000 + 500 * a
+    _, groups = im.model(stim, ants)
+
+    # every change falls in the read cycle of slot 1
+    def cycle_of(group):
+        return groups[group]["cycle"] + im.DC_READ + 1
+
+    stim.lock[cycle_of(lock_at):] = 1
+    for group, value in ((lower, 8), (raise_at, 12), (zero, 0), (on, 14)):
+        stim.dc_shift[cycle_of(group):] = value
+    steps = [lower + 4, raise_at + 4]
+    steps += [first + 4 for first in schedule_starts(
+        groups, 0, cycle_of(lock_at), 6, 14, ncode).values() if first < lower - 16]
+    steps += [first + 4 for gear, first in schedule_starts(
+        groups, 0, cycle_of(raise_at), 8, 12, ncode).items() if gear > 8 and first < zero - 16]
+    steps += [first + 4 for gear, first in schedule_starts(
+        groups, 0, cycle_of(on), 6, 14, ncode).items() if gear <= 8]
+    add_steps(stim, ants, steps)
+    exp, groups = im.model(stim, ants)
+    rows = await play(dut, stim)
+    label = f"shift change N {256 << ncode}"
+    compare(rows, exp, stim, ants, label)
+
+    for a in range(ants):
+        def first_read(cycle):
+            return next(j for j, g in enumerate(groups) if g["cycle"] + im.DC_READ + a >= cycle)
+
+        marks = [(0, 6, None)]
+        marks += [(first, gear, "gear") for gear, first in schedule_starts(
+            groups, a, cycle_of(lock_at), 6, 14, ncode).items() if first < lower]
+        marks += [(first_read(cycle_of(lower)), 8, "k lowered"),
+                  (first_read(cycle_of(raise_at)), 8, "k raised")]
+        marks += [(first, gear, "gear") for gear, first in schedule_starts(
+            groups, a, cycle_of(raise_at), 8, 12, ncode).items() if gear > 8 and first < zero]
+        restart = schedule_starts(groups, a, cycle_of(on), 6, 14, ncode)
+        marks += [(first, gear, "gear") for gear, first in restart.items() if gear <= 8]
+        y = bus_values(rows, a)
+        # the removal is off while k is 0, so the bus carries the input
+        off = range(first_read(cycle_of(zero)) + 1, first_read(cycle_of(on)))
+        wrong = [j for j in off if abs(y[j] - stim.i[8 + 4 * j + a % 4, a]) > 2]
+        assert not wrong, f"{label} antenna {a}: with k 0 groups {wrong[:3]} differ from the input"
+        check_gears(dut, f"{label} antenna {a}", y[:first_read(cycle_of(zero))],
+                    [m for m in marks if m[0] < first_read(cycle_of(zero))], steps, ncode)
+        check_gears(dut, f"{label} antenna {a} after k 0", y,
+                    [(first_read(cycle_of(on)), 6, None)] +
+                    [m for m in marks if m[0] > first_read(cycle_of(on))], steps, ncode)
 
 
 @cocotb.test()
 async def dc_search_gear_scaled_with_n(dut):
     """Out of lock the effective shift is min(k, 6) plus the N code: at k 14
-    a DC step falls to 1/e after N/4 groups at N 256 and N 4,096, and
-    subcarriers +1 and -1 are turned and scaled as the search gear's
+    a DC step falls to 1/e after N/4 groups at N 256 and the build's largest
+    N, and subcarriers +1 and -1 are turned and scaled as the search gear's
     high-pass gives."""
     await start(dut)
     ants = num_ant(dut)
     rng = np.random.default_rng(14)
-    for n, ncode in ((256, 0), (4096, 4)):
-        gear = im.dc_gear(14, 0) + ncode
+    for n, ncode in ((256, 0), largest_n(dut)):
+        gear = im.search_gear(14) + ncode
         omega = 2 * np.pi / n
         rate = 2.0 ** -gear
         response = (1 - np.exp(-1j * omega)) / (1 - (1 - rate) * np.exp(-1j * omega))
