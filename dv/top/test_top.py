@@ -1805,6 +1805,7 @@ class DcRun:
     step_at: int
     step: float
     lock_at: int
+    schedule: int
 
     @property
     def step_in_search(self):
@@ -1849,10 +1850,11 @@ def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_sear
     The first preamble (or a step in search) follows the acquisition hold or
     the settling from reset in search, whichever is longer, by two FFT
     lengths and DC_SEARCH_MARGIN groups. A step in search is followed by its
-    settling and DC_SEARCH_MARGIN groups before the first preamble. The
-    estimate that the search gear holds at lock settles in the tracking gear
-    like an offset change at the end of frame 0, where lock is declared, so
-    a step in lock comes DC_STEP_FRAME frames after that settling.
+    settling and DC_SEARCH_MARGIN groups before the first preamble. After
+    lock the removal steps up from the search gear to k in
+    (2^k - 2^min(k, 6))·2^n groups, counted from the end of frame 0 where
+    lock is declared, and symbols are judged from then on. A step in lock
+    comes DC_STEP_FRAME frames later.
     """
     cfg = Config(n=256, l=32, b=16, d=12, bits=8, k=16)
     effective = shift + cfg.n_code
@@ -1860,13 +1862,15 @@ def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_sear
     search_effective = dc_search_shift(shift, cfg)
     search_tau, search_settle = dc_settling(search_effective)
     quiet = max(search_settle, DC_HOLD_FFTS * cfg.n) + 2 * cfg.n + DC_SEARCH_MARGIN
+    schedule = ((1 << shift) - (1 << min(shift, DC_SEARCH_GEAR))) << cfg.n_code
+    schedule_frames = -(-schedule // cfg.frame_len)
     settle_frames = -(-settle // cfg.frame_len)
     if in_search:
         lead = quiet + search_settle + DC_SEARCH_MARGIN
-        frames = 1 + settle_frames + DC_JUDGED_FRAMES
+        frames = 1 + schedule_frames + DC_JUDGED_FRAMES
     else:
         lead = quiet
-        step_frame = 1 + settle_frames + DC_STEP_FRAME
+        step_frame = 1 + schedule_frames + DC_STEP_FRAME
         frames = step_frame + 1 + settle_frames + DC_JUDGED_FRAMES
     # A carrier offset turns the residual DC into a tone between subcarriers
     # after the NCO, so a residual reaches the decisions next to DC instead
@@ -1884,7 +1888,7 @@ def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_sear
     clean = add_offsets(stimulus, offsets)
     return DcRun(cfg, frames, cfo, tau, settle, 2.0 ** -effective, search_tau, search_settle,
                  2.0 ** -search_effective, stimulus, clean, offsets, step_at,
-                 abs(to_lsb(step_value) - before), lead + cfg.frame_len)
+                 abs(to_lsb(step_value) - before), lead + cfg.frame_len, schedule)
 
 
 def place_windows(run, windows):
@@ -2089,37 +2093,35 @@ def check_locked_step(report, run, residual):
     report.check(DC_SETTLED in crossings, f"the step never settled to {DC_SETTLED:.0%}")
 
 
-def note_carried(report, run, residual, power, wobble):
-    """Residual DC of the first windows after lock and its decay, per antenna.
+def note_carried(report, run, residual, power):
+    """Residual DC of the first window of the lock and of the first once the
+    removal has reached k, in dB of the power of one used subcarrier.
 
-    Out of lock the estimate follows the signal near DC, and lock keeps it,
-    so the first windows of a lock carry it until the tracking gear has
-    taken it down. The decay is fitted while the residual stays above four
-    times the signal's own share.
+    Out of lock the estimate follows the signal near DC, and lock keeps it
+    while the schedule steps the gear up, so the first windows of a lock
+    carry it.
     """
     ordered = sorted((item for item in residual.values()
                       if run.step_in_search or item[0] + run.cfg.n <= run.step_at),
                      key=lambda item: item[0])
-    if not ordered:
+    reached = [item for item in ordered if item[0] >= run.lock_at + run.schedule]
+    if not ordered or not reached:
         return
-    start = ordered[0][0]
+    used = 2 * (13 * run.cfg.n // 32)
     for antenna in range(len(run.clean)):
-        first = ordered[0][1][antenna]
-        floor = DC_RESIDUAL_SIGMAS * wobble[antenna]
-        times = [f - start for f, dc in ordered
-                 if first * (1 - run.gain) ** (f - start) >= floor]
-        values = [dc[antenna] for f, dc in ordered
-                  if first * (1 - run.gain) ** (f - start) >= floor]
-        fitted = (f", time constant {fit_time_constant(times, values):,.0f} groups over "
-                  f"{len(times)} windows" if len(times) >= 8 else "")
-        report.note(f"antenna {antenna}: residual DC {first:.0f} LSB in the first window of the "
-                    f"lock, {first / np.sqrt(power[antenna]):.1%} of the signal rms{fitted}")
+        share = power[antenna] / used
+        first, later = ordered[0][1][antenna], reached[0][1][antenna]
+        report.note(f"antenna {antenna}: residual DC {first:.0f} LSB "
+                    f"({10 * np.log10(max(first, 0.1) ** 2 / share):+.1f} dB of one subcarrier) "
+                    f"in the first window of the lock, {later:.0f} LSB "
+                    f"({10 * np.log10(max(later, 0.1) ** 2 / share):+.1f} dB) in the first "
+                    f"at gear k, {reached[0][0] - ordered[0][0]:,} groups later")
 
 
 def check_dc_windows(report, run, windows, delivered, ant_en):
     """Settling after the step and decisions after settling, against the float chain."""
     cfg, n, step_at = run.cfg, run.cfg.n, run.step_at
-    settle = run.lock_at + run.settle
+    settle = run.lock_at + run.schedule
     num_ant = len(run.clean)
     placed = place_windows(run, windows)
 
@@ -2185,7 +2187,7 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
     lead = run.stimulus.lead
     power = [np.mean(np.abs(c[lead:lead + run.frames * cfg.frame_len]) ** 2) for c in run.clean]
     wobble = [np.sqrt(p * run.gain / (2 - run.gain)) for p in power]
-    note_carried(report, run, residual, power, wobble)
+    note_carried(report, run, residual, power)
 
     # Judged symbols
     judged, early, unsettled, high = set(), [], [], []
@@ -2209,8 +2211,8 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
                 if dc[antenna] > bound:
                     high.append((desc["seq"], antenna, round(dc[antenna]), round(bound)))
                 worst[antenna] = max(worst[antenna], dc[antenna])
-    report.note(f"{len(early)} data windows excluded before the estimate carried into lock "
-                f"settled (start before sample {settle:,})")
+    report.note(f"{len(early)} data windows excluded before the removal reached k after lock "
+                f"(start before sample {settle:,})")
     if unsettled:
         report.note(f"{len(unsettled)} data windows excluded from the step to its settling "
                     f"(samples {step_at - n + 1:,} to {step_at + run.step_settle - 1:,}), seqs "
