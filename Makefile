@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-seed test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-dc study-sbc study-chest study-seed test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -67,6 +67,10 @@ cov_of   = $(if $(and $(filter top,$(1)),$(filter verilator,$(TOP_SIM))),COVERAG
 $(addprefix test-,$(UNITS)): test-%:
 	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$* SIM=$(call sim_of,$*) SEED=$(SEED) \
 	  $(call cov_of,$*)
+
+# DC removal gears against acquisition and the signal's own content (model only)
+study-dc:
+	$(PYTHON) dv/unit/input/dc_gear_study.py
 
 # Coarse CFO source level of the acquisition on held-out streams (model only)
 study-acq:

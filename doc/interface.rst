@@ -378,7 +378,10 @@ N while the receiver tracks, so one value serves every configuration and the
 corner stays near 2^(8-k)/(2π) subcarrier spacings (0.0025 at the reset
 value). The input stage adds log2 N - 8 to k itself. While the receiver does
 not track, the removal uses min(k, 6) in place of k, a quarter of an FFT
-length, so that an offset settles before acquisition can lock on it. Writing 0
+length, so that an offset settles before acquisition can lock on it. After
+lock it steps up one shift at a time, each held for its own time constant,
+and reaches k after (2^k - 64)/256 FFT lengths (63.75 at the reset value).
+Writing 0
 clears the DC estimate of every antenna, and the removal starts again from
 zero when a non-zero value is written. After a change of DC_SHIFT or of the
 active N, and after a reset or soft reset, acquisition finds no preamble for

@@ -100,14 +100,13 @@ DC removal
 Each enabled antenna has one integrator A per component, 37 bits signed with
 19 fraction bits, reset to zero. The estimate of a sample is read in its read
 cycle r = c + 2 + a, and the shift k = ``reg_dc_shift``, the N code n =
-``reg_act_ncode`` (log2 N - 8, the N field of ``reg_act_cfg``) and
-``seq_lock`` are taken in the same cycle. For a sample x of a released group
-the stage computes the following.
+``reg_act_ncode`` (log2 N - 8, the N field of ``reg_act_cfg``) and the gear g
+(section Gears) are taken in the same cycle. For a sample x of a released
+group the stage computes the following.
 
 1. d = floor(A / 2^19) and y = x - d (18 bits, no overflow).
-2. With k from 1 to 15, the gear g is k when ``seq_lock`` is high and
-   min(k, 6) when it is low. With the effective shift s = g + n (1 to 19), A
-   becomes A + floor(y·2^19 / 2^s) at the end of cycle r + 2.
+2. With k from 1 to 15 and the effective shift s = g + n (1 to 19), A becomes
+   A + floor(y·2^19 / 2^s) at the end of cycle r + 2.
 3. The bus sample is y saturated to 16 bits.
 
 A sample read with k = 0 passes unchanged (y = x) and gives no step. A
@@ -115,15 +114,12 @@ disabled antenna's slot carries y = 0, gives no step, and its integrators
 keep their value. Because s never exceeds 19, every step equals y·2^(19-s)
 exactly.
 
-The removal therefore runs in two gears. While the receiver tracks it uses
-the tracking gear g = k, and at all other times (from reset, while idle and
-while searching) the search gear g = min(k, 6). The gear sets only the step
-of each sample, and A is never written when it changes. The estimate has no
-step when lock is declared or lost, and the first sample read with the new
-``seq_lock`` takes the new step. A holds the estimate on one scale for every
-shift, so a change of N at an application point while samples flow, or a
-change of k between non-zero values, likewise changes the time constant from
-the next read cycle on and leaves the estimate where it is.
+The gear sets only the step of each sample, and A is never written when it
+changes. The estimate therefore has no step when lock is declared or lost or
+when the gear rises. A holds the estimate on one scale for every shift, so a
+change of N at an application point while samples flow, or a change of k
+between non-zero values, likewise changes the time constant from the next
+read cycle on and leaves the estimate where it is.
 
 While k is 0 the removal is off. Every integrator of every antenna is cleared
 at the end of each cycle in which k is 0, whether samples flow or not, and the
@@ -139,19 +135,63 @@ The step is shifted in S1 and held in a register of S2, and A takes the sum
 at the end of S2 (cycle r + 2). The next sample of the same antenna is read
 four or more cycles later and therefore uses the updated value.
 
-Tracking gear
--------------
+Gears
+-----
 
-In the tracking gear the time constant is about 2^s groups, which is 2^(k-8)
-FFT lengths at every N. A change Δ of the input DC leaves Δ·(1 - 2^-s)^t after t groups, so the
-estimate settles to 1 % of the change after ln(100)·2^s, about 4.6·2^s
-groups, which is 295 FFT lengths at the reset value (75,449 groups at N 256).
-Once settled, the estimate still follows the signal's own content near DC,
-about rms·2^(-(s+1)/2). The high-pass corner lies near 2^(8-k)/(2π)
-subcarrier spacings whatever N, so the reset value k = 14 places it at 0.0025
-of a spacing and turns subcarrier ±1 by 0.14°. With k = 10 the corner would
-be at 0.04 of a spacing and subcarrier ±1 would turn by 2.3°, more than a
-1024-QAM decision allows and too narrow a bend for the pilots to follow.
+The removal settles in a short gear while the receiver does not track, and
+after lock it steps up one gear at a time to the programmed shift k. The gear
+g of a sample is taken in its read cycle. While ``seq_lock`` is low it is the
+search gear min(k, 6). While ``seq_lock`` is high it is the schedule gear G,
+limited to the range from min(k, 6) to k. G (4 bits) and a dwell count D
+(LOG2_NMAX + 6 bits) are
+registers of the stage. At the end of every cycle they are updated by the
+first row of the table that applies, with k and n of that cycle.
+
+=================================================  ============  ==================
+Condition                                          New G         New D
+=================================================  ============  ==================
+``seq_lock`` low                                   min(k, 6)     2^(min(k, 6)+n) - 1
+G below min(k, 6) or above k                       G limited     2^(G'+n) - 1
+                                                   to the range
+read cycle of slot 0 of a group, G < k, D = 0      G + 1         2^(G+1+n) - 1
+read cycle of slot 0 of a group, G < k, D > 0      G             D - 1
+any other cycle                                    G             D
+=================================================  ============  ==================
+
+G' is the new G. A read cycle of slot 0 (r = c + 2) occurs once per released
+group. Reset clears G and D, and ``seq_lock`` is low after reset, so the
+first cycle loads them. Once locked, each gear g below k therefore runs for
+2^(g+n) released groups, one of its own time constants, from the first group
+read at it, and the next sample read after the last of them takes g + 1. The
+gear reaches k after (2^k - 2^min(k, 6))·2^n groups from lock, which is
+63.75 FFT lengths at k = 14 (16,320 groups at N 256), and from then on the
+removal behaves as section Programmed Gear specifies. Loss of lock returns
+to the search gear with the first sample read while ``seq_lock`` is low.
+
+A change of k while locked moves G into the new range at once. A lower k
+takes effect with the next read, because a shorter gear only follows the
+estimate faster. A higher k continues the schedule from the present gear
+rather than jumping to k, because a jump would leave the present gear's
+share of the signal in the estimate for the new, longer time constant
+(section Gear-Up Schedule). A change from 0 restarts the schedule at
+min(k, 6), because the estimate then starts from zero. A change of N changes
+the dwell of the next gear only.
+
+Programmed gear
+---------------
+
+At the gear g = k the time constant is about 2^s groups, which is 2^(k-8) FFT
+lengths at every N. A change Δ of the input DC leaves Δ·(1 - 2^-s)^t after t
+groups, so the estimate settles to 1 % of the change after ln(100)·2^s, about
+4.6·2^s groups, which is 295 FFT lengths at the reset value (75,449 groups at
+N 256). Once settled, the estimate still follows the signal's own content
+near DC, about rms·2^(-(s+1)/2) for a white signal and less for OFDM symbols,
+whose DC subcarrier is unused (section Search Gear). The high-pass corner
+lies near 2^(8-k)/(2π) subcarrier spacings whatever N, so the reset value
+k = 14 places it at 0.0025 of a spacing and turns subcarrier ±1 by 0.14°.
+With k = 10 the corner would be at 0.04 of a spacing and subcarrier ±1 would
+turn by 2.3°, more than a 1024-QAM decision allows and too narrow a bend for
+the pilots to follow.
 
 Search gear
 -----------
@@ -159,38 +199,42 @@ Search gear
 The search gear has the time constant 2^(6+n) groups, N/4 at every N, and
 its corner lies at 0.64 subcarrier spacings. The value 6 is the longest shift
 at which a settling offset cannot look like a preamble to acquisition at the
-reset threshold Ta = 0.25. It was chosen from the three effects below.
+reset threshold Ta = 0.25. It was chosen from the effects below. The figures
+come from ``make study-dc``.
 
 An offset that settles leaves a residual that falls by the factor 1 - 2^-s
 per group. Every product of the residual at the lag N/2 is then
 (1 - 2^-s)^(N/2) times the energy of its older half, and R is the older half's
 energy plus the noise. Without noise the acquisition metric \|P\|/R of the
 residual is therefore exactly (1 - 2^-s)^(N/2), whatever the offset and the
-number of antennas, and noise only lowers its mean. Noise in the window adds a spread of about
-(N/2)^(-1/2) per antenna, as it does without an offset. The table gives this
-ceiling for each gear, with the share of the signal that the estimate holds
-(below).
+number of antennas, and noise only lowers its mean. Noise in the window adds
+a spread of about (N/2)^(-1/2) per antenna, as it does without an offset.
+The table gives this ceiling for each gear, with the share of the signal
+that the estimate holds (section Gear-Up Schedule), measured on OFDM symbols
+with a prefix of N/8 in units of the power p of one used subcarrier.
 
-=====  ===========  ===========================  =================================
-Gear   Ceiling      Estimate, units of p         Estimate, share of rms at N 256
-                                                 and 4,096
-=====  ===========  ===========================  =================================
-5      0.018        3.0                          12.1 % and 3.0 %
-6      0.135        1.07                         7.2 % and 1.8 %
-7      0.368        0.32                         3.9 % and 1.0 %
-8      0.607        0.08                         2.0 % and 0.5 %
-14     0.992        2·10^-5                      0.03 % and 0.01 %
-=====  ===========  ===========================  =================================
+=====  ===========  =================  ====================================
+Gear   Ceiling      Estimate, units    Estimate, share of rms at N 256
+                    of p               and 4,096
+=====  ===========  =================  ====================================
+5      0.018        3.15               12.3 % and 3.1 %
+6      0.135        1.23               7.7 % and 1.9 %
+7      0.368        0.43               4.5 % and 1.1 %
+8      0.606        0.14               2.6 % and 0.65 %
+14     0.992        9·10^-4            0.21 % and 0.05 %
+=====  ===========  =================  ====================================
 
 At gear 6 the ceiling is e^-2, about half of Ta = 0.25, so the residual of a
 5 % step that arrives while searching never holds a run above the threshold
-by itself, and it raises the false-alarm rate of the noise only where its
-ceiling and the noise spread add up to Ta. At gear 7 the ceiling of e^-1 lies
-above the reset threshold. A residual well above the noise then stays above
-Ta for several time constants, about N groups, which is a run between the
-plateau length and 2N and is reported as a preamble. The same holds for the
-tracking gear, where the run is longer than 2N but breaks into reportable
-pieces as the residual falls through Ta in noise.
+by itself. At gear 7 the ceiling of e^-1 lies above the reset threshold, and
+a residual well above the noise stays above Ta for about N groups, a run
+between the plateau length and 2N, which is reported as a preamble. Longer
+gears give runs longer than 2N that break into reportable pieces as the
+residual falls through Ta in noise. The study steps a 5 % offset 20 times
+per case, at N 256 and 1,024, in noise of 92 and 916 LSB rms, with one and
+two antennas, Ta = 0.25 and a plateau of 16. At gear 6 the metric peaked at
+0.238 and no run was reported. At gear 7, with noise of 92 LSB rms, every
+step gave a reported run, and at gear 8 with 916 LSB rms as well.
 
 While the gear holds, the removal is a linear, time-invariant high-pass
 filter. It keeps the half-symbol periodicity of the preamble and the phase
@@ -202,19 +246,42 @@ The timing bound, the CFO bounds and the detection at 5 dB of the
 acquisition specification were measured at the taps and are expected to
 hold. They were not measured again through the search gear.
 
-The estimate of the search gear follows the signal's own content near DC.
-With the used subcarriers f = ±1 to ±13N/32, each of power p, it holds
-p·Σ\|L(f)\|², with L(f) = 1/(1 + j·2π·f·2^(g-8)) the low-pass response
-of the estimate, given in the table in units of p. The DC subcarrier is
-unused, but subcarriers ±1 lie inside the corner of gear 6, so the estimate
-holds about one subcarrier's power. At the switch into lock this estimate is
-kept and then settles with the tracking gear like any offset change, to 1 %
-after 4.6·2^s groups. After derotation it lies at minus the carrier offset,
-between subcarriers, and until it settles it reaches the subcarriers next to
-DC of the first frames of a lock. At an offset of 0.3 subcarrier,
-subcarrier -1 receives 0.14 of its power (-8.7 dB) and subcarrier -2 0.023
-(-16.4 dB). A longer search gear would reduce this, by 6 dB per step, only
-at the price of the ceiling.
+Gear-up schedule
+----------------
+
+The estimate of a gear follows the signal's own content near DC. The DC
+subcarrier is unused, but subcarriers ±1 lie inside the corner of gear 6,
+so in the search gear the estimate holds about one subcarrier's power. After
+derotation this content lies at minus the carrier offset, between
+subcarriers, and reaches the subcarriers next to DC. At an offset of 0.3
+subcarrier, subcarrier -1 receives 0.14 of its power (-8.7 dB) and
+subcarrier -2 0.023 (-16.4 dB). A single switch to k at lock would keep the
+search gear's content for the time constant of k. The schedule instead lets
+each gear run for one of its own time constants, long enough for the content
+of the gear below to fall by e^-1 while each step lowers the target by 3 to
+5 dB. The estimate then stays about 3 dB above the content of the gear in
+force.
+
+Lock is declared about 11N/8 + L groups after the first sample of the
+preamble, so the first demodulated preamble follows (K+1)(N+L) - 11N/8 - L
+groups after lock. The table gives the content of the estimate after lock,
+in dB of p, for a single switch and for the schedule, at N 256 with L = N/8
+(the figures depend on N only through L/N). At gear 14 the content settles
+at -30.5 dB.
+
+==========================================  ==============  ==============
+Time after lock                             Single switch   Gear-up
+==========================================  ==============  ==============
+first demodulated preamble, K 1 (0.75N)     +1.1 dB         -5.2 dB
+first demodulated preamble, K 16 (17.6N)    -1.1 dB         -21.3 dB
+32 FFT lengths                              -3.1 dB         -23.7 dB
+64 FFT lengths                              -7.4 dB         -27.1 dB
+128 FFT lengths                             -15.9 dB        -30.2 dB
+==========================================  ==============  ==============
+
+With short frames the first demodulated frame still meets the content of
+the first gears. At K = 1 the schedule lowers it by 6 dB, and it reaches the
+content of gear 14 about 128 FFT lengths after lock.
 
 DC hold
 -------

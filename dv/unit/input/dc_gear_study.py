@@ -1,0 +1,177 @@
+# =============================================================================
+# dc_gear_study.py : DC removal gears against acquisition and signal content
+# =============================================================================
+"""Figures behind the search gear and the gear-up schedule of the DC removal.
+
+1. The lag-N/2 metric ceiling (1 - 2^-s)^(N/2) of a settling offset, and the
+   runs that a 5 % offset step in noise leaves above the reset threshold.
+2. The signal's own content held by the estimate of each gear, in units of
+   the power of one used subcarrier, on OFDM symbols with a prefix of N/8.
+3. That content after lock for one switch to the tracking gear and for the
+   gear-up schedule, at the first demodulated preamble of K = 1 and K = 16.
+
+Model only, no simulator. The per-subcarrier figures depend on N only
+through L/N, so they are computed at N 256.
+"""
+
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+from vzmodel import tx  # noqa: E402
+
+SEED = 80000
+TA = 0.25
+PLATEAU = 16
+FULL_SCALE = 1 << 15
+INPUT_RMS = 2896.0          # complex rms of the model's input level
+SEARCH_GEAR = 6
+TRACK_GEAR = 14
+RUNS = 64
+LOCK_RUNS = 512
+
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+def settle(x, gears):
+    """Estimate d read with every sample, for a gear per sample (array)."""
+    est = np.zeros(x.shape[0], complex)
+    out = np.empty_like(x)
+    for t in range(x.shape[1]):
+        out[:, t] = est
+        est += (x[:, t] - est) * 2.0 ** -gears[t]
+    return out
+
+
+def ofdm(rng, runs, n, length):
+    """QPSK OFDM symbols on the used subcarriers with a prefix of N/8."""
+    prefix = n // 8
+    used = np.fft.ifftshift(tx.used_mask(n))
+    count = length // (n + prefix) + 1
+    spec = np.zeros((runs, count, n), complex)
+    spec[:, :, used] = (rng.choice([-1.0, 1.0], (runs, count, used.sum()))
+                        + 1j * rng.choice([-1.0, 1.0], (runs, count, used.sum())))
+    body = np.fft.ifft(spec, axis=2)
+    symbols = np.concatenate([body[:, :, -prefix:], body], axis=2).reshape(runs, -1)
+    per_subcarrier = np.mean(np.abs(body) ** 2) / used.sum()
+    return symbols[:, :length], per_subcarrier, used.sum()
+
+
+def db(value):
+    return 10.0 * np.log10(value)
+
+
+# -----------------------------------------------------------------------------
+# 1. Metric of a settling offset
+# -----------------------------------------------------------------------------
+def runs_above(metric):
+    lengths, count = [], 0
+    for above in metric >= TA:
+        if above:
+            count += 1
+        elif count:
+            lengths.append(count)
+            count = 0
+    return lengths
+
+
+def step_runs(rng, gear, n, noise, antennas, trials=20):
+    half = n // 2
+    total = 6 * n
+    shift = gear + int(np.log2(n)) - 8
+    reported, peak = 0, 0.0
+    for _ in range(trials):
+        prod = np.zeros(total - half, complex)
+        e_cur = np.zeros(total - half)
+        e_half = np.zeros(total - half)
+        for _ in range(antennas):
+            offset = 0.05 * FULL_SCALE * np.exp(2j * np.pi * rng.random())
+            x = offset + noise / np.sqrt(2) * (rng.standard_normal(total)
+                                               + 1j * rng.standard_normal(total))
+            y = x - settle(x[None, :], np.full(total, shift))[0]
+            cur, old = y[half:], y[:-half]
+            prod += cur * np.conj(old)
+            e_cur += np.abs(cur) ** 2
+            e_half += np.abs(old) ** 2
+        window = np.ones(half)
+        p = np.convolve(prod, window)[half - 1:prod.size]
+        r = np.maximum(np.convolve(e_cur, window)[half - 1:prod.size],
+                       np.convolve(e_half, window)[half - 1:prod.size])
+        metric = np.abs(p) / r
+        peak = max(peak, metric.max())
+        reported += sum(1 for length in runs_above(metric) if PLATEAU <= length <= 2 * n)
+    return peak, reported, trials
+
+
+# -----------------------------------------------------------------------------
+# 2. and 3. Content of the estimate
+# -----------------------------------------------------------------------------
+def equilibrium(rng, gear, n=256):
+    tau = 2 ** gear
+    length = 8 * tau + 64 * n
+    x, p, _ = ofdm(rng, RUNS, n, length)
+    d = settle(x, np.full(length, gear))
+    return np.mean(np.abs(d[:, 8 * tau:]) ** 2) / p
+
+
+def schedule(gear_up, n=256, lead=8, after=140):
+    """Gear per sample: search gear before lock, then one switch or the gear-up."""
+    gears = [np.full(lead * n, SEARCH_GEAR)]
+    if gear_up:
+        for gear in range(SEARCH_GEAR, TRACK_GEAR):
+            gears.append(np.full(2 ** gear, gear))
+    gears.append(np.full(after * n, TRACK_GEAR))
+    return np.concatenate(gears)[: (lead + after) * n]
+
+
+def main():
+    rng = np.random.default_rng(SEED)
+
+    print("1. Ceiling of a settling offset, (1 - 2^-s)^(N/2)")
+    for gear in (5, 6, 7, 8, TRACK_GEAR):
+        values = [(1 - 2.0 ** -(gear + k)) ** (128 << k) for k in range(5)]
+        print(f"   gear {gear:2d}: " + ", ".join(f"N {256 << k} {v:.3f}"
+                                                 for k, v in enumerate(values)))
+    print("   5 % step in noise, Ta 0.25, plateau 16: peak metric, reported runs")
+    for gear in (6, 7, 8):
+        for n in (256, 1024):
+            for noise in (92.0, 916.0):
+                for antennas in (1, 2):
+                    peak, reported, trials = step_runs(rng, gear, n, noise, antennas)
+                    print(f"   gear {gear} N {n:5d} noise {noise:4.0f} LSB rms, "
+                          f"{antennas} antennas: peak {peak:.3f}, "
+                          f"{reported} runs in {trials} steps")
+
+    print("2. Signal content of the estimate, units of one subcarrier's power")
+    for gear in (5, 6, 7, 8, 10, 12, TRACK_GEAR):
+        content = equilibrium(rng, gear)
+        share = [np.sqrt(content / (13 * (256 << k) // 16)) for k in (0, 4)]
+        print(f"   gear {gear:2d}: {content:.4f} ({db(content):+.1f} dB), "
+              f"{100 * share[0]:.2f} % of rms at N 256, {100 * share[1]:.2f} % at N 4,096")
+
+    print("3. Content after lock, dB of one subcarrier's power (N 256, L 32)")
+    n, lead = 256, 8
+    length = (lead + 140) * n
+    x, p, _ = ofdm(rng, LOCK_RUNS, n, length)
+    curves = {}
+    for label, gear_up in (("one switch", False), ("gear-up", True)):
+        d = settle(x, schedule(gear_up, n, lead))
+        curves[label] = np.mean(np.abs(d) ** 2, axis=0) / p
+    # lock about 11N/8 + L after the preamble start, next preamble (K+1)(N+L) after it
+    points = {"K 1 preamble": 2 * (n + n // 8) - (11 * n // 8 + n // 8),
+              "K 16 preamble": 17 * (n + n // 8) - (11 * n // 8 + n // 8),
+              "16 N": 16 * n, "32 N": 32 * n, "64 N": 64 * n, "128 N": 128 * n}
+    for name, after in points.items():
+        index = lead * n + after
+        span = slice(index - n // 4, index + n // 4)
+        text = ", ".join(f"{label} {db(np.mean(curve[span])):+.1f}"
+                         for label, curve in curves.items())
+        print(f"   {name} ({after / n:.2f} N after lock): {text}")
+
+
+if __name__ == "__main__":
+    main()
