@@ -143,9 +143,9 @@ after lock it steps up one gear at a time to the programmed shift k. The gear
 g of a sample is taken in its read cycle. While ``seq_lock`` is low it is the
 search gear min(k, 6). While ``seq_lock`` is high it is the schedule gear G,
 limited to the range from min(k, 6) to k. G (4 bits) and a dwell count D
-(LOG2_NMAX + 6 bits) are
-registers of the stage. At the end of every cycle they are updated by the
-first row of the table that applies, with k and n of that cycle.
+(LOG2_NMAX + 6 bits) are registers of the stage. At the end of every cycle
+they are updated by the first row of the table that applies, with k and n of
+that cycle.
 
 =================================================  ============  ==================
 Condition                                          New G         New D
