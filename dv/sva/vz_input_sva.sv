@@ -109,6 +109,8 @@ module vz_input_dc_sva (
   input wire [1:0]  s2_slot,
   input wire [36:0] s2_step_i,
   input wire [36:0] acc0_i,
+  input wire [3:0]  gear_q,
+  input wire [1:0]  in_slot,
   input wire        in_valid,
   input wire [17:0] dc_est_i,
   input wire [17:0] dc_est_q
@@ -118,10 +120,47 @@ module vz_input_dc_sva (
   a_dc_cleared: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     ($past(rst_n) && $past(reg_dc_shift) == 4'd0) |-> (dc_est_i == 18'd0 && dc_est_q == 18'd0));
 
-  // search gear min(k, 6) unless tracking, taken with the read
+  reg [19:0] gear_reads;
+  reg        gear_n_moved;
+  wire [3:0] gear_low;
+  wire [3:0] gear_used;
+
+  assign gear_low  = (reg_dc_shift < 4'd6) ? reg_dc_shift : 4'd6;
+  assign gear_used = !seq_lock ? gear_low : (gear_q > reg_dc_shift) ? reg_dc_shift :
+                     (gear_q < gear_low) ? gear_low : gear_q;
+
+  // slot-0 reads at the present schedule gear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_reads   <= 20'd0;
+      gear_n_moved <= 1'b0;
+    end else if (!seq_lock) begin
+      gear_reads   <= 20'd0;
+      gear_n_moved <= 1'b0;
+    end else if (gear_q != $past(gear_q)) begin
+      gear_reads   <= (in_valid && in_slot == 2'd0) ? 20'd1 : 20'd0;
+      gear_n_moved <= 1'b0;
+    end else begin
+      if (in_valid && in_slot == 2'd0) gear_reads <= gear_reads + 20'd1;
+      if (reg_act_ncode != $past(reg_act_ncode)) gear_n_moved <= 1'b1;
+    end
+  end
+
+  // search gear min(k, 6) unless tracking, schedule gear within min(k, 6) to k
   a_dc_gear: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    $past(rst_n) |-> s1_shift == {1'b0, ($past(seq_lock) || $past(reg_dc_shift) < 4'd6) ?
-                                        $past(reg_dc_shift) : 4'd6} + {2'b00, $past(reg_act_ncode)});
+    $past(rst_n) |-> s1_shift == {1'b0, $past(gear_used)} + {2'b00, $past(reg_act_ncode)});
+
+  // a gear rises by one, after 2^(g+n) groups read at it
+  a_dc_gear_step: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ($past(rst_n) && $past(seq_lock) && gear_q != $past(gear_q) &&
+     $past(gear_q) >= $past(gear_low) && $past(gear_q) <= $past(reg_dc_shift))
+      |-> (gear_q == $past(gear_q) + 4'd1 && $past(in_valid && in_slot == 2'd0)));
+  a_dc_dwell: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ($past(rst_n) && $past(seq_lock) && gear_q == $past(gear_q) + 4'd1 &&
+     $past(gear_q) >= $past(gear_low) && $past(gear_q) <= $past(reg_dc_shift) &&
+     !$past(gear_n_moved) &&
+     $past(reg_act_ncode) == $past(reg_act_ncode, 2))
+      |-> $past(gear_reads) + 20'd1 == (20'd1 << ($past(gear_q) + $past(reg_act_ncode))));
 
   // The integrator moves only by a sample's step or a clear, never at a gear change
   a_dc_no_step: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -178,6 +217,8 @@ bind vz_input_dc vz_input_dc_sva u_vz_input_dc_sva (
   .s2_slot       (s2_slot),
   .s2_step_i     (s2_step_i),
   .acc0_i        (dc_acc_i[0]),
+  .gear_q        (gear_q),
+  .in_slot       (in_slot),
   .in_valid      (in_valid),
   .dc_est_i      (dc_est_i),
   .dc_est_q      (dc_est_q)

@@ -292,7 +292,8 @@ module vz_input #(
   wire [         3:0] dc_len;
 
   vz_input_dc #(
-      .NUM_ANT(NUM_ANT)
+      .NUM_ANT  (NUM_ANT),
+      .LOG2_NMAX(LOG2_NMAX)
   ) u_dc (
       .clk          (clk),
       .rst_n        (rst_n),

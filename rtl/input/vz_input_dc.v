@@ -5,7 +5,8 @@
 `include "vz_ports.vh"
 
 module vz_input_dc #(
-    parameter NUM_ANT = 4
+    parameter NUM_ANT   = 4,
+    parameter LOG2_NMAX = 12
 ) (
     input wire clk,
     input wire rst_n,
@@ -41,6 +42,7 @@ module vz_input_dc #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam DC_FRAC = 19;
+  localparam DWELL_W = LOG2_NMAX + 6;
   localparam SHIFT_W = 5;
   localparam DC_W = SAMPLE_W + DC_FRAC + 2;
   localparam DIFF_W = SAMPLE_W + 2;
@@ -50,7 +52,53 @@ module vz_input_dc #(
   localparam [SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   localparam [SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
-  integer                    a;
+  integer               a;
+
+  // ===========================================================================
+  // Gears
+  // ===========================================================================
+  // After lock each gear below k runs for 2^(g+n) groups, one of its own time
+  // constants, before the next. The gear only sets the step size, so the
+  // integrators never see a change of gear.
+  reg     [        3:0] gear_q;
+  reg     [DWELL_W-1:0] dwell_q;
+  wire    [        3:0] gear_low;
+  wire    [        3:0] gear_range;
+  wire                  gear_high;
+  wire                  gear_outside;
+  wire                  gear_read;
+  wire    [        3:0] dc_gear;
+
+  function [DWELL_W-1:0] dwell_len;
+    input [4:0] shift;
+    begin
+      dwell_len = ~({DWELL_W{1'b1}} << shift);
+    end
+  endfunction
+
+  assign gear_low     = (reg_dc_shift < DC_SEARCH_SHIFT) ? reg_dc_shift : DC_SEARCH_SHIFT;
+  assign gear_high    = (gear_q > reg_dc_shift);
+  assign gear_outside = (gear_q < gear_low) | gear_high;
+  assign gear_range   = gear_high ? reg_dc_shift : gear_outside ? gear_low : gear_q;
+  assign gear_read    = in_valid & (in_slot == {SLOT_W{1'b0}}) & (gear_q < reg_dc_shift);
+  assign dc_gear      = seq_lock ? gear_range : gear_low;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_q  <= 4'd0;
+      dwell_q <= {DWELL_W{1'b0}};
+    end else if (!seq_lock || gear_outside) begin
+      gear_q  <= dc_gear;
+      dwell_q <= dwell_len({1'b0, dc_gear} + {2'b00, reg_act_ncode});
+    end else if (gear_read) begin
+      if (dwell_q == {DWELL_W{1'b0}}) begin
+        gear_q  <= gear_q + 1'b1;
+        dwell_q <= dwell_len({1'b0, gear_q} + {2'b00, reg_act_ncode} + 5'd1);
+      end else begin
+        dwell_q <= dwell_q - 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // S1: DC estimate subtraction
@@ -74,7 +122,6 @@ module vz_input_dc #(
   wire signed [  DIFF_W-1:0] dc_est_i;
   wire signed [  DIFF_W-1:0] dc_est_q;
   wire                       in_clip;
-  wire        [         3:0] dc_gear;
 
   // integrator value with DC_FRAC fraction bits, floored
   assign dc_est_i = dc_acc_i[in_slot[ANT_W-1:0]][DC_W-1-:DIFF_W];
@@ -82,11 +129,8 @@ module vz_input_dc #(
   assign in_clip  = (in_i == SAMPLE_MAX) | (in_i == SAMPLE_MIN) |
                     (in_q == SAMPLE_MAX) | (in_q == SAMPLE_MIN);
 
-  // search gear unless tracking
-  assign dc_gear = (seq_lock || reg_dc_shift < DC_SEARCH_SHIFT) ? reg_dc_shift : DC_SEARCH_SHIFT;
-
   // The gear and the N code are taken with the integrator read and set the
-  // step of this sample only, so a gear change never writes the integrator.
+  // step of this sample only.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
