@@ -2039,8 +2039,11 @@ def check_dc_lead_in(report, run, readings, window):
                      f"{run.search_tau:,.0f}")
 
     # The preamble of frame 0 starts after the lead-in, so a lock counted in
-    # it was found on the decaying offset in noise.
-    locked = [index for index, (_, locks) in sorted(readings.items()) if locks]
+    # it was found on the decaying offset in noise. A window's count is read
+    # half a window after its end, and the preamble cannot be found before
+    # N groups into it, so later readings are left out.
+    locked = [index for index, (_, locks) in sorted(readings.items())
+              if locks and (index + 1) * window + window // 2 < lead + run.cfg.n]
     sample = (locked[0] + 1) * window + window // 2 if locked else 0
     if locked:
         noise = np.sqrt(np.mean([np.mean(np.abs(c[:lead]) ** 2) for c in run.clean]))
