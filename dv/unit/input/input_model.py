@@ -120,6 +120,11 @@ def dc_hold_groups(ncode):
     return 2 * (256 << ncode)
 
 
+def dc_lock_loss_hold(ncode):
+    """Hold count left by a loss of lock at most, 3N/2 - 8."""
+    return 3 * (256 << ncode) // 2 - 8
+
+
 def model(stim, num_ant):
     """Returns expected per-cycle outputs for the played stimulus."""
     n = stim.n
@@ -142,7 +147,7 @@ def model(stim, num_ant):
             state = dict(slot=0, en_init=1, ant_en=0, fifo=[[] for _ in range(num_ant)],
                          inc=0, coarse=0, integ=0, est=0, est_valid=0, gate=0,
                          phase=0, time=0, win_cnt=0, win_len=0, rst_cycle=k, hold=0,
-                         gear=0, dwell=0, reads=[])
+                         gear=0, dwell=0, reads=[], lock_q=0)
             if not stim.rst_n[k]:
                 state["in_reset"] = True
                 exp["slot"][k] = 1
@@ -221,15 +226,21 @@ def model(stim, num_ant):
         s["gear"], s["dwell"] = next_gear(s["gear"], s["dwell"], int(stim.dc_shift[k]),
                                           int(stim.ncode[k]), stim.lock[k], slot0)
 
-        # DC hold count, cleared by a new shift or N code, else one per released group
+        # DC hold count: cleared by a new shift or N code and by new enables at a
+        # search start, cut to N/2 + 8 groups short of the end when lock falls,
+        # else one per released group
         limit = dc_hold_groups(int(stim.ncode[k]))
         exp["dc_hold"][k] = int(s["hold"] < limit)
         changed = k > 0 and (stim.dc_shift[k] != stim.dc_shift[k - 1]
                              or stim.ncode[k] != stim.ncode[k - 1])
-        if changed:
+        new_enables = stim.search_start[k] and (int(stim.ant_en[k]) & allmask) != s["ant_en"]
+        if changed or new_enables:
             s["hold"] = 0
-        elif release:
-            s["hold"] = min(s["hold"] + 1, limit)
+        elif s["lock_q"] and not stim.lock[k]:
+            s["hold"] = min(s["hold"], dc_lock_loss_hold(int(stim.ncode[k])))
+        elif release and s["hold"] < limit:
+            s["hold"] += 1
+        s["lock_q"] = int(stim.lock[k])
 
         if en_load:
             s["ant_en"] = int(stim.ant_en[k]) & allmask

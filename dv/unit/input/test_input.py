@@ -815,23 +815,30 @@ def release_cycles(rows):
 async def dc_hold_events(dut):
     """in_dc_hold after reset, a reset in mid-run, changes of reg_dc_shift
     (to zero and back among them) and of the N code up to the build's
-    largest, and a change inside a running hold, with strobe gaps and lock
-    changes: high for exactly 2N released groups after every event,
-    bit-exact against the model."""
+    largest, a change inside a running hold, a search start with new
+    enables and one with the same, and loss of lock inside a hold and after
+    one, with strobe gaps: high for exactly 2N released groups after every
+    event and N/2 + 8 after a loss of lock, bit-exact against the model."""
     await start(dut)
     ants = num_ant(dut)
     top_code = int(dut.LOG2_NMAX.value) - 8
     rng = np.random.default_rng(22)
 
-    # Events with their cycles. Every hold runs out before the next event
-    # except the second and fifth, which restart a running hold.
     def span(code):
         return int(4 * 1.1 * im.dc_hold_groups(code)) + 3000
 
-    plan = [(3600, "dc_shift", 10), (4600, "dc_shift", 12), (9000, "ncode", 1),
-            (18000, "dc_shift", 0), (18300, "dc_shift", 14), (24000, "ncode", top_code)]
-    reset_at = 24000 + span(top_code)
-    plan.append((reset_at + span(top_code), "ncode", 0))
+    # Events as (cycle, field, value, hold in groups). The hold of the
+    # second restarts inside the first one's, and the first loss of lock
+    # falls inside a hold short of 3N/2 - 8, so it leaves it as it is.
+    largest = 2 * (256 << top_code)
+    plan = [(3600, "dc_shift", 10, 512), (4600, "dc_shift", 12, 512),
+            (9000, "ncode", 1, 1024), (11000, "lock", 0, None), (17000, "lock", 0, 256 + 8),
+            (19000, "dc_shift", 0, 1024), (19300, "dc_shift", 14, 1024),
+            (25000, "search_start", 1, None), (26000, "ncode", top_code, largest)]
+    reset_at = 26000 + span(top_code)
+    enables = reset_at + span(top_code)
+    plan += [(enables, "search_start", 1, largest),
+             (enables + span(top_code), "ncode", 0, 512)]
     n = plan[-1][0] + span(0)
     stim = base_stim(n, ants, rng, dc_shift=14, amp=3000)
 
@@ -840,26 +847,28 @@ async def dc_hold_events(dut):
 
     for a in range(ants):
         strobe(stim, a, 8, n, a % 4, drop=gap)
-    for cycle, name, value in plan:
-        getattr(stim, name)[cycle:] = value
+    for cycle, name, value, _ in plan:
+        if name == "search_start":
+            stim.search_start[cycle] = 1
+        else:
+            getattr(stim, name)[cycle:] = value
+    stim.lock[8000:11000] = 1
+    stim.lock[15000:17000] = 1
+    stim.ant_en[enables:] = (1 << ants) - 2
     stim.rst_n[reset_at: reset_at + 3] = 0
-    k = 0
-    while k < n:
-        stop = min(n, k + int(rng.integers(500, 5000)))
-        stim.lock[k:stop] = int(rng.integers(0, 2))
-        k = stop
     exp, groups = im.model(stim, ants)
     rows = await play(dut, stim)
     compare(rows, exp, stim, ants, "dc_hold")
 
-    # Each event's hold, counted on the bus alone, as (first, last) cycle
+    # Each event's hold, counted on the bus alone, as (first, last) cycle and groups
     released = release_cycles(rows)
     hold = np.array([r["dc_hold"] for r in rows])
-    events = sorted([(0, 3), (reset_at, reset_at + 2)] + [(c, c) for c, _, _ in plan])
-    for index, (_, event) in enumerate(events):
+    events = [(0, 3, 512), (reset_at, reset_at + 2, largest)]
+    events += [(c, c, groups_held) for c, name, _, groups_held in plan if groups_held]
+    events.sort()
+    quiet = [c for c, _, _, groups_held in plan if groups_held is None]
+    for index, (_, event, want) in enumerate(events):
         following = events[index + 1][0] if index + 1 < len(events) else n
-        code = int(stim.ncode[event + 1])
-        want = im.dc_hold_groups(code)
         low = np.flatnonzero(hold[event + 1: following] == 0)
         count = int(np.count_nonzero((released > event) & (released < following)))
         if not low.size:
@@ -870,8 +879,13 @@ async def dc_hold_events(dut):
             continue
         fall = event + 1 + int(low[0])
         count = int(np.count_nonzero((released > event) & (released < fall)))
-        dut._log.info(f"event at cycle {event} (N {256 << code}): hold high for {count} "
-                      f"released groups, until cycle {fall}")
-        assert count == want, f"event at cycle {event}: hold of {count} groups, 2N is {want}"
+        dut._log.info(f"event at cycle {event}: hold high for {count} released groups, "
+                      f"until cycle {fall}")
+        assert count == want, f"event at cycle {event}: hold of {count} groups, {want} specified"
         assert not hold[fall:following].any(), \
             f"event at cycle {event}: hold high again before the next event"
+        assert hold[event + 1: fall].all(), f"event at cycle {event}: hold low before its end"
+    # a loss of lock inside a hold and a search start with the same enables change nothing
+    for cycle in quiet:
+        dut._log.info(f"cycle {cycle}: hold {hold[cycle - 1]} before, {hold[cycle + 1]} after")
+        assert hold[cycle - 1] == hold[cycle + 1], f"cycle {cycle}: the hold changes"
