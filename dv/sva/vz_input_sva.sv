@@ -11,6 +11,9 @@ module vz_input_sva #(
   input wire               release_grp,
   input wire [NUM_ANT-1:0] adc_valid,
   input wire               seq_lock,
+  input wire               seq_search_start,
+  input wire [NUM_ANT-1:0] reg_ant_en,
+  input wire [NUM_ANT-1:0] in_ant_en,
   input wire [3:0]         reg_dc_shift,
   input wire [2:0]         reg_act_ncode,
   input wire               in_dc_hold,
@@ -38,17 +41,25 @@ module vz_input_sva #(
     end
   end
 
-  // groups released since reset or the last change of the shift or N code
+  wire [13:0] dc_two_n;
+  wire [13:0] dc_short;
+
+  assign dc_two_n = 14'd512 << reg_act_ncode;
+  assign dc_short = (14'd384 << reg_act_ncode) - 14'd8;
+
+  // groups of the hold: 2N after an event, at most N/2 + 8 after a loss of lock
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) dc_released <= 14'd0;
-    else if (reg_dc_shift != $past(reg_dc_shift) || reg_act_ncode != $past(reg_act_ncode))
+    else if (reg_dc_shift != $past(reg_dc_shift) || reg_act_ncode != $past(reg_act_ncode) ||
+             (seq_search_start && reg_ant_en != in_ant_en))
       dc_released <= 14'd0;
-    else if (release_grp && dc_released != 14'h3FFF) dc_released <= dc_released + 14'd1;
+    else if ($past(seq_lock) && !seq_lock) begin
+      if (dc_released > dc_short) dc_released <= dc_short;
+    end else if (release_grp && dc_released < dc_two_n) dc_released <= dc_released + 14'd1;
   end
 
-  // DC hold of 2N groups
   a_dc_hold_len: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    in_dc_hold == ({18'd0, dc_released} < (32'd512 << reg_act_ncode)));
+    in_dc_hold == (dc_released < dc_two_n));
   a_dc_hold_event: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     ($past(rst_n) && (reg_dc_shift != $past(reg_dc_shift) ||
                       reg_act_ncode != $past(reg_act_ncode))) |=> in_dc_hold);
@@ -138,10 +149,10 @@ module vz_input_dc_sva (
       gear_reads   <= 20'd0;
       gear_n_moved <= 1'b0;
     end else if (gear_q != $past(gear_q)) begin
-      gear_reads   <= (in_valid && in_slot == 2'd0) ? 20'd1 : 20'd0;
+      gear_reads   <= (in_valid && in_slot == 2'd0 && gear_q < reg_dc_shift) ? 20'd1 : 20'd0;
       gear_n_moved <= 1'b0;
     end else begin
-      if (in_valid && in_slot == 2'd0) gear_reads <= gear_reads + 20'd1;
+      if (in_valid && in_slot == 2'd0 && gear_q < reg_dc_shift) gear_reads <= gear_reads + 20'd1;
       if (reg_act_ncode != $past(reg_act_ncode)) gear_n_moved <= 1'b1;
     end
   end
@@ -184,6 +195,9 @@ bind vz_input vz_input_sva #(
   .release_grp   (release_grp),
   .adc_valid     (adc_valid),
   .seq_lock      (seq_lock),
+  .seq_search_start(seq_search_start),
+  .reg_ant_en    (reg_ant_en),
+  .in_ant_en     (in_ant_en),
   .reg_dc_shift  (reg_dc_shift),
   .reg_act_ncode (reg_act_ncode),
   .in_dc_hold    (in_dc_hold),

@@ -61,6 +61,10 @@ module vz_input #(
   localparam HOLD_MIN_LOG2 = LOG2_NMIN + DC_HOLD_LOG2;
   localparam ANGLE_W = 16;
 
+  localparam [HOLD_W-1:0] HOLD_ONE = 1;
+  localparam [HOLD_W-1:0] HOLD_THREE = 3;
+  localparam [HOLD_W-1:0] HOLD_LOCK_EXTRA = 8;
+
   localparam [SLOT_W-1:0] SLOT_LAST = {SLOT_W{1'b1}};
 
   integer               a;
@@ -218,28 +222,43 @@ module vz_input #(
   // DC hold
   // ===========================================================================
   // The hold counts released groups after reset and after every change of the
-  // shift or the N code, and acquisition finds no preamble while it runs.
+  // shift, the N code or the antennas, and acquisition finds no preamble while
+  // it runs. A loss of lock leaves N/2 + 8 groups, so that the first search
+  // sums take no sample read at a locked gear.
   reg  [       3:0] dc_hold_shift_q;
   reg  [       2:0] dc_hold_ncode_q;
+  reg               dc_hold_lock_q;
   reg  [HOLD_W-1:0] dc_hold_count_q;
+  wire              dc_hold_cfg;
+  wire              dc_hold_ant;
   wire              dc_hold_event;
+  wire              dc_hold_fall;
   wire [HOLD_W-1:0] dc_hold_groups;
+  wire [HOLD_W-1:0] dc_hold_short;
   wire              dc_hold_on;
 
-  assign dc_hold_event  = (reg_dc_shift != dc_hold_shift_q) | (reg_act_ncode != dc_hold_ncode_q);
-  assign dc_hold_groups = {{(HOLD_W - 1) {1'b0}}, 1'b1} << (HOLD_MIN_LOG2 + reg_act_ncode);
+  assign dc_hold_cfg    = (reg_dc_shift != dc_hold_shift_q) | (reg_act_ncode != dc_hold_ncode_q);
+  assign dc_hold_ant    = seq_search_start & (reg_ant_en != ant_en_q);
+  assign dc_hold_event  = dc_hold_cfg | dc_hold_ant;
+  assign dc_hold_fall   = dc_hold_lock_q & ~seq_lock;
+  assign dc_hold_groups = HOLD_ONE << (HOLD_MIN_LOG2 + reg_act_ncode);
+  assign dc_hold_short  = (HOLD_THREE << (HOLD_MIN_LOG2 - 2 + reg_act_ncode)) - HOLD_LOCK_EXTRA;
   assign dc_hold_on     = (dc_hold_count_q < dc_hold_groups);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_hold_shift_q <= 4'd0;
       dc_hold_ncode_q <= 3'd0;
+      dc_hold_lock_q  <= 1'b0;
       dc_hold_count_q <= {HOLD_W{1'b0}};
     end else begin
       dc_hold_shift_q <= reg_dc_shift;
       dc_hold_ncode_q <= reg_act_ncode;
+      dc_hold_lock_q  <= seq_lock;
       if (dc_hold_event) dc_hold_count_q <= {HOLD_W{1'b0}};
-      else if (release_grp && dc_hold_on) dc_hold_count_q <= dc_hold_count_q + 1'b1;
+      else if (dc_hold_fall) begin
+        if (dc_hold_count_q > dc_hold_short) dc_hold_count_q <= dc_hold_short;
+      end else if (release_grp && dc_hold_on) dc_hold_count_q <= dc_hold_count_q + 1'b1;
     end
   end
 
