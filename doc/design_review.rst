@@ -827,3 +827,91 @@ final design does with each.
        model would drop the seed of the N 512, L 8 acquisition case.
      - ``make study-seed``
 
+
+Review of the DC Gear Change
+============================
+
+The DC removal was changed to settle in a search gear while the receiver does
+not track, to step up one gear per own time constant after lock, and to hold
+acquisition while the estimate settles. The change was reviewed before its
+RTL was final, against the requirements and the specifications. DG1, DG4, DG6
+and DG7 were fixed in the specification and the RTL. DG2, DG3 and DG5 are
+limits stated in the specification and listed as known issues. The table
+gives the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DG1
+     - N 256, locked at gear 14, a 5 % offset step while tracking with noise
+       of 92 LSB rms, then a loss of lock through ``in_ovf``, ``in_lop`` or
+       RX_ENABLE. The first search sums pair samples read at the search gear
+       with older ones read at gear 14, where the residual is still whole.
+       The metric reached 0.39 at N 256 and 0.42 at N 1,024 and the receiver
+       locked on the offset in 20 of 20 trials at each N.
+     - serious
+     - A fall of ``seq_lock`` limits the hold count to 3N/2 - 8, so at most
+       N/2 + 8 groups of hold remain and the restart comes about N/2 + 8
+       groups after the first group read at the search gear. A full hold of
+       2N would miss the next preamble at K = 1.
+     - checkers ``a_dc_hold_len`` (input) and ``a_hold_restart`` (acq), no
+       unit test yet
+   * - DG2
+     - An offset change with a finite rise (time constant N/8 or longer), a
+       ramp or two steps in a row while searching. The residual falls at the
+       rate of the change, not of the gear, and its run passed the plateau
+       test in every trial of these cases.
+     - serious
+     - Not built. The limit is stated in the input stage specification and
+       listed as a known issue. A rejection test at the lag N/4 was proposed.
+     - none
+   * - DG3
+     - N 4,096 with ACQ_THRESH 0x1A00 (Ta 0.10). A 5 % step after the hold
+       gave 72 and 79 reported runs in 60 steps with noise of 92 and 300 LSB
+       rms, because Ta lies below the search gear's ceiling of 0.135.
+     - serious
+     - Not built. The specification and the register description state that
+       the protection holds for Ta above 0.1353, and the issue is listed.
+     - none
+   * - DG4
+     - Large build run on antenna 0 alone, antenna 1 enabled at a search
+       start. Its integrator held zero while it was off, so its 5 % offset
+       appears in full without a hold, and a preamble 8 groups later gave a
+       coarse CFO error of 0.0078 subcarrier at N 256 against 0.0014 without
+       the offset.
+     - minor
+     - A search start whose newly taken enable differs from ``in_ant_en``
+       starts the 2N hold like the other events.
+     - checker ``a_dc_hold_len`` (input), no unit test yet
+   * - DG5
+     - Noiseless, one path, data symbols before the preamble. The search
+       gear's state from the data decays over the preamble's first half, so
+       the angle of P on the plateau errs by up to 0.003 subcarrier at N 256,
+       against the 0.0005 that the acquisition specification gives at its
+       input.
+     - minor
+     - Not built. The acquisition specification states its figures at the
+       taps and gives the figures through the search gear beside them
+       (``make study-dc``). The issue is listed.
+     - ``make study-dc``
+   * - DG6
+     - With K = 1 the frame after the lock frame is skipped as well, so the
+       first demodulated preamble lies 3.0N after lock, not 0.75N, and the
+       gear-up table gave the wrong content there.
+     - minor
+     - The table gives K 1 at 3.0N and K 2 at 1.875N, and the study's
+       points were corrected.
+     - ``make study-dc``
+   * - DG7
+     - The register description gave (2^k - 64)/256 FFT lengths to reach k
+       and a search time constant of a quarter FFT length, both wrong for k
+       from 1 to 5.
+     - minor
+     - Both are written with min(k, 6).
+     - none (text)

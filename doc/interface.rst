@@ -377,15 +377,18 @@ DC_SHIFT sets a DC-removal time constant of 2^(k-8) FFT lengths of the active
 N while the receiver tracks, so one value serves every configuration and the
 corner stays near 2^(8-k)/(2π) subcarrier spacings (0.0025 at the reset
 value). The input stage adds log2 N - 8 to k itself. While the receiver does
-not track, the removal uses min(k, 6) in place of k, a quarter of an FFT
-length, so that an offset settles before acquisition can lock on it. After
-lock it steps up one shift at a time, each held for its own time constant,
-and reaches k after (2^k - 64)/256 FFT lengths (63.75 at the reset value).
-Writing 0
-clears the DC estimate of every antenna, and the removal starts again from
-zero when a non-zero value is written. After a change of DC_SHIFT or of the
-active N, and after a reset or soft reset, acquisition finds no preamble for
-2N groups while the estimate settles.
+not track, the removal uses min(k, 6) in place of k, a time constant of
+2^(min(k, 6)-8) FFT lengths, so that an offset settles before acquisition
+can lock on it. After lock it steps up one shift at a time, each held for its
+own time constant, and reaches k after (2^k - 2^min(k, 6))/256 FFT lengths
+(63.75 at the reset value). This protection against a lock on a settling
+offset holds for ACQ_THRESH above the search ceiling e^-2 = 0.1353 (0x22A6
+or more), with most margin at the reset value 0.25. Writing 0 clears the
+DC estimate of every antenna, and the removal starts again from zero when a
+non-zero value is written. After a change of DC_SHIFT or of the active N,
+after a reset or soft reset, and after a change of ANT_EN taken at a search
+start, acquisition finds no preamble for 2N groups while the estimate
+settles.
 
 SBC_AVG accepts 1 to 16. A write of 0 or 17 to 31 (with lane 0 strobed) is
 answered with PSLVERR and leaves the register unchanged.

@@ -165,6 +165,24 @@ reported by ``make test`` without failing it.
        settling). Holding search until the DC removal has settled after reset, or
        a short shift while searching, would remove the false lock. Neither was
        built.
+   * - Slow DC changes while searching
+     - The search gear keeps the lag N/2 metric of an offset that changes in
+       one step at or below e^-2. An offset change with a finite rise (time
+       constant N/8 or longer), a ramp or two steps in a row leaves a residual
+       that falls at the rate of the change, and its run can be reported as a
+       preamble while searching. A rejection test at the lag N/4 was not
+       built.
+   * - DC protection needs Ta above 0.1353
+     - With ACQ_THRESH below the search gear's ceiling e^-2 = 0.1353 a
+       settling step can hold a run above the threshold again, as in release
+       1.0. The register accepts such values.
+   * - Noiseless coarse CFO through the search gear
+     - The acquisition's figures were measured at its input. Through the
+       search gear the noiseless angle of P on the plateau errs by up to
+       0.0024 subcarrier at N 256, 0.0012 at N 512, 0.0009 at N 1,024 and
+       0.00016 at N 4,096 (``make study-dc``), against 0.0005 at the input.
+       The timing bound and the 5 dB figures were not measured through the
+       input stage.
    * - Output buffer proof bounded at beat level
      - Symbol admission, drop outcome, header order and that a refused symbol
        takes no buffer word are proved without a bound, but the claims that

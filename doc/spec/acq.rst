@@ -94,8 +94,8 @@ Cause                                            Restart point and N in force af
 reset                                            8th group after reset, N of ``reg_act_cfg`` then
 ``seq_search_start``                             8 groups later, N of ``reg_act_cfg`` then
 N field of ``reg_act_cfg`` changes in search     8 groups later, N of ``reg_act_cfg`` then
-``in_dc_hold`` in search                         8 groups after the last such cycle,
-                                                 N of ``reg_act_cfg`` then
+``in_dc_hold`` in search (reset, an event or     8 groups after the last such cycle,
+a loss of lock, input stage specification)       N of ``reg_act_cfg`` then
 preamble descriptor (symbol index 0) while not   first group with time - (sched - 2B + 8) >= 0,
 searching, with N different from the N in force  the descriptor's N
 ===============================================  ====================================================
@@ -110,8 +110,10 @@ DC hold
 
 Acquisition declares no preamble while the input stage's DC estimate may
 still be settling, that is for 2N groups after reset, the soft reset, a
-change of N or a change of DC_SHIFT (input stage specification, DC Hold).
-The input stage counts the hold and shows it on ``in_dc_hold``. Every cycle
+change of N, a change of DC_SHIFT or a change of the antenna enable at a
+search start, and for N/2 + 8 groups after a loss of lock (input stage
+specification, DC Hold). The input stage counts the hold and shows it on
+``in_dc_hold``. Every cycle
 in which ``in_dc_hold`` and ``seq_search`` are both high acts as a restart
 request, as ``seq_search_start`` does. The sums are cleared, the run in
 progress is dropped without a report, no run is counted, and the restart
@@ -123,6 +125,14 @@ The hold does not act while tracking. An N change at an application point
 or a change of DC_SHIFT while locked leaves the preamble check and its
 reference as they are. A hold still running when the lock ends takes effect
 in the search that follows.
+
+After a loss of lock the restart comes about N/2 + 16 groups after
+``seq_search_start``, where it would come 8 groups after it without the
+hold. The first valid metric then pairs only samples that the input stage
+read at its search gear, so an offset change while locked that has not
+settled at the locked gear cannot pass the threshold test through its older
+half. A lock lost through missed preambles is still regained at the next
+preamble at every K.
 
 Every sum after the hold holds only products whose older sample lies at
 least 2N + 8 - N/2 groups after the event, where the search gear has taken
@@ -358,6 +368,16 @@ less than 10^-4 of it. The unit test (``coarse_cfo_noiseless``) saw at
 most 0.00003 subcarrier on both builds. A DC offset of 3 % of the rms, as left while the DC
 removal settles, raises it to about 0.001, and a low input level (rms 30)
 to about 0.0025.
+
+The figures of this specification were measured at the acquisition's input,
+the taps. In the receiver the taps carry the input stage's search gear, a
+high-pass filter whose state from the symbols before the preamble decays
+over the preamble's first half. On the noiseless channel the angle of P on
+the plateau groups then errs by up to 0.0024 subcarrier at N 256, 0.0012 at
+N 512, 0.0009 at N 1,024 and 0.00016 at N 4,096, for carrier offsets within
+±0.9 subcarrier and L of 8, N/8 and N/4, against 0 at the taps (``make
+study-dc``, worst plateau group). The timing bound and the CFO figures at
+5 dB were not measured through the input stage.
 
 Multipath was not measured for the position bound. A channel with delay
 spread D shortens the plateau at its start, so the estimate is later by

@@ -236,6 +236,17 @@ two antennas, Ta = 0.25 and a plateau of 16. At gear 6 the metric peaked at
 0.238 and no run was reported. At gear 7, with noise of 92 LSB rms, every
 step gave a reported run, and at gear 8 with 916 LSB rms as well.
 
+The protection has two limits. It holds for Ta above the ceiling e^-2 =
+0.1353, and with a lower Ta a settling step can again hold a run above the
+threshold. It holds for
+an offset that changes in one step. An offset that changes with a finite
+rise (a time constant of N/8 or longer), along a ramp, or in two steps in a
+row leaves a residual that falls at the rate of the change rather than that
+of the gear. Its lag N/2 coefficient can then exceed the threshold while
+searching, and the run can be reported as a preamble. A rejection test at
+the lag N/4, where the preamble correlates with itself much less than such a
+residual, was not built.
+
 While the gear holds, the removal is a linear, time-invariant high-pass
 filter. It keeps the half-symbol periodicity of the preamble and the phase
 between its halves, so the plateau and the angle of P are unchanged once
@@ -263,38 +274,55 @@ of the gear below to fall by e^-1 while each step lowers the target by 3 to
 force.
 
 Lock is declared about 11N/8 + L groups after the first sample of the
-preamble, so the first demodulated preamble follows (K+1)(N+L) - 11N/8 - L
-groups after lock. The table gives the content of the estimate after lock,
-in dB of p, for a single switch and for the schedule, at N 256 with L = N/8
-(the figures depend on N only through L/N). At gear 14 the content settles
-at -30.5 dB.
+preamble. The frame after the lock frame is the first one demodulated, or
+with K = 1 the one after it (window control specification, Demodulation), so
+the first demodulated preamble follows (K+1)(N+L) - 11N/8 - L groups after
+lock, and 4(N+L) - 11N/8 - L with K = 1. The table gives the content of the
+estimate after lock, in dB of p, for a single switch and for the schedule,
+at N 256 with L = N/8 (the figures depend on N only through L/N). At gear 14
+the content settles at -30.5 dB.
 
 ==========================================  ==============  ==============
 Time after lock                             Single switch   Gear-up
 ==========================================  ==============  ==============
-first demodulated preamble, K 1 (0.75N)     +1.1 dB         -5.2 dB
+first demodulated preamble, K 2 (1.875N)    +1.0 dB         -10.6 dB
+first demodulated preamble, K 1 (3.0N)      +0.9 dB         -14.0 dB
 first demodulated preamble, K 16 (17.6N)    -1.1 dB         -21.3 dB
 32 FFT lengths                              -3.1 dB         -23.7 dB
 64 FFT lengths                              -7.4 dB         -27.1 dB
 128 FFT lengths                             -15.9 dB        -30.2 dB
 ==========================================  ==============  ==============
 
-With short frames the first demodulated frame still meets the content of
-the first gears. At K = 1 the schedule lowers it by 6 dB, and it reaches the
-content of gear 14 about 128 FFT lengths after lock.
+At the first demodulated preamble the schedule lowers the content by 11.6 dB
+with K = 2, by 14.9 dB with K = 1 and by 20.2 dB with K = 16.
 
 DC hold
 -------
 
 The stage holds acquisition with ``in_dc_hold`` while the estimate may still
-be settling. A count C is cleared at reset and at the end of every cycle in
-which k or n differs from its value in the cycle before. Otherwise C rises by
-one at the end of every decision cycle that releases a group, up to 2N.
-``in_dc_hold`` is high in every cycle in which C is below 2N, with N from
-``reg_act_ncode`` in that cycle. The soft reset of the receive path is a
-reset of the stage and starts the hold too. A write of DC_SHIFT or a commit
-that leaves the value unchanged changes nothing in the removal and is not an
-event.
+be settling, or while samples read at a locked gear may still reach the
+acquisition sums. A count C is kept for this, and ``in_dc_hold`` is high in
+every cycle in which C is below 2N, with N from ``reg_act_ncode`` in that
+cycle. At the end of every cycle C is updated by the first row of the table
+that applies.
+
+=====================================================  ==========================
+Condition                                              New C
+=====================================================  ==========================
+k or n differs from its value in the cycle before      0
+``seq_search_start`` with ``reg_ant_en`` different     0
+from ``in_ant_en``
+``seq_lock`` low after a cycle with ``seq_lock`` high  min(C, 3N/2 - 8)
+decision cycle that releases a group, C below 2N       C + 1
+any other cycle                                        C
+=====================================================  ==========================
+
+Reset clears C, and the soft reset of the receive path is a reset of the
+stage, so both start the hold. A write of DC_SHIFT or a commit that leaves
+the value unchanged changes nothing in the removal and is not an event. An
+antenna enabled at a search start brings its own offset to an estimate that
+held its value while the antenna was off, so it starts the hold like a change
+of k.
 
 The hold lasts 2N groups, eight time constants of the search gear. Since
 acquisition restarts 8 groups after the hold and its first valid metric
@@ -304,6 +332,18 @@ there (4 LSB of a 5 % offset), well below the 3 % of the rms at which the
 acquisition specification notes a rise of the coarse CFO error. With k below
 6 the removal settles sooner. The hold runs whatever the gear and k, and
 acquisition takes it in search only. The table gives its length at each N.
+
+A loss of lock leaves at most N/2 + 8 groups of hold. The sums of the lag N/2
+pair every sample with one read N/2 groups earlier, so without this hold the
+first search metric after a loss of lock would pair samples read at the
+search gear with samples read at a locked gear, where the residual of an
+offset change may still be whole. Such a pair passes the threshold test
+although the search gear's own ceiling holds. Acquisition restarts 8 groups
+after the hold, and with the taps 8 groups behind the decision the restart
+comes about N/2 + 8 groups after the first group read at the search gear.
+Every older sample of the first valid metric is therefore read at the search
+gear. The short hold keeps the reacquisition at the next preamble for every
+K, where a full hold of 2N groups would miss it at K = 1.
 
 ======  =============  =========================
 N       Hold (groups)  Search time constant

@@ -8,7 +8,9 @@
 2. The signal's own content held by the estimate of each gear, in units of
    the power of one used subcarrier, on OFDM symbols with a prefix of N/8.
 3. That content after lock for one switch to the tracking gear and for the
-   gear-up schedule, at the first demodulated preamble of K = 1 and K = 16.
+   gear-up schedule, at the first demodulated preamble of K = 1, 2 and 16.
+4. The noiseless coarse CFO error of the angle of P on the plateau through
+   the search gear, against the same at the acquisition's input.
 
 Model only, no simulator. The per-subcarrier figures depend on N only
 through L/N, so they are computed at N 256.
@@ -21,6 +23,8 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+sys.path.insert(0, os.path.join(HERE, "..", "acq"))
+import acq_model as am  # noqa: E402
 from vzmodel import tx  # noqa: E402
 
 SEED = 80000
@@ -128,6 +132,34 @@ def schedule(gear_up, n=256, lead=8, after=140):
     return np.concatenate(gears)[: (lead + after) * n]
 
 
+def plateau_cfo(rng, n, prefix, offsets=np.linspace(-0.9, 0.9, 13)):
+    """Worst angle error of P over the plateau groups, gear 6 and no removal."""
+    parts = []
+    for _ in range(4):
+        body = am.data_body(n, rng)
+        parts.append(np.concatenate([body[-prefix:], body]))
+    body = am.preamble_body(n)
+    start = sum(part.size for part in parts)
+    parts.append(np.concatenate([body[-prefix:], body]))
+    for _ in range(2):
+        body = am.data_body(n, rng)
+        parts.append(np.concatenate([body[-prefix:], body]))
+    x = np.concatenate(parts)
+    x = x[None, :] * np.exp(2j * np.pi * offsets[:, None] * np.arange(x.size) / n)
+    y = x - settle(x, np.full(x.size, SEARCH_GEAR + int(np.log2(n)) - 8))
+    half = n // 2
+    plateau = np.arange(start + n - 1, start + n + prefix)
+    errors = []
+    for signal in (y, x):
+        prod = signal[:, half:] * np.conj(signal[:, :-half])
+        total = np.concatenate([np.zeros((prod.shape[0], 1)), np.cumsum(prod, axis=1)], axis=1)
+        # P of group t sums the products whose newer sample lies in (t - N/2, t]
+        p = total[:, plateau - half + 1] - total[:, plateau - half + 1 - half]
+        error = np.angle(p) / np.pi - offsets[:, None]
+        errors.append(np.abs(error).max())
+    return errors[0], errors[1]
+
+
 def main():
     rng = np.random.default_rng(SEED)
 
@@ -161,9 +193,12 @@ def main():
     for label, gear_up in (("one switch", False), ("gear-up", True)):
         d = settle(x, schedule(gear_up, n, lead))
         curves[label] = np.mean(np.abs(d) ** 2, axis=0) / p
-    # lock about 11N/8 + L after the preamble start, next preamble (K+1)(N+L) after it
-    points = {"K 1 preamble": 2 * (n + n // 8) - (11 * n // 8 + n // 8),
-              "K 16 preamble": 17 * (n + n // 8) - (11 * n // 8 + n // 8),
+    # Lock comes about 11N/8 + L after the preamble start. The frame after the
+    # lock frame is demodulated, except with K 1, where the next one is.
+    lock = 11 * n // 8 + n // 8
+    points = {"K 1 preamble": 4 * (n + n // 8) - lock,
+              "K 2 preamble": 3 * (n + n // 8) - lock,
+              "K 16 preamble": 17 * (n + n // 8) - lock,
               "16 N": 16 * n, "32 N": 32 * n, "64 N": 64 * n, "128 N": 128 * n}
     for name, after in points.items():
         index = lead * n + after
@@ -171,6 +206,16 @@ def main():
         text = ", ".join(f"{label} {db(np.mean(curve[span])):+.1f}"
                          for label, curve in curves.items())
         print(f"   {name} ({after / n:.2f} N after lock): {text}")
+
+    print("4. Noiseless coarse CFO error on the plateau, subcarriers (worst group)")
+    for n in (256, 512, 1024, 4096):
+        worst_gear, worst_taps = 0.0, 0.0
+        for prefix in (8, n // 8, n // 4):
+            for _ in range(4):
+                err_gear, err_taps = plateau_cfo(rng, n, prefix)
+                worst_gear = max(worst_gear, err_gear)
+                worst_taps = max(worst_taps, err_taps)
+        print(f"   N {n:5d}: through gear 6 {worst_gear:.5f}, at the taps {worst_taps:.5f}")
 
 
 if __name__ == "__main__":
