@@ -2163,8 +2163,11 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
     if not report.check(bool(periods), "no lock period on the transmitted frames"):
         return
 
-    # Windows without DC
-    free, residual, worst_rms = [], {}, np.zeros(num_ant)
+    # Windows without DC. The lower gears of the schedule act as a high-pass
+    # that turns the subcarriers next to DC, so a window is the input plus a
+    # DC only once the removal has reached k.
+    free, residual = [], {}
+    worst_rms, geared_rms = np.zeros(num_ant), np.zeros(num_ant)
     for _, _, on in periods:
         free.append([])
         for desc, samples, _, first in on:
@@ -2173,9 +2176,12 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
             residual[desc["seq"]] = (first, dc)
             if first < step_at < first + n:
                 rms[DC_STEP_ANTENNA] = 0.0
-            worst_rms = np.maximum(worst_rms, rms)
+            if first >= run.lock_at + run.schedule:
+                worst_rms = np.maximum(worst_rms, rms)
+            else:
+                geared_rms = np.maximum(geared_rms, rms)
     report.note(f"window fit residual per antenna, worst {np.round(worst_rms, 2).tolist()} "
-                "LSB rms")
+                f"LSB rms at gear k, {np.round(geared_rms, 2).tolist()} before")
     report.check(worst_rms.max() <= DC_FIT_RMS,
                  f"a window departs by {worst_rms.max():.1f} LSB rms from the input plus a DC")
 
