@@ -146,29 +146,14 @@ reported by ``make test`` without failing it.
        zero rates and take about 13 symbols to settle, with band-edge EVM at
        N 4,096 near -20 dB meanwhile.
    * - DC removal settling
-     - The DC-removal shift is k + log2 N - 8, so the time constant is 2^k groups
-       times N/256, 64 FFT lengths at every N with the reset value. At N 4,096 a DC
+     - At the programmed gear the DC-removal shift is k + log2 N - 8, so the
+       time constant is 2^k groups times N/256, 64 FFT lengths at every N with
+       the reset value. At N 4,096 a DC
        step takes about 12.6 ms to settle to 1 %, 16 times longer than with the
-       earlier fixed shift. ``top/dc_offset_per_antenna`` measures time constants
-       of 16,174 to 16,429 groups at N 256 against 16,383, and 1 % settling after
-       75,747 groups against 75,449.
-   * - False lock during DC settling (``top/dc_offset_per_antenna``,
-       ``top/dc_step_in_search``)
-     - With DC offsets of 3 to 5 % of full scale from reset and noise at the
-       input, the DC residual correlates with itself at the lag N/2, and as it
-       decays through the acquisition threshold about three time constants after
-       reset, the run above the threshold breaks into pieces that are reported
-       as preambles. The receiver locks on noise (LOCK_ACQ 2, LOCK_LOST 1, 49
-       windows on noise), loses the lock after missed preambles and then locks on
-       the first real preamble. Because the rates restart after a new lock, the
-       decisions of the real lock are within the float chain's count (465 and 16
-       wrong against 462 and 13 on the small build, before the step and after its
-       settling). A step of 5 % of full scale on one antenna while searching
-       gives the same false lock, 2.96 time constants after the step on the
-       small build (LOCK_ACQ 2, LOCK_LOST 1), while the same step in lock
-       passes (``top/dc_step_in_lock``). Holding search until the DC removal has
-       settled after reset, or a short shift while searching, would remove the
-       false lock. Neither was built.
+       earlier fixed shift. After a step in lock ``top/dc_offset_per_antenna`` and
+       ``top/dc_step_in_lock`` measure time constants of 16,463 and 16,487 groups
+       at N 256 against 16,383, and 1 % settling after 74,307 and 76,035 groups
+       against 75,449 (``make test-top``, both builds).
    * - Slow DC changes while searching
      - The search gear keeps the lag N/2 metric of an offset that changes in
        one step at or below e^-2. An offset change with a finite rise (time
@@ -185,8 +170,12 @@ reported by ``make test`` without failing it.
        search gear the noiseless angle of P on the plateau errs by up to
        0.0024 subcarrier at N 256, 0.0012 at N 512, 0.0009 at N 1,024 and
        0.00016 at N 4,096 (``make study-dc``), against 0.0005 at the input.
-       The timing bound and the 5 dB figures were not measured through the
-       input stage.
+       The timing bound and the 5 dB figures hold through the search gear's
+       arithmetic with offsets of 3 to 5 % of full scale and the hold from
+       reset (``acq/sweep_through_search_gear``, ``make test-acq``). The worst
+       position errors on the large build are 8, 7, 19, 11 and 34 groups at
+       N 256 to 4,096 against bounds of 16 to 136, and the worst coarse CFO
+       error 0.0168 subcarrier (small build, N 512) against 0.05.
    * - Output buffer proof bounded at beat level
      - Symbol admission, drop outcome, header order and that a refused symbol
        takes no buffer word are proved without a bound, but the claims that
