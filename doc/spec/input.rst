@@ -23,7 +23,7 @@ reg_pwr_len           4                 in    power window 2^P groups
 reg_lop_level         16                in    loss-of-power level, 0 disables
 reg_cfo_shift         4                 in    loop gain 2^-reg_cfo_shift
 seq_search_start      1                 in    receiver enters search
-seq_lock              1                 in    receiver is tracking
+seq_lock              1                 in    receiver is tracking, selects the DC gear
 win_sym_bound         1                 in    symbol boundary, increment update
 acq_found             1                 in    preamble found in search
 acq_cfo_inc           32                in    residual CFO measured on the preamble
@@ -38,13 +38,14 @@ in_pwr_valid          1                 out   new window powers
 in_ovf                NUM_ANT           out   sample lost, one pulse per sample
 in_clip               NUM_ANT           out   full-scale sample, one pulse per sample
 in_lop                1                 out   loss of power
+in_dc_hold            1                 out   DC estimate still settling, acquisition held
 ====================  ================  ====  =========================================
 
 Structure
 ---------
 
-``vz_input`` holds the slot count, the antenna enable, the increment control
-and the group release registers (S0), and places the submodules listed in the
+``vz_input`` holds the slot count, the antenna enable, the increment control,
+the DC hold count and the group release registers (S0), and places the submodules listed in the
 table. They form one pipeline in slot order.
 
 ====================  ============================================================
@@ -98,13 +99,13 @@ DC removal
 
 Each enabled antenna has one integrator A per component, 37 bits signed with
 19 fraction bits, reset to zero. The estimate of a sample is read in its read
-cycle r = c + 2 + a, and the shift k = ``reg_dc_shift`` and the N code n =
-``reg_act_ncode`` (log2 N - 8, the N field of ``reg_act_cfg``) are taken in
-the same cycle. For a sample x of a released group the stage computes the
-following.
+cycle r = c + 2 + a, and the shift k = ``reg_dc_shift``, the N code n =
+``reg_act_ncode`` (log2 N - 8, the N field of ``reg_act_cfg``) and the gear g
+(section Gears) are taken in the same cycle. For a sample x of a released
+group the stage computes the following.
 
 1. d = floor(A / 2^19) and y = x - d (18 bits, no overflow).
-2. With k from 1 to 15 and the effective shift s = k + n (1 to 19), A becomes
+2. With k from 1 to 15 and the effective shift s = g + n (1 to 19), A becomes
    A + floor(y·2^19 / 2^s) at the end of cycle r + 2.
 3. The bus sample is y saturated to 16 bits.
 
@@ -113,19 +114,12 @@ disabled antenna's slot carries y = 0, gives no step, and its integrators
 keep their value. Because s never exceeds 19, every step equals y·2^(19-s)
 exactly.
 
-The time constant is about 2^s groups, which is 2^(k-8) FFT lengths at every
-N. A change Δ of the input DC leaves Δ·(1 - 2^-s)^t after t groups, so the
-estimate settles to 1 % of the change after ln(100)·2^s, about 4.6·2^s
-groups, which is 295 FFT lengths at the reset value (75,449 groups at N 256).
-Once settled, the estimate still follows the signal's own content near DC,
-about rms·2^(-(s+1)/2). The high-pass corner lies near 2^(8-k)/(2π) subcarrier spacings whatever
-N, so the reset value k = 14 places it at 0.0025 of a spacing and turns
-subcarrier ±1 by 0.14°. With k = 10 the corner would be at 0.04 of a spacing
-and subcarrier ±1 would turn by 2.3°, more than a 1024-QAM decision allows and
-too narrow a bend for the pilots to follow. A holds the estimate on one scale
-for every shift, so a change of N at an application point while samples flow,
-or a change of k between non-zero values, changes the time constant from the
-next read cycle on and leaves the estimate where it is.
+The gear sets only the step of each sample, and A is never written when it
+changes. The estimate therefore has no step when lock is declared or lost or
+when the gear rises. A holds the estimate on one scale for every shift, so a
+change of N at an application point while samples flow, or a change of k
+between non-zero values, likewise changes the time constant from the next
+read cycle on and leaves the estimate where it is.
 
 While k is 0 the removal is off. Every integrator of every antenna is cleared
 at the end of each cycle in which k is 0, whether samples flow or not, and the
@@ -140,6 +134,226 @@ as well.
 The step is shifted in S1 and held in a register of S2, and A takes the sum
 at the end of S2 (cycle r + 2). The next sample of the same antenna is read
 four or more cycles later and therefore uses the updated value.
+
+Gears
+-----
+
+The removal settles in a short gear while the receiver does not track, and
+after lock it steps up one gear at a time to the programmed shift k. The gear
+g of a sample is taken in its read cycle. While ``seq_lock`` is low it is the
+search gear min(k, 6). While ``seq_lock`` is high it is the schedule gear G,
+limited to the range from min(k, 6) to k. G (4 bits) and a dwell count D
+(LOG2_NMAX + 6 bits) are registers of the stage. At the end of every cycle
+they are updated by the first row of the table that applies, with k and n of
+that cycle.
+
+=================================================  ============  ==================
+Condition                                          New G         New D
+=================================================  ============  ==================
+``seq_lock`` low                                   min(k, 6)     2^(min(k, 6)+n) - 1
+G below min(k, 6) or above k                       G limited     2^(G'+n) - 1
+                                                   to the range
+read cycle of slot 0 of a group, G < k, D = 0      G + 1         2^(G+1+n) - 1
+read cycle of slot 0 of a group, G < k, D > 0      G             D - 1
+any other cycle                                    G             D
+=================================================  ============  ==================
+
+G' is the new G. A read cycle of slot 0 (r = c + 2) occurs once per released
+group. Reset clears G and D, and ``seq_lock`` is low after reset, so the
+first cycle loads them. Once locked, each gear g below k therefore runs for
+2^(g+n) released groups, one of its own time constants, from the first group
+read at it, and the next sample read after the last of them takes g + 1. The
+gear reaches k after (2^k - 2^min(k, 6))·2^n groups from lock, which is
+63.75 FFT lengths at k = 14 (16,320 groups at N 256), and from then on the
+removal behaves as section Programmed Gear specifies. Loss of lock returns
+to the search gear with the first sample read while ``seq_lock`` is low.
+
+A change of k while locked moves G into the new range at once. A lower k
+takes effect with the next read, because a shorter gear only follows the
+estimate faster. A higher k continues the schedule from the present gear
+rather than jumping to k, because a jump would leave the present gear's
+share of the signal in the estimate for the new, longer time constant
+(section Gear-Up Schedule). A change from 0 restarts the schedule at
+min(k, 6), because the estimate then starts from zero. A change of N changes
+the dwell of the next gear only.
+
+Programmed gear
+---------------
+
+At the gear g = k the time constant is about 2^s groups, which is 2^(k-8) FFT
+lengths at every N. A change Δ of the input DC leaves Δ·(1 - 2^-s)^t after t
+groups, so the estimate settles to 1 % of the change after ln(100)·2^s, about
+4.6·2^s groups, which is 295 FFT lengths at the reset value (75,449 groups at
+N 256). Once settled, the estimate still follows the signal's own content
+near DC, about rms·2^(-(s+1)/2) for a white signal and less for OFDM symbols,
+whose DC subcarrier is unused (section Search Gear). The high-pass corner
+lies near 2^(8-k)/(2π) subcarrier spacings whatever N, so the reset value
+k = 14 places it at 0.0025 of a spacing and turns subcarrier ±1 by 0.14°.
+With k = 10 the corner would be at 0.04 of a spacing and subcarrier ±1 would
+turn by 2.3°, more than a 1024-QAM decision allows and too narrow a bend for
+the pilots to follow.
+
+Search gear
+-----------
+
+The search gear has the time constant 2^(6+n) groups, N/4 at every N, and
+its corner lies at 0.64 subcarrier spacings. The value 6 is the longest shift
+at which a settling offset cannot look like a preamble to acquisition at the
+reset threshold Ta = 0.25. It was chosen from the effects below. The figures
+come from ``make study-dc``.
+
+An offset that settles leaves a residual that falls by the factor 1 - 2^-s
+per group. Every product of the residual at the lag N/2 is then
+(1 - 2^-s)^(N/2) times the energy of its older half, and R is the older half's
+energy plus the noise. Without noise the acquisition metric \|P\|/R of the
+residual is therefore exactly (1 - 2^-s)^(N/2), whatever the offset and the
+number of antennas, and noise only lowers its mean. Noise in the window adds
+a spread of about (N/2)^(-1/2) per antenna, as it does without an offset.
+The table gives this ceiling for each gear, with the share of the signal
+that the estimate holds (section Gear-Up Schedule), measured on OFDM symbols
+with a prefix of N/8 in units of the power p of one used subcarrier.
+
+=====  ===========  =================  ====================================
+Gear   Ceiling      Estimate, units    Estimate, share of rms at N 256
+                    of p               and 4,096
+=====  ===========  =================  ====================================
+5      0.018        3.15               12.3 % and 3.1 %
+6      0.135        1.23               7.7 % and 1.9 %
+7      0.368        0.43               4.5 % and 1.1 %
+8      0.606        0.14               2.6 % and 0.65 %
+14     0.992        9·10^-4            0.21 % and 0.05 %
+=====  ===========  =================  ====================================
+
+At gear 6 the ceiling is e^-2, about half of Ta = 0.25, so the residual of a
+5 % step that arrives while searching never holds a run above the threshold
+by itself. At gear 7 the ceiling of e^-1 lies above the reset threshold, and
+a residual well above the noise stays above Ta for about N groups, a run
+between the plateau length and 2N, which is reported as a preamble. Longer
+gears give runs longer than 2N that break into reportable pieces as the
+residual falls through Ta in noise. The study steps a 5 % offset 20 times
+per case, at N 256 and 1,024, in noise of 92 and 916 LSB rms, with one and
+two antennas, Ta = 0.25 and a plateau of 16. At gear 6 the metric peaked at
+0.238 and no run was reported. At gear 7, with noise of 92 LSB rms, every
+step gave a reported run, and at gear 8 with 916 LSB rms as well.
+
+The protection has two limits. It holds for Ta above the ceiling e^-2 =
+0.1353, and with a lower Ta a settling step can again hold a run above the
+threshold. It holds for
+an offset that changes in one step. An offset that changes with a finite
+rise (a time constant of N/8 or longer), along a ramp, or in two steps in a
+row leaves a residual that falls at the rate of the change rather than that
+of the gear. Its lag N/2 coefficient can then exceed the threshold while
+searching, and the run can be reported as a preamble. A rejection test at
+the lag N/4, where the preamble correlates with itself much less than such a
+residual, was not built.
+
+While the gear holds, the removal is a linear, time-invariant high-pass
+filter. It keeps the half-symbol periodicity of the preamble and the phase
+between its halves, so the plateau and the angle of P are unchanged once
+the state of the preceding signal has decayed, within the first half of the
+preamble at gear 6. The filter takes at most 0.46 % of the preamble's power
+at N 256 and 0.03 % at N 4,096, for carrier offsets up to one subcarrier.
+The timing bound, the CFO bounds and the detection at 5 dB of the
+acquisition specification were measured at the taps and are expected to
+hold. They were not measured again through the search gear.
+
+Gear-up schedule
+----------------
+
+The estimate of a gear follows the signal's own content near DC. The DC
+subcarrier is unused, but subcarriers ±1 lie inside the corner of gear 6,
+so in the search gear the estimate holds about one subcarrier's power. After
+derotation this content lies at minus the carrier offset, between
+subcarriers, and reaches the subcarriers next to DC. At an offset of 0.3
+subcarrier, subcarrier -1 receives 0.14 of its power (-8.7 dB) and
+subcarrier -2 0.023 (-16.4 dB). A single switch to k at lock would keep the
+search gear's content for the time constant of k. The schedule instead lets
+each gear run for one of its own time constants, long enough for the content
+of the gear below to fall by e^-1 while each step lowers the target by 3 to
+5 dB. The estimate then stays about 3 dB above the content of the gear in
+force.
+
+Lock is declared about 11N/8 + L groups after the first sample of the
+preamble. The frame after the lock frame is the first one demodulated, or
+with K = 1 the one after it (window control specification, Demodulation), so
+the first demodulated preamble follows (K+1)(N+L) - 11N/8 - L groups after
+lock, and 4(N+L) - 11N/8 - L with K = 1. The table gives the content of the
+estimate after lock, in dB of p, for a single switch and for the schedule,
+at N 256 with L = N/8 (the figures depend on N only through L/N). At gear 14
+the content settles at -30.5 dB.
+
+==========================================  ==============  ==============
+Time after lock                             Single switch   Gear-up
+==========================================  ==============  ==============
+first demodulated preamble, K 2 (1.875N)    +1.0 dB         -10.6 dB
+first demodulated preamble, K 1 (3.0N)      +0.9 dB         -14.0 dB
+first demodulated preamble, K 16 (17.6N)    -1.1 dB         -21.3 dB
+32 FFT lengths                              -3.1 dB         -23.7 dB
+64 FFT lengths                              -7.4 dB         -27.1 dB
+128 FFT lengths                             -15.9 dB        -30.2 dB
+==========================================  ==============  ==============
+
+At the first demodulated preamble the schedule lowers the content by 11.6 dB
+with K = 2, by 14.9 dB with K = 1 and by 20.2 dB with K = 16.
+
+DC hold
+-------
+
+The stage holds acquisition with ``in_dc_hold`` while the estimate may still
+be settling, or while samples read at a locked gear may still reach the
+acquisition sums. A count C is kept for this, and ``in_dc_hold`` is high in
+every cycle in which C is below 2N, with N from ``reg_act_ncode`` in that
+cycle. At the end of every cycle C is updated by the first row of the table
+that applies.
+
+=====================================================  ==========================
+Condition                                              New C
+=====================================================  ==========================
+k or n differs from its value in the cycle before      0
+``seq_search_start`` with ``reg_ant_en`` different     0
+from ``in_ant_en``
+``seq_lock`` low after a cycle with ``seq_lock`` high  min(C, 3N/2 - 8)
+decision cycle that releases a group, C below 2N       C + 1
+any other cycle                                        C
+=====================================================  ==========================
+
+Reset clears C, and the soft reset of the receive path is a reset of the
+stage, so both start the hold. A write of DC_SHIFT or a commit that leaves
+the value unchanged changes nothing in the removal and is not an event. An
+antenna enabled at a search start brings its own offset to an estimate that
+held its value while the antenna was off, so it starts the hold like a change
+of k.
+
+The hold lasts 2N groups, eight time constants of the search gear. Since
+acquisition restarts 8 groups after the hold and its first valid metric
+reaches back N/2 groups, the earliest sample it uses lies about 1.5N groups
+after the event. An offset present at the event is down to e^-6 = 0.25 %
+there (4 LSB of a 5 % offset), well below the 3 % of the rms at which the
+acquisition specification notes a rise of the coarse CFO error. With k below
+6 the removal settles sooner. The hold runs whatever the gear and k, and
+acquisition takes it in search only. The table gives its length at each N.
+
+A loss of lock leaves at most N/2 + 8 groups of hold. The sums of the lag N/2
+pair every sample with one read N/2 groups earlier, so without this hold the
+first search metric after a loss of lock would pair samples read at the
+search gear with samples read at a locked gear, where the residual of an
+offset change may still be whole. Such a pair passes the threshold test
+although the search gear's own ceiling holds. Acquisition restarts 8 groups
+after the hold, and with the taps 8 groups behind the decision the restart
+comes about N/2 + 8 groups after the first group read at the search gear.
+Every older sample of the first valid metric is therefore read at the search
+gear. The short hold keeps the reacquisition at the next preamble for every
+K, where a full hold of 2N groups would miss it at K = 1.
+
+======  =============  =========================
+N       Hold (groups)  Search time constant
+======  =============  =========================
+256     512            64
+512     1,024          128
+1,024   2,048          256
+2,048   4,096          512
+4,096   8,192          1,024
+======  =============  =========================
 
 Clipping
 --------
@@ -224,6 +438,7 @@ Reset
 -----
 
 ``rst_n`` empties the FIFOs, clears the integrators, power windows, phase,
-increment registers and time base, and drops every group in flight. A sample
+increment registers and time base, drops every group in flight and starts the
+DC hold. A sample
 strobed in the first cycle after reset is accepted with the enables read in
 that cycle.

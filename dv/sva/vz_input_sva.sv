@@ -11,6 +11,12 @@ module vz_input_sva #(
   input wire               release_grp,
   input wire [NUM_ANT-1:0] adc_valid,
   input wire               seq_lock,
+  input wire               seq_search_start,
+  input wire [NUM_ANT-1:0] reg_ant_en,
+  input wire [NUM_ANT-1:0] in_ant_en,
+  input wire [3:0]         reg_dc_shift,
+  input wire [2:0]         reg_act_ncode,
+  input wire               in_dc_hold,
   input wire               win_sym_bound,
   input wire               in_td_valid,
   input wire [1:0]         in_td_slot,
@@ -23,6 +29,7 @@ module vz_input_sva #(
 
   reg        seen_group;
   reg [31:0] last_time;
+  reg [13:0] dc_released;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -33,6 +40,29 @@ module vz_input_sva #(
       last_time  <= in_td_time;
     end
   end
+
+  wire [13:0] dc_two_n;
+  wire [13:0] dc_short;
+
+  assign dc_two_n = 14'd512 << reg_act_ncode;
+  assign dc_short = (14'd384 << reg_act_ncode) - 14'd8;
+
+  // groups of the hold: 2N after an event, at most N/2 + 8 after a loss of lock
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dc_released <= 14'd0;
+    else if (reg_dc_shift != $past(reg_dc_shift) || reg_act_ncode != $past(reg_act_ncode) ||
+             (seq_search_start && reg_ant_en != in_ant_en))
+      dc_released <= 14'd0;
+    else if ($past(seq_lock) && !seq_lock) begin
+      if (dc_released > dc_short) dc_released <= dc_short;
+    end else if (release_grp && dc_released < dc_two_n) dc_released <= dc_released + 14'd1;
+  end
+
+  a_dc_hold_len: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    in_dc_hold == (dc_released < dc_two_n));
+  a_dc_hold_event: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ($past(rst_n) && (reg_dc_shift != $past(reg_dc_shift) ||
+                      reg_act_ncode != $past(reg_act_ncode))) |=> in_dc_hold);
 
   // release and FIFO discipline
   a_release_slot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -83,6 +113,15 @@ module vz_input_dc_sva (
   input wire        clk,
   input wire        rst_n,
   input wire [3:0]  reg_dc_shift,
+  input wire [2:0]  reg_act_ncode,
+  input wire        seq_lock,
+  input wire [4:0]  s1_shift,
+  input wire        s2_step_valid,
+  input wire [1:0]  s2_slot,
+  input wire [36:0] s2_step_i,
+  input wire [36:0] acc0_i,
+  input wire [3:0]  gear_q,
+  input wire [1:0]  in_slot,
   input wire        in_valid,
   input wire [17:0] dc_est_i,
   input wire [17:0] dc_est_q
@@ -91,6 +130,54 @@ module vz_input_dc_sva (
   // A zero shift leaves every integrator at zero for the next read
   a_dc_cleared: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     ($past(rst_n) && $past(reg_dc_shift) == 4'd0) |-> (dc_est_i == 18'd0 && dc_est_q == 18'd0));
+
+  reg [19:0] gear_reads;
+  reg        gear_n_moved;
+  wire [3:0] gear_low;
+  wire [3:0] gear_used;
+
+  assign gear_low  = (reg_dc_shift < 4'd6) ? reg_dc_shift : 4'd6;
+  assign gear_used = !seq_lock ? gear_low : (gear_q > reg_dc_shift) ? reg_dc_shift :
+                     (gear_q < gear_low) ? gear_low : gear_q;
+
+  // slot-0 reads at the present schedule gear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_reads   <= 20'd0;
+      gear_n_moved <= 1'b0;
+    end else if (!seq_lock) begin
+      gear_reads   <= 20'd0;
+      gear_n_moved <= 1'b0;
+    end else if (gear_q != $past(gear_q)) begin
+      gear_reads   <= (in_valid && in_slot == 2'd0 && gear_q < reg_dc_shift) ? 20'd1 : 20'd0;
+      gear_n_moved <= 1'b0;
+    end else begin
+      if (in_valid && in_slot == 2'd0 && gear_q < reg_dc_shift) gear_reads <= gear_reads + 20'd1;
+      if (reg_act_ncode != $past(reg_act_ncode)) gear_n_moved <= 1'b1;
+    end
+  end
+
+  // search gear min(k, 6) unless tracking, schedule gear within min(k, 6) to k
+  a_dc_gear: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    $past(rst_n) |-> s1_shift == {1'b0, $past(gear_used)} + {2'b00, $past(reg_act_ncode)});
+
+  // a gear rises by one, after 2^(g+n) groups read at it
+  a_dc_gear_step: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ($past(rst_n) && $past(seq_lock) && gear_q != $past(gear_q) &&
+     $past(gear_q) >= $past(gear_low) && $past(gear_q) <= $past(reg_dc_shift))
+      |-> (gear_q == $past(gear_q) + 4'd1 && $past(in_valid && in_slot == 2'd0)));
+  a_dc_dwell: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ($past(rst_n) && $past(seq_lock) && gear_q == $past(gear_q) + 4'd1 &&
+     $past(gear_q) >= $past(gear_low) && $past(gear_q) <= $past(reg_dc_shift) &&
+     !$past(gear_n_moved) &&
+     $past(reg_act_ncode) == $past(reg_act_ncode, 2))
+      |-> $past(gear_reads) + 20'd1 == (20'd1 << ($past(gear_q) + $past(reg_act_ncode))));
+
+  // The integrator moves only by a sample's step or a clear, never at a gear change
+  a_dc_no_step: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ($past(rst_n) && acc0_i != $past(acc0_i)) |->
+      ($past(reg_dc_shift) == 4'd0 ||
+       ($past(s2_step_valid) && $past(s2_slot) == 2'd0 && acc0_i == $past(acc0_i) + $past(s2_step_i))));
 
   // The estimate stays in the sample range, so y = x - d never overflows
   a_dc_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -108,6 +195,12 @@ bind vz_input vz_input_sva #(
   .release_grp   (release_grp),
   .adc_valid     (adc_valid),
   .seq_lock      (seq_lock),
+  .seq_search_start(seq_search_start),
+  .reg_ant_en    (reg_ant_en),
+  .in_ant_en     (in_ant_en),
+  .reg_dc_shift  (reg_dc_shift),
+  .reg_act_ncode (reg_act_ncode),
+  .in_dc_hold    (in_dc_hold),
   .win_sym_bound (win_sym_bound),
   .in_td_valid   (in_td_valid),
   .in_td_slot    (in_td_slot),
@@ -131,6 +224,15 @@ bind vz_input_dc vz_input_dc_sva u_vz_input_dc_sva (
   .clk           (clk),
   .rst_n         (rst_n),
   .reg_dc_shift  (reg_dc_shift),
+  .reg_act_ncode (reg_act_ncode),
+  .seq_lock      (seq_lock),
+  .s1_shift      (s1_shift),
+  .s2_step_valid (s2_step_valid),
+  .s2_slot       (s2_slot),
+  .s2_step_i     (s2_step_i),
+  .acc0_i        (dc_acc_i[0]),
+  .gear_q        (gear_q),
+  .in_slot       (in_slot),
   .in_valid      (in_valid),
   .dc_est_i      (dc_est_i),
   .dc_est_q      (dc_est_q)

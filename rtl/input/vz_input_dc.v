@@ -5,13 +5,15 @@
 `include "vz_ports.vh"
 
 module vz_input_dc #(
-    parameter NUM_ANT = 4
+    parameter NUM_ANT   = 4,
+    parameter LOG2_NMAX = 12
 ) (
     input wire clk,
     input wire rst_n,
 
     input wire [3:0] reg_dc_shift,
     input wire [2:0] reg_act_ncode,
+    input wire       seq_lock,
 
     input wire                    in_valid,
     input wire [             1:0] in_slot,
@@ -34,9 +36,13 @@ module vz_input_dc #(
     output wire [     NUM_ANT-1:0] clip
 );
 
-  localparam SAMPLE_W = `VZ_SAMPLE_W;
-  localparam SLOT_W = 2;
+  // only the DC constants of the shared include are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vz_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam DC_FRAC = 19;
+  localparam DWELL_W = LOG2_NMAX + 6;
   localparam SHIFT_W = 5;
   localparam DC_W = SAMPLE_W + DC_FRAC + 2;
   localparam DIFF_W = SAMPLE_W + 2;
@@ -46,7 +52,53 @@ module vz_input_dc #(
   localparam [SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   localparam [SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
-  integer                    a;
+  integer               a;
+
+  // ===========================================================================
+  // Gears
+  // ===========================================================================
+  // After lock each gear below k runs for 2^(g+n) groups, one of its own time
+  // constants, before the next. The gear only sets the step size, so the
+  // integrators never see a change of gear.
+  reg     [        3:0] gear_q;
+  reg     [DWELL_W-1:0] dwell_q;
+  wire    [        3:0] gear_low;
+  wire    [        3:0] gear_range;
+  wire                  gear_high;
+  wire                  gear_outside;
+  wire                  gear_read;
+  wire    [        3:0] dc_gear;
+
+  function [DWELL_W-1:0] dwell_len;
+    input [4:0] shift;
+    begin
+      dwell_len = ~({DWELL_W{1'b1}} << shift);
+    end
+  endfunction
+
+  assign gear_low     = (reg_dc_shift < DC_SEARCH_SHIFT) ? reg_dc_shift : DC_SEARCH_SHIFT;
+  assign gear_high    = (gear_q > reg_dc_shift);
+  assign gear_outside = (gear_q < gear_low) | gear_high;
+  assign gear_range   = gear_high ? reg_dc_shift : gear_outside ? gear_low : gear_q;
+  assign gear_read    = in_valid & (in_slot == {SLOT_W{1'b0}}) & (gear_q < reg_dc_shift);
+  assign dc_gear      = seq_lock ? gear_range : gear_low;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_q  <= 4'd0;
+      dwell_q <= {DWELL_W{1'b0}};
+    end else if (!seq_lock || gear_outside) begin
+      gear_q  <= dc_gear;
+      dwell_q <= dwell_len({1'b0, dc_gear} + {2'b00, reg_act_ncode});
+    end else if (gear_read) begin
+      if (dwell_q == {DWELL_W{1'b0}}) begin
+        gear_q  <= gear_q + 1'b1;
+        dwell_q <= dwell_len({1'b0, gear_q} + {2'b00, reg_act_ncode} + 5'd1);
+      end else begin
+        dwell_q <= dwell_q - 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // S1: DC estimate subtraction
@@ -77,8 +129,8 @@ module vz_input_dc #(
   assign in_clip  = (in_i == SAMPLE_MAX) | (in_i == SAMPLE_MIN) |
                     (in_q == SAMPLE_MAX) | (in_q == SAMPLE_MIN);
 
-  // The shift and the N code are taken with the integrator read, and their
-  // sum sets the step of this sample only.
+  // The gear and the N code are taken with the integrator read and set the
+  // step of this sample only.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -88,7 +140,7 @@ module vz_input_dc #(
     end else begin
       s1_valid <= in_valid;
       s1_on    <= (reg_dc_shift != 4'd0);
-      s1_shift <= {1'b0, reg_dc_shift} + {2'b00, reg_act_ncode};
+      s1_shift <= {1'b0, dc_gear} + {2'b00, reg_act_ncode};
       for (a = 0; a < NUM_ANT; a = a + 1)
       clip_q[a] <= in_valid & in_clip & (in_slot == a[SLOT_W-1:0]);
     end

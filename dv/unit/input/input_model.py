@@ -17,6 +17,7 @@ CLIP_LATENCY = 3      # release cycle + 3 + antenna
 DC_READ = 2           # integrator read in release cycle + 2 + antenna
 DC_ADD = 2            # step added at the end of read cycle + 2
 DC_FRAC = 19          # fraction bits of the integrator
+DC_SEARCH_GEAR = 6    # shift in place of k while not locked, at most k
 PWR_LATENCY = 9       # release cycle of the last group + 9 + NUM_ANT
 
 
@@ -85,8 +86,43 @@ def read_capture(path, num_ant):
                 inc=int(f[5], 16), ovf=int(f[6], 16), clip=int(f[7], 16),
                 lop=int(f[8], 16), pwr_valid=int(f[9], 16),
                 pwr=[(pwr >> (32 * a)) & MASK32 for a in range(num_ant)],
-                ant_en=int(f[11], 16)))
+                ant_en=int(f[11], 16), dc_hold=int(f[12], 16)))
     return rows
+
+
+def search_gear(shift):
+    """Gear out of lock, and the lowest of the schedule, for reg_dc_shift shift."""
+    return min(shift, DC_SEARCH_GEAR)
+
+
+def schedule_groups(shift, ncode):
+    """Released groups from lock until the schedule reaches the gear k."""
+    return ((1 << shift) - (1 << search_gear(shift))) << ncode
+
+
+def next_gear(gear, dwell, shift, ncode, lock, slot0):
+    """Schedule gear and dwell count at the end of a cycle."""
+    low = search_gear(shift)
+    if not lock:
+        return low, (1 << (low + ncode)) - 1
+    if gear < low or gear > shift:
+        gear = min(max(gear, low), shift)
+        return gear, (1 << (gear + ncode)) - 1
+    if slot0 and gear < shift:
+        if dwell == 0:
+            return gear + 1, (1 << (gear + 1 + ncode)) - 1
+        return gear, dwell - 1
+    return gear, dwell
+
+
+def dc_hold_groups(ncode):
+    """Released groups of the DC hold after an event, 2N."""
+    return 2 * (256 << ncode)
+
+
+def dc_lock_loss_hold(ncode):
+    """Hold count left by a loss of lock at most, 3N/2 - 8."""
+    return 3 * (256 << ncode) // 2 - 8
 
 
 def model(stim, num_ant):
@@ -99,8 +135,10 @@ def model(stim, num_ant):
         time=np.zeros(n, dtype=np.int64), inc=np.zeros(n, dtype=np.int64),
         ovf=np.zeros(n, dtype=np.int64), clip=np.zeros(n, dtype=np.int64),
         lop=np.zeros(n, dtype=np.int64), pwr_valid=np.zeros(n, dtype=np.int64),
-        pwr=np.zeros((n, num_ant), dtype=np.int64), ant_en=np.zeros(n, dtype=np.int64))
+        pwr=np.zeros((n, num_ant), dtype=np.int64), ant_en=np.zeros(n, dtype=np.int64),
+        dc_hold=np.zeros(n, dtype=np.int64))
     groups = []  # (release cycle, samples, angle, first, last, length)
+    gears = np.zeros(n, dtype=np.int64)  # schedule gear register in each cycle
 
     state = None
     for k in range(n):
@@ -108,10 +146,12 @@ def model(stim, num_ant):
             # registers during cycle k are their reset values
             state = dict(slot=0, en_init=1, ant_en=0, fifo=[[] for _ in range(num_ant)],
                          inc=0, coarse=0, integ=0, est=0, est_valid=0, gate=0,
-                         phase=0, time=0, win_cnt=0, win_len=0, rst_cycle=k)
+                         phase=0, time=0, win_cnt=0, win_len=0, rst_cycle=k, hold=0,
+                         gear=0, dwell=0, reads=[], lock_q=0)
             if not stim.rst_n[k]:
                 state["in_reset"] = True
                 exp["slot"][k] = 1
+                exp["dc_hold"][k] = 1
                 continue
         s = state
         if s.get("in_reset"):
@@ -179,6 +219,29 @@ def model(stim, num_ant):
         s.update(coarse=coarse, integ=integ, gate=gate, inc=inc,
                  est_valid=nxt_est_valid, est=nxt_est & MASK32)
 
+        # gear schedule, stepped at the read cycle of slot 0 of every group
+        gears[k] = s["gear"]
+        slot0 = k in s["reads"]
+        s["reads"] = [r for r in s["reads"] if r > k] + ([k + DC_READ] if release else [])
+        s["gear"], s["dwell"] = next_gear(s["gear"], s["dwell"], int(stim.dc_shift[k]),
+                                          int(stim.ncode[k]), stim.lock[k], slot0)
+
+        # DC hold count: cleared by a new shift or N code and by new enables at a
+        # search start, cut to N/2 + 8 groups short of the end when lock falls,
+        # else one per released group
+        limit = dc_hold_groups(int(stim.ncode[k]))
+        exp["dc_hold"][k] = int(s["hold"] < limit)
+        changed = k > 0 and (stim.dc_shift[k] != stim.dc_shift[k - 1]
+                             or stim.ncode[k] != stim.ncode[k - 1])
+        new_enables = stim.search_start[k] and (int(stim.ant_en[k]) & allmask) != s["ant_en"]
+        if changed or new_enables:
+            s["hold"] = 0
+        elif s["lock_q"] and not stim.lock[k]:
+            s["hold"] = min(s["hold"], dc_lock_loss_hold(int(stim.ncode[k])))
+        elif release and s["hold"] < limit:
+            s["hold"] += 1
+        s["lock_q"] = int(stim.lock[k])
+
         if en_load:
             s["ant_en"] = int(stim.ant_en[k]) & allmask
         s["en_init"] = 0
@@ -223,6 +286,8 @@ def model(stim, num_ant):
             read = min(c + DC_READ + a, n - 1)
             shift = int(stim.dc_shift[read])
             ncode = int(stim.ncode[read])
+            low = search_gear(shift)
+            gear = min(max(int(gears[read]), low), shift) if stim.lock[read] else low
             # a zero shift from the last read on drops its step and clears the integrator
             if zero_count[read] > zero_count[last_read[a]]:
                 dc_i[a] = dc_q[a] = 0
@@ -239,8 +304,8 @@ def model(stim, num_ant):
             else:
                 y_i = x_i - (dc_i[a] >> DC_FRAC)
                 y_q = x_q - (dc_q[a] >> DC_FRAC)
-                step_i[a] = y_i << (DC_FRAC - shift - ncode)
-                step_q[a] = y_q << (DC_FRAC - shift - ncode)
+                step_i[a] = y_i << (DC_FRAC - gear - ncode)
+                step_q[a] = y_q << (DC_FRAC - gear - ncode)
             clip = x_i in (32767, -32768) or x_q in (32767, -32768)
             if clip and c + CLIP_LATENCY + a < limit:
                 exp["clip"][c + CLIP_LATENCY + a] |= 1 << a
