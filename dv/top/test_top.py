@@ -2,6 +2,7 @@
 # test_top.py : top-level tests of the receiver
 # =============================================================================
 
+import os
 from dataclasses import dataclass
 
 import numpy as np
@@ -509,12 +510,20 @@ async def acquisition_from_search(dut):
                 for snr in (5.0, 15.0, 30.0):
                     cases.append((Config(n=n, l=l, b=8, k=3 if n >= 2048 else 6), snr,
                                   l == 8 and snr == 5.0))
+    # VZ_TOP_CASES (N/L/SNR words, 512/8/5) runs part of the list, each case
+    # on the seed of its place in the full list.
+    chosen = os.environ.get("VZ_TOP_CASES", "").split()
     failures = []
+    ran = 0
     for number, (cfg, snr, expect_noisi) in enumerate(cases):
+        if chosen and f"{cfg.n}/{cfg.l}/{snr:g}" not in chosen:
+            continue
         case = await acquisition_case(dut, cfg, snr, 21 + number, expect_noisi=expect_noisi)
         dut._log.info(f"case N{cfg.n} L{cfg.l} {snr} dB: "
                       f"{'passed' if not case else f'{len(case)} checks failed'}")
         failures += case
+        ran += 1
+    assert ran, f"no case matches VZ_TOP_CASES {' '.join(chosen)}"
     assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
 
 
