@@ -171,6 +171,14 @@ for the run, so i = ``sbc_est_max`` + B/2 and p = ``sbc_est_max`` + B. For an
 estimate of symbol s with prefix L and subblock length B, the prefix-end
 error is e = p - L.
 
+The best subblock also stands in for the run of a first region when
+``sbc_est_max`` >= ``sbc_est_end``, that is, when the run ends before the best
+subblock starts. The first region is widened and evaluated from one symbol,
+so at a low SNR a lone noise position ahead of the prefix can pass the
+threshold and be the first confirmed position. Its run would step the
+schedule onto noise, and the later regions, which are only 4B + L wide, would
+no longer hold the prefix.
+
 The delay spread d is the ISI end measured from the schedule, moved by the
 prefix-end error only when the schedule is late.
 
@@ -210,10 +218,12 @@ and the wait for ``seq_frame_go``. Each symbol that takes a part counts as takin
 step below.
 Because the schedule moves by the whole of e, the stored spread becomes the
 ISI end measured from the stepped schedule, min(L, max(0, i - e)), and the
-no-ISI state takes ``sbc_est_noisi`` of the estimate. A first estimate without an
-ISI-free position therefore steps from the timing maximum, and demodulation
+no-ISI state is entered when the best subblock stood in for the run. A first
+estimate without an ISI-free position, or with a run that ends before its
+best subblock, therefore steps from the timing maximum, and demodulation
 starts all the same. The report of the first region carries d as for any
-other estimate.
+other estimate, formed from the run that was used, and ``FLAG_NOISI`` only
+when ``sbc_est_noisi`` is set.
 
 **Epochs.** An epoch starts at each symbol that takes a step part, at the
 first issued symbol of a frame whose N, L or B differs from the previous frame

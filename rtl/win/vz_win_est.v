@@ -148,6 +148,8 @@ module vz_win_est (
   reg  [OFS_W-1:0]   est_end_q;
   reg  [OFS_W-1:0]   est_max_q;
   reg                est_noisi_q;
+  reg                max_late_q;
+  reg                stand_in_q;
   reg  [DESC_W-1:0]  held_desc_q;
   reg  [OFS_W-1:0]   held_w_q;
   reg  [OFS_W-1:0]   held_l_q;
@@ -215,6 +217,11 @@ module vz_win_est (
   wire             unused_ok  = &{1'b0, iss_seq[SEQ_W-1:5]};
   wire [SEQ_W-1:0] epoch_age  = est_seq_q - epoch_seq;
 
+  // A widened first region can pass a lone noise position ahead of the
+  // prefix, so its run is dropped when the best subblock starts at or past
+  // the run's prefix end.
+  wire             stand_in   = est_noisi_q || (rec_first && max_late_q);
+
   // ===========================================================================
   // Read addresses and report fields
   // ===========================================================================
@@ -275,6 +282,8 @@ module vz_win_est (
       est_end_q      <= {OFS_W{1'b0}};
       est_max_q      <= {OFS_W{1'b0}};
       est_noisi_q    <= 1'b0;
+      max_late_q     <= 1'b0;
+      stand_in_q     <= 1'b0;
       held_desc_q    <= {DESC_W{1'b0}};
       held_w_q       <= {OFS_W{1'b0}};
       held_l_q       <= {OFS_W{1'b0}};
@@ -358,7 +367,8 @@ module vz_win_est (
           end
 
           ST_READ: begin
-            state_q <= ST_RECORD;
+            max_late_q <= ($signed(est_max_q) >= $signed(est_end_q));
+            state_q    <= ST_RECORD;
           end
 
           // Without an ISI-free position the best subblock stands in for the
@@ -370,8 +380,9 @@ module vz_win_est (
             held_demod_q  <= rec_demod;
             held_first_q  <= rec_first;
             held_ok_q     <= rec_valid_q[est_seq_q[1:0]] && (rec_seq == est_seq_q);
-            isi_used_q    <= est_noisi_q ? (est_max_q + rec_half) : est_isi_q;
-            end_used_q    <= est_noisi_q ? (est_max_q + rec_b) : est_end_q;
+            stand_in_q    <= stand_in;
+            isi_used_q    <= stand_in ? (est_max_q + rec_half) : est_isi_q;
+            end_used_q    <= stand_in ? (est_max_q + rec_b) : est_end_q;
             move_own_q    <= mv_rd_data;
             mv_rd_en      <= 1'b1;
             epoch_age_q   <= epoch_age;
@@ -430,7 +441,7 @@ module vz_win_est (
                 step_val    <= err_q;
                 step_min    <= est_seq_q + {{(SEQ_W-2){1'b0}}, 2'd2};
                 step_spread <= stepped_q;
-                step_noisi  <= est_noisi_q;
+                step_noisi  <= stand_in_q;
               end
               if (usable_q) begin
                 dec_wr      <= 1'b1;

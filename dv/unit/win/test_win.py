@@ -200,6 +200,45 @@ async def first_noisi_step(dut):
 
 
 # =============================================================================
+# First estimate with a false run ahead of the prefix
+# =============================================================================
+@cocotb.test()
+async def first_false_run(dut):
+    """A first estimate whose run is a lone position 40 samples ahead of the
+    scheduled prefix start, while its maximum lies on the true prefix, steps
+    from the maximum: the run ends before the best subblock starts, so the
+    best subblock stands in and the step windows carry FLAG_NOISI."""
+    env = Env(dut, "first_false_run")
+    await env.start(BASE, backoff=8, hyst=2, avg=2)
+    state = {"n": 0}
+
+    def est(rgn):
+        isi, end, noisi, mx, truth = env.channel.estimate(rgn["sched"])
+        state["n"] += 1
+        if state["n"] == 1:
+            return -40, -40 + BASE.B, False, mx
+        return isi, end, noisi, mx
+    env.est_fn = est
+    syms, ch, _ = await tracked_run(env, BASE, {}, 5, err=+19, avg=2)
+    firsts = [s for s in syms if s.first]
+    assert len(firsts) == 1 and syms[0].first
+    first_est = env.estimates[firsts[0].seq]
+    assert first_est[3] >= first_est[1], "the maximum must lie past the false run"
+    steps = [s for s in syms if s.move not in (0, 1, -1)]
+    assert len(steps) == 1, f"one lock step expected: {steps}"
+    true, _, _, _ = ch.nearest(steps[0].sched)
+    assert sdiff(steps[0].sched, true) == 0, "step taken from the false run"
+    assert steps[0].flags & (1 << wm.FLAG_NOISI), "step from the maximum not flagged"
+    first_rep = next(r for r in env.log_reports()
+                     if wm.desc_unpack(r["desc"])["seq"] == firsts[0].seq)
+    assert not first_rep["desc"] & (1 << (wm.FLAG_LSB + wm.FLAG_NOISI)), \
+        "the report keeps the estimate's own flag"
+    demod = [s for s in syms if s.demod]
+    assert demod and demod[0].idx == 0, "demodulation must start at a preamble"
+    assert_isi_free(ch, syms, 12)
+
+
+# =============================================================================
 # First windows after a late first estimate
 # =============================================================================
 @cocotb.test()

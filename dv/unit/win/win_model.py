@@ -361,8 +361,10 @@ class WinModel:
     def estimate(self, s, isi, end, noisi, mx):
         r = self.syms[s]
         c = r.cfg
-        if noisi:
-            # the best subblock stands in for the ISI-free run
+        # the best subblock stands in for a missing run, and for the run of a
+        # first region that ends at or before the best subblock's start
+        stand_in = noisi or (r.first and mx >= end)
+        if stand_in:
             isi, end = mx + c.B // 2, mx + c.B
         e = end - c.L
         first = r.first and not self.step_done
@@ -379,7 +381,7 @@ class WinModel:
                      demod=r.demod)
         self.reports.append(rep)
         if first:
-            self.step = (e, s + 2, spread_step, noisi)
+            self.step = (e, s + 2, spread_step, stand_in)
         if usable:
             # at the fill the span holds one move, that of the epoch's first symbol
             wn = (self.mv_hist[self.epoch_seq] if fill else
