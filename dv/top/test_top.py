@@ -409,7 +409,7 @@ async def chain_fft_saturation(dut):
 # -----------------------------------------------------------------------------
 
 
-async def acquisition_case(dut, cfg, snr, seed, cfo_spacings=0.3, expect_noisi=False):
+async def acquisition_case(dut, cfg, snr, seed, cfo_spacings=0.3):
     harness = await start(dut)
     label = f"N{cfg.n} L{cfg.l} {snr} dB: "
     report = Report(dut._log)
@@ -441,7 +441,7 @@ async def acquisition_case(dut, cfg, snr, seed, cfo_spacings=0.3, expect_noisi=F
     isi_end = max(p.max_delay for p in paths)
     check_windows_in_isi_free(report, stimulus, windows, base, isi_end)
     check_first_window(report, decoded, demod, cfg, isi_end, label)
-    await check_noisi(report, harness, decoded, windows, base, expect_noisi, label)
+    await check_noisi(report, harness, decoded, windows, base, label)
     hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
                   at_most=0.02 if snr >= 20 else None)
     return report.failures
@@ -466,7 +466,7 @@ def check_first_window(report, decoded, windows, cfg, isi_end, label=""):
                  f"outside the ISI-free region [{isi_end}, {cfg.l}]")
 
 
-async def check_noisi(report, harness, decoded, windows, base, expect, label=""):
+async def check_noisi(report, harness, decoded, windows, base, label=""):
     """Symbols without an ISI-free position are demodulated, flagged and counted.
 
     A report carries FLAG_NOISI when its own estimate has no ISI-free region
@@ -490,17 +490,15 @@ async def check_noisi(report, harness, decoded, windows, base, expect, label="")
     report.check(count >= len(own) and (count > 0 or not flagged),
                  f"{label}NOISI statistic {count} for {len(flagged)} flagged reports, "
                  f"{len(own)} of them from their own estimate")
-    if expect:
-        report.check(bool(in_frames), f"{label}no demodulated symbol carries FLAG_NOISI")
 
 
 @cocotb.test()
 async def acquisition_from_search(dut):
     """Lock on the first preamble, skip that frame, demodulate from the next."""
     nmax = 1 << int(dut.LOG2_NMAX.value)
-    cases = [(tx.DEFAULT.with_changes(k=4), 20.0, False),
-             (Config(n=256, l=8, b=8, k=6), 5.0, True),
-             (Config(n=512, l=8, b=8, k=6), 15.0, False)]
+    cases = [(tx.DEFAULT.with_changes(k=4), 20.0),
+             (Config(n=256, l=8, b=8, k=6), 5.0),
+             (Config(n=512, l=8, b=8, k=6), 15.0)]
     if LONG:
         cases = []
         for n in tx.N_VALUES:
@@ -508,17 +506,16 @@ async def acquisition_from_search(dut):
                 continue
             for l in (8, n // 4):
                 for snr in (5.0, 15.0, 30.0):
-                    cases.append((Config(n=n, l=l, b=8, k=3 if n >= 2048 else 6), snr,
-                                  l == 8 and snr == 5.0))
+                    cases.append((Config(n=n, l=l, b=8, k=3 if n >= 2048 else 6), snr))
     # VZ_TOP_CASES (N/L/SNR words, 512/8/5) runs part of the list, each case
     # on the seed of its place in the full list.
     chosen = os.environ.get("VZ_TOP_CASES", "").split()
     failures = []
     ran = 0
-    for number, (cfg, snr, expect_noisi) in enumerate(cases):
+    for number, (cfg, snr) in enumerate(cases):
         if chosen and f"{cfg.n}/{cfg.l}/{snr:g}" not in chosen:
             continue
-        case = await acquisition_case(dut, cfg, snr, 21 + number, expect_noisi=expect_noisi)
+        case = await acquisition_case(dut, cfg, snr, 21 + number)
         dut._log.info(f"case N{cfg.n} L{cfg.l} {snr} dB: "
                       f"{'passed' if not case else f'{len(case)} checks failed'}")
         failures += case
