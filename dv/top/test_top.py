@@ -176,10 +176,11 @@ def real_windows(stimulus, windows, base):
     return [(d, x) for d, x in windows if ((d["frame"] - base) & 0xFFFF) < len(stimulus.configs)]
 
 
-def float_errors(windows, stimulus, base, ant_en, weights=None):
+def float_errors(windows, stimulus, base, ant_en, weights=None, gates=None):
     """Hard-decision errors and decisions of the float chain on the same windows."""
     windows = real_windows(stimulus, windows, base)
-    zs = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"]).run(windows, weights)
+    zs = rx_float.WindowReceiver(ant_en, HDL["RV_CE_TF_SHIFT"], gates=gates).run(windows,
+                                                                                  weights)
     tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
     errors = total = 0
     for desc, _ in windows:
@@ -216,6 +217,14 @@ def hold_to_float(report, stimulus, windows, delivered, ant_en, label="", noisel
     weights = {m.seq: m.weights for m in report.model_symbols}
     wrong, total = float_errors(windows, stimulus, base, ant_en, weights)
     report.note(f"{label}float chain on the same windows: {wrong} of {total} decisions wrong")
+    # The float chain takes every seed. Where the estimator's gate dropped
+    # one, the count with the gate's own decisions is noted as well, so that
+    # a loss of the gate can be told from one of the datapath.
+    gates = {m.seq: m.seeds for m in report.model_symbols if m.seeds is not None}
+    if gates and not all(slope and phase for slope, phase in gates.values()):
+        gated, _ = float_errors(windows, stimulus, base, ant_en, weights, gates)
+        report.note(f"{label}float chain with the estimator's seed decisions "
+                    f"{sorted(gates.values())}: {gated} of {total} decisions wrong")
     # Windows labelled with the wrong transmitted symbols leave the float
     # chain near one error in two, which must not become the allowance.
     report.check(wrong <= FLOAT_LABEL_LIMIT * total,

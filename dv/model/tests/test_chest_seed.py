@@ -471,7 +471,7 @@ def test_floor_drops_a_seed(snr_db):
 
 
 def float_seed(cfg, train_sym, phase_step, delay_step, move=0, gap=0, pre_cfg=None, seq=None,
-               snr_db=None):
+               snr_db=None, gates=None):
     """Float chain over preamble, tracking-only symbol and the next preamble.
 
     With seq given, the symbols carry numbers from it on, and gap adds to
@@ -479,7 +479,7 @@ def float_seed(cfg, train_sym, phase_step, delay_step, move=0, gap=0, pre_cfg=No
     """
     rng = np.random.default_rng(5)
     gains = rng.uniform(0.5, 1.0, 2) * np.exp(2j * np.pi * rng.uniform(size=2))
-    grid = rx_float.TrackingGrid(1)
+    grid = rx_float.TrackingGrid(1, gates)
     pre_cfg = pre_cfg or cfg
     distance = cfg.k + 1 - train_sym
 
@@ -549,6 +549,21 @@ def test_float_chain_takes_noisy_seeds():
     cfg = Config(n=1024, l=128, b=16, d=24, bits=4, k=2)
     grid = float_seed(cfg, 2, 0.0, 0.0, seq=0, snr_db=5.0)
     assert grid.seed_r is not None and grid.rate_r == grid.seed_r != 0.0
+
+
+def test_float_chain_takes_the_gate_decisions():
+    # the seeding preamble is number 3 (record at 1, distance 2)
+    cfg = Config(n=1024, l=256, b=16, d=12, bits=10, k=2)
+    free = float_seed(cfg, 1, 0.017, 0.008, seq=0)
+    assert free.rate_r != 0.0 and free.rate_p != 0.0
+    for slope, phase in itertools.product((False, True), repeat=2):
+        grid = float_seed(cfg, 1, 0.017, 0.008, seq=0, gates={3: (slope, phase)})
+        assert grid.seed_r == free.seed_r and grid.seed_p == free.seed_p
+        assert grid.rate_r == (free.rate_r if slope else 0.0)
+        assert grid.rate_p == (free.rate_p if phase else 0.0)
+    # a preamble the estimator did not seed takes neither rate
+    grid = float_seed(cfg, 1, 0.017, 0.008, seq=0, gates={})
+    assert grid.rate_r == 0.0 and grid.rate_p == 0.0
 
 
 def test_float_chain_restarts_rates_after_a_break():

@@ -44,6 +44,7 @@ class Symbol:
     g: np.ndarray = None
     g_exp: int = 0
     weights: np.ndarray = None
+    seeds: tuple = None
 
     @property
     def seq(self):
@@ -82,6 +83,8 @@ class Chain:
         estimate = self.estimator.symbol(ce_desc, received, s.ant_en, s.tf_shift,
                                          s.noise_floor)
         out = Symbol(ce_desc, spectrum["bexp"], spectrum["sat"], estimate["snr"])
+        if "seed_kept" in estimate:
+            out.seeds = (estimate["seed_kept"], estimate["seed_phase_kept"])
         if estimate.get("train"):
             return out
         out.weights = np.array([m * 2.0 ** -e for m, e in

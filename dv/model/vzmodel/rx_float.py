@@ -221,13 +221,18 @@ class TrackingGrid:
     and this chain shows what the seed itself delivers, so a useful seed
     dropped by the unit shows up as a loss against it. Sequence numbers are
     checked only when the caller gives them.
+
+    gates, when given, maps the seq of a seeding preamble to the estimator's
+    own decisions (slope seed taken, common-phase seed taken), and a seed
+    is then taken only where the estimator took it.
     """
 
     KP = 2.0 ** -2
     KI = 2.0 ** -4
 
-    def __init__(self, time_shift=0):
+    def __init__(self, time_shift=0, gates=None):
         self.time_shift = time_shift
+        self.gates = gates
         self.cfg = None
         self.grid = None
         self.rate_r = self.rate_p = 0.0
@@ -312,11 +317,16 @@ class TrackingGrid:
                 self.rate_r = self.rate_p = 0.0
             if self.record_holds(cfg, seq, l_code):
                 self.seed_r, self.seed_p, change = self.seed(cfg, spectra, move)
+                slope_ok, phase_ok = True, True
+                if self.gates is not None:
+                    key = None if seq is None else seq & SEQ_MASK
+                    slope_ok, phase_ok = self.gates.get(key, (False, False))
                 # one sample per symbol from N 1,024 on, 2^22 of 2^32 below
                 bound = 2 * np.pi * 2.0 ** min(-10, -int(np.log2(cfg.n)))
                 if abs(self.seed_r) < bound:
-                    self.rate_r = self.seed_r
-                    if abs(change) * (13 * cfg.n // 32) <= X_MAX:
+                    if slope_ok:
+                        self.rate_r = self.seed_r
+                    if abs(change) * (13 * cfg.n // 32) <= X_MAX and phase_ok:
                         self.rate_p = self.seed_p
         self.record = None
 
@@ -379,13 +389,14 @@ class WindowReceiver:
     The descriptor supplies the symbol index, the window move and the N, D
     and modulation codes. Antennas outside ant_en are left out of the
     combining. With track set, stored estimates are aligned as the channel
-    estimator aligns them; otherwise they are used as stored.
+    estimator aligns them; otherwise they are used as stored. gates is passed
+    to the tracking grid.
     """
 
-    def __init__(self, ant_en=0xF, time_shift=1, track=True):
+    def __init__(self, ant_en=0xF, time_shift=1, track=True, gates=None):
         self.ant_en = ant_en
         self.track = track
-        self.grid = TrackingGrid(time_shift) if track else EstimateGrid(time_shift)
+        self.grid = TrackingGrid(time_shift, gates) if track else EstimateGrid(time_shift)
 
     def run(self, windows, weights=None):
         """Combined values y/g of every data window, keyed by seq.
