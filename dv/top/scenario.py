@@ -345,6 +345,9 @@ def window_offsets(stimulus, windows, base):
     """Window start minus body start of every demodulated window.
 
     Tracking-only windows are placed before the lock step and are left out.
+    The search spans L + N/4 on either side of the body start, so a window
+    placed from a wrong schedule is found where it lies and not at the
+    largest sidelobe near the prefix.
     """
     row = stimulus.rows[0]
     antenna = stimulus.connected[0]
@@ -355,12 +358,14 @@ def window_offsets(stimulus, windows, base):
         if sym is None:
             continue
         n, l = sym.cfg.n, sym.cfg.l
-        start = int(round((stimulus.lead + sym.body_start) / (1 + stimulus.drift))) - l - 16
-        segment = row[start: start + n + l + 32]
+        body = int(round((stimulus.lead + sym.body_start) / (1 + stimulus.drift)))
+        span = l + n // 4
+        start = max(0, body - span)
+        segment = row[start: min(len(row), body + n + span)]
         window = samples[antenna]
         window = window - window.mean()
         corr = np.abs(np.correlate(segment, window, mode="valid"))
-        offsets.append((desc, int(np.argmax(corr)) - l - 16))
+        offsets.append((desc, start + int(np.argmax(corr)) - body))
     return offsets
 
 
