@@ -78,14 +78,23 @@ reported by ``make test`` without failing it.
        N 512, L 128 fail at every SNR on both builds with 19 to 21 windows
        outside the ISI-free region. There the test channel's last path lies at
        L - 1, 23 to 46 dB below the first, and no placement on the B/2 grid
-       keeps every window ISI-free. At 5 dB and L 8 three more cases fail: on
-       the small build N 256 (no demodulated symbol carries FLAG_NOISI), N 512
-       (3,504 of 27,456 decisions wrong, beyond the float chain's count) and
-       N 1,024 (16 windows outside the ISI-free region), and on the large
-       build N 512 (2,090 of 27,456 wrong, no symbol flagged). The seed gates
-       drop noisy 5 dB seeds, while the float chain that the decisions are held
-       to applies no gate, which may explain the decision counts. That was not
-       checked, and the cause of the other cases was not analysed.
+       keeps every window ISI-free. At 5 dB and L 8 four more cases failed.
+       Two were corrected since: a false first run at N 1,024 (small build),
+       which window control no longer steps from, and a check that demanded a
+       FLAG_NOISI symbol at 5 dB (small build N 256), which the relative
+       threshold mode does not give. Both cases pass when run alone
+       (``VZ_TOP_CASES``). At N 512 the decisions miss 3,504 of 27,456 on the
+       small build and 2,090 on the large, where the float chain on the same
+       windows misses 3,257 and 1,821. The excess lies in frame 1. Its
+       common-phase seed, -0.217 and -0.223 rad per symbol and within 0.002
+       of the rate that the float chain tracks on the first data symbol, is
+       dropped by the common-phase gate, which needs 6.8 σP and sees 3.6
+       and 5.3 σP. With the estimator's own seed decisions the float chain
+       misses 3,548 and 2,113, as many as the design, so the design follows
+       its gate. The gate's calibration set has common-phase steps up to
+       0.2 rad per symbol, while the carrier offset that acquisition leaves
+       at 5 dB turns the phase by 0.22 rad per symbol here. A gate or a
+       first-frame tracker that takes such a seed was not designed.
    * - No ISI-end estimate below about 0 dB
      - In the relative mode a preamble coefficient below 1/4 marks every region
        as without an ISI-free position, and the schedule then keeps the error of
