@@ -251,14 +251,18 @@ class TrackingGrid:
 
     With start_rates given (timing slope and common phase per symbol,
     radians), a restart takes them in place of zero and of any seed.
+    gates, when given, maps the seq of a seeding preamble to the estimator's
+    own decisions (slope seed taken, common-phase seed taken), and a seed
+    is then taken only where the estimator took it.
     """
 
     KP = 2.0 ** -2
     KI = 2.0 ** -4
 
-    def __init__(self, time_shift=0, start_rates=None):
+    def __init__(self, time_shift=0, start_rates=None, gates=None):
         self.time_shift = time_shift
         self.start_rates = None if start_rates is None else tuple(start_rates)
+        self.gates = gates
         self.cfg = None
         self.grid = None
         self.rate_r = self.rate_p = 0.0
@@ -344,11 +348,16 @@ class TrackingGrid:
                 self.rate_r, self.rate_p = self.start_rates if given else (0.0, 0.0)
             if self.record_holds(cfg, seq, l_code):
                 self.seed_r, self.seed_p, change = self.seed(cfg, spectra, move)
+                slope_ok, phase_ok = True, True
+                if self.gates is not None:
+                    key = None if seq is None else seq & SEQ_MASK
+                    slope_ok, phase_ok = self.gates.get(key, (False, False))
                 # one sample per symbol from N 1,024 on, 2^22 of 2^32 below
                 bound = 2 * np.pi * 2.0 ** min(-10, -int(np.log2(cfg.n)))
                 if not given and abs(self.seed_r) < bound:
-                    self.rate_r = self.seed_r
-                    if abs(change) * (13 * cfg.n // 32) <= X_MAX:
+                    if slope_ok:
+                        self.rate_r = self.seed_r
+                    if abs(change) * (13 * cfg.n // 32) <= X_MAX and phase_ok:
                         self.rate_p = self.seed_p
         self.record = None
 
@@ -412,13 +421,13 @@ class WindowReceiver:
     and modulation codes. Antennas outside ant_en are left out of the
     combining. With track set, stored estimates are aligned as the channel
     estimator aligns them; otherwise they are used as stored. start_rates
-    goes to the trackers.
+    and gates go to the trackers.
     """
 
-    def __init__(self, ant_en=0xF, time_shift=1, track=True, start_rates=None):
+    def __init__(self, ant_en=0xF, time_shift=1, track=True, start_rates=None, gates=None):
         self.ant_en = ant_en
         self.track = track
-        self.grid = (TrackingGrid(time_shift, start_rates) if track
+        self.grid = (TrackingGrid(time_shift, start_rates=start_rates, gates=gates) if track
                      else EstimateGrid(time_shift))
 
     def run(self, windows, weights=None):
