@@ -479,7 +479,7 @@ def float_seed(cfg, train_sym, phase_step, delay_step, move=0, gap=0, pre_cfg=No
     """
     rng = np.random.default_rng(5)
     gains = rng.uniform(0.5, 1.0, 2) * np.exp(2j * np.pi * rng.uniform(size=2))
-    grid = rx_float.TrackingGrid(1, gates)
+    grid = rx_float.TrackingGrid(1, gates=gates)
     pre_cfg = pre_cfg or cfg
     distance = cfg.k + 1 - train_sym
 
