@@ -34,6 +34,10 @@ is Verilog-2005 for one 384 MHz clock on ASAP7.
   N up to 2,048) from one RTL, selected by `NUM_ANT` and `LOG2_NMAX`.
 - Run-time FFT sizes 256 to 4,096, prefix L from B to N/4 in steps of 8,
   subblock B of 8, 16 or 32, pilot spacing 6, 12 or 24, QPSK to 1024-QAM.
+- DC removal per antenna with a short search gear while unlocked and a
+  gear-up schedule to the programmed shift after lock, and an acquisition
+  hold while the estimate settles after reset, a soft reset, an N change, a
+  shift write or an antenna change.
 - Preamble acquisition with plateau midpoint timing and coarse CFO taken from
   the group of the largest plateau coefficient, or from the run sum of P
   below an SNR of about 9 dB.
@@ -108,12 +112,26 @@ the relative threshold mode with T² 0.94.
 | Coarse CFO in AWGN, 5 to 30 dB, two or four streams | ≤ 0.05 subcarrier | at most 0.0144 (N 512) | `make test-acq` (`search_sweep`) |
 | Sampling-clock offset of 400 ppm at N 256 from lock | EVM after a schedule move within 3 dB of the median | -23.4 against -26.2 dB (large), -24.8 against -25.7 dB (small), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
 | 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | 2, 0 and 1 wrong in frames 1 to 3, as the float chain on the same windows (missed in frame 3, listed) | `make test-top` (`drift_converged_from_lock`) |
-| DC offset of 3 to 5 % of full scale per antenna at the reset shift | settling as specified, decisions within the float chain's count once settled | time constants 16,174 to 16,429 groups against 16,383; 16 and 0 wrong against 13 and 0 after settling; a false lock during settling (listed) | `make test-top` (`dc_offset_per_antenna`) |
+| DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 16,463 and 16,487 groups against 16,383; small build 18 and 24 wrong against 14 and 24 (before the step and after settling), large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out again on the release RTL, vz_chest once more after Z0 was split: worst setup +97.7 ps (vz_acq), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +92 ps, 318,475 cells | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.6 % lines, 96.6 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the release netlist | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the release netlist (59,472 cycles); on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged | `make gate-top-frame`, `make gate-top-event` |
+
+The acquisition hold of the DC removal lasts 2N groups after reset. The
+table gives the delay it adds to the first preamble found from reset, measured
+on a noiseless input by `make test-acq` (`dc_hold_acquisition_time`, large
+build; the small build differs by at most one group). It is less than 2N,
+because without the hold a preamble starting at reset is already found.
+
+| N | First preamble found, without and with the hold | Added delay |
+|---|---|---|
+| 256 | group 361, group 783 | 422 groups (4.4 µs) |
+| 512 | group 708, group 1,557 | 849 groups (8.8 µs) |
+| 1,024 | group 1,393, group 3,087 | 1,694 groups (17.6 µs) |
+| 2,048 | group 2,792, group 6,205 | 3,413 groups (35.6 µs) |
+| 4,096 | group 5,640, group 12,541 | 6,901 groups (71.9 µs) |
 
 `make test-top-long` runs the acquisition test from search at every N of
 each build, L of 8 and N/4, at 5, 15 and 30 dB, on the release RTL. It
