@@ -112,6 +112,20 @@ reported by ``make test`` without failing it.
        still puts these windows past the prefix end (L 8, B 8, flat channel:
        offset 4). A first estimate late by more than B lies outside what the limit
        covers.
+   * - Late noise maximum at the first estimate (``win/first_genuine_run_late_max``)
+     - The best subblock stands in for the run of a first region whenever the
+       timing maximum lies at or past the run's prefix end. At B 8 the first
+       region is scored from one symbol, and a lone data position can score as
+       high as the ISI-free subblock. A genuine run is then dropped for a noise
+       maximum, and the schedule is stepped late into the next symbol, where
+       no later region holds the prefix. The test drives such an estimate at
+       N 1,024, L 8 and B 8 (run at -40, maximum at +60) and gets a step 100
+       samples late (``make test-win``). With the bit-exact correlator model
+       over 600 realizations at N 1,024, L 8, B 8 and 5 dB on a flat channel
+       with one antenna, the rule fires on 44 of 386 first estimates with a run.
+       It turns 10 of them (2.6 %) from a right step into one 15 to 100
+       samples late and repairs 26 (6.7 %). These figures were run outside
+       the make targets. At N 256, L 8 the shares are 2.1 % and 3.0 %.
    * - Delay spread of the combined testbench
      - ``sbcwin/window_and_spread_figures`` reports the delay spread taken
        from the report stream in range for 94.9 % of 256 symbols, below the

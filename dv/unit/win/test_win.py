@@ -239,6 +239,46 @@ async def first_false_run(dut):
 
 
 # =============================================================================
+# First estimate with a genuine run and a late noise maximum
+# =============================================================================
+@cocotb.test()
+async def first_genuine_run_late_max(dut):
+    """A first estimate whose run lies on the true prefix, 40 samples ahead of
+    the schedule, while its noise maximum lies 60 samples after the schedule,
+    must step from the run so that the windows stay in the true prefix. This
+    expectation is what the product needs, not what the model gives, because
+    the model follows the stand-in rule and steps 100 samples late."""
+    flat = Cfg(n=2, l=1, b=0, d=1, m=1, k=4)      # N 1,024, L 8, B 8
+    env = Env(dut, "first_genuine_run_late_max")
+    await env.start(flat, backoff=8, hyst=2, avg=2)
+    state = {"n": 0}
+
+    def est(rgn):
+        isi, end, noisi, mx, truth = env.channel.estimate(rgn["sched"])
+        state["n"] += 1
+        if state["n"] == 1:
+            # noise maximum in the data
+            return isi, end, noisi, end - flat.L + 100
+        return isi, end, noisi, mx
+    env.est_fn = est
+    syms, ch, _ = await tracked_run(env, flat, {}, 5, err=+40, spread=0, backoff=8, avg=2)
+    firsts = [s for s in syms if s.first]
+    assert len(firsts) == 1 and syms[0].first
+    first_est = env.estimates[firsts[0].seq]
+    assert first_est == (-40, -32, False, 60), f"first estimate {first_est}"
+
+    # step onto the true prefix
+    steps = [s for s in syms if s.move not in (0, 1, -1)]
+    assert len(steps) == 1, f"one lock step expected: {steps}"
+    true, _, _, _ = ch.nearest(steps[0].sched)
+    late = sdiff(steps[0].sched, true)
+    assert late == 0, f"step {late} samples off the true prefix end, taken from the noise maximum"
+    demod = [s for s in syms if s.demod]
+    assert demod and demod[0].idx == 0, "demodulation must start at a preamble"
+    assert_isi_free(ch, syms, 0)
+
+
+# =============================================================================
 # First windows after a late first estimate
 # =============================================================================
 @cocotb.test()
