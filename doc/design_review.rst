@@ -1157,3 +1157,39 @@ gives the findings.
      - minor
      - Both are written with min(k, 6).
      - none (text)
+
+
+Review of the First-Estimate Stand-In
+=====================================
+
+Window control takes the best subblock in place of the first estimate's run
+when the timing maximum lies at or past the run's prefix end (Window Control,
+First Estimate). The rule was reviewed after its RTL, on the bit-exact
+correlator model with flat and exponential channels at N 256 and 1,024. The
+review worked its high-SNR and dispersive cases without a fault and found the
+case in the table. The rule was kept, because over the same first estimates
+it halves the steps taken far from the prefix, and the fix was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WR1
+     - N 1,024, L 8, B 8, 5 dB, flat channel, acquisition 40 samples late.
+       The genuine run covers the true prefix at -40 to -32, and a data
+       position at +60 is the maximum. The stand-in steps the schedule 100
+       samples late into the next symbol, and no later region holds the
+       prefix. Of 386 first estimates with a run at that point, the rule
+       turns 10 correct steps into steps 15 to 100 samples late and repairs
+       26.
+     - high
+     - Not built. When the run and the maximum disagree, the schedule would
+       take no step and the next symbol would be issued as a widened first
+       region, stepping only when two first estimates agree. The issue is
+       listed.
+     - win ``first_genuine_run_late_max`` (listed as failing)
