@@ -65,11 +65,10 @@ module vz_chest_dft_fill #(
   localparam [1:0] KIND_GUARD = 2'd3;
 
   // sequencer states
-  localparam [2:0] ST_IDLE   = 3'd0;
-  localparam [2:0] ST_PRE    = 3'd1;
-  localparam [2:0] ST_SETTLE = 3'd2;
-  localparam [2:0] ST_ALIGN  = 3'd3;
-  localparam [2:0] ST_STREAM = 3'd4;
+  localparam [1:0] ST_IDLE   = 2'd0;
+  localparam [1:0] ST_PRE    = 2'd1;
+  localparam [1:0] ST_ALIGN  = 2'd2;
+  localparam [1:0] ST_STREAM = 2'd3;
 
   // ===========================================================================
   // Grid constants of the set size
@@ -112,7 +111,8 @@ module vz_chest_dft_fill #(
   reg  [31:0] edge_turn;
   reg  [31:0] edge_turn_neg;
   reg  [2:0]  setup_cnt;
-  wire        phases_ready = (setup_cnt == 3'd4);
+  wire        phases_ready = (setup_cnt != 3'd0);
+  wire        phases_all   = (setup_cnt == 3'd4);
 
   always @(posedge clk) begin
     grid_turn     <= slope << set_log2g;
@@ -126,12 +126,14 @@ module vz_chest_dft_fill #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) setup_cnt <= 3'd0;
     else if (fill_start | fill_clear) setup_cnt <= 3'd0;
-    else if (slope_valid & ~phases_ready) setup_cnt <= setup_cnt + 3'd1;
+    else if (slope_valid & (setup_cnt != 3'd4)) setup_cnt <= setup_cnt + 3'd1;
   end
 
   // ===========================================================================
   // Pre-read points
   // ===========================================================================
+  // Reads start when G*R is ready. -G*R and Ku*R take up to three cycles
+  // more, which the groups of slots 0 and 1 and of 0 to 3 cover.
   // Slots 0 to 3 feed the DC value (indices M-2, M-1, 1, 2), slots 4 and 5
   // hold the guard line ends (indices M-mH and mH).
   function [AW-1:0] slot_addr;
@@ -183,7 +185,7 @@ module vz_chest_dft_fill #(
   assign cap_match[4] = (cap_index == idx_low);
   assign cap_match[5] = (cap_index == idx_high);
 
-  wire       snoop_take = cap_valid & phases_ready & (cap_match != 6'd0);
+  wire       snoop_take = cap_valid & phases_all & (cap_match != 6'd0);
   reg  [2:0] snoop_sel;
 
   always @(*) begin
@@ -207,29 +209,38 @@ module vz_chest_dft_fill #(
   // ===========================================================================
   // Group sequencer
   // ===========================================================================
-  reg  [2:0]       state;
+  reg  [1:0]       state;
   reg              grp_on;
   reg              grp_ram;
   reg  [1:0]       grp_kind;
   reg  [2:0]       grp_slot;
   reg  [ANT_W-1:0] grp_ant;
   reg  [2:0]       post_slot;
-  reg  [2:0]       settle_cnt;
   reg  [AW-1:0]    str_index;
   reg  [1:0]       str_region;
   reg  [31:0]      str_phase;
   reg  [16:0]      gap_weight;
   reg  [9:0]       gap_rem;
-  reg              post_read;
 
   wire             grp_end    = grp_on & (grp_ant == ANT_LAST);
   wire             str_last   = (str_index == size_last);
   wire             pre_all    = (slot_done == 6'h3F);
-  wire [7:0]       slot_flags = {2'b11, slot_done};
   wire             post_go    = (state == ST_PRE) & cap_done & phases_ready & ~pre_all &
-                                ~grp_on & ~snoop_hit & ~post_read;
+                                (~grp_on | grp_end) & ~snoop_hit;
   wire [10:0]      rem_try    = {1'b0, gap_rem} + {1'b0, step_rem} - {1'b0, two_gap};
   wire [AW-1:0]    next_index = str_index + 1'b1;
+
+  // first pre-read point still missing
+  always @(*) begin
+    casez (slot_done)
+      6'b?????0: post_slot = 3'd0;
+      6'b????01: post_slot = 3'd1;
+      6'b???011: post_slot = 3'd2;
+      6'b??0111: post_slot = 3'd3;
+      6'b?01111: post_slot = 3'd4;
+      default:   post_slot = 3'd5;
+    endcase
+  end
 
   // region of the next stream index
   reg  [1:0]       next_region;
@@ -240,6 +251,13 @@ module vz_chest_dft_fill #(
     else if (str_index == idx_gap_end) next_region = KIND_USED;
     else next_region = str_region;
   end
+
+  // The stream follows slot 4 or 5 at once. Slot 3 then ends at least
+  // NUM_ANT + 1 cycles before the first stream item, which the three cycles
+  // of the DC sum need.
+  wire             str_go   = (eng_slot == ALIGN_SLOT) &
+                              ((state == ST_ALIGN) |
+                               ((state == ST_PRE) & pre_all & cap_done & (~grp_on | (grp_end & grp_slot[2]))));
 
   // stream reads one word ahead of its group
   wire             str_read = (state == ST_STREAM) & grp_end & ~str_last & (next_region == KIND_USED);
@@ -260,9 +278,6 @@ module vz_chest_dft_fill #(
       grp_slot   <= 3'd0;
       grp_ant    <= {ANT_W{1'b0}};
       slot_done  <= 6'd0;
-      post_slot  <= 3'd0;
-      post_read  <= 1'b0;
-      settle_cnt <= 3'd0;
       str_index  <= {AW{1'b0}};
       str_region <= KIND_DC;
       str_phase  <= 32'd0;
@@ -272,11 +287,8 @@ module vz_chest_dft_fill #(
       // a new set may start in the cycle that drops the old one
       state     <= fill_start ? ST_PRE : ST_IDLE;
       grp_on    <= 1'b0;
-      post_read <= 1'b0;
       slot_done <= 6'd0;
-      post_slot <= 3'd0;
     end else begin
-      post_read <= 1'b0;
 
       if (grp_on) grp_ant <= grp_ant + 1'b1;
       if (grp_end & (state != ST_STREAM)) grp_on <= 1'b0;
@@ -286,7 +298,6 @@ module vz_chest_dft_fill #(
           if (fill_start) begin
             state     <= ST_PRE;
             slot_done <= 6'd0;
-            post_slot <= 3'd0;
           end
         end
 
@@ -302,48 +313,19 @@ module vz_chest_dft_fill #(
           end
 
           // the rest from the RAM after the capture
+          // groups follow each other, and the read comes a cycle ahead
           if (post_go) begin
-            if (slot_flags[post_slot]) begin
-              post_slot <= post_slot + 3'd1;
-            end else begin
-              post_read <= 1'b1;
-            end
-          end
-          if (post_read) begin
             grp_on    <= 1'b1;
             grp_ram   <= 1'b1;
             grp_kind  <= KIND_PRE;
             grp_slot  <= post_slot;
             grp_ant   <= {ANT_W{1'b0}};
             slot_done <= slot_done | (6'd1 << post_slot);
-            post_slot <= post_slot + 3'd1;
           end
 
-          if (pre_all & cap_done & ~grp_on & ~post_read) begin
-            state      <= ST_SETTLE;
-            settle_cnt <= 3'd0;
-          end
+          if (pre_all & cap_done & ~grp_on) state <= ST_ALIGN;
         end
 
-        ST_SETTLE: begin
-          settle_cnt <= settle_cnt + 3'd1;
-          if (settle_cnt == 3'd3) state <= ST_ALIGN;
-        end
-
-        ST_ALIGN: begin
-          if (eng_slot == ALIGN_SLOT) begin
-            state      <= ST_STREAM;
-            grp_on     <= 1'b1;
-            grp_ram    <= 1'b1;
-            grp_kind   <= KIND_DC;
-            grp_ant    <= {ANT_W{1'b0}};
-            str_index  <= {AW{1'b0}};
-            str_region <= KIND_DC;
-            str_phase  <= grid_turn_neg;
-            gap_weight <= 17'd0;
-            gap_rem    <= {1'b0, two_gap[9:1]};
-          end
-        end
 
         ST_STREAM: begin
           if (grp_end) begin
@@ -374,15 +356,30 @@ module vz_chest_dft_fill #(
           end
         end
 
-        default: state <= ST_IDLE;
+        // ST_ALIGN holds until str_go
+        default: ;
       endcase
+
+      // stream start, group 0 is DC
+      if (str_go) begin
+        state      <= ST_STREAM;
+        grp_on     <= 1'b1;
+        grp_ram    <= 1'b1;
+        grp_kind   <= KIND_DC;
+        grp_ant    <= {ANT_W{1'b0}};
+        str_index  <= {AW{1'b0}};
+        str_region <= KIND_DC;
+        str_phase  <= grid_turn_neg;
+        gap_weight <= 17'd0;
+        gap_rem    <= {1'b0, two_gap[9:1]};
+      end
     end
   end
 
   assign fill_busy = (state != ST_IDLE);
 
   // capture RAM reads
-  assign ram_rd   = (post_go & ~slot_flags[post_slot]) | str_read;
+  assign ram_rd   = post_go | str_read;
   assign ram_addr = str_read ? next_index : slot_addr(post_slot, size_last, idx_high, idx_low);
 
   // ===========================================================================

@@ -53,8 +53,8 @@ module vz_chest_dft_turn #(
   input  wire [1:0]                    eng_slot,
   output reg                           feed_valid,
   output reg                           feed_first,
-  output reg  [15:0]                   feed_i,
-  output reg  [15:0]                   feed_q
+  output wire [15:0]                   feed_i,
+  output wire [15:0]                   feed_q
 );
 
 `include "vz_dft.vh"
@@ -69,7 +69,7 @@ module vz_chest_dft_turn #(
   localparam integer   PRIME_I  = (START_I + NUM_ANT - 1) % NUM_ANT;
   localparam [ANT_W-1:0] ANT_LAST   = LAST_I[ANT_W-1:0];
   localparam [1:0]       PRIME_SLOT = PRIME_I[1:0];
-  localparam TAG_LEN   = DFT_ROT_LAT + 2;
+  localparam TAG_LEN   = DFT_ROT_LAT + 1;
 
   // feed states
   localparam [1:0] ST_IDLE   = 2'd0;
@@ -253,7 +253,9 @@ module vz_chest_dft_turn #(
   wire                        pass_end   = grp_end & (fwd_index == size_last);
   wire                        set_end    = pass_end & (residue == residue_last);
   wire [AW-1:0]               next_index = pass_end ? {AW{1'b0}} : fwd_index + 1'b1;
-  wire                        prime      = (state == ST_WAIT) & tap_ready & (eng_slot == PRIME_SLOT);
+  // b is registered in the cycle after mag_done, ahead of the first item
+  wire                        prime      = ((state == ST_WAIT) | ((state == ST_IDLE) & fwd_start)) &
+                                           (tap_ready | mag_done) & (eng_slot == PRIME_SLOT);
   wire [PH_W-1:0]             tap_zero_w = tap_zero[PH_W-1:0];
   wire [PH_W-1:0]             tap_first_w = tap_first[PH_W-1:0];
 
@@ -276,11 +278,8 @@ module vz_chest_dft_turn #(
       if (grp_on) grp_ant <= grp_ant + 1'b1;
 
       case (state)
-        ST_IDLE: begin
+        ST_IDLE, ST_WAIT: begin
           if (fwd_start) state <= ST_WAIT;
-        end
-
-        ST_WAIT: begin
           if (prime) begin
             state        <= ST_STREAM;
             grp_on       <= 1'b1;
@@ -414,6 +413,7 @@ module vz_chest_dft_turn #(
 
   assign rot_valid = tag_line[2][1];
 
+  // the rotator output is registered and goes to the engine as it is
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feed_valid <= 1'b0;
@@ -424,9 +424,7 @@ module vz_chest_dft_turn #(
     end
   end
 
-  always @(posedge clk) begin
-    feed_i <= rot_res_i;
-    feed_q <= rot_res_q;
-  end
+  assign feed_i = rot_res_i;
+  assign feed_q = rot_res_q;
 
 endmodule

@@ -28,7 +28,7 @@ localparam DFT_LOG2M_MIN  = 5;
 // -----------------------------------------------------------------------------
 localparam DFT_ROT_LAT    = 5;
 localparam DFT_FILL_LAT   = DFT_ROT_LAT + 1;
-localparam DFT_TURN_LAT   = DFT_ROT_LAT + 3;
+localparam DFT_TURN_LAT   = DFT_ROT_LAT + 2;
 
 // -----------------------------------------------------------------------------
 // DC weights of stencil 5 at f = 0, 2^16 = 1.0
