@@ -112,6 +112,50 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab $*: clean"
 
 # -----------------------------------------------------------------------------
+# DFT estimate-set modules as standalone tops, both builds
+# -----------------------------------------------------------------------------
+DFT_TOPS   := vz_chest_dft_rot vz_chest_dft_fill vz_chest_dft_turn vz_chest_dft
+DFT_SRCS   := $(addprefix rtl/,macros/fakeram7_2048x39.v macros/fakeram7_256x32.v \
+                macros/fakeram7_64x256.v macros/fakeregfile_128x64.v common/vz_ram_dp.v \
+                common/vz_ram_sp.v fft/vz_fft_stage.v fft/vz_fft_twiddle.v fft/vz_fft_twiddle_rom.v \
+                fft/vz_fft_delay_rf.v fft/vz_fft_delay_sp.v fft/vz_fft_halve.v \
+                chest/vz_chest_engine.v chest/vz_chest_engine_pair.v chest/vz_chest_sinrom.v \
+                chest/vz_chest_dft_rot.v chest/vz_chest_dft_fill.v chest/vz_chest_dft_turn.v \
+                chest/vz_chest_dft.v)
+DFT_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
+DFT_PARAMS_small := NUM_ANT=2 LOG2_NMAX=11
+dft_params = $(if $(filter vz_chest_dft_rot,$(1)),,$(DFT_PARAMS_$(2)))
+
+.PHONY: lint-dft elab-dft
+
+# The transform engine fails slang's shadow check on its own, so that one
+# warning is left out while it is linted as a part of vz_chest_dft
+lint-dft:
+	@for build in $(BUILDS); do for top in $(DFT_TOPS); do \
+	  params="$(DFT_PARAMS_large)"; [ $$build = small ] && params="$(DFT_PARAMS_small)"; \
+	  [ $$top = vz_chest_dft_rot ] && params=""; \
+	  verilator --lint-only -Wall --top-module $$top -Irtl/include $$(for p in $$params; do echo -G$$p; done) \
+	    rtl/lint/verilator.vlt $(DFT_SRCS) || exit 1; \
+	  slang --top $$top -Irtl/include -Wextra -Werror \
+	    $$([ $$top = vz_chest_dft ] && echo -Wno-shadow-hierarchy) \
+	    $$(for p in $$params; do echo -G $$p; done) $(DFT_SRCS) > /dev/null || exit 1; \
+	  echo "lint $$build $$top: clean"; \
+	done; done
+
+elab-dft: $(foreach b,$(BUILDS),$(addprefix elab-dft-$(b)-,$(DFT_TOPS)))
+
+build/elab/dft.f: Makefile
+	mkdir -p build/elab
+	printf '+incdir+$(ROOT)/rtl/include\n$(addprefix $(ROOT)/,$(DFT_SRCS))\n' | tr ' ' '\n' > $@
+
+elab-dft-%: build/elab/dft.f
+	$(eval build := $(word 1,$(subst -, ,$*)))
+	$(eval top := $(patsubst $(build)-%,%,$*))
+	$(call tool_elab,$(top),build/elab/dft.f,$(call dft_params,$(top),$(build)),build/elab/dft_$*.log) || \
+	  { cat build/elab/dft_$*.log; exit 1; }
+	@echo "elab $*: clean"
+
+# -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
 # .ci/run starts the long steps together, so that they share one job pool.

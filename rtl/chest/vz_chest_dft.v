@@ -507,7 +507,8 @@ module vz_chest_dft #(
   wire              fw_item   = res_valid & (state == ST_TURN);
   wire              fw_end    = fw_item & (res_ant == LAST_I[1:0]);
   wire [SET_AW-1:0] fw_raw    = ({{(SET_AW-AW){1'b0}}, fw_bin} << set_log2g) | {{(SET_AW-3){1'b0}}, fw_residue};
-  wire              fw_sign   = fw_raw[set_log2n - 4'd1];
+  wire [SET_AW-1:0] fw_top    = {{(SET_AW-1){1'b0}}, 1'b1} << (set_log2n - 4'd1);
+  wire              fw_sign   = |(fw_raw & fw_top);
   wire [SET_AW-1:0] fw_high   = {SET_AW{1'b1}} << set_log2n;
   wire              set_write = fw_write & (state == ST_TURN) & ~set_clear;
 
