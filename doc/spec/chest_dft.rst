@@ -742,3 +742,63 @@ top dft_lock_loss               loss of lock and soft reset with a set in the en
 top dft_registers               ID.REV, the new registers and counters, CFG1.INTERP through
                                 shadow, pending and active sets
 ==============================  =============================================================
+
+Set Path Ports
+--------------
+
+The set path is ``vz_chest_dft``, which holds the capture RAM, the two
+halves of the estimate-set RAM with their records, the transform engine, one
+shared rotator, ``vz_chest_dft_fill`` (slope removal, DC and guard fill,
+inverse input) and ``vz_chest_dft_turn`` (tap window, exponent, forward
+input). ``vz_chest`` decides the snapshots and supplies the references, the
+capture words and the reads. The table lists the ports of ``vz_chest_dft``.
+
+=================  ===============  ====  ========================================================
+Port               Width            Dir   Meaning
+=================  ===============  ====  ========================================================
+clk, rst_n         1                in    clock, asynchronous reset (active low)
+sym_sos            1                in    ``fft_sos`` of every symbol
+sym_break          1                in    the symbol breaks the sequence
+sym_cubic          1                in    the symbol's descriptor carries the cubic mode
+sym_pre            1                in    the symbol is a preamble without ``FLAG_ABORT``
+sym_ncode          3                in    N code of the symbol
+sym_dcode          2                in    D code of the symbol
+sym_snap           1                in    the symbol is a snapshot (see Snapshots)
+sym_noisi          1                in    ``FLAG_NOISI`` of the symbol
+sym_tag, sym_seq   4, 16            in    configuration tag and sequence number
+sym_lcode          8                in    L code (L/8) of the symbol
+sym_spread         11               in    stored delay spread d from the descriptor
+sym_woff           11               in    window offset w from the descriptor
+reg_dft_pre        11               in    DFT_PRE
+reg_dft_post       11               in    DFT_POST
+reg_dft_edge       11               in    DFT_EDGE
+ref_valid          1                in    references of the set in progress are valid
+ref_slope          32               in    R_ref
+ref_pset           32               in    Pset
+ref_bexp           6                in    bexp_ref, two's complement
+cap_valid          1                in    grid word of a used grid point
+cap_index          LOG2_NMAX-1      in    (g >> log2 G) mod 2^(LOG2_NMAX-1)
+cap_last           1                in    the word of grid point Ku
+cap_data           NUM_ANT·32       in    grid word, antenna a at bits 32a, I in the lower half
+cap_open           1                out   the set in progress takes capture words
+rd_en              1                in    read of the estimate-set RAM
+rd_half            1                in    half to read, the front half at the reader's ``fft_sos``
+rd_addr            LOG2_NMAX        in    k mod 2^LOG2_NMAX
+rd_data            NUM_ANT·32       out   word read, one cycle after rd_en
+front_half         1                out   half that is the front
+front_valid ...    record fields    out   record of the front half (see Set Storage and
+                                          Publication): front_valid, front_ncode,
+                                          front_dcode, front_tag, front_seq, front_pset,
+                                          front_eset and front_edge
+dft_event          4                out   published, refused, skipped, abandoned (pulses, bits 0
+                                          to 3), one cycle after the cause
+set_busy           1                out   a set is in progress
+=================  ===============  ====  ========================================================
+
+Every ``sym_*`` input is valid with ``sym_sos``. The references of a data
+snapshot may come with its ``sym_sos``. Those of a preamble come when R0 is
+known, and the references of a later snapshot are ignored while a set is in
+progress. Capture words are taken only while ``cap_open`` is high, and they
+must be at least NUM_ANT + 1 cycles apart, which one subcarrier per four
+cycles and G >= 2 give. The port is named ``dft_event`` inside the set path
+and leaves ``vz_chest`` as ``ce_dft_event``.
