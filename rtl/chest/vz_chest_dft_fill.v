@@ -262,8 +262,8 @@ module vz_chest_dft_fill #(
   // stream reads one word ahead of its group
   wire             str_read = (state == ST_STREAM) & grp_end & ~str_last & (next_region == KIND_USED);
 
-  // pending snoop group waits for nothing, because capture words are at
-  // least eight cycles apart and a group takes NUM_ANT
+  // A snooped word starts its group in the next cycle. Capture words come at
+  // least NUM_ANT + 1 cycles apart, so the group before it has ended.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) snoop_hit <= 1'b0;
     else snoop_hit <= snoop_take & ~fill_clear;

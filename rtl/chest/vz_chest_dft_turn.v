@@ -106,25 +106,27 @@ module vz_chest_dft_turn #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [32:0]         delta_shift = delta_sum >>> (6'd32 - {2'd0, set_log2n});
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [DFT_TAP_W-1:0]       zero_gap = {{(DFT_TAP_W-AW){1'b0}}, (~tap_first[AW-1:0] + 1'b1) & size_last};
+  wire [DFT_TAP_W-1:0]       size_mask = {{(DFT_TAP_W-AW){1'b0}}, size_last};
 
   always @(posedge clk) begin
     size_last <= {AW{1'b1}} >> (AW4 - set_log2m);
 
-    // W1 rounded delay of the slope, window distance x = L - w
+    // W1 rounded slope delay, x = L - w, window span
     delta_sum <= {slope[31], slope} + ($signed(33'd1) <<< (5'd31 - {1'b0, set_log2n}));
     backoff   <= $signed({1'b0, win_cp_len}) - $signed({1'b0, win_offset});
     span      <= {2'd0, win_pre} + {2'd0, win_spread} + {2'd0, win_post};
     tail      <= {2'd0, win_spread} + {2'd0, win_post};
 
-    // W2 x - delta
+    // W2 and W3 x - delta
     delta_neg <= delta_shift[DFT_TAP_W-1:0];
     tap_base  <= {{(DFT_TAP_W-12){backoff[11]}}, backoff} + delta_neg;
 
-    // W3 first and last kept delay, first delay at index 0
+    // W4 first and last kept delay
     tap_first   <= tap_base - $signed({3'd0, win_pre});
     tap_last    <= tap_base + $signed({1'b0, tail});
-    tap_zero    <= tap_first + $signed(zero_gap);
+
+    // W5 delay at index 0, the first multiple of M at or above a
+    tap_zero    <= (tap_first + $signed(size_mask)) & ~$signed(size_mask);
     first_index <= tap_first[AW-1:0] & size_last;
   end
 
