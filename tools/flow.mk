@@ -90,6 +90,7 @@ FLOW_UNIT_LIST    = $(FLOW_UNIT_DIR)/unit.f
 # The unit's own folder, the common wrappers and the macro models. A unit
 # built from another unit's modules names that folder in FLOW_UNIT_DIRS_<unit>.
 FLOW_UNIT_DIRS_vz_chest_engine := rtl/fft
+FLOW_UNIT_DIRS_vz_chest_dft    := rtl/fft
 
 synth-unit-list:
 	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
