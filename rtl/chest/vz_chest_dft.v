@@ -213,12 +213,12 @@ module vz_chest_dft #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state      <= ST_IDLE;
-      front_half <= 1'b0;
-      have_ref   <= 1'b0;
-      cap_done   <= 1'b0;
-      pass_count <= 3'd0;
-      dft_event  <= 4'd0;
+      state        <= ST_IDLE;
+      front_half   <= 1'b0;
+      have_ref     <= 1'b0;
+      cap_done     <= 1'b0;
+      pass_count   <= 3'd0;
+      dft_event    <= 4'd0;
       rec_valid[0] <= 1'b0;
       rec_valid[1] <= 1'b0;
     end else begin
@@ -233,7 +233,7 @@ module vz_chest_dft #(
         if ((rec_ncode[1] != sym_ncode) | (rec_dcode[1] != sym_dcode)) rec_valid[1] <= 1'b0;
       end
       if (kill_set) begin
-        state                <= ST_IDLE;
+        state                     <= ST_IDLE;
         dft_event[DFT_EV_ABANDON] <= 1'b1;
       end
 
