@@ -101,7 +101,7 @@ test-top-long:
 # -----------------------------------------------------------------------------
 # Lint of both builds (waivers with reasons in rtl/lint/verilator.vlt)
 # -----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-dft
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module vz_ofdmrx_$* -Irtl/include \
@@ -111,7 +111,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # -----------------------------------------------------------------------------
 # Synthesis elaboration: no latch, loop, undriven or multiply driven net
 # -----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-dft
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	mkdir -p build/elab
@@ -136,8 +136,6 @@ dft_params = $(if $(filter vz_chest_dft_rot,$(1)),,$(DFT_PARAMS_$(2)))
 
 .PHONY: lint-dft elab-dft
 
-# The transform engine fails slang's shadow check on its own, so that one
-# warning is left out while it is linted as a part of vz_chest_dft
 lint-dft:
 	@for build in $(BUILDS); do for top in $(DFT_TOPS); do \
 	  params="$(DFT_PARAMS_large)"; [ $$build = small ] && params="$(DFT_PARAMS_small)"; \
@@ -145,7 +143,6 @@ lint-dft:
 	  verilator --lint-only -Wall --top-module $$top -Irtl/include $$(for p in $$params; do echo -G$$p; done) \
 	    rtl/lint/verilator.vlt $(DFT_SRCS) || exit 1; \
 	  slang --top $$top -Irtl/include -Wextra -Werror \
-	    $$([ $$top = vz_chest_dft ] && echo -Wno-shadow-hierarchy) \
 	    $$(for p in $$params; do echo -G $$p; done) $(DFT_SRCS) > /dev/null || exit 1; \
 	  echo "lint $$build $$top: clean"; \
 	done; done
