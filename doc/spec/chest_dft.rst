@@ -527,20 +527,24 @@ The unit samples them at each snapshot that does not find the engine busy.
 ========  ===========  ======  ======  ======================================================
 Offset    Register     Bits    Reset   Meaning
 ========  ===========  ======  ======  ======================================================
-0x0E0     DFT_PRE      10:0    8       taps kept before the first path, samples
-0x0E4     DFT_POST     10:0    16      taps kept after the delay spread, samples
-0x0E8     DFT_EDGE     10:0    16      subcarriers at each band edge that keep the cubic value
+0x0E0     DFT_PRE      10:0    24      taps kept before the first path, samples
+0x0E4     DFT_POST     10:0    72      taps kept after the delay spread, samples
+0x0E8     DFT_EDGE     10:0    2       subcarriers at each band edge that keep the cubic value
 ========  ===========  ======  ======  ======================================================
 
-The reset values follow from the resolution of the quantities that place the
-window. DFT_PRE covers the rounding of Δ, the schedule's hysteresis (WIN_HYST,
-2 at reset) and the spread of a path at a fractional delay over its
-neighbouring taps. DFT_POST covers the resolution of the delay spread, half a
-subblock (8 at B 16), and the paths below the correlator's threshold beyond
-the measured ISI end. DFT_EDGE keeps the cubic value where the fill error is
-largest. A model study on channel realizations that no test uses is to
-confirm them before the RTL is frozen, and its result replaces them where it
-differs.
+The reset values were chosen by a study of the float chain on 50 held-out
+realizations of the exponential test channel (``make study-dft``), at N 1,024
+and 4,096, D 6 and 12, L 256, 5 to 30 dB and four antennas, with the least
+mean estimate error over these 24 conditions as the criterion. The delay
+spread was taken as the reference delay spread of the channel and x as the
+window offset at the reset backoff. DFT_POST is long because the test
+channel's paths reach 127 samples while its reference delay spread lies near
+the -13 dB level. The study fixes DFT_POST firmly. Its first run, whose range
+of DFT_PRE ended at 8, chose DFT_PRE 8 and DFT_EDGE 24 and met the same
+targets, so these two are only weakly determined. A set needs M of at least
+97 + τ taps with these values, so at N 256 every set of D 12 or 24 is refused
+and the cubic value serves. Smaller margins must be programmed for the DFT
+mode at N 256.
 
 **Events and counters.** Four events are added to the event vector (EV_W
 becomes 20). Their IRQ_STATUS and IRQ_ENABLE bits are the event numbers.
