@@ -920,10 +920,11 @@ DFT-domain interpolation, against the architecture, the transform engine's
 specification and the released units. DR17 to DR23 record where the
 specification departs from the architecture or adds to it, DR17 and DR23 as
 notes on the cycle budget and the precision. DR24 to DR27 are faults found in
-the specification afterwards. Every fix was made in the specification. The
-covering tests are listed in its section Tests of Release 1.1, and none of
-them has been run yet, because the RTL and the model of release 1.1 are
-written from that specification.
+the specification afterwards, and their fixes were made in the
+specification. DR28 was found by the bit-exact model of the estimate sets and
+is not fixed yet. The covering tests are listed in the specification's section
+Tests of Release 1.1. None of them is in the suite yet, because the
+estimator's schedule, read path and wiring of release 1.1 are not built.
 
 .. list-table::
    :header-rows: 1
@@ -1068,6 +1069,21 @@ written from that specification.
        bit-level model. The weak-antenna loss is stated with DR23, which
        stays open (Tests of Release 1.1).
      - chest ``dft_set_every_size`` (not yet run)
+   * - DR28
+     - N 4,096, D 6, L 256, static channel, K 8. Data symbols 1 and 2 of a
+       frame read the set taken at symbol 4 of the frame before, whose slope
+       reference is that frame's tracked slope (14.178 samples). Their own
+       predicted slope starts from the new preamble's R0 (13.931 samples),
+       so the read path takes the difference of 0.25 sample as a window move
+       and turns the band edge by 0.63 rad. The estimate of those symbols
+       falls to -8.8 dB of \|H\|² against -26 dB on the other DFT symbols
+       in the bit-exact model of the estimate sets.
+     - high
+     - Not built. The slope is to be kept on the per-lock scale as the phase
+       is: an offset cleared with Φ and advanced at each preamble by the old
+       trackers' predicted slope minus R0, stored with each set's slope
+       reference and added on the read path.
+     - chest ``dft_read_alignment`` and the benefit target (not yet run)
 
 
 Review of the DC Gear Change
