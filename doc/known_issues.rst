@@ -101,6 +101,15 @@ reported by ``make test`` without failing it.
        0.2 rad per symbol, while the carrier offset that acquisition leaves
        at 5 dB turns the phase by 0.22 rad per symbol here. A gate or a
        first-frame tracker that takes such a seed was not designed.
+   * - Schedule far from the prefix after the lock step
+     - Once the lock step leaves the schedule more than about 2B from the
+       true prefix, no later region holds the prefix, every estimate is
+       flagged without an ISI-free region, the schedule is never moved back
+       and the lock is kept, because the preamble checks still pass. A first
+       estimate taken from one symbol at 5 dB is weak whatever rule is used.
+       The first-estimate stand-in removes one cause of such steps and adds
+       another (``win/first_genuine_run_late_max``). No recovery rule was
+       designed.
    * - No ISI-end estimate below about 0 dB
      - In the relative mode a preamble coefficient below 1/4 marks every region
        as without an ISI-free position, and the schedule then keeps the error of
@@ -272,6 +281,21 @@ reported by ``make test`` without failing it.
        layout with +118.5 ps at WC, and both whole builds meet the estimate
        (+92 ps by ``make synth``, +55 ps by ``make synth-small``). The sum
        was not split.
+   * - DFT-domain interpolation of release 1.1 not complete
+     - The specification (DFT-Domain Interpolation, Transform Engine), the
+       transform engine with its testbench (``make test-chest_engine``), the
+       bit-exact model of the estimate sets, read path and control, the float
+       chain and the study of the reset values (``make study-dft``) are in
+       place. The set path (capture, fill, window, forward passes, estimate
+       RAM) is in the RTL but not yet instantiated, and is checked by lint and
+       synthesis lint only (``make lint``, ``make elab``). The snapshot
+       schedule, the read path, the registers, the descriptor fields, the DFT
+       flag and the wiring into the estimator are not built, so the DFT mode
+       cannot be selected and ID.REV stays 0x10. DR28 (the slope reference of
+       a set read across a preamble) is not fixed in the specification. The
+       float chain meets the benefit targets on the target seeds
+       (``make study-dft``: 4.7, 1.7 and 10.5 dB against 2, 0 and 6 dB); the
+       design's figures are not measured.
    * - Gate-level one-frame run on the event simulator not finished
      - The one-frame test passes on the synthesized small build of the release
        under Verilator (``make gate-top-frame``), which is two-state and reads
