@@ -114,6 +114,14 @@ disabled antenna's slot carries y = 0, gives no step, and its integrators
 keep their value. Because s never exceeds 19, every step equals y·2^(19-s)
 exactly.
 
+A clipped sample (section Clipping) has the estimate subtracted like any
+other but gives no step, because its value is the rail rather than the
+input. An overdriven burst would otherwise load its near-DC content into
+the estimate, and a gear below k keeps that residual for thousands of
+groups. On a silent input after the burst the residual then holds the power
+above the loss-of-power level and, being constant, passes every preamble
+check, so the lock would outlast the signal.
+
 The gear sets only the step of each sample, and A is never written when it
 changes. The estimate therefore has no step when lock is declared or lost or
 when the gear rises. A holds the estimate on one scale for every shift, so a
@@ -359,7 +367,8 @@ Clipping
 --------
 
 A sample of an enabled antenna whose raw I or Q equals +32,767 or -32,768
-raises ``in_clip[a]`` for one cycle, in cycle c + 3 + a.
+raises ``in_clip[a]`` for one cycle, in cycle c + 3 + a. The same sample
+gives no step to the DC estimate (section DC Removal).
 
 Power and loss of power
 -----------------------

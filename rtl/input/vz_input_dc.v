@@ -108,6 +108,7 @@ module vz_input_dc #(
   reg                        s1_valid;
   reg         [  SLOT_W-1:0] s1_slot;
   reg                        s1_en;
+  reg                        s1_clip;
   reg signed  [  DIFF_W-1:0] s1_i;
   reg signed  [  DIFF_W-1:0] s1_q;
   reg         [SAMPLE_W-1:0] s1_raw_i;
@@ -149,6 +150,7 @@ module vz_input_dc #(
   always @(posedge clk) begin
     s1_slot  <= in_slot;
     s1_en    <= in_en;
+    s1_clip  <= in_clip;
     s1_i     <= in_en ? $signed({{2{in_i[SAMPLE_W-1]}}, in_i}) - dc_est_i : {DIFF_W{1'b0}};
     s1_q     <= in_en ? $signed({{2{in_q[SAMPLE_W-1]}}, in_q}) - dc_est_q : {DIFF_W{1'b0}};
     s1_raw_i <= in_en ? in_i : {SAMPLE_W{1'b0}};
@@ -162,6 +164,9 @@ module vz_input_dc #(
   // ===========================================================================
   // S2: integrator step and saturation
   // ===========================================================================
+  // A clipped sample gives no step. Its value is the rail rather than the
+  // input, and an overdriven burst would otherwise leave a residual of
+  // the burst in the estimate for the time constant of the gear in force.
   reg                        s2_valid;
   reg         [  SLOT_W-1:0] s2_slot;
   reg signed  [SAMPLE_W-1:0] s2_i;
@@ -196,7 +201,7 @@ module vz_input_dc #(
       s2_step_valid <= 1'b0;
     end else begin
       s2_valid      <= s1_valid;
-      s2_step_valid <= s1_valid & s1_en & s1_on & dc_on;
+      s2_step_valid <= s1_valid & s1_en & s1_on & dc_on & ~s1_clip;
     end
   end
 

@@ -297,6 +297,7 @@ def model(stim, num_ant):
             last_read[a] = read
             step_i[a] = step_q[a] = 0
             enabled = (grp["ant_en"] >> a) & 1
+            clip = x_i in (32767, -32768) or x_q in (32767, -32768)
             if not enabled:
                 y_i = y_q = 0
             elif shift == 0:
@@ -304,9 +305,10 @@ def model(stim, num_ant):
             else:
                 y_i = x_i - (dc_i[a] >> DC_FRAC)
                 y_q = x_q - (dc_q[a] >> DC_FRAC)
-                step_i[a] = y_i << (DC_FRAC - gear - ncode)
-                step_q[a] = y_q << (DC_FRAC - gear - ncode)
-            clip = x_i in (32767, -32768) or x_q in (32767, -32768)
+                # a clipped sample gives no step
+                if not clip:
+                    step_i[a] = y_i << (DC_FRAC - gear - ncode)
+                    step_q[a] = y_q << (DC_FRAC - gear - ncode)
             if clip and c + CLIP_LATENCY + a < limit:
                 exp["clip"][c + CLIP_LATENCY + a] |= 1 << a
             y_i, y_q = sat16(y_i), sat16(y_q)

@@ -210,6 +210,42 @@ async def dc_power_clip_lop(dut):
 
 
 @cocotb.test()
+async def dc_clipped_burst(dut):
+    """An overdriven burst, every sample clipped and then only I clipped,
+    leaves the settled DC estimate where it was: the bus carries the same
+    value just before and just after the burst, bit-exact against the model."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(9)
+    n = 12000
+    stim = base_stim(n, ants, rng, dc_shift=6, amp=0)
+    for a in range(ants):
+        strobe(stim, a, 8, n, (3 * a) % 4)
+        stim.i[:, a] = 2000 - 300 * a
+        stim.q[:, a] = -1000 + 500 * a
+    stim.i[4000:6000, :] = 32767
+    stim.q[4000:6000, :] = -32768
+    stim.i[6000:6400, :] = -32768
+    stim.q[6000:6400, :] = np.round(rng.normal(0, 4000, (400, 4)))
+    exp, _ = im.model(stim, ants)
+    rows = await play(dut, stim)
+    compare(rows, exp, stim, ants, "clipped burst")
+
+    # group index of each antenna's samples, and the burst among them
+    for a in range(ants):
+        cycles = np.flatnonzero(stim.valid[:, a])
+        burst = np.flatnonzero((cycles >= 4000) & (cycles < 6400))
+        before, after = int(burst[0]) - 1, int(burst[-1]) + 1
+        i = bus_values(rows, a)
+        q = np.array([signed16(r["q"]) for r in rows if r["td_valid"] and r["slot"] == a],
+                     dtype=float)
+        dut._log.info(f"antenna {a}: bus ({i[before]:.0f}, {q[before]:.0f}) before the burst, "
+                      f"({i[after]:.0f}, {q[after]:.0f}) after it")
+        assert abs(i[after] - i[before]) <= 1 and abs(q[after] - q[before]) <= 1, \
+            f"antenna {a}: the burst moved the DC estimate"
+
+
+@cocotb.test()
 async def dc_shift_rewritten(dut):
     """DC removal against the model while reg_dc_shift is rewritten in
     mid-traffic, to zero and back, at random phases of the antenna slots."""
