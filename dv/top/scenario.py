@@ -327,7 +327,12 @@ def check_against_tx(report, stimulus, windows, delivered, bits_of, label="",
         if llr.size != sym.bits.size:
             report.check(False, f"{label}seq {out.seq}: {llr.size} soft bits for {sym.bits.size}")
             continue
-        errors += np.count_nonzero(((llr < 0) & (sym.bits == 0)) | ((llr > 0) & (sym.bits == 1)))
+        wrong = np.flatnonzero(((llr < 0) & (sym.bits == 0)) | ((llr > 0) & (sym.bits == 1)))
+        if wrong.size:
+            carriers = tx.data_subcarriers(sym.cfg, sym.index)[wrong // bits]
+            report.note(f"{label}seq {out.seq}, frame {sym.frame} symbol {sym.index}: "
+                        f"{wrong.size} wrong signs on subcarriers {sorted(set(carriers.tolist()))}")
+        errors += wrong.size
         zeros += np.count_nonzero(llr == 0)
         total += llr.size
     report.note(f"{label}{total} soft bits, {errors} wrong signs, {zeros} zero")
