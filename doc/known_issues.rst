@@ -183,6 +183,21 @@ reported by ``make test`` without failing it.
        ``top/dc_step_in_lock`` measure time constants of 16,463 and 16,487 groups
        at N 256 against 16,383, and 1 % settling after 74,307 and 76,035 groups
        against 75,449 (``make test-top``, both builds).
+   * - First demodulated frame at 1024-QAM (``top/throughput_decoder_stalls``)
+     - At N 2,048, L 8, K 3, noiseless and without a carrier offset, 2 of
+       95,680 decisions are wrong, one on subcarrier -1 of symbol 2 and one
+       on subcarrier +1 of symbol 3 of the first demodulated frame, and the
+       float chain on the same windows misses 3 (``make test-top``, small
+       build). The large build at N 4,096 misses 4 of 191,360 in symbols 1
+       to 3 of that frame, on subcarriers +1 and +2. The gear in force there (gear 10, a time constant of four FFT
+       lengths) follows the signal's own content next to DC. A float model of
+       the removal, run outside the make targets, puts that content at -26 dB
+       of a subcarrier on subcarriers -1 and +1, the same with gear 10 held
+       from reset, so it is not the search gear's estimate carried into lock.
+       Starting the schedule at the preamble changes it by less than 1 dB.
+       Shorter dwells lower it without a carrier offset but raise it at 0.3
+       subcarrier, where subcarrier -1 already reads -17 dB with the present
+       schedule. No schedule was found that meets both.
    * - Slow DC changes while searching
      - The search gear keeps the lag N/2 metric of an offset that changes in
        one step at or below e^-2. An offset change with a finite rise (time
