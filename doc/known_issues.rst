@@ -48,29 +48,30 @@ reported by ``make test`` without failing it.
        subblocks (``worked_case_default_15db``, ``worked_case_default_30db``).
    * - Drift from lock at N 4,096 (``top/drift_converged_from_lock``)
      - From the first demodulated frame at N 4,096, K 2 and 5 ppm the large
-       build misses 2, 0 and 1 of 61,020 decisions in frames 1 to 3, with no
-       soft bit zero (``make test-top``). The float chain on the same windows
-       misses 2, 0 and 1 as well. Frame 1 is within the float chain's count
-       plus 0.5 %, and the goal of no wrong decision from frame 2 on is missed
-       by the one decision of frame 3. Before the coarse CFO was taken from the
-       reference group the design missed 32, 43 and 53, because the run sum
-       biased the CFO by 0.0041 subcarrier in this test. The cause of the
-       float chain's remaining error was not analysed.
+       build misses 2, 1 and 0 of 61,020 decisions in frames 1 to 3, with no
+       soft bit zero, and the float chain on the same windows misses 4, 1 and
+       1 (``make test-top``). Frame 1 is within the float chain's count plus
+       0.5 %, and the goal of no wrong decision from frame 2 on is missed by
+       one decision of frame 2. The DC removal is still stepping up its gears
+       in these frames (First demodulated frame at 1024-QAM). Release 1.0,
+       with one gear from reset, missed 2, 0 and 1, as its float chain did.
    * - First frame against later ones at K 1 (``top/k1_dispersive_every_n`` on the large build)
      - The test holds the float chain's EVM of the first demodulated frame to
        within 3 dB of the later frames, to catch a preamble window with ISI.
-       At N 1,024 the frames read -70.8, -74.4 and -74.7 dB, no window holds
-       ISI and every decision is right (``make test-top``). The float chain
+       With the DC gear-up after lock the large build fails at N 4,096, where
+       the frames read -56.3, -65.3 and -62.7 dB with no wrong decision
+       (``make test-top``). Every window lies 9 samples into the prefix, so
+       the first frame's loss is the DC removal's own tracking of the signal
+       next to DC at the gears below k (First demodulated frame at 1024-QAM),
+       not ISI. In release 1.0 the test failed at N 1,024 instead, where
+       the float chain reads -70.8, -74.4 and -74.7 dB. There the float chain
        combines with the estimator's weights, which on this noiseless link
-       follow quantization noise, and those of the first frame put 89 % of the
-       weight on one antenna. With equal weights the frames read -73.5, -74.9
-       and -74.0 dB, as the test notes. Most of the rest lies in the 16
-       subcarriers nearest DC, where the DC removal follows the signal's own
-       content. The rates are not the cause. The first frame's rates are
-       seeded from the lock frame's tracking-only window, and on the captured
-       windows the float chain started from zero rates or from the later
-       frames' rates moves no frame by more than 0.1 dB (run outside the make
-       targets, with the float chain's start_rates option).
+       follow quantization noise and put 89 % of the weight of the first
+       frame on one antenna. With equal weights those frames read -73.5,
+       -74.9 and -74.0 dB. The tracking rates are not the cause: started from
+       zero or from the later frames' rates, the float chain moves no frame
+       by more than 0.1 dB (run outside the make targets, with the float
+       chain's start_rates option).
    * - Deep fades on the 15-path channel (``top/chain_one_antenna_noiseless``)
      - On the noiseless 15-path channel at N 1,024, D 12, the float chain misses
        103 of 48,816 decisions and the design 37, with 164 soft bits zero, all in

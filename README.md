@@ -197,6 +197,10 @@ before using the block:
 - Below about 0 dB no ISI-end estimate is found, and the window keeps the
   error of its lock step.
 - Every lock with K = 1 skips two frames before demodulation starts.
+- For about 64 FFT lengths after lock the DC removal steps up its gears, and
+  in that time it follows part of the signal next to DC. In the first
+  demodulated frame this costs a few 1024-QAM decisions on the subcarriers
+  next to DC, and more with a carrier offset.
 - `ACQ_THRESH` resets to Ta 0.25, while the acquisition bounds were measured
   at 0.5.
 - The large build is synthesized and timed whole but not laid out.
