@@ -134,25 +134,29 @@ because without the hold a preamble starting at reset is already found.
 | 4,096 | group 5,640, group 12,541 | 6,901 groups (71.9 µs) |
 
 `make test-top-long` runs the acquisition test from search at every N of
-each build, L of 8 and N/4, at 5, 15 and 30 dB, on the release RTL. It
-simulated 9.5 ms in 777 s on the small build and 17.8 ms in 1,467 s on the
-large, with other jobs on the machine. The table gives each case's outcome
-at 5, 15 and 30 dB. The cases at N 256, L 64 and N 512, L 128 place the test
-channel's last path at L - 1, 23 to 46 dB below the first, where no placement
-on the B/2 grid keeps every window ISI-free.
+each build, L of 8 and N/4, at 5, 15 and 30 dB. It was run on the RTL with
+the DC gear-up and the first-estimate rule of window control, before clipped
+samples were taken out of the DC removal, which no case of this test clips.
+It simulated 9.5 ms in 1,232 s on the small build and 17.8 ms in 1,785 s on
+the large, with other jobs on the machine. The table gives each case's
+outcome at 5, 15 and 30 dB. The cases at N 256, L 64 and N 512, L 128 place
+the test channel's last path at L - 1, 23 to 46 dB below the first, where no
+placement on the B/2 grid keeps every window ISI-free.
 
 | N | L | Small build | Large build |
 |---|---|---|---|
-| 256 | 8 | fail (no demodulated symbol flagged without ISI-free region), pass, pass | pass, pass, pass |
-| 256 | 64 | fail (19, 21 and 21 windows outside the ISI-free region) | fail (21, 21 and 21 windows outside) |
-| 512 | 8 | fail (3,504 of 27,456 decisions wrong), pass, pass | fail (2,090 of 27,456 wrong, no symbol flagged), pass, pass |
-| 512 | 128 | fail (21 windows outside at each SNR) | fail (21 windows outside at each SNR) |
-| 1,024 | 8 | fail (16 windows outside), pass, pass | pass, pass, pass |
-| 1,024 | 256 | pass, pass, pass | pass, pass, pass |
+| 256 | 8 | pass, pass, pass | pass, pass, pass |
+| 256 | 64 | fail (19 to 21 windows outside the ISI-free region at each SNR) | fail (19 to 21 windows outside at each SNR) |
+| 512 | 8 | fail (3,511 of 27,456 decisions wrong, float chain 3,255, float chain with the estimator's seed decisions 3,553), pass, pass | fail (2,106 of 27,456 wrong, float chain 1,829, with the estimator's seed decisions 2,131), pass, pass |
+| 512 | 128 | fail (19 to 21 windows outside at each SNR) | fail (19 to 21 windows outside at each SNR) |
+| 1,024 | 8 and 256 | pass at every SNR | pass at every SNR |
 | 2,048 | 8 and 512 | pass at every SNR | pass at every SNR |
 | 4,096 | 8 and 1,024 | not in the build | pass at every SNR |
 
-In all, 15 of 24 cases pass on the small build and 23 of 30 on the large.
+In all, 17 of 24 cases pass on the small build (15 in release 1.0) and 23 of
+30 on the large (23). The N 512, L 8 cases at 5 dB lose their decisions in
+the first frame, where the common-phase gate drops a good seed, as the float
+chain with the estimator's own seed decisions shows.
 
 The known issues, including the missed delay-spread target and the failing
 top-level tests, are listed in `doc/known_issues.rst`. Layout figures per
