@@ -80,28 +80,27 @@ reported by ``make test`` without failing it.
        requires exact decisions. Interpolation windowed by the measured delay
        spread is later work.
    * - Acquisition in the long selection (``make test-top-long``)
-     - On the release RTL the long selection passes 15 of 24 cases on the
-       small build and 23 of 30 on the large. The cases of N 256, L 64 and
+     - The long selection passes 17 of 24 cases on the small build and 23 of
+       30 on the large (``make test-top-long``). The cases of N 256, L 64 and
        N 512, L 128 fail at every SNR on both builds with 19 to 21 windows
        outside the ISI-free region. There the test channel's last path lies at
        L - 1, 23 to 46 dB below the first, and no placement on the B/2 grid
-       keeps every window ISI-free. At 5 dB and L 8 four more cases failed.
-       Two were corrected since: a false first run at N 1,024 (small build),
-       which window control no longer steps from, and a check that demanded a
-       FLAG_NOISI symbol at 5 dB (small build N 256), which the relative
-       threshold mode does not give. Both cases pass when run alone
-       (``VZ_TOP_CASES``). At N 512 the decisions miss 3,504 of 27,456 on the
-       small build and 2,090 on the large, where the float chain on the same
-       windows misses 3,257 and 1,821. The excess lies in frame 1. Its
-       common-phase seed, -0.217 and -0.223 rad per symbol and within 0.002
-       of the rate that the float chain tracks on the first data symbol, is
-       dropped by the common-phase gate, which needs 6.8 σP and sees 3.6
-       and 5.3 σP. With the estimator's own seed decisions the float chain
-       misses 3,548 and 2,113, as many as the design, so the design follows
-       its gate. The gate's calibration set has common-phase steps up to
-       0.2 rad per symbol, while the carrier offset that acquisition leaves
-       at 5 dB turns the phase by 0.22 rad per symbol here. A gate or a
-       first-frame tracker that takes such a seed was not designed.
+       keeps every window ISI-free. Of the four 5 dB, L 8 cases that failed in
+       release 1.0, two now pass. Window control no longer steps from a false
+       first run at N 1,024 (small build), and the test no longer demands a
+       FLAG_NOISI symbol at 5 dB, which the relative threshold mode does not
+       give on this flat channel. At N 512 the decisions miss 3,511 of 27,456
+       on the small build and 2,106 on the large, where the float chain on
+       the same windows misses 3,255 and 1,829. The excess lies in frame 1.
+       Its common-phase seed, -0.217 and -0.223 rad per symbol and within
+       0.002 of the rate that the float chain tracks on the first data
+       symbol, is dropped by the common-phase gate, which needs 6.8 σP and
+       sees 3.6 and 5.3 σP. With the estimator's own seed decisions the float
+       chain misses 3,553 and 2,131, as many as the design, so the design
+       follows its gate. The gate's calibration set has common-phase steps up
+       to 0.2 rad per symbol, while the carrier offset that acquisition
+       leaves at 5 dB turns the phase by 0.22 rad per symbol here. A gate or
+       a first-frame tracker that takes such a seed was not designed.
    * - Schedule far from the prefix after the lock step
      - Once the lock step leaves the schedule more than about 2B from the
        true prefix, no later region holds the prefix, every estimate is
