@@ -105,13 +105,13 @@ the relative threshold mode with T² 0.94.
 | Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.4 dB (large build, which alone takes N 4,096) | `make test-top` (`evm_n4096`) |
 | Noiseless 1024-QAM on a two-path channel | no wrong decision | none at N 256 and N 4,096 on both builds, float chain exact | `make test-top` (`qam1024_two_path_backoff`) |
 | Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel | `make test-top` (`reconfiguration_run`) |
-| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow, no drop and no wrong decision at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary) | `make test-top` (`throughput_decoder_stalls`) |
+| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); no wrong decision at N 256, and 2 of 95,680 (N 2,048, small) and 4 of 191,360 (N 4,096, large) wrong next to DC in the first demodulated frame while the DC removal steps up its gears (listed) | `make test-top` (`throughput_decoder_stalls`) |
 | Lock step, window spacing and preamble placement after lock | every frame windowed whole or counted as skipped, preambles ahead of their regions | passes at N 256 to 4,096, K 1 to 3, steps up to the acquisition bound, N changes at the next preamble | `make test-top` (parts `lockstep`, `newn`, `spacing`, `shortn`, `seed`) |
 | Acquisition at 5 dB, N 1,024, L 256 | every window in the ISI-free region | passes on both builds | `make test-top` (`acquisition_isi_free_5db`) |
 | Coarse CFO, noiseless, one path or every path delay below L, every N | ≤ 0.0005 subcarrier | at most 0.00003 on both builds | `make test-acq` (`coarse_cfo_noiseless`) |
 | Coarse CFO in AWGN, 5 to 30 dB, two or four streams | ≤ 0.05 subcarrier | at most 0.0144 (N 512) | `make test-acq` (`search_sweep`) |
 | Sampling-clock offset of 400 ppm at N 256 from lock | EVM after a schedule move within 3 dB of the median | -23.4 against -26.2 dB (large), -24.8 against -25.7 dB (small), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
-| 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | 2, 0 and 1 wrong in frames 1 to 3, as the float chain on the same windows (missed in frame 3, listed) | `make test-top` (`drift_converged_from_lock`) |
+| 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | 2, 1 and 0 wrong in frames 1 to 3, the float chain on the same windows 4, 1 and 1 (missed in frame 2, listed) | `make test-top` (`drift_converged_from_lock`) |
 | DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 16,463 and 16,487 groups against 16,383; small build 18 and 24 wrong against 14 and 24 (before the step and after settling), large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out again on the release RTL, vz_chest once more after Z0 was split: worst setup +97.7 ps (vz_acq), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +92 ps, 318,475 cells | `make synth` |
@@ -188,6 +188,32 @@ last changes before the release were these:
 - `make pnr-payload` generates the table of payload outputs unknown after
   reset from the gate-level runs.
 
+### Changes since 1.0
+
+The changes below are in the RTL and documents after release 1.0. ID.REV
+still reads 0x10.
+
+- The DC removal runs a search gear while the receiver is not locked and
+  steps up one gear per own time constant to the programmed shift after lock,
+  without a step in its estimate. Acquisition declares no preamble while the
+  estimate settles, for 2N groups after reset, a soft reset, a change of
+  DC_SHIFT or N and an antenna change at search start, and for N/2 + 8 groups
+  after a loss of lock. The false lock during settling from reset is gone
+  (`make test-top`, `dc_offset_per_antenna`, `dc_step_in_search`,
+  `dc_step_in_lock`). The change was reviewed (design review DG1 to DG7).
+- A clipped input sample gives no step to the DC estimate, so an overdriven
+  burst leaves no residual that outlasts the signal.
+- Window control takes the best subblock in place of a first estimate's run
+  when the timing maximum lies at or past the run's prefix end (design review
+  WR1 gives the case it gets wrong).
+- The estimator's 48-bit sum Z0 is added in halves with the carry
+  registered, so the whole small build meets the clock in synthesis.
+- The DFT-domain interpolation of release 1.1 is specified and reviewed
+  (design review DR11 to DR28), and its transform engine, set path, model,
+  float chain and reset-value study are in. The rest is not built yet (see
+  the known issues).
+- The long acquisition selection passes 17 of 24 cases on the small build.
+
 ## Known issues
 
 Every known issue, with its reason, figures and the make target that
@@ -230,6 +256,8 @@ listed below.
 | `make test-<unit>` | one unit (`SIM=verilator` for Verilator) |
 | `make test-top-long` | acquisition from search at every N of both builds, L 8 and N/4, 5, 15 and 30 dB |
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
+| `make study-dc` | search gear, gear-up schedule and hold of the DC removal (model only) |
+| `make study-dft` | reset values of the DFT interpolation's margins and edge band on held-out channels (model only) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test (`make -j` runs rows in parallel) |
 | `make coverage` | line and branch coverage under Verilator, cover points of the test plan |
