@@ -29,7 +29,12 @@ than once is marked with ``%``.
 Verilator keeps a point for each module and parameter set. A FIFO with two
 depths, or a unit in each build, therefore counts twice, and each copy must
 be hit by a testbench that instantiates it. Continuous assignments without a
-conditional operator carry no point.
+conditional operator carry no point. A module that no testbench instantiates
+carries no point either. The set path of the DFT interpolation
+(``vz_chest_dft``, ``vz_chest_dft_fill``, ``vz_chest_dft_turn`` and
+``vz_chest_dft_rot``) is not yet instantiated in the estimator or under a
+testbench, so its lines are not in the figures. The transform engine is
+counted through its own testbench.
 
 The target fails when:
 
