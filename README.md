@@ -113,8 +113,8 @@ the relative threshold mode with T² 0.94.
 | Sampling-clock offset of 400 ppm at N 256 from lock | EVM after a schedule move within 3 dB of the median | -23.4 against -26.2 dB (large), -24.8 against -25.7 dB (small), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
 | 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | 2, 1 and 0 wrong in frames 1 to 3, the float chain on the same windows 4, 1 and 1 (missed in frame 2, listed) | `make test-top` (`drift_converged_from_lock`) |
 | DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 16,463 and 16,487 groups against 16,383; small build 18 and 24 wrong against 14 and 24 (before the step and after settling), large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
-| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out again on the release RTL, vz_chest once more after Z0 was split: worst setup +97.7 ps (vz_acq), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
-| Full large build, synthesis estimate | no negative slack | +92 ps, 318,475 cells | `make synth` |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | fourteen units laid out, vz_chest, vz_input, vz_acq, vz_win and vz_fft again on the current RTL: worst setup +102.2 ps (vz_input), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
+| Full large build, synthesis estimate | no negative slack | +2 ps, 317,233 cells (the whole small build +23 ps, `make synth-small`) | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.6 % lines, 96.6 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the release netlist | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the release netlist (59,472 cycles); on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged | `make gate-top-frame`, `make gate-top-event` |
