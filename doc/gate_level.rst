@@ -72,9 +72,12 @@ Clock relaxed                     no
 
 The layout estimate of that netlist misses the clock by 5 ps on the 48-bit
 sum Z0 of the channel estimator (``u_chest.u_stats``). Z0 has since been
-summed in two halves, and ``make synth-small`` now meets the clock by the
-estimate with +55 ps (317,845 cells, ``syn/results.rst``). The runs below
-were not repeated on the new netlist.
+summed in two halves, and ``make synth-small`` on the current RTL meets the
+clock by the estimate with +23 ps (318,158 cells, ``syn/results.rst``). Only
+the reset run was repeated on that netlist (``make gate-top-reset``). It
+passed with the same result as below, every control output known and three
+payload outputs partly unknown with their qualifier low. The one-frame runs
+were not repeated.
 
 The gate-level runs gave the results below.
 
