@@ -116,8 +116,8 @@ the relative threshold mode with T² 0.94.
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | fourteen units laid out, vz_chest, vz_input, vz_acq, vz_win and vz_fft again on the current RTL: worst setup +102.2 ps (vz_input), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +2 ps, 317,233 cells (the whole small build +23 ps, `make synth-small`) | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.6 % lines, 96.6 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
-| Synthesized small build from unknown state through reset | every control output known | passes on the release netlist | `make gate-top-reset` |
-| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the release netlist (59,472 cycles); on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged | `make gate-top-frame`, `make gate-top-event` |
+| Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the current RTL | `make gate-top-reset` |
+| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the release 1.0 netlist (59,472 cycles), not rerun on the current one; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged | `make gate-top-frame`, `make gate-top-event` |
 
 The acquisition hold of the DC removal lasts 2N groups after reset. The
 table gives the delay it adds to the first preamble found from reset, measured
