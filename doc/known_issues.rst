@@ -283,7 +283,7 @@ reported by ``make test`` without failing it.
        slower than Verilator, past the time budget of a landing. Unit tests
        run on both.
    * - Hold margins below 10 ps
-     - Seven units end between +6.2 ps (vz_sbc) and +9.0 ps of hold slack at
+     - Seven units end between +6.2 ps (vz_sbc) and +9.3 ps of hold slack at
        the fast corner (``make pnr``), below the 10 ps margin that hold repair
        aims at. Every hold check passes. An input minimum delay of 52 ps
        against about 300 ps of clock insertion makes hold repair pad every path from
@@ -311,6 +311,16 @@ reported by ``make test`` without failing it.
        float chain meets the benefit targets on the target seeds
        (``make study-dft``: 4.7, 1.7 and 10.5 dB against 2, 0 and 6 dB); the
        design's figures are not measured.
+   * - Last engine stage of the small build is a butterfly of its own
+     - In the small build the transform engine's last stage is
+       ``vz_chest_engine_pair``, a butterfly held in registers, and not the
+       FFT's stage module, because a one-group delay of two antennas is
+       shorter than that module's three-cycle feedback. Every other stage,
+       the twiddles and the delays are the FFT's own modules.
+   * - Margin of the large build's synthesis estimate
+     - ``make synth`` meets the clock by +2 ps on a correlator path that
+       this release did not change, where an earlier run of the same build
+       gave +92 ps. The estimate moves by tens of picoseconds from run to run.
    * - Gate-level one-frame run on the event simulator not finished
      - The one-frame test passes on the synthesized small build of the release
        under Verilator (``make gate-top-frame``), which is two-state and reads
