@@ -86,7 +86,7 @@ File                               Range         Reason
 ``rtl/sbc/vz_sbc_dline.v``         166-168       default of a full case on
                                                  the 2-bit slot
 ``rtl/seq/vz_seq.v``               363           state default
-``rtl/win/vz_win_est.v``           476           state default
+``rtl/win/vz_win_est.v``           487           state default
 ``rtl/win/vz_win_sched.v``         775           state default
 =================================  ============  ============================
 
@@ -154,18 +154,20 @@ unit testbench (every parameter set) and the top-level selection of both
 builds as ``make test`` ran it with coverage, then merged and judged by
 ``make coverage-report``. Every unit's tests passed apart from their listed
 known issues, and the top-level runs failed only tests listed in
-``dv/known_failures.txt`` and ``k1_dispersive_every_n`` on the large build,
-which was listed after the run. The data were taken by the ``.ci/run`` of
-release 1.0 on a fresh clone, and its coverage report gave the figures in the
-table. The exclusion rows of the delay line and window control follow their
-moved lines.
+``dv/known_failures.txt`` and ``qam1024_two_path_backoff`` on the large build,
+which was listed after the run. The data were taken by the last ``.ci/run``
+on a fresh clone. Its coverage report failed on the exclusion row of window
+control's state default, whose line had moved, and the report run again on
+the same data after the row followed the line gave the figures in the table.
+The transform engine's lines are counted through its own testbench, which is
+why the line figure fell from the 95.6 % of release 1.0.
 
 ==========================================  =============================
 Figure                                      Value
 ==========================================  =============================
-Line coverage (``--filter-type line``)      95.6 % (7,267 of 7,605)
-Branch coverage (``--filter-type branch``)  96.6 % (10,703 of 11,080)
-Design points kept, excluded                18,685, 31 by 9 rows
+Line coverage (``--filter-type line``)      93.1 % (8,087 of 8,683)
+Branch coverage (``--filter-type branch``)  96.6 % (12,688 of 13,139)
+Design points kept, excluded                21,822, 32 by 9 rows
 Cover points hit                            39 of 39
 ==========================================  =============================
 

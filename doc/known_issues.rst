@@ -192,7 +192,7 @@ reported by ``make test`` without failing it.
        ``top/dc_step_in_lock`` measure time constants of 16,463 and 16,487 groups
        at N 256 against 16,383, and 1 % settling after 74,307 and 76,035 groups
        against 75,449 (``make test-top``, both builds).
-   * - First demodulated frame at 1024-QAM (``top/throughput_decoder_stalls``)
+   * - First demodulated frames at 1024-QAM (``top/throughput_decoder_stalls``, ``top/qam1024_two_path_backoff`` on the large build)
      - At N 2,048, L 8, K 3, noiseless and without a carrier offset, 2 of
        95,680 decisions are wrong, one on subcarrier -1 of symbol 2 and one
        on subcarrier +1 of symbol 3 of the first demodulated frame, and the
@@ -206,7 +206,12 @@ reported by ``make test`` without failing it.
        Starting the schedule at the preamble changes it by less than 1 dB.
        Shorter dwells lower it without a carrier offset but raise it at 0.3
        subcarrier, where subcarrier -1 already reads -17 dB with the present
-       schedule. No schedule was found that meets both.
+       schedule. No schedule was found that meets both. The noiseless
+       two-path test at N 4,096 on the large build misses 4 of 127,580
+       decisions the same way, on subcarriers -1 and +1 of symbol 1 of the
+       first two demodulated frames, where the float chain on the same
+       windows misses 3 (``make test-top``). Release 1.0 decided every one
+       of them right.
    * - Slow DC changes while searching
      - The search gear keeps the lag N/2 metric of an offset that changes in
        one step at or below e^-2. An offset change with a finite rise (time

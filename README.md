@@ -103,7 +103,7 @@ the relative threshold mode with T² 0.94.
 | Delay spread at 30 dB on dispersive channels | never below the reference | none below (96 to 102 against 88 with an echo at 87; none below 37 on the 15-path channel) | `make test-top` (`delay_spread_high_snr`, `delay_spread_shares`) |
 | Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -56.8 dB small, -55.3 dB large | `make test-top` (`evm_n256`) |
 | Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.4 dB (large build, which alone takes N 4,096) | `make test-top` (`evm_n4096`) |
-| Noiseless 1024-QAM on a two-path channel | no wrong decision | none at N 256 and N 4,096 on both builds, float chain exact | `make test-top` (`qam1024_two_path_backoff`) |
+| Noiseless 1024-QAM on a two-path channel | no wrong decision | none at N 256 on both builds and at N 4,096 on the small build's largest N; on the large build at N 4,096, 4 of 127,580 wrong next to DC in the first two demodulated frames while the DC removal steps up its gears, float chain on the same windows 3 (missed, listed) | `make test-top` (`qam1024_two_path_backoff`) |
 | Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel | `make test-top` (`reconfiguration_run`) |
 | Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); no wrong decision at N 256, and 2 of 95,680 (N 2,048, small) and 4 of 191,360 (N 4,096, large) wrong next to DC in the first demodulated frame while the DC removal steps up its gears (listed) | `make test-top` (`throughput_decoder_stalls`) |
 | Lock step, window spacing and preamble placement after lock | every frame windowed whole or counted as skipped, preambles ahead of their regions | passes at N 256 to 4,096, K 1 to 3, steps up to the acquisition bound, N changes at the next preamble | `make test-top` (parts `lockstep`, `newn`, `spacing`, `shortn`, `seed`) |
@@ -115,7 +115,7 @@ the relative threshold mode with T² 0.94.
 | DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 16,463 and 16,487 groups against 16,383; small build 18 and 24 wrong against 14 and 24 (before the step and after settling), large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | fourteen units laid out, vz_chest, vz_input, vz_acq, vz_win and vz_fft again on the current RTL: worst setup +102.2 ps (vz_input), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +2 ps, 317,233 cells (the whole small build +23 ps, `make synth-small`) | `make synth` |
-| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 95.6 % lines, 96.6 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
+| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 93.1 % lines, 96.6 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the current RTL | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the release 1.0 netlist (59,472 cycles), not rerun on the current one; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged | `make gate-top-frame`, `make gate-top-event` |
 
@@ -297,23 +297,26 @@ longest first:
   start it beside their simulation, and the rows of the units with the
   longest tests start first (`MUTANT_FIRST`).
 
-The last `.ci/run` on a fresh clone of the release RTL with an empty HOME ran
-every step in 2,021 s on eight cores, with layout and gate-level runs sharing
-the machine. Its test step failed on one test, `top/k1_dispersive_every_n` on
-the large build, which was then listed as a known issue (see the release
-notes). The test summary of that run, judged again against the list, gives
-509 passed, 0 failed and 9 listed known issues. The table gives the steps of
-that run, with the times of the long steps from the start of the job pool.
+The last `.ci/run` on a fresh clone with an empty HOME ran every step in
+2,646 s on eight cores, with layout and synthesis runs sharing the machine in
+its first minutes. Its test step failed on one test,
+`top/qam1024_two_path_backoff` on the large build, and its coverage report
+on one exclusion row of window control whose line had moved. The test was
+then listed as a known issue and the row moved to its line. The test summary
+of that run, judged again against the list, gives 666 passed, 0 failed and 12
+listed known issues, and the coverage report run again on its data passes.
+The table gives the steps of that run, with the times of the long steps from
+the start of the job pool.
 
 | Step | Make target | Result | Time |
 |---|---|---|---|
-| lint | `make lint` | passed | 10 s |
-| elab | `make elab` | passed | 2 s |
-| test | `make test` | 509 passed, 1 failed (since listed), 8 known issues | 1,992 s |
-| mutants | `make mutants` | passed, 26 killed, 3 proved equivalent, 1 waived | 1,734 s |
-| coverage | `make coverage` | passed | 1,500 s |
-| formal | `make formal` | passed, 14 proofs | 332 s |
-| coverage report | `make coverage-report` | passed, 95.6 % of lines, 96.6 % of branches, 39 of 39 cover points | 4 s |
+| lint | `make lint` | passed | 17 s |
+| elab | `make elab` | passed | 3 s |
+| test | `make test` | 666 passed, 1 failed (since listed), 11 known issues | 2,597 s |
+| mutants | `make mutants` | passed, 26 killed, 3 proved equivalent, 1 waived | 2,324 s |
+| coverage | `make coverage` | passed | 1,911 s |
+| formal | `make formal` | passed, 14 proofs | 809 s |
+| coverage report | `make coverage-report` | failed on the moved row; run again after the fix: passed, 93.1 % of lines, 96.6 % of branches, 39 of 39 cover points | 8 s |
 
 The longest single jobs set the shortest possible run. Measured earlier one
 at a time, the proof of mutant row 8 took 325 to 581 s of processor time,
