@@ -159,8 +159,9 @@ which was listed after the run. The data were taken by the last ``.ci/run``
 on a fresh clone. Its coverage report failed on the exclusion row of window
 control's state default, whose line had moved, and the report run again on
 the same data after the row followed the line gave the figures in the table.
-The transform engine's lines are counted through its own testbench, which is
-why the line figure fell from the 95.6 % of release 1.0.
+The design points grew by 3,137 with the transform engine, the DC gears and
+the hold, and the line figure fell from the 95.6 % of release 1.0. Which
+lines account for the fall was not analysed.
 
 ==========================================  =============================
 Figure                                      Value
