@@ -258,6 +258,23 @@ def event_near(scen, events, t0, reach):
     return events[errs.index(err)], err
 
 
+def check_found(scen, events, t0, n, cfo, label, worst_pos, worst_cfo, failures):
+    """Preamble at t0 found within the position bound and with a coarse CFO
+    within 0.05 subcarrier; worst figures kept per N. False when not found."""
+    found, err = event_near(scen, events, t0, n // 4)
+    if found is None:
+        failures.append(f"{label}: preamble at {t0} not found ({err})")
+        return False
+    cfo_err = cfo_error(found["inc"], n, cfo)
+    worst_pos[n] = max(worst_pos.get(n, 0), abs(err))
+    worst_cfo[n] = max(worst_cfo.get(n, 0.0), abs(cfo_err))
+    if abs(err) > n // 32 + 8:
+        failures.append(f"{label}: position error {err}")
+    if abs(cfo_err) > 0.05:
+        failures.append(f"{label}: CFO error {cfo_err:.4f}")
+    return True
+
+
 def s32(x):
     x &= MASK32
     return x - 2 ** 32 if x >= 2 ** 31 else x
@@ -294,17 +311,9 @@ async def search_sweep(dut):
                 differ, e_found, _ = mismatches(scen, got, label)
                 failures += differ
                 for t0 in t0s:
-                    f, err = event_near(scen, got[0], t0, n // 4)
-                    if f is None:
-                        failures.append(f"{label}: preamble at {t0} not found ({err})")
+                    if not check_found(scen, got[0], t0, n, cfo, label, worst_pos, worst_cfo,
+                                       failures):
                         continue
-                    cfo_err = cfo_error(f["inc"], n, cfo)
-                    worst_pos[n] = max(worst_pos.get(n, 0), abs(err))
-                    worst_cfo[n] = max(worst_cfo.get(n, 0.0), abs(cfo_err))
-                    if abs(err) > n // 32 + 8:
-                        failures.append(f"{label}: position error {err}")
-                    if abs(cfo_err) > 0.05:
-                        failures.append(f"{label}: CFO error {cfo_err:.4f}")
                     e, _ = event_near(scen, e_found, t0, n // 4)
                     if e is not None:
                         model_cfo[n] = max(model_cfo.get(n, 0.0), abs(cfo_error(e["inc"], n, cfo)))
@@ -851,17 +860,7 @@ async def sweep_through_search_gear(dut):
                 differ, _, _ = mismatches(scen, got, label)
                 failures += differ
                 for t0 in t0s:
-                    f, err = event_near(scen, got[0], t0, n // 4)
-                    if f is None:
-                        failures.append(f"{label}: preamble at {t0} not found ({err})")
-                        continue
-                    cfo_err = cfo_error(f["inc"], n, cfo)
-                    worst_pos[n] = max(worst_pos.get(n, 0), abs(err))
-                    worst_cfo[n] = max(worst_cfo.get(n, 0.0), abs(cfo_err))
-                    if abs(err) > n // 32 + 8:
-                        failures.append(f"{label}: position error {err}")
-                    if abs(cfo_err) > 0.05:
-                        failures.append(f"{label}: CFO error {cfo_err:.4f}")
+                    check_found(scen, got[0], t0, n, cfo, label, worst_pos, worst_cfo, failures)
                 if len(got[0]) != len(t0s):
                     failures.append(f"{label}: extra found events {got[0]}")
     for n in sorted(worst_pos):
