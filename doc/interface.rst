@@ -175,8 +175,9 @@ While the register block is in reset (``rst_n`` low, and for two edges after it
 rises) PREADY and PSLVERR are low. A transfer in progress when ``rst_n`` falls
 is abandoned without effect, and the requester must start it again. A transfer
 whose SETUP cycle falls inside the reset is held with PREADY low, and it
-completes in the second cycle after the block leaves reset (one wait state)
-with the reset values. A transfer whose SETUP cycle is the first cycle after
+completes in the second cycle after the block leaves reset (one wait state).
+A held write takes effect when it completes, and a held read returns the
+reset values. A transfer whose SETUP cycle is the first cycle after
 the block leaves reset completes without a wait state, and a write there takes
 effect.
 
@@ -269,7 +270,7 @@ Status
 ------
 
 STATUS shows the receiver state, with the fields in the table. Every field
-except SRST_DONE is the live output of the sequencer.
+except SRST_DONE and TAG is the live output of the sequencer.
 
 ======  ==========  ==========================================================
 Bits    Field       Meaning
@@ -278,12 +279,14 @@ Bits    Field       Meaning
 1       LOCK        the receiver tracks
 2       DEMOD       symbols are demodulated
 3       SRST_DONE   the receive path is in reset (``rx_rst_n`` low)
-7:4     TAG         the configuration tag issued by the sequencer
+7:4     TAG         the active tag (the tag being issued in the cycle of an
+                    application), also while the receive path is in reset
 31:16   FRAME       the frame number of the sequencer
 ======  ==========  ==========================================================
 
 Its reset value is 0x00000008 while the receive path is still in reset and
-then that of the sequencer's reset state.
+then that of the sequencer's reset state. During a soft reset TAG keeps the
+active tag.
 
 CFG_STATUS shows the configuration state, with the fields in the table.
 
@@ -301,6 +304,9 @@ Bits    Field       Reset   Meaning
 11:8    ACT_TAG     0       tag of the active set
 31:16   PEND_FRAME  0       target frame of the pending set
 ======  ==========  ======  ==========================================================
+
+With PEND_VALID 0, PEND_NOW and PEND_FRAME hold the values of the last legal
+commit, or their reset values before the first.
 
 Configuration Words
 -------------------
@@ -323,7 +329,9 @@ CFG1      23:16   K       16      data symbols per frame
 ========  ======  ======  ======  ==============================================
 
 The shadow words hold any value written, legal or not. The active and pending
-words are read only and always hold a legal set.
+words are read only and always hold a legal set. With PEND_VALID 0 the pending
+words hold the set of the last legal commit, or their reset values before the
+first.
 
 COMMIT is an action register with the fields in the table. It needs PSTRB 1111.
 
@@ -450,8 +458,7 @@ follows. The application copies the pending set that is present in the cycle of
 the application. A commit whose ACCESS cycle is that same cycle does not take
 part in it: the set it commits becomes the new pending set and waits for a
 later application point. An illegal commit in that cycle does not stop the
-application. An application when no set is pending changes no configuration
-state, but its event is still counted.
+application.
 
 Soft Reset
 ==========
@@ -542,7 +549,6 @@ STAT_CTRL clear and an event                the event's counter reads 1
 Commit and application                      the application takes the old pending set,
                                             the commit becomes the new pending set
 Illegal commit and application              the application goes ahead, ILLEGAL is set
-Application with nothing pending            no configuration change, event counted
 Write of SOFT_RESET = 0 and both streams    no reset, the request is withdrawn
 turning quiet
 Write of SOFT_RESET = 1 and both streams    the hold rises one edge after the write,

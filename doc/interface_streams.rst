@@ -13,10 +13,11 @@ A packet is one data symbol. Each beat carries one data subcarrier, in
 increasing subcarrier order, and TLAST marks the last data subcarrier of the
 symbol. A symbol of N, D and symbol index j has exactly the number of beats
 given in the output buffer section, unless it is closed early by a soft
-reset. In soft-bit mode TDATA bits [6i+5:6i] hold the soft bit of label bit
-b_i as six-bit two's complement from -31 to +31, positive for a bit that is
-more likely 0, in steps of 16/s units of LLR for the scale register value
-s. Bits above 12·m (m bits per axis) are zero, and bit 63 is 0. In symbol
+reset. A symbol whose window was completed with zero groups after a loss of
+lock is delivered, and only its report (FLAG_ABORT) marks it. In soft-bit
+mode TDATA bits [6i+5:6i] hold the soft bit of label bit b_i as six-bit
+two's complement from -31 to +31, positive for a bit that is more likely 0,
+in steps of 16/s units of LLR for the scale register value s. Bits above 12·m (m bits per axis) are zero, and bit 63 is 0. In symbol
 mode TDATA holds y, G and the combiner's exponent g (bits 59:54) with bit 63
 set. The layout is given in the demapper section.
 
@@ -94,4 +95,5 @@ beat keeps the sequence number and tag of the cut symbol. The port then holds
 TVALID low, reports quiet, and takes nothing until the receive path leaves
 reset. A symbol cut this way is neither counted as delivered nor as dropped.
 Its remaining beats, and every symbol and report not yet delivered, are
-lost.
+lost. Symbols that arrive while a soft reset is requested are discarded and
+are not counted in OB_DROP.

@@ -174,6 +174,11 @@ divider on normalized mantissas, as follows.
 3. The group is above threshold when the metric is valid, R is nonzero and
    Pm_re² + Pm_im² >= X².
 
+The receiver's own data symbols carry their pilots on even subcarriers at
+every D, so they repeat at lag N/2, and at Ta 0.25 a run on data symbols can
+pass for a preamble. Such a lock is dropped after LOL_COUNT missed preambles,
+and its symbols are delivered.
+
 A group with R = 0 has no energy in either half window and is below the
 threshold. Without this rule a silent input (exactly zero samples, as from a
 noiseless source before the first frame or in a gap) would pass the test as
@@ -335,7 +340,8 @@ Timing error bound
 ------------------
 
 In AWGN the position error is bounded as follows, for every N, L from B to
-N/4, SNR from 5 to 30 dB, CFO within ±0.9 subcarrier, Ta = 0.5 and a plateau
+N/4, SNR from 5 to 30 dB (the ratio of the preamble's mean sample power to
+the noise power per stream, in the time domain), CFO within ±0.9 subcarrier, Ta = 0.5 and a plateau
 of 16 groups, with the preamble preceded by data symbols or by silence.
 
     \|acq_pre_time - t0\| <= N/32 + 8 groups

@@ -127,7 +127,9 @@ gives 0. The code is within one step of 8·log2(G·2^-e) + 64 inside the
 range, and 0 and 255 also stand for every SINR below about -23.7 dB and above
 about 71.9 dB. Inside the range, a change of g with G following it leaves
 the code unchanged.
-The CSI follows the same rule in symbol mode.
+The CSI follows the same rule in symbol mode. As in the combiner, G comes
+from the channel and noise-variance estimates and does not include the error
+of the channel estimate itself.
 
 Symbol mode
 -----------

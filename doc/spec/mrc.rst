@@ -5,9 +5,10 @@ Combiner
 with the weights the channel estimator sends at each symbol start. It forms
 y = Σa wa·conj(Ha)·ra and G = Σa wa·\|Ha\|² over the enabled antennas, with
 wa = 2^g/σa², so that y ≈ G·x for the unit-power constellation point x and G
-is the post-combining SINR scaled by 2^g. Preambles, pilots and guards are not
-forwarded. The unit has no storage beyond its pipeline and accepts one item in
-every cycle.
+is the post-combining SINR scaled by 2^g. G is computed from the channel and
+noise-variance estimates and does not include the error of the channel
+estimate itself. Preambles, pilots and guards are not forwarded. The unit has
+no storage beyond its pipeline and accepts one item in every cycle.
 
 Ports
 -----
