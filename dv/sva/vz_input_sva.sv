@@ -171,7 +171,7 @@ module vz_input_dc_sva (
      $past(gear_q) >= $past(gear_low) && $past(gear_q) <= $past(reg_dc_shift) &&
      !$past(gear_n_moved) &&
      $past(reg_act_ncode) == $past(reg_act_ncode, 2))
-      |-> $past(gear_reads) + 20'd1 == (20'd1 << ($past(gear_q) + $past(reg_act_ncode))));
+      |-> $past(gear_reads) + 20'd1 == (20'd1 << ({1'b0, $past(gear_q)} + {2'b00, $past(reg_act_ncode)})));
 
   // The integrator moves only by a sample's step or a clear, never at a gear change
   a_dc_no_step: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)

@@ -36,12 +36,23 @@ module vz_sbc_sva (
   input wire        ref_valid
 );
 
+  // The tap pipeline is cleared by any reset inside the last eight cycles,
+  // so the comparison waits for eight edges with rst_n high.
+  reg [7:0] rst_hist;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      rst_hist <= 8'd0;
+    else
+      rst_hist <= {rst_hist[6:0], 1'b1};
+  end
+
   // taps repeat the TD bus eight cycles later
   a_tap_delay: assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n, 8) |-> (sbc_tap_valid == $past(in_td_valid, 8)) &&
-                         (sbc_tap_slot == $past(in_td_slot, 8)));
+    (&rst_hist) |-> (sbc_tap_valid == $past(in_td_valid, 8)) &&
+                    (sbc_tap_slot == $past(in_td_slot, 8)));
   a_tap_data: assert property (@(posedge clk) disable iff (!rst_n)
-    ($past(rst_n, 8) && sbc_tap_valid) |->
+    ((&rst_hist) && sbc_tap_valid) |->
       (sbc_tap_time == $past(in_td_time, 8)) && (sbc_tap_cur_i == $past(in_td_i, 8)) &&
       (sbc_tap_cur_q == $past(in_td_q, 8)));
 

@@ -9,6 +9,7 @@ module vz_top_sva #(
 ) (
   input wire                      clk,
   input wire                      rst_n,
+  input wire                      rx_rst_n,
 
   input wire                      apb_write,
   input wire [`VZ_APB_ADDR_W-1:0] apb_addr,
@@ -87,9 +88,11 @@ module vz_top_sva #(
   // ---------------------------------------------------------------------------
   // Region stream and epochs
   // ---------------------------------------------------------------------------
-  // Seqs restart after a soft reset. The first region after a soft-reset
-  // write that does not follow the previous one opens a new epoch, and every
-  // bus restarts its order checks at its first symbol of the new epoch.
+  // Seqs restart after a soft reset. The first region after a reset of the
+  // receive path that does not follow the previous one opens a new epoch, and
+  // every bus restarts its order checks at its first symbol of the new epoch.
+  // The epoch follows the reset itself, not the CTRL write, because regions
+  // issued between the write and the close-out still belong to the old one.
   wire [SEQ_W-1:0] rgn_seq = rgn_desc[DESC_SEQ_LSB +: SEQ_W];
   reg  [SEQ_W-1:0] last_rgn;
   reg              have_rgn;
@@ -113,7 +116,7 @@ module vz_top_sva #(
           srst_seen <= 1'b0;
         end
       end
-      if (soft_reset_write) begin
+      if (!rx_rst_n) begin
         srst_seen <= 1'b1;
       end
     end
@@ -285,6 +288,7 @@ endmodule
 bind vz_ofdmrx vz_top_sva u_vz_top_sva (
   .clk       (clk),
   .rst_n     (rst_n),
+  .rx_rst_n  (rx_rst_n),
   .apb_write (apb_psel && apb_penable && apb_pready && apb_pwrite),
   .apb_addr  (apb_paddr),
   .apb_data  (apb_pwdata),
