@@ -37,7 +37,11 @@ Arithmetic
 ----------
 
 The weights of a symbol are taken with its ``ce_sos`` and apply from that
-item on. Let m and e be the weight mantissa and exponent of an antenna and
+item on. The output shift, the data-symbol flag and the descriptor of a symbol
+are kept in one of two context banks, and every item carries the bank of its
+own symbol down the pipeline. A symbol can therefore follow the previous one
+without a gap, and the last subcarrier of a symbol leaves with that symbol's
+descriptor. Let m and e be the weight mantissa and exponent of an antenna and
 Emin the smallest e of an enabled antenna with m ≠ 0 (63 if there is none).
 For each item of antenna a:
 
@@ -75,6 +79,8 @@ Test                  Checks
 ====================  ===========================================================
 random_symbols        random channels, weights with exponent spreads up to 40,
                       dense input and one subcarrier per four cycles
+symbols_back_to_back  symbols and preambles with no gap between them, each
+                      item with its own symbol's scale and descriptor
 disabled_antennas     in_ant_en overrides the weight
 saturation            full-scale input and large weights saturate y and G
 reset_mid_symbol      a reset inside a symbol drops it, the next one is exact

@@ -50,13 +50,17 @@ module vz_mrc #(
   localparam AW       = (NUM_ANT > 2) ? 2 : 1;
 
   // ===========================================================================
-  // Per-symbol weights
+  // Per-symbol weights and context
   // ===========================================================================
-  reg  [15:0]       w_man  [0:NUM_ANT-1];
-  reg  [5:0]        w_sh   [0:NUM_ANT-1];
-  reg  signed [6:0] out_sh;
-  reg  [DESC_W-1:0] sym_desc;
-  reg               sym_data;
+  // The output shift, data flag and descriptor are used up to eight cycles
+  // after the input SOS, when the next symbol may already have started. They
+  // are kept in two banks, and every item carries the bank of its own symbol.
+  reg  [15:0]       w_man    [0:NUM_ANT-1];
+  reg  [5:0]        w_sh     [0:NUM_ANT-1];
+  reg  signed [6:0] ctx_sh   [0:1];
+  reg  [DESC_W-1:0] ctx_desc [0:1];
+  reg  [1:0]        ctx_data;
+  reg               ctx_wr;
   reg  [5:0]        e_min;
   integer           a;
 
@@ -70,15 +74,18 @@ module vz_mrc #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sym_data <= 1'b0;
-      out_sh   <= 7'sd0;
+      ctx_wr    <= 1'b0;
+      ctx_data  <= 2'b00;
+      ctx_sh[0] <= 7'sd0;
+      ctx_sh[1] <= 7'sd0;
       for (a = 0; a < NUM_ANT; a = a + 1) begin
         w_man[a] <= 16'd0;
         w_sh[a]  <= 6'd0;
       end
     end else if (ce_valid & ce_sos) begin
-      sym_data <= (ce_desc[DESC_SYM_LSB+:SYMIDX_W] != {SYMIDX_W{1'b0}});
-      out_sh   <= $signed({1'b0, e_min}) - 7'sd14;
+      ctx_wr            <= ~ctx_wr;
+      ctx_data[~ctx_wr] <= (ce_desc[DESC_SYM_LSB+:SYMIDX_W] != {SYMIDX_W{1'b0}});
+      ctx_sh[~ctx_wr]   <= $signed({1'b0, e_min}) - 7'sd14;
       for (a = 0; a < NUM_ANT; a = a + 1) begin
         w_man[a] <= in_ant_en[a] ? ce_w_man[a*16+:16] : 16'd0;
         w_sh[a]  <= ((ce_w_exp[a*6+:6] - e_min) > 6'd31) ? 6'd31 : (ce_w_exp[a*6+:6] - e_min);
@@ -86,11 +93,17 @@ module vz_mrc #(
     end
   end
 
+  // descriptor with g in the block-exponent field
+  reg  [DESC_W-1:0] desc_in;
+
+  always @(*) begin
+    desc_in = ce_desc;
+    desc_in[DESC_BEXP_LSB+:DESC_BEXP_W] = ce_g_exp;
+  end
+
   always @(posedge clk) begin
-    if (ce_valid & ce_sos) begin
-      sym_desc <= ce_desc;
-      sym_desc[DESC_BEXP_LSB+:DESC_BEXP_W] <= ce_g_exp;
-    end
+    if (ce_valid & ce_sos)
+      ctx_desc[~ctx_wr] <= desc_in;
   end
 
   // ===========================================================================
@@ -101,6 +114,7 @@ module vz_mrc #(
   reg                    eos_m1;
   reg                    dat_m1;
   reg                    last_m1;
+  reg                    ctx_m1;
   reg  [SC_W-1:0]        sc_m1;
   reg  [5:0]             sh_m1;
   reg  signed [15:0]     hi_m1;
@@ -128,6 +142,7 @@ module vz_mrc #(
     eos_m1  <= ce_eos;
     dat_m1  <= (ce_kind == KIND_DATA);
     last_m1 <= (ce_ant == ANT_LAST[1:0]);
+    ctx_m1  <= ctx_wr ^ first;
     sc_m1   <= ce_sc;
     sh_m1   <= sh_now;
     hi_m1   <= ce_h_i;
@@ -168,6 +183,7 @@ module vz_mrc #(
   reg                    eos_m1b;
   reg                    dat_m1b;
   reg                    last_m1b;
+  reg                    ctx_m1b;
   reg  [SC_W-1:0]        sc_m1b;
   reg  signed [15:0]     hi_m1b;
   reg  signed [15:0]     hq_m1b;
@@ -186,6 +202,7 @@ module vz_mrc #(
     eos_m1b  <= eos_m1;
     dat_m1b  <= dat_m1;
     last_m1b <= last_m1;
+    ctx_m1b  <= ctx_m1;
     sc_m1b   <= sc_m1;
     hi_m1b   <= hi_m1;
     hq_m1b   <= hq_m1;
@@ -200,6 +217,7 @@ module vz_mrc #(
   reg                    eos_m2;
   reg                    dat_m2;
   reg                    last_m2;
+  reg                    ctx_m2;
   reg  [SC_W-1:0]        sc_m2;
   reg  signed [15:0]     hi_m2;
   reg  signed [15:0]     hq_m2;
@@ -218,6 +236,7 @@ module vz_mrc #(
     eos_m2  <= eos_m1b;
     dat_m2  <= dat_m1b;
     last_m2 <= last_m1b;
+    ctx_m2  <= ctx_m1b;
     sc_m2   <= sc_m1b;
     hi_m2   <= hi_m1b;
     hq_m2   <= hq_m1b;
@@ -235,6 +254,7 @@ module vz_mrc #(
   reg                    eos_m3;
   reg                    dat_m3;
   reg                    last_m3;
+  reg                    ctx_m3;
   reg  [SC_W-1:0]        sc_m3;
   reg  signed [33:0]     p_ir_m3;
   reg  signed [33:0]     p_qq_m3;
@@ -253,6 +273,7 @@ module vz_mrc #(
     eos_m3  <= eos_m2;
     dat_m3  <= dat_m2;
     last_m3 <= last_m2;
+    ctx_m3  <= ctx_m2;
     sc_m3   <= sc_m2;
     p_ir_m3 <= ui_m2 * ri_m2;
     p_qq_m3 <= uq_m2 * rq_m2;
@@ -267,6 +288,7 @@ module vz_mrc #(
   reg                    eos_m4;
   reg                    dat_m4;
   reg                    last_m4;
+  reg                    ctx_m4;
   reg  [SC_W-1:0]        sc_m4;
   reg  signed [34:0]     ty_i_m4;
   reg  signed [34:0]     ty_q_m4;
@@ -282,6 +304,7 @@ module vz_mrc #(
     eos_m4  <= eos_m3;
     dat_m4  <= dat_m3;
     last_m4 <= last_m3;
+    ctx_m4  <= ctx_m3;
     sc_m4   <= sc_m3;
     ty_i_m4 <= {p_ir_m3[33], p_ir_m3} + {p_qq_m3[33], p_qq_m3};
     ty_q_m4 <= {p_iq_m3[33], p_iq_m3} - {p_qi_m3[33], p_qi_m3};
@@ -295,6 +318,8 @@ module vz_mrc #(
   reg                    sos_m5;
   reg                    eos_m5;
   reg                    dat_m5;
+  reg                    ctx_m5;
+  reg  signed [6:0]      sh_m5;
   reg  [SC_W-1:0]        sc_m5;
   reg  signed [ACC_W-1:0] acc_yi;
   reg  signed [ACC_W-1:0] acc_yq;
@@ -318,7 +343,9 @@ module vz_mrc #(
       acc_g  <= (first_ant ? {ACC_W{1'b0}} : acc_g) + {{(ACC_W-35){tg_m4[34]}}, tg_m4};
       if (first_ant) begin
         sos_m5 <= sos_m4;
-        dat_m5 <= dat_m4;
+        dat_m5 <= dat_m4 & ctx_data[ctx_m4];
+        ctx_m5 <= ctx_m4;
+        sh_m5  <= ctx_sh[ctx_m4];
         sc_m5  <= sc_m4;
       end
       eos_m5 <= eos_m4;
@@ -366,6 +393,7 @@ module vz_mrc #(
   reg                      sos_m5b;
   reg                      eos_m5b;
   reg                      dat_m5b;
+  reg                      ctx_m5b;
   reg  [SC_W-1:0]          sc_m5b;
   reg  signed [ACC_W+15:0] yi2_m5b;
   reg  signed [ACC_W+15:0] yq2_m5b;
@@ -380,14 +408,16 @@ module vz_mrc #(
     sos_m5b <= sos_m5;
     eos_m5b <= eos_m5;
     dat_m5b <= dat_m5;
+    ctx_m5b <= ctx_m5;
     sc_m5b  <= sc_m5;
-    yi2_m5b <= scale2(acc_yi, out_sh);
-    yq2_m5b <= scale2(acc_yq, out_sh);
-    g2_m5b  <= scale2(acc_g, out_sh);
+    yi2_m5b <= scale2(acc_yi, sh_m5);
+    yq2_m5b <= scale2(acc_yq, sh_m5);
+    g2_m5b  <= scale2(acc_g, sh_m5);
   end
 
   reg               v_m6;
   reg               sos_m6;
+  reg               ctx_m6;
   reg  [SC_W-1:0]   sc_m6;
   reg  [17:0]       yi_m6;
   reg  [17:0]       yq_m6;
@@ -399,14 +429,15 @@ module vz_mrc #(
       v_m6     <= 1'b0;
       pend_sos <= 1'b0;
     end else begin
-      v_m6 <= v_m5b & dat_m5b & sym_data;
+      v_m6 <= v_m5b & dat_m5b;
       if (v_m5b & sos_m5b) pend_sos <= 1'b1;
-      else if (v_m5b & dat_m5b & sym_data) pend_sos <= 1'b0;
+      else if (v_m5b & dat_m5b) pend_sos <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     sos_m6 <= (v_m5b & sos_m5b) | pend_sos;
+    ctx_m6 <= ctx_m5b;
     sc_m6  <= sc_m5b;
     yi_m6  <= sat_s18(yi2_m5b);
     yq_m6  <= sat_s18(yq2_m5b);
@@ -443,6 +474,7 @@ module vz_mrc #(
   reg  [17:0]     h_yq;
   reg  [17:0]     h_g;
   reg             h_sos;
+  reg             h_ctx;
 
   always @(posedge clk) begin
     if (v_m6) begin
@@ -451,13 +483,14 @@ module vz_mrc #(
       h_yq  <= yq_m6;
       h_g   <= g_m6;
       h_sos <= sos_m6;
+      h_ctx <= ctx_m6;
     end
     if ((v_m6 & held) | (v_m5b & eos_m5b & held & ~v_m6)) begin
       mrc_sc   <= h_sc;
       mrc_y_i  <= h_yi;
       mrc_y_q  <= h_yq;
       mrc_g    <= h_g;
-      mrc_desc <= sym_desc;
+      mrc_desc <= ctx_desc[h_ctx];
     end
   end
 

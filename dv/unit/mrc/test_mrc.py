@@ -40,7 +40,7 @@ def make_symbol(rng, num_ant, sym_idx, seq, n=64, level=12, exp_spread=3, big=Fa
                 w_exp=w_exp, g_exp=g_exp, desc=desc)
 
 
-def write_files(symbols, num_ant, rng, dense=True):
+def write_files(symbols, num_ant, rng, dense=True, gap=40):
     words = [0] * 20
     rows = []
     for idx, s in enumerate(symbols):
@@ -69,7 +69,7 @@ def write_files(symbols, num_ant, rng, dense=True):
                 words.extend([0] * (4 - num_ant))
             elif rng.random() < 0.1:
                 words.extend([0] * int(rng.integers(1, 4)))
-        words.extend([0] * 40)
+        words.extend([0] * gap)
     words.extend([0] * 40)
     with open("mrc_stim.hex", "w") as f:
         f.write("\n".join(f"{v:024x}" for v in words) + "\n")
@@ -120,8 +120,8 @@ async def start(dut, ant_en):
     await ClockCycles(dut.clk, 2)
 
 
-async def run(dut, symbols, ant_en, rng, dense=True, reset_at=None):
-    length = write_files(symbols, int(dut.NUM_ANT.value), rng, dense)
+async def run(dut, symbols, ant_en, rng, dense=True, reset_at=None, gap=40):
+    length = write_files(symbols, int(dut.NUM_ANT.value), rng, dense, gap)
     dut.load.value = 1
     await ClockCycles(dut.clk, 1)
     await FallingEdge(dut.clk)
@@ -170,6 +170,23 @@ async def random_symbols(dut):
     symbols = [make_symbol(rng, num_ant, 1 + j % 4, 20 + j, exp_spread=40) for j in range(6)]
     check(await run(dut, symbols, ant_en, rng, dense=False), expected(symbols, ant_en),
           dut._log.info)
+
+
+@cocotb.test()
+async def symbols_back_to_back(dut):
+    """Symbols with no gap, preambles between data symbols and exponents that
+    differ from symbol to symbol: every item keeps its own symbol's scale and
+    descriptor while the next symbol enters."""
+    num_ant = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(10)
+    ant_en = (1 << num_ant) - 1
+    await start(dut, ant_en)
+    order = [1, 0, 1, 2, 0, 3, 4, 0, 0, 5]
+    symbols = [make_symbol(rng, num_ant, j, 40 + i, exp_spread=40)
+               for i, j in enumerate(order)]
+    for dense in (True, False):
+        check(await run(dut, symbols, ant_en, rng, dense=dense, gap=0),
+              expected(symbols, ant_en), dut._log.info)
 
 
 @cocotb.test()
