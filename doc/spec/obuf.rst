@@ -123,9 +123,36 @@ TREADY takes it. If a packet is then open (a beat without TLAST has been
 taken since the last TLAST), the unit presents one close-out beat with TLAST,
 the abort flag, zero TDATA, and the sequence number and tag of the open
 symbol. When that beat is taken, or at once if no packet is open, ``ob_quiet``
-is raised and TVALID stays low until ``rst_n``. ``rst_n`` empties the buffer.
-If ``reg_srst_req`` is still high when ``rst_n`` is released, the unit goes
-quiet again at once without presenting a beat.
+is raised and TVALID stays low while the request stays high. ``rst_n`` then
+empties the buffer. If ``reg_srst_req`` is still high when ``rst_n`` is
+released, the unit goes quiet again at once without presenting a beat.
+
+A request that falls before ``rst_n`` is withdrawn. The close-out still runs
+to its end, because the rest of the cut symbol is discarded, but ``ob_quiet``
+is not raised once the request is low and falls in the cycle after the
+request falls. The unit then flushes: it empties the buffer RAM, the header
+FIFO and the port queue, clears a pending drop flag and discards the rest of
+a symbol that was entering. The flush takes one cycle per header held plus
+one, at most 24 cycles in the large build and 15 in the small one, and no
+input beat is taken during it. The first symbol whose SOS arrives after the
+flush is admitted normally, so the port resumes with whole symbols. Symbols
+that were held whole in the buffer when the flush started are not delivered,
+and ``ob_drop`` does not count them.
+
+The table lists the close-out states.
+
+======  ======================  ========  =========  =============================
+State   Entered                 ob_quiet  Input      Left
+======  ======================  ========  =========  =============================
+RUN     reset, end of flush     0         taken      request high
+DRAIN   request high in RUN     0         discarded  presented beat taken
+CLOSE   open packet after       0         discarded  close-out beat taken
+        DRAIN
+QUIET   request still high      1         discarded  request low
+        after DRAIN or CLOSE
+FLUSH   request low after       0         discarded  header FIFO empty
+        DRAIN, CLOSE or QUIET
+======  ======================  ========  =========  =============================
 
 Reset
 -----
@@ -138,7 +165,9 @@ Bound checks
 ------------
 
 ``vz_obuf_sva`` asserts the AXI4-Stream rules (TVALID held and TDATA, TUSER
-and TLAST stable until taken), no TVALID in reset or while quiet, quiet held
-until reset and entered only on request, the close-out beat form, the buffer
-and queue bounds, one RAM access per cycle, beats within the admitted count,
-and an SOS only after the previous symbol ended.
+and TLAST stable until taken), no TVALID in reset or while quiet, quiet
+entered only on request, held while the request is high and left in the
+cycle after it falls, no symbol beat started while the request is high, the
+close-out beat form, the buffer and queue bounds, one RAM access per cycle,
+beats within the admitted count, and an SOS only after the previous symbol
+ended.

@@ -4,14 +4,16 @@
 
 // The checker keeps its own copy of every admitted symbol and beat, so each
 // delivered beat is compared with the one that entered. Checking stops at a
-// soft reset request and starts again at rst_n, because the close-out loses
-// symbols on purpose.
+// soft reset request, because the close-out loses symbols on purpose, and
+// starts again from an empty copy at rst_n or at the flush that follows a
+// withdrawn request.
 module vz_obuf_formal_sva #(
   parameter LOG2_NMAX = 12
 ) (
   input wire         clk,
   input wire         rst_n,
   input wire         reg_srst_req,
+  input wire         flush,
   input wire         dm_valid,
   input wire         dm_sos,
   input wire         dm_eos,
@@ -120,9 +122,11 @@ module vz_obuf_formal_sva #(
       srst_seen <= 1'b0;
     else if (reg_srst_req)
       srst_seen <= 1'b1;
+    else if (flush)
+      srst_seen <= 1'b0;
   end
 
-  wire off = !rst_n || srst_seen || reg_srst_req;
+  wire off = !rst_n || srst_seen || reg_srst_req || flush;
 
   // ---------------------------------------------------------------------------
   // Admitted symbols and beats
@@ -183,6 +187,26 @@ module vz_obuf_formal_sva #(
       cur_in       <= {CNT_W{1'b0}};
       cur_open     <= 1'b0;
       cur_dropped  <= 1'b0;
+      cur_shown    <= 1'b0;
+      sos_seen     <= 1'b0;
+      out_index    <= {CNT_W{1'b0}};
+      out_open     <= 1'b0;
+      took_last    <= 1'b0;
+      fate_open    <= 1'b0;
+      hdr_owed     <= 2'd0;
+      hdr_popped   <= 21'd0;
+      sos_seq      <= {SEQ_W{1'b0}};
+      sos_tag      <= {TAG_W{1'b0}};
+      sos_drop     <= 1'b0;
+    end else if (flush) begin
+      sym_wr       <= {(SYM_A+1){1'b0}};
+      sym_rd       <= {(SYM_A+1){1'b0}};
+      beat_wr      <= {(BEAT_A+1){1'b0}};
+      beat_rd      <= {(BEAT_A+1){1'b0}};
+      cur_first    <= {(BEAT_A+1){1'b0}};
+      cur_in       <= {CNT_W{1'b0}};
+      cur_open     <= 1'b0;
+      cur_dropped  <= 1'b1;
       cur_shown    <= 1'b0;
       sos_seen     <= 1'b0;
       out_index    <= {CNT_W{1'b0}};
@@ -331,6 +355,7 @@ bind vz_obuf vz_obuf_formal_sva #(
   .clk          (clk),
   .rst_n        (rst_n),
   .reg_srst_req (reg_srst_req),
+  .flush        (flush),
   .dm_valid     (dm_valid),
   .dm_sos       (dm_sos),
   .dm_eos       (dm_eos),

@@ -44,9 +44,15 @@ module vz_obuf_sva #(
   a_quiet_silent: assert property (@(posedge clk) disable iff (!rst_n)
     ob_quiet |-> !sb_tvalid);
   a_quiet_holds: assert property (@(posedge clk) disable iff (!rst_n)
-    ob_quiet |=> ob_quiet);
+    (ob_quiet && reg_srst_req) |=> ob_quiet);
+  a_quiet_withdrawn: assert property (@(posedge clk) disable iff (!rst_n)
+    (ob_quiet && !reg_srst_req) |=> !ob_quiet);
   a_quiet_requested: assert property (@(posedge clk) disable iff (!rst_n)
     (ob_quiet && !$past(ob_quiet)) |-> $past(reg_srst_req));
+
+  // no symbol beat is started while the request is out
+  a_no_start: assert property (@(posedge clk) disable iff (!rst_n)
+    (reg_srst_req && (!sb_tvalid || sb_tready)) |=> (!sb_tvalid || sb_tuser[ABORT]));
 
   // the close-out beat ends its packet
   a_abort_last: assert property (@(posedge clk) disable iff (!rst_n)

@@ -75,15 +75,18 @@ module vz_obuf #(
   localparam BT_LAST   = BT_FIRST + 1;
 
   // close-out states
-  localparam [1:0] ST_RUN   = 2'd0;
-  localparam [1:0] ST_DRAIN = 2'd1;
-  localparam [1:0] ST_CLOSE = 2'd2;
-  localparam [1:0] ST_QUIET = 2'd3;
+  localparam [2:0] ST_RUN   = 3'd0;
+  localparam [2:0] ST_DRAIN = 3'd1;
+  localparam [2:0] ST_CLOSE = 3'd2;
+  localparam [2:0] ST_QUIET = 3'd3;
+  localparam [2:0] ST_FLUSH = 3'd4;
 
-  reg  [1:0] state;
+  reg  [2:0] state;
   wire       running;
+  wire       flush;
 
   assign running  = (state == ST_RUN) & ~reg_srst_req;
+  assign flush    = (state == ST_FLUSH);
   assign ob_quiet = (state == ST_QUIET);
 
   // ===========================================================================
@@ -174,6 +177,13 @@ module vz_obuf #(
       beat_limit <= 12'd0;
       half_full  <= 1'b0;
       ob_drop    <= 1'b0;
+    end else if (flush) begin
+      keep       <= 1'b0;
+      drop_pend  <= 1'b0;
+      beat_cnt   <= 12'd0;
+      beat_limit <= 12'd0;
+      half_full  <= 1'b0;
+      ob_drop    <= 1'b0;
     end else begin
       ob_drop <= refuse;
       if (in_sos_a & running) begin
@@ -200,9 +210,9 @@ module vz_obuf #(
   // Symbol headers
   // ===========================================================================
   wire [HDR_W-1:0]  hdr_head;
-  // Status outputs kept for the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire              hdr_empty;
+  // Count kept for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [HDR_AW:0]   hdr_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire              hdr_pop;
@@ -216,7 +226,7 @@ module vz_obuf #(
     .wr_en   (admit),
     .wr_data ({drop_pend, in_tag_a, in_seq_a}),
     .full    (hdr_full),
-    .rd_en   (hdr_pop),
+    .rd_en   (hdr_pop | (flush & ~hdr_empty)),
     .rd_data (hdr_head),
     .empty   (hdr_empty),
     .count   (hdr_count)
@@ -242,6 +252,10 @@ module vz_obuf #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_ptr     <= {WADDR_W{1'b0}};
+      rd_ptr     <= {WADDR_W{1'b0}};
+      used_words <= {WCOUNT_W{1'b0}};
+    end else if (flush) begin
       wr_ptr     <= {WADDR_W{1'b0}};
       rd_ptr     <= {WADDR_W{1'b0}};
       used_words <= {WCOUNT_W{1'b0}};
@@ -279,6 +293,11 @@ module vz_obuf #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      q_wr      <= 2'd0;
+      q_rd      <= 2'd0;
+      q_count   <= 3'd0;
+      rd_flight <= 1'b0;
+    end else if (flush) begin
       q_wr      <= 2'd0;
       q_rd      <= 2'd0;
       q_count   <= 3'd0;
@@ -328,6 +347,8 @@ module vz_obuf #(
       if (xfer)
         pkt_open <= ~sb_tlast;
 
+      // A request withdrawn during the close-out still completes it, because
+      // the rest of the cut symbol is discarded by the flush that follows.
       case (state)
         ST_RUN: begin
           if (reg_srst_req)
@@ -335,14 +356,19 @@ module vz_obuf #(
         end
         ST_DRAIN: begin
           if (~sb_tvalid)
-            state <= pkt_open ? ST_CLOSE : ST_QUIET;
+            state <= pkt_open ? ST_CLOSE : (reg_srst_req ? ST_QUIET : ST_FLUSH);
         end
         ST_CLOSE: begin
           if (xfer)
-            state <= ST_QUIET;
+            state <= reg_srst_req ? ST_QUIET : ST_FLUSH;
+        end
+        ST_QUIET: begin
+          if (~reg_srst_req)
+            state <= ST_FLUSH;
         end
         default: begin
-          state <= ST_QUIET;
+          if (hdr_empty)
+            state <= ST_RUN;
         end
       endcase
 

@@ -366,6 +366,88 @@ async def soft_reset_close_out(dut):
         assert field(later[0][2], FIRST, 1) == 1 and later[-1][3] == 1
 
 
+def withdrawn_case(rng, case, seq):
+    """Symbols, player and request window for one withdrawn soft reset."""
+    cut = Symbol(rng, 256, 12, 2, seq)
+    later = [Symbol(rng, 256, 6, 3, seq + 1), Symbol(rng, 512, 24, 4, seq + 2)]
+    length = 4 * (len(cut) + sum(len(s) for s in later)) + 3000
+    player = Player(length)
+    reset_head(player)
+    start = 20
+    end = player.place(cut, start, dense=True)
+    last_in = end - 4
+    width = 5
+    if case == "stalled_mid":
+        stop = start + 4 * 60
+        for i in range(stop, stop + 400):
+            player.ready[i] = 0
+        srst = stop + 100
+    elif case == "idle_open":
+        for i in range(start + 4 * 80, end):
+            player.stim[i] = 0
+        srst = start + 4 * 80 + 200
+    elif case == "quiet_long":
+        srst = start + 4 * 100
+        width = 300
+    else:
+        # the last beat is presented and stalled when the request comes
+        for i in range(last_in + 6, last_in + 300):
+            player.ready[i] = 0
+        srst = last_in + 40
+    for i in range(srst, srst + width):
+        player.srst[i] = 1
+    c = max(end, srst + width + 400)
+    for symbol in later:
+        c = player.place(symbol, c, dense=True)
+    return cut, later, player, srst, srst + width
+
+
+@cocotb.test()
+async def soft_reset_withdrawn(dut):
+    """A request withdrawn before the receive path is reset: the cut symbol
+    ends with its close-out beat, the unit leaves quiet when the request
+    falls, and the symbols that arrive afterwards are delivered whole."""
+    await start(dut)
+    rng = random.Random(19)
+    for n, case in enumerate(("stalled_mid", "idle_open", "quiet_long", "last_stalled")):
+        cut, later, player, srst, withdrawn = withdrawn_case(rng, case, 800 + 4 * n)
+        capture = await run(dut, player)
+        packets, partial = capture.packets()
+        assert not partial, f"{case}: beats after the last TLAST"
+        assert packets, f"{case}: nothing delivered"
+
+        # the symbol in flight: whole, or a prefix closed by one abort beat
+        first = packets[0]
+        assert field(first[0][2], SEQ_LSB, 16) == cut.seq
+        if case == "last_stalled":
+            check_packet(first, cut, 0)
+        else:
+            closing = first[-1]
+            assert field(closing[2], ABORT, 1) == 1 and closing[1] == 0, (
+                f"{case}: open packet not closed by an abort beat")
+            assert field(closing[2], SEQ_LSB, 16) == cut.seq
+            body = first[:-1]
+            assert 0 < len(body) < len(cut)
+            assert [b[1] for b in body] == cut.data[:len(body)]
+            assert all(field(b[2], ABORT, 1) == 0 for b in body)
+
+        # then the later symbols, whole and in order, and nothing else
+        rest = packets[1:]
+        assert len(rest) == len(later), (
+            f"{case}: {len(rest)} packets after the close-out, expected {len(later)}")
+        for packet, symbol in zip(rest, later):
+            check_packet(packet, symbol, 0)
+        assert len(capture.syms) == len(later) + int(case == "last_stalled")
+        assert not capture.drops
+
+        # quiet only while requested, and never with TVALID
+        assert all(srst < q <= withdrawn + 1 for q in capture.quiet), (
+            f"{case}: quiet outside the request")
+        if case == "quiet_long":
+            assert capture.quiet, "never quiet"
+        assert not set(capture.quiet) & capture.valid
+
+
 @cocotb.test()
 async def reset_mid_traffic(dut):
     """rst_n in mid-symbol drops everything; the first beat after it is taken."""
