@@ -82,8 +82,20 @@ The close-out follows the output buffer. When ``reg_srst_req`` is seen, no
 new half, saturation flag or SNR is taken and no new beat is loaded. The
 presented beat stays until taken. If a report is then open (its first or
 second beat was taken), one close-out beat follows with TLAST, TUSER abort
-set and zero TDATA. Then ``rp_quiet`` is raised and TVALID stays low until
-``rst_n``.
+set and zero TDATA. Then ``rp_quiet`` is raised and TVALID stays low while
+the request stays high, until ``rst_n``.
+
+A request that falls before ``rst_n`` is withdrawn. The close-out still runs
+to its end, ``rp_quiet`` is not raised once the request is low and falls in
+the cycle after the request falls, and the unit flushes: it empties the
+three FIFOs and clears the held SNR and the beat counter. The flush ends when
+all three FIFOs are empty, at most 35 cycles in the large build and 19 in the
+small one, and nothing is taken during it. Reports held when the flush
+started are not delivered, and ``rp_drop`` does not count them. Halves,
+saturation flags and SNRs that arrive after the flush are joined normally,
+and an SNR or saturation flag of a discarded half is dropped by the sequence
+comparisons of the join. The close-out states are those of the output
+buffer.
 
 Reset
 -----

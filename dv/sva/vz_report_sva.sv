@@ -32,9 +32,15 @@ module vz_report_sva (
   a_quiet_silent: assert property (@(posedge clk) disable iff (!rst_n)
     rp_quiet |-> !rp_tvalid);
   a_quiet_holds: assert property (@(posedge clk) disable iff (!rst_n)
-    rp_quiet |=> rp_quiet);
+    (rp_quiet && reg_srst_req) |=> rp_quiet);
+  a_quiet_withdrawn: assert property (@(posedge clk) disable iff (!rst_n)
+    (rp_quiet && !reg_srst_req) |=> !rp_quiet);
   a_quiet_requested: assert property (@(posedge clk) disable iff (!rst_n)
     (rp_quiet && !$past(rp_quiet)) |-> $past(reg_srst_req));
+
+  // no report beat is started while the request is out
+  a_no_start: assert property (@(posedge clk) disable iff (!rst_n)
+    (reg_srst_req && (!rp_tvalid || rp_tready)) |=> (!rp_tvalid || rp_tuser));
 
   // close-out beat ends the packet; normal packets are three beats
   a_abort_last: assert property (@(posedge clk) disable iff (!rst_n)
@@ -76,12 +82,14 @@ bind vz_report vz_report_sva u_vz_report_sva (
 
 // The checker queues every half taken and every report sent, so each emitted
 // half is compared with the oldest one taken and each packet with the oldest
-// report kept. Checking stops at a soft reset request until rst_n, because
-// the close-out discards reports on purpose.
+// report kept. Checking stops at a soft reset request, because the close-out
+// discards reports on purpose, and starts again from empty queues at rst_n or
+// at the flush that follows a withdrawn request.
 module vz_report_order_sva (
   input wire        clk,
   input wire        rst_n,
   input wire        reg_srst_req,
+  input wire        flush,
   input wire        running,
   input wire        early_push,
   input wire        early_lost,
@@ -129,9 +137,11 @@ module vz_report_order_sva (
       srst_seen <= 1'b0;
     else if (reg_srst_req)
       srst_seen <= 1'b1;
+    else if (flush)
+      srst_seen <= 1'b0;
   end
 
-  wire off = !rst_n || srst_seen || reg_srst_req;
+  wire off = !rst_n || srst_seen || reg_srst_req || flush;
 
   // ---------------------------------------------------------------------------
   // Halves taken, reports kept and SNRs given
@@ -177,6 +187,14 @@ module vz_report_order_sva (
       half_rd  <= {(Q_A+1){1'b0}};
       rpt_wr   <= {(Q_A+1){1'b0}};
       rpt_rd   <= {(Q_A+1){1'b0}};
+      beat     <= 2'd0;
+      pkt_ok   <= 1'b0;
+      drop_due <= 1'b0;
+      for (n = 0; n < 256; n = n + 1)
+        snr_known[n] <= 1'b0;
+    end else if (flush) begin
+      half_rd  <= half_wr;
+      rpt_rd   <= rpt_wr;
       beat     <= 2'd0;
       pkt_ok   <= 1'b0;
       drop_due <= 1'b0;
@@ -248,6 +266,7 @@ bind vz_report vz_report_order_sva u_vz_report_order_sva (
   .clk           (clk),
   .rst_n         (rst_n),
   .reg_srst_req  (reg_srst_req),
+  .flush         (flush),
   .running       (running),
   .early_push    (early_push),
   .early_lost    (early_lost),

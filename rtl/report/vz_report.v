@@ -67,15 +67,18 @@ module vz_report #(
   localparam SAT_W       = SEQ_W + 1;
 
   // close-out states
-  localparam [1:0] ST_RUN   = 2'd0;
-  localparam [1:0] ST_DRAIN = 2'd1;
-  localparam [1:0] ST_CLOSE = 2'd2;
-  localparam [1:0] ST_QUIET = 2'd3;
+  localparam [2:0] ST_RUN   = 3'd0;
+  localparam [2:0] ST_DRAIN = 3'd1;
+  localparam [2:0] ST_CLOSE = 3'd2;
+  localparam [2:0] ST_QUIET = 3'd3;
+  localparam [2:0] ST_FLUSH = 3'd4;
 
-  reg  [1:0] state;
+  reg  [2:0] state;
   wire       running;
+  wire       flush;
 
   assign running  = (state == ST_RUN) & ~reg_srst_req;
+  assign flush    = (state == ST_FLUSH);
   assign rp_quiet = (state == ST_QUIET);
 
   // ===========================================================================
@@ -87,9 +90,7 @@ module vz_report #(
   wire              early_push;
   wire              early_pop;
   wire              early_lost;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(EARLY_DEPTH):0] early_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign early_push = win_rpt_valid & running & ~early_full;
   assign early_lost = win_rpt_valid & running & early_full;
@@ -103,7 +104,7 @@ module vz_report #(
     .wr_en   (early_push),
     .wr_data ({win_rpt_demod, in_nco_inc, win_rpt_spread, win_rpt_timing, win_rpt_desc}),
     .full    (early_full),
-    .rd_en   (early_pop),
+    .rd_en   (early_pop | (flush & ~early_empty)),
     .rd_data (early_head),
     .empty   (early_empty),
     .count   (early_count)
@@ -116,9 +117,7 @@ module vz_report #(
   wire              sat_empty;
   wire [SAT_W-1:0]  sat_head;
   wire              sat_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(SAT_DEPTH):0] sat_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   vz_fifo #(
     .DEPTH   (SAT_DEPTH),
@@ -129,7 +128,7 @@ module vz_report #(
     .wr_en   (fft_valid & fft_sos & running & ~sat_full & ~fft_desc[DESC_FLAG_LSB + FLAG_TRAIN]),
     .wr_data ({fft_desc[DESC_FLAG_LSB + FLAG_FFT_SAT], fft_desc[DESC_SEQ_LSB +: SEQ_W]}),
     .full    (sat_full),
-    .rd_en   (sat_pop),
+    .rd_en   (sat_pop | (flush & ~sat_empty)),
     .rd_data (sat_head),
     .empty   (sat_empty),
     .count   (sat_count)
@@ -161,9 +160,7 @@ module vz_report #(
   wire              out_empty;
   wire [RR_W-1:0]   out_head;
   wire              out_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(OUT_DEPTH):0] out_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign head_seq   = early_head[EH_DESC + DESC_SEQ_LSB +: SEQ_W];
   assign head_demod = early_head[EH_DEMOD];
@@ -193,6 +190,9 @@ module vz_report #(
       snr_seq_q <= {SEQ_W{1'b0}};
       snr_q     <= {SNR_W{1'b0}};
       rp_drop   <= 1'b0;
+    end else if (flush) begin
+      snr_pend  <= 1'b0;
+      rp_drop   <= 1'b0;
     end else begin
       if (ce_snr_valid & running) begin
         snr_pend  <= 1'b1;
@@ -214,7 +214,7 @@ module vz_report #(
     .wr_en   (emit & ~out_full),
     .wr_data (report),
     .full    (out_full),
-    .rd_en   (out_pop),
+    .rd_en   (out_pop | (flush & ~out_empty)),
     .rd_data (out_head),
     .empty   (out_empty),
     .count   (out_count)
@@ -270,12 +270,19 @@ module vz_report #(
   wire xfer;
   wire load;
   wire close;
+  wire drained;
   reg  pkt_open;
 
   assign xfer    = rp_tvalid & rp_tready;
   assign load    = (~rp_tvalid | rp_tready) & ~out_empty & (state == ST_RUN) & ~reg_srst_req;
   assign close   = (state == ST_DRAIN) & ~rp_tvalid & pkt_open;
   assign out_pop = load & (beat == RP_BEATS[1:0] - 2'd1);
+
+  // The early-half FIFO can show empty while a read is in flight, so the
+  // flush ends on the counts.
+  assign drained = (early_count == {($clog2(EARLY_DEPTH)+1){1'b0}})
+                 & (sat_count == {($clog2(SAT_DEPTH)+1){1'b0}})
+                 & (out_count == {($clog2(OUT_DEPTH)+1){1'b0}});
 
   // TUSER of the close-out beat
   localparam [RP_USER_W-1:0] USER_ABORT = 1 << RPU_ABORT_BIT;
@@ -292,6 +299,8 @@ module vz_report #(
       if (xfer)
         pkt_open <= ~rp_tlast;
 
+      // A request withdrawn during the close-out still completes it, because
+      // the rest of the cut report is discarded by the flush that follows.
       case (state)
         ST_RUN: begin
           if (reg_srst_req)
@@ -299,18 +308,25 @@ module vz_report #(
         end
         ST_DRAIN: begin
           if (~rp_tvalid)
-            state <= pkt_open ? ST_CLOSE : ST_QUIET;
+            state <= pkt_open ? ST_CLOSE : (reg_srst_req ? ST_QUIET : ST_FLUSH);
         end
         ST_CLOSE: begin
           if (xfer)
-            state <= ST_QUIET;
+            state <= reg_srst_req ? ST_QUIET : ST_FLUSH;
+        end
+        ST_QUIET: begin
+          if (~reg_srst_req)
+            state <= ST_FLUSH;
         end
         default: begin
-          state <= ST_QUIET;
+          if (drained)
+            state <= ST_RUN;
         end
       endcase
 
-      if (load)
+      if (flush)
+        beat <= 2'd0;
+      else if (load)
         beat <= out_pop ? 2'd0 : beat + 2'd1;
 
       // load and close never meet, so one select serves every field

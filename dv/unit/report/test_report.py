@@ -301,6 +301,79 @@ async def soft_reset_without_open_packet(dut):
 
 
 @cocotb.test()
+async def soft_reset_withdrawn(dut):
+    """A request withdrawn before the receive path is reset: the open report
+    is closed by its abort beat, every report held is discarded, the port
+    leaves quiet when the request falls, and later reports are whole."""
+    bench = await start(dut)
+    rng = random.Random(16)
+    seq = 300
+    for case in ("stalled_mid", "held_reports", "quiet_long", "snr_after"):
+        bench.beats, bench.quiet, bench.valid, bench.drops = [], [], [], []
+        bench.actions, bench.ready, bench.srst = {}, {}, {}
+        base = 10
+        cut = Half(rng, seq, demod=False)
+        bench.half(base, cut)
+        held = []
+        srst, width = base + 30, 5
+        if case == "stalled_mid":
+            for c in range(base + 4, base + 110):
+                bench.ready[c] = 0
+        elif case == "held_reports":
+            held = [Half(rng, seq + 1 + i, demod=False) for i in range(3)]
+            for i, half in enumerate(held):
+                bench.half(base + 5 + 3 * i, half)
+            for c in range(base + 4, base + 110):
+                bench.ready[c] = 0
+        elif case == "quiet_long":
+            for c in range(base + 4, base + 60):
+                bench.ready[c] = 0
+            width = 200
+            bench.half(srst + 50, Half(rng, seq + 9, demod=False))
+        else:
+            # a demodulated half held for its SNR, which arrives after the flush
+            held = [Half(rng, seq + 1)]
+            bench.half(base + 8, held[0])
+            bench.fft(base + 20, held[0])
+            for c in range(base + 4, base + 60):
+                bench.ready[c] = 0
+            bench.snr(srst + width + 150, held[0])
+        for c in range(srst, srst + width):
+            bench.srst[c] = 1
+        later = [Half(rng, seq + 10, demod=False), Half(rng, seq + 11),
+                 Half(rng, seq + 12, demod=False)]
+        first = srst + width + 200
+        end = schedule_stream(bench, rng, later, first=first, spacing=60, latency=300)
+        await bench.run(end)
+
+        packets, partial = bench.packets()
+        assert not partial, f"{case}: beats after the last TLAST"
+        assert packets, f"{case}: nothing delivered"
+        closing = packets[0][-1]
+        assert [b[1] for b in packets[0][:-1]] == cut.beats()[:len(packets[0]) - 1]
+        assert 0 < len(packets[0]) - 1 < 3
+        assert closing[1] == 0 and closing[2] == 1 and closing[3] == 1, (
+            f"{case}: open report not closed by an abort beat")
+        check_reports_from(packets[1:], later, case)
+        assert not bench.drops
+        assert all(srst < q <= srst + width + 1 for q in bench.quiet), (
+            f"{case}: quiet outside the request")
+        if case == "quiet_long":
+            assert bench.quiet, "never quiet"
+        assert not set(bench.quiet) & set(bench.valid)
+        seq += 20
+
+
+def check_reports_from(packets, halves, case):
+    assert len(packets) == len(halves), (
+        f"{case}: {len(packets)} reports after the close-out, expected {len(halves)}")
+    for packet, half in zip(packets, halves):
+        assert [b[1] for b in packet] == half.beats(), f"{case}: seq {half.seq}"
+        assert [b[3] for b in packet] == [0, 0, 1]
+        assert all(b[2] == 0 for b in packet)
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """rst_n in mid-report clears it; a half in the first cycle after is reported."""
     bench = await start(dut)
