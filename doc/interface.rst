@@ -471,10 +471,14 @@ touching the control state. Software runs it as follows.
 
 Clearing SOFT_RESET before SRST_DONE reads 1 withdraws the request. The receive
 path is then not reset, but a stream may already have closed its current
-packet with the abort flag. While the receive path is in reset the register
-map stays fully accessible, counters and status bits hold (the receive path
-raises no events), and a pending set waits and is applied after the reset under
-the normal rules. RX_ENABLE keeps its value.
+packet with the abort flag. Each stream completes its close-out, discards the
+symbols or reports it holds, and resumes with the first symbol or report that
+reaches it afterwards, so no fragment of a cut symbol is delivered.
+
+While the receive path is in reset the register map stays fully accessible,
+counters and status bits hold (the receive path raises no events), and a
+pending set waits and is applied after the reset under the normal rules.
+RX_ENABLE keeps its value.
 
 Statistics
 ==========

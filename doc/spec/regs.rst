@@ -153,7 +153,8 @@ request and the hold at the end of the ACCESS cycle, and ``rx_rst_n`` rises two
 clock edges later. Clearing the bit before the hold has risen withdraws the
 request without a reset. The output buffer and report assembler must raise
 their quiet outputs only while ``reg_srst_req`` is high and their stream is
-closed with TVALID low, and must start no transfer while the request is high.
+closed with TVALID low, must lower them in the cycle after the request falls,
+and must start no transfer while the request is high.
 
 Verification
 ------------
