@@ -54,7 +54,9 @@ module vz_mrc #(
   // ===========================================================================
   // The output shift, data flag and descriptor are used up to eight cycles
   // after the input SOS, when the next symbol may already have started. They
-  // are kept in two banks, and every item carries the bank of its own symbol.
+  // are kept in two banks, and every item carries the bank of its own symbol
+  // from M1b on. At M1 the bank is ctx_wr itself, which the SOS item has just
+  // switched and the next SOS has not yet.
   reg  [15:0]       w_man    [0:NUM_ANT-1];
   reg  [5:0]        w_sh     [0:NUM_ANT-1];
   reg  signed [6:0] ctx_sh   [0:1];
@@ -114,7 +116,6 @@ module vz_mrc #(
   reg                    eos_m1;
   reg                    dat_m1;
   reg                    last_m1;
-  reg                    ctx_m1;
   reg  [SC_W-1:0]        sc_m1;
   reg  [5:0]             sh_m1;
   reg  signed [15:0]     hi_m1;
@@ -142,7 +143,6 @@ module vz_mrc #(
     eos_m1  <= ce_eos;
     dat_m1  <= (ce_kind == KIND_DATA);
     last_m1 <= (ce_ant == ANT_LAST[1:0]);
-    ctx_m1  <= ctx_wr ^ first;
     sc_m1   <= ce_sc;
     sh_m1   <= sh_now;
     hi_m1   <= ce_h_i;
@@ -202,7 +202,7 @@ module vz_mrc #(
     eos_m1b  <= eos_m1;
     dat_m1b  <= dat_m1;
     last_m1b <= last_m1;
-    ctx_m1b  <= ctx_m1;
+    ctx_m1b  <= ctx_wr;
     sc_m1b   <= sc_m1;
     hi_m1b   <= hi_m1;
     hq_m1b   <= hq_m1;
