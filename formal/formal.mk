@@ -13,7 +13,7 @@ FORMAL_MAKE    := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 # Longest first, as measured by make formal
 FORMAL_PROOFS  := obuf_symbols obuf_drop obuf_whole fft_order report_fields fifo_ram \
                   fifo6 fft_cover obuf_port obuf_whole_cover obuf_drop_cover obuf_hdr \
-                  report_order fifo
+                  report_order fifo obuf_srst obuf_srst_beats obuf_srst_cover
 
 # proof: sby file and task
 FORMAL_SBY_obuf_port         := formal/obuf.sby port
@@ -23,6 +23,9 @@ FORMAL_SBY_obuf_whole        := formal/obuf.sby whole
 FORMAL_SBY_obuf_whole_cover  := formal/obuf.sby whole_cover
 FORMAL_SBY_obuf_drop         := formal/obuf.sby drop
 FORMAL_SBY_obuf_drop_cover   := formal/obuf.sby drop_cover
+FORMAL_SBY_obuf_srst         := formal/obuf.sby srst
+FORMAL_SBY_obuf_srst_beats   := formal/obuf.sby srst_beats
+FORMAL_SBY_obuf_srst_cover   := formal/obuf.sby srst_cover
 FORMAL_SBY_fifo              := formal/fifo.sby flops
 FORMAL_SBY_fifo6             := formal/fifo.sby flops6
 FORMAL_SBY_fifo_ram          := formal/fifo.sby ram

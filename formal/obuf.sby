@@ -10,6 +10,9 @@ whole
 whole_cover
 drop
 drop_cover
+srst
+srst_beats
+srst_cover
 
 [options]
 port: mode prove
@@ -24,6 +27,11 @@ drop: mode bmc
 drop: depth 25
 drop_cover: mode cover
 drop_cover: depth 24
+srst: mode prove
+srst_beats: mode bmc
+srst_beats: depth 27
+srst_cover: mode cover
+srst_cover: depth 30
 
 [engines]
 port: abc pdr
@@ -33,6 +41,9 @@ whole: abc bmc3
 whole_cover: smtbmc yices
 drop: abc bmc3
 drop_cover: smtbmc yices
+srst: abc pdr
+srst_beats: abc bmc3
+srst_cover: smtbmc yices
 
 [script]
 port: read_slang -I rtl/include -D VZ_FORMAL_PORT -D VZ_FORMAL_ALL_BITS -D VZ_FORMAL_FREE_RAM --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
@@ -42,6 +53,9 @@ whole: read_slang -I rtl/include -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMA
 whole_cover: read_slang -I rtl/include -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT -D VZ_FORMAL_RAM_ROWS=16 --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
 drop: read_slang -I rtl/include -G BUF_WORDS=3 -D VZ_FORMAL_DROP -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
 drop_cover: read_slang -I rtl/include -G BUF_WORDS=3 -D VZ_FORMAL_DROP -D VZ_FORMAL_HDR -D VZ_FORMAL_ORDER -D VZ_FORMAL_TAG_STEP -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
+srst: read_slang -I rtl/include -D VZ_FORMAL_SRST -D VZ_FORMAL_ALL_BITS -D VZ_FORMAL_FREE_RAM --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats.v vz_obuf.v vz_obuf_formal.sv
+srst_beats: read_slang -I rtl/include -G BUF_WORDS=3 -D VZ_FORMAL_SRST -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
+srst_cover: read_slang -I rtl/include -G BUF_WORDS=3 -D VZ_FORMAL_SRST -D VZ_FORMAL_BEATS -D VZ_FORMAL_SHORT --top vz_obuf_formal vz_fifo.v vz_ram_sp_model.v vz_obuf_beats_short.v vz_obuf.v vz_obuf_formal.sv
 prep -top vz_obuf_formal
 flatten
 memory_map

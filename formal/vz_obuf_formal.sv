@@ -4,6 +4,14 @@
 
 `include "vz_ports.vh"
 
+// The port rules are proved both with and without soft reset requests
+`ifdef VZ_FORMAL_PORT
+`define VZ_FORMAL_AXI
+`endif
+`ifdef VZ_FORMAL_SRST
+`define VZ_FORMAL_AXI
+`endif
+
 module vz_obuf_formal #(
   parameter LOG2_NMAX = 8,
   parameter BUF_WORDS = 0
@@ -19,6 +27,7 @@ module vz_obuf_formal #(
   input wire [`VZ_CSI_W-1:0]      dm_csi,
   input wire [`VZ_DESC_W-1:0]     dm_desc,
   input wire                      sb_tready,
+  input wire                      srst_req,
   input wire                      pick_symbol,
   input wire                      pick_beat
 );
@@ -41,6 +50,13 @@ module vz_obuf_formal #(
   wire                     ob_drop;
   wire                     ob_sym_out;
   wire                     ob_quiet;
+  wire                     reg_srst_req;
+
+`ifdef VZ_FORMAL_SRST
+  assign reg_srst_req = srst_req;
+`else
+  assign reg_srst_req = 1'b0;
+`endif
 
   vz_obuf #(
     .LOG2_NMAX    (LOG2_NMAX),
@@ -48,7 +64,7 @@ module vz_obuf_formal #(
   ) u_dut (
     .clk          (clk),
     .rst_n        (rst_n),
-    .reg_srst_req (1'b0),
+    .reg_srst_req (reg_srst_req),
     .reg_out_mode (reg_out_mode),
     .dm_valid     (dm_valid),
     .dm_sos       (dm_sos),
@@ -255,7 +271,8 @@ module vz_obuf_formal #(
     end
   end
 
-  wire out_take = sb_tvalid && sb_tready;
+  wire out_take  = sb_tvalid && sb_tready;
+  wire out_abort = sb_tuser[SBU_ABORT_BIT];
   wire [1:0] out_colour = sb_tuser[SBU_SEQ_LSB +: 2];
   wire out_watched = out_colour == COLOUR_WATCHED;
 
@@ -294,7 +311,7 @@ module vz_obuf_formal #(
       if (ob_drop && w_current) begin
         w_dropped <= 1'b1;
       end
-      if (out_take && out_watched) begin
+      if (out_take && out_watched && !out_abort) begin
         w_out   <= w_out + 12'd1;
         w_shown <= 1'b1;
       end
@@ -321,6 +338,78 @@ module vz_obuf_formal #(
       out_took_last <= out_take && sb_tlast;
     end
   end
+
+`ifdef VZ_FORMAL_SRST
+  // ---------------------------------------------------------------------------
+  // Soft reset close-out and flush
+  // ---------------------------------------------------------------------------
+  // The watched symbol is cut when its close-out beat is taken and gone once
+  // a flush starts after its SOS. Neither may show a beat afterwards.
+  reg req_q;
+  reg quiet_q;
+  reg valid_q;
+  reg take_q;
+  reg took_whole;
+  reg w_cut;
+  reg w_gone;
+  reg flushed;
+
+  wire dut_flush = u_dut.flush;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q      <= 1'b0;
+      quiet_q    <= 1'b0;
+      valid_q    <= 1'b0;
+      take_q     <= 1'b0;
+      took_whole <= 1'b0;
+      w_cut      <= 1'b0;
+      w_gone     <= 1'b0;
+      flushed    <= 1'b0;
+    end else begin
+      req_q      <= reg_srst_req;
+      quiet_q    <= ob_quiet;
+      valid_q    <= sb_tvalid;
+      take_q     <= out_take;
+      took_whole <= out_take && sb_tlast && !out_abort;
+      if (out_take && out_watched && out_abort)
+        w_cut <= 1'b1;
+      if (dut_flush && (w_chosen || w_sos))
+        w_gone <= 1'b1;
+      if (dut_flush)
+        flushed <= 1'b1;
+    end
+  end
+
+  // a symbol chosen after a flush, and after a packet cut by a close-out
+  // beat, is delivered whole
+  reg cut_seen;
+  reg w_after_flush;
+  reg w_after_cut;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_seen      <= 1'b0;
+      w_after_flush <= 1'b0;
+      w_after_cut   <= 1'b0;
+    end else begin
+      if (out_take && out_abort)
+        cut_seen <= 1'b1;
+      if (w_sos) begin
+        w_after_flush <= flushed && !dut_flush;
+        w_after_cut   <= cut_seen && flushed && !dut_flush;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_flush: cover (flushed);
+      c_resume_whole: cover (w_after_flush && w_out == w_total && w_total != 12'd0);
+      c_cut_resume_whole: cover (w_after_cut && w_out == w_total && w_total != 12'd0);
+    end
+  end
+`endif
 
 `ifdef VZ_FORMAL_SHORT
   // whole symbols delivered and drops since reset, for the depth covers
@@ -462,7 +551,7 @@ module vz_obuf_formal #(
   // admission stage of the buffer, for the invariants
   wire             adm_sos   = u_dut.in_sos_a;
   wire             adm_drop  = u_dut.drop_pend;
-  wire [1:0]       adm_state = u_dut.state;
+  wire [2:0]       adm_state = u_dut.state;
   wire [1:0]       adm_seq   = u_dut.in_seq_a[1:0];
   wire [TAG_W-1:0] adm_tag   = u_dut.in_tag_a;
   wire             adm_keep  = u_dut.keep;
@@ -476,7 +565,7 @@ module vz_obuf_formal #(
     if (!rst_n) begin
       a_reset_silent: assert (!sb_tvalid);
     end else begin
-`ifdef VZ_FORMAL_PORT
+`ifdef VZ_FORMAL_AXI
       // AXI4-Stream
       if (hold) begin
         a_valid_held: assert (sb_tvalid);
@@ -492,7 +581,9 @@ module vz_obuf_formal #(
                                sb_tlast == hold_last);
 `endif
       end
+`endif
 
+`ifdef VZ_FORMAL_PORT
       // beat form and counters
       if (sb_tvalid) begin
         a_no_abort: assert (!sb_tuser[SBU_ABORT_BIT]);
@@ -506,6 +597,39 @@ module vz_obuf_formal #(
       if (ob_drop) begin
         a_drop_once: assert (sos_seen && !cur_dropped);
       end
+`endif
+
+`ifdef VZ_FORMAL_SRST
+      // quiet only on request, silent, and left when the request falls
+      if (ob_quiet) begin
+        a_quiet_silent: assert (!sb_tvalid);
+      end
+      if (ob_quiet && !quiet_q) begin
+        a_quiet_requested: assert (req_q);
+      end
+      if (quiet_q) begin
+        a_quiet_holds: assert (ob_quiet == req_q);
+      end
+
+      // no symbol beat started on request, and the close-out beat form
+      if (req_q && sb_tvalid && (!valid_q || take_q)) begin
+        a_no_start: assert (out_abort);
+      end
+      if (sb_tvalid && out_abort) begin
+        a_abort_form: assert (sb_tlast && sb_tdata == {SB_DATA_W{1'b0}} &&
+                              !sb_tuser[SBU_FIRST_BIT] && out_open);
+      end
+      if (sb_tvalid) begin
+        a_pad_zero: assert (sb_tuser[SB_USER_W-1:SBU_FIRST_BIT+1] == 3'd0);
+      end
+      a_sym_out: assert (ob_sym_out == took_whole);
+
+`ifdef VZ_FORMAL_BEATS
+      // nothing of a cut or flushed symbol after its close-out
+      if (sb_tvalid && out_watched) begin
+        a_w_cut: assert (!w_cut && !w_gone);
+      end
+`endif
 `endif
 
 `ifdef VZ_FORMAL_HDR
@@ -536,7 +660,7 @@ module vz_obuf_formal #(
       // Invariants that make the header claims inductive. The SOS reaches the
       // admission stage one cycle after the input and its drop pulse one
       // cycle later, both inside the four-cycle beat gap.
-      i_hdr_run: assert (adm_state == 2'd0);
+      i_hdr_run: assert (adm_state == 3'd0);
       i_hdr_fate: assert (fate_open == (adm_sos || ob_drop));
       if (adm_sos) begin
         i_hdr_sos_gap: assert (in_gap == 2'd0 && sos_seen && !ob_drop);
@@ -608,18 +732,24 @@ module vz_obuf_formal #(
       end
 
       // beats of the watched symbol: each once, in order, all of them
-      if (sb_tvalid && out_watched) begin
+      if (sb_tvalid && out_watched && !out_abort) begin
         a_w_causal: assert (w_out < w_in);
         a_w_count: assert (w_out < w_total);
         a_w_last: assert (sb_tlast == (w_out == w_total - 12'd1));
       end
-      if (sb_tvalid) begin
+      if (sb_tvalid && !out_abort) begin
         a_w_beat: assert (sb_tdata[0] == (out_watched && wb_chosen &&
                                           w_out == wb_index));
       end
+`ifdef VZ_FORMAL_SRST
+      if (sb_tvalid && out_colour == COLOUR_AFTER && !out_abort) begin
+        a_after: assert (w_dropped || w_out == w_total || w_gone);
+      end
+`else
       if (sb_tvalid && out_colour == COLOUR_AFTER) begin
         a_after: assert (w_dropped || w_out == w_total);
       end
+`endif
 `endif
     end
   end

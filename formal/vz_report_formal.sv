@@ -260,14 +260,23 @@ module vz_report_formal #(
 
   wire [RR_W-1:0] head_word = out_word[0];
 
-  // watched report taken from the head of the output FIFO
-  reg w_popped;
+  // watched report taken from the head of the output FIFO, or discarded
+  // from the head of either FIFO by the flush after a withdrawn request
+  reg  w_popped;
+  reg  w_flushed;
+  wire flushing = u_dut.flush;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      w_popped <= 1'b0;
-    else if (u_dut.out_pop && !u_dut.out_empty && out_colour_q[0] == COLOUR_WATCHED)
-      w_popped <= 1'b1;
+    if (!rst_n) begin
+      w_popped  <= 1'b0;
+      w_flushed <= 1'b0;
+    end else begin
+      if (u_dut.out_pop && !u_dut.out_empty && out_colour_q[0] == COLOUR_WATCHED)
+        w_popped <= 1'b1;
+      if (flushing && ((early_count != 0 && early_colour[0] == COLOUR_WATCHED) ||
+                       (out_count != 0 && out_colour_q[0] == COLOUR_WATCHED)))
+        w_flushed <= 1'b1;
+    end
   end
 
   // Colours held in both FIFOs, oldest first (output FIFO, then early
@@ -338,7 +347,7 @@ module vz_report_formal #(
 `endif
 
   wire [1:0] dut_beat   = u_dut.beat;
-  wire [1:0] dut_state  = u_dut.state;
+  wire [2:0] dut_state  = u_dut.state;
   wire       pkt_open   = u_dut.pkt_open;
   wire       out_empty  = u_dut.out_empty;
   wire       early_none = u_dut.early_empty;
@@ -355,9 +364,14 @@ module vz_report_formal #(
 
       // colours held
       i_sorted: assert (held_sorted);
-      i_watched_held: assert (held_watched == (w_chosen && !w_dropped && !w_popped));
+      i_watched_held: assert (held_watched == (w_chosen && !w_dropped && !w_popped &&
+                                               !w_flushed));
       if (!w_chosen) begin
-        i_none_after: assert (!held_after && !w_shown && !w_dropped && !w_popped);
+        i_none_after: assert (!held_after && !w_shown && !w_dropped && !w_popped &&
+                              !w_flushed);
+      end
+      if (w_flushed) begin
+        i_flushed_once: assert (!w_popped && !w_dropped);
       end
       if (w_shown) begin
         i_none_before: assert (!held_before);
@@ -373,18 +387,23 @@ module vz_report_formal #(
         i_last_colour: assert (colour_last != 2'd3 &&
                                (colour_last != COLOUR_BEFORE || !w_shown) &&
                                (colour_last != COLOUR_WATCHED || w_shown) &&
-                               (colour_last != COLOUR_AFTER || w_shown || w_dropped));
+                               (colour_last != COLOUR_AFTER || w_shown || w_dropped ||
+                                w_flushed));
       end else begin
         i_unseen: assert (!w_shown && colour_last == COLOUR_BEFORE && out_beat == 2'd0);
       end
 
       // port and packet state
-      i_close: assert ((dut_state == 2'd2) == (rp_tvalid && abort_beat));
-      if (dut_state == 2'd3) begin
-        i_quiet: assert (!rp_tvalid);
+      i_state: assert (dut_state <= 3'd4);
+      i_close: assert ((dut_state == 3'd2) == (rp_tvalid && abort_beat));
+      if (dut_state == 3'd3) begin
+        i_quiet: assert (!rp_tvalid && out_beat == 2'd0);
+      end
+      if (dut_state == 3'd4) begin
+        i_flush: assert (!rp_tvalid && out_beat == 2'd0);
       end
       i_pkt_open: assert (pkt_open == (out_beat != 2'd0));
-      if ((dut_state == 2'd0 || dut_state == 2'd1) && !(rp_tvalid && abort_beat)) begin
+      if ((dut_state == 3'd0 || dut_state == 3'd1) && !(rp_tvalid && abort_beat)) begin
         i_beat: assert (dut_beat == (rp_tvalid ? ((out_beat == 2'd2) ? 2'd0 : out_beat + 2'd1)
                                                : out_beat));
         if (rp_tvalid && out_beat != 2'd2) begin
@@ -423,18 +442,40 @@ module vz_report_formal #(
       if (u_dut.snr_pend && u_dut.snr_seq_q == w_key) begin
         i_snr_held: assert (snr_seen && u_dut.snr_q == snr_last);
       end
-      if (w_shown && !w_popped && pkt_snr_ok) begin
+      if (w_shown && !w_popped && !w_flushed && pkt_snr_ok) begin
         i_pkt_snr: assert (w_demod && w_snr_seen);
       end
 `endif
-      if (w_shown && !w_popped) begin
+      if (w_shown && !w_popped && !w_flushed) begin
         i_watched_head: assert (!out_empty && out_colour_q[0] == COLOUR_WATCHED);
       end
-      if (w_shown && !w_popped && (dut_state == 2'd0 || dut_state == 2'd1)) begin
+      if (w_shown && !w_popped && !w_flushed && (dut_state == 3'd0 || dut_state == 3'd1)) begin
         i_watched_open: assert (out_beat != 2'd0 && pkt_colour == COLOUR_WATCHED &&
                                 !(rp_tvalid && out_beat == 2'd2));
       end
       i_pkt_last: assert (pkt_colour == colour_last);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port history for the soft reset rules
+  // ---------------------------------------------------------------------------
+  reg req_q;
+  reg quiet_q;
+  reg valid_q;
+  reg take_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q   <= 1'b0;
+      quiet_q <= 1'b0;
+      valid_q <= 1'b0;
+      take_q  <= 1'b0;
+    end else begin
+      req_q   <= reg_srst_req;
+      quiet_q <= rp_quiet;
+      valid_q <= rp_tvalid;
+      take_q  <= xfer;
     end
   end
 
@@ -445,6 +486,22 @@ module vz_report_formal #(
     if (!rst_n) begin
       a_reset_silent: assert (!rp_tvalid);
     end else begin
+      // quiet only on request, silent, and left when the request falls
+      if (rp_quiet) begin
+        a_quiet_silent: assert (!rp_tvalid);
+      end
+      if (rp_quiet && !quiet_q) begin
+        a_quiet_requested: assert (req_q);
+      end
+      if (quiet_q) begin
+        a_quiet_holds: assert (rp_quiet == req_q);
+      end
+
+      // no report beat started on request
+      if (req_q && rp_tvalid && (!valid_q || take_q)) begin
+        a_no_start: assert (abort_beat);
+      end
+
       // packet framing
       if (rp_tvalid && !abort_beat) begin
         a_last_third: assert (rp_tlast == (out_beat == 2'd2));
@@ -464,10 +521,10 @@ module vz_report_formal #(
           a_before: assert (!w_shown);
         end
         if (out_colour == COLOUR_AFTER) begin
-          a_no_skip: assert (w_shown || w_dropped);
+          a_no_skip: assert (w_shown || w_dropped || w_flushed);
         end
         if (out_colour == COLOUR_WATCHED) begin
-          a_w_once: assert (w_chosen && !w_shown && !w_dropped);
+          a_w_once: assert (w_chosen && !w_shown && !w_dropped && !w_flushed);
         end
 `ifdef VZ_FORMAL_FIELDS
         if (out_colour == COLOUR_WATCHED) begin
