@@ -3,7 +3,7 @@
 # =============================================================================
 
 TB_TOP          := tb_top
-TB_MODULE       := test_top,test_top_sched
+TB_MODULE       := test_top,test_top_sched,test_top_recovery
 TB_DUT          := vz_ofdmrx
 TB_RTL          := $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/macros/*.v) \
                      $(filter-out $(ROOT)/rtl/top/%,$(wildcard $(ROOT)/rtl/*/vz_*.v)))) \
@@ -34,7 +34,8 @@ TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 # Longest first, from the time of each test in make test-top
 TOP_PARTS                := dcstep frames decisions reconfiguration acquisition dc all one \
                            resets drift throughput lockstep newn spacing shortn seed spread \
-                           seedgap stepwait
+                           seedgap stepwait gear cutpre finecfo combiner lossissue pulse \
+                           srstlock withdrawsb withdrawrp
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
 TOP_PART_dcstep          := dc_step_
@@ -54,6 +55,15 @@ TOP_PART_shortn          := first_region_then_short_n
 TOP_PART_seed            := split_step_seed
 TOP_PART_seedgap         := seed_gap_split_step
 TOP_PART_stepwait        := (step_part_deferred|step_wait_report_lead)
+TOP_PART_gear            := dc_gear_dwell
+TOP_PART_cutpre          := _cut_preamble
+TOP_PART_finecfo         := fine_cfo_
+TOP_PART_combiner        := combiner_desc
+TOP_PART_lossissue       := lock_loss_at_issue
+TOP_PART_pulse           := rst_pulse_short
+TOP_PART_srstlock        := srst_after_lock_read
+TOP_PART_withdrawsb      := srst_withdrawn_decoder
+TOP_PART_withdrawrp      := srst_withdrawn_report
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \
