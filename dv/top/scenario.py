@@ -157,12 +157,15 @@ def symbol_mode_value(data):
     return (y_i + 1j * y_q) / max(g, 1)
 
 
-def compare_chain(report, windows, delivered, settings, label="", complete=True):
+def compare_chain(report, windows, delivered, settings, label="", complete=True,
+                  flushed_after=()):
     """Every delivered soft-bit beat against the unit models on the windows.
 
     Returns the expected data symbols keyed by seq. Delivered symbols must be
     the expected data symbols in order, each exactly once, except where the
-    drop flag marks a gap.
+    drop flag marks a gap. A gap after a seq in flushed_after needs no drop
+    flag, because a withdrawn soft reset discards the symbols held after its
+    close-out without counting them.
     """
     chain = rx.Chain(settings)
     every = chain.run(windows)
@@ -174,6 +177,7 @@ def compare_chain(report, windows, delivered, settings, label="", complete=True)
     position = 0
     mismatches = 0
     unknown = []
+    previous = None
     for out in delivered:
         users = out.users
         seq = users[0]["seq"]
@@ -185,9 +189,10 @@ def compare_chain(report, windows, delivered, settings, label="", complete=True)
         index = order.index(seq)
         skipped = index - position
         report.check(skipped >= 0, f"{label}seq {seq} out of order or duplicated")
-        if skipped > 0:
+        if skipped > 0 and previous not in flushed_after:
             report.check(users[0]["drop"] == 1,
                          f"{label}{skipped} symbols before seq {seq} lost without a drop flag")
+        previous = seq
         position = index + 1
         exp = by_seq[seq]
         aborted = any(u["abort"] for u in users)

@@ -137,11 +137,15 @@ async def withdrawn_request(dut, stalled):
                  f"withdrawal {withdraw - request} cycles after the request")
     report.check(Harness.field(status, "STATUS", "SRST_DONE") == 0,
                  "the receive path went into reset with a port stalled")
-    windows_in = await harness.statistic("SYM_IN")
     await ClockCycles(dut.clk, 200)
     await FallingEdge(dut.clk)
     dut.sb_ready_low.value = 0
     dut.rp_ready_low.value = 0
+
+    # Each port ends its close-out once the stalled beat is taken and then
+    # discards what it holds, so only windows pushed after that must come out.
+    await ClockCycles(dut.clk, 200)
+    windows_in = await harness.statistic("SYM_IN")
 
     stats = await end_of_frames(harness, stimulus)
     check_stats(report, stats)
@@ -153,10 +157,11 @@ async def withdrawn_request(dut, stalled):
 
     # Soft bits: at most the open packet cut, every later symbol whole
     cut = [out for out in delivered if any(u["abort"] for u in out.users)]
-    report.note(f"{windows_in} windows before the withdrawal, cut symbols "
+    report.note(f"{windows_in} windows before the flush, cut symbols "
                 f"{[out.seq for out in cut]}, {len(delivered)} symbols out")
     report.check(len(cut) <= 1, f"{len(cut)} symbols closed with the abort flag")
-    scenario.compare_chain(report, windows, delivered, settings)
+    scenario.compare_chain(report, windows, delivered, settings,
+                           flushed_after={out.seq for out in cut})
     sym_out = await harness.statistic("SYM_OUT")
     report.check(sym_out == len(delivered) - len(cut),
                  f"SYM_OUT {sym_out} for {len(delivered) - len(cut)} whole symbols out")
@@ -165,15 +170,16 @@ async def withdrawn_request(dut, stalled):
     missing = [d["seq"] for d in later if d["seq"] not in whole
                and not (d["flags"] >> HDL["FLAG_TRAIN"]) & 1]
     report.check(bool(later) and not missing,
-                 f"{len(missing)} of {len(later)} data symbols windowed after the withdrawal "
+                 f"{len(missing)} of {len(later)} data symbols windowed after the flush "
                  f"never delivered, first seqs {missing[:3]}")
 
-    # Reports: every window after the withdrawal reported
+    # Reports: every window after the flush reported. A symbol's report half
+    # is issued before its window is pushed, so one more window is left out.
     decoded = scenario.check_reports(report, harness.reports(), windows, complete=False)
     reported = {r["seq"] for r in decoded}
-    unreported = [d["seq"] for d, _ in windows[windows_in + 1:] if d["seq"] not in reported]
+    unreported = [d["seq"] for d, _ in windows[windows_in + 2:] if d["seq"] not in reported]
     report.check(not unreported,
-                 f"{len(unreported)} windows after the withdrawal without a report, first "
+                 f"{len(unreported)} windows after the flush without a report, first "
                  f"seqs {unreported[:3]}")
     hold_to_float(report, stimulus, windows, delivered, ant_en, noiseless=True)
     report.done()
