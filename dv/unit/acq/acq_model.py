@@ -158,8 +158,18 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
     the groups of the window that gives its plateau reference (the run of a
     found event, the above-threshold groups of a check window). A found event
     carries the coarse CFO of its run: the reference group's P when that
-    group's coefficient is at least 3/4, the run sum S of P otherwise."""
+    group's coefficient is at least 3/4, the run sum S of P otherwise.
+
+    After each group in kill (a reset, a search start or a cycle of DC hold in
+    search) a run can start only at a group that follows one with a valid
+    metric below the threshold, valid meaning N/2 groups added since the
+    restart. Results still in flight from the old sums do not count, so the
+    first such metric comes after the invalid groups of the restart.
+    Above-threshold groups before it form no run, give no check hit and no
+    reference."""
     hold = max(1, hold)
+    armed = False
+    restarted = True
     found = []
     results = []
     run = 0
@@ -173,6 +183,8 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
         if k in kill:
             run = 0
             pending = None
+            armed = False
+            restarted = False
         if k in skip:
             continue
         n = int(n_at[k])
@@ -180,7 +192,11 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
         while next_check is not None and next_check[0] <= k:
             pending = dict(lo=next_check[1], hi=next_check[2], ok=False, hits=[])
             next_check = next(check_iter, None)
-        hit = bool(valid[k] and above[k])
+        hit = bool(valid[k] and above[k]) and armed
+        if not valid[k]:
+            restarted = True
+        elif restarted and not above[k]:
+            armed = True
         run_next = run if run > run_max else run + 1
         if pending is not None and not search[k]:
             t = times[k]

@@ -715,6 +715,36 @@ async def dc_hold_in_search(dut):
 
 
 @cocotb.test()
+async def restart_on_plateau(dut):
+    """A search start and a DC hold in search whose first valid metric lies a
+    quarter into a preamble's plateau: that preamble gives no run, no found
+    event and no reference, and the preambles before and after are found
+    within the position bound."""
+    await start(dut)
+    rng = np.random.default_rng(43)
+    refs = []
+    watch = cocotb.start_soon(watch_references(dut, refs))
+    n, l = 256, 64
+    scen, t0s = dc_hold_scenario(dut, rng, n, l, 5, n, snr=30, cfo=0.2)
+
+    # The restart point is 8 groups after the event, and the metric is valid
+    # once N/2 groups have been added, so the first valid metric lies about
+    # N/2 + 8 groups after the event.
+    cut = lambda t0: t0 + n // 2 + l // 4 - 8
+    scen.search_start[scen.cycle_of(cut(t0s[1]), 2)] = 1
+    scen.hold[scen.cycle_of(cut(t0s[3]) - 64): scen.cycle_of(cut(t0s[3]))] = 1
+
+    got = await play(dut, scen)
+    compare(scen, got, "restart on a plateau")
+    watch.cancel()
+    want = expected_references(scen)
+    assert refs == want, f"references {refs} expected {want}"
+    seen = found_preambles(scen, got[0], t0s, n)
+    dut._log.info(f"restart on a plateau: found events on preambles {seen}")
+    assert seen == [0, 2, 4], f"found events on preambles {seen}, expected 0, 2 and 4"
+
+
+@cocotb.test()
 async def dc_hold_tracking(dut):
     """The DC hold while tracking leaves the preamble checks as they are,
     and a hold still high when search resumes restarts the sums there: the
