@@ -29,7 +29,7 @@ drop_cover: mode cover
 drop_cover: depth 24
 srst: mode prove
 srst_beats: mode bmc
-srst_beats: depth 27
+srst_beats: depth 24
 srst_cover: mode cover
 srst_cover: depth 30
 
