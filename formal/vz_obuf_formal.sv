@@ -624,10 +624,17 @@ module vz_obuf_formal #(
       end
       a_sym_out: assert (ob_sym_out == took_whole);
 
+
 `ifdef VZ_FORMAL_BEATS
       // nothing of a cut or flushed symbol after its close-out
       if (sb_tvalid && out_watched) begin
         a_w_cut: assert (!w_cut && !w_gone);
+      end
+
+      // Every stored or queued beat belongs to a symbol whose header is held.
+      // This needs the true first and last markers, so not the free RAM.
+      if (u_dut.used_words != 0 || u_dut.q_count != 3'd0) begin
+        a_words_headed: assert (!u_dut.hdr_empty);
       end
 `endif
 `endif

@@ -20,6 +20,7 @@ module vz_obuf_sva #(
   input wire                reg_srst_req,
   input wire [WCOUNT_W-1:0] used_words,
   input wire [2:0]          q_count,
+  input wire                hdr_empty,
   input wire [1:0]          q_push,
   input wire                q_pop,
   input wire                in_valid_a,
@@ -66,6 +67,10 @@ module vz_obuf_sva #(
   a_one_access: assert property (@(posedge clk) disable iff (!rst_n)
     !(wr_en && rd_en));
 
+  // every stored or queued beat belongs to a symbol whose header is held
+  a_words_headed: assert property (@(posedge clk) disable iff (!rst_n)
+    (used_words != 0 || q_count != 3'd0) |-> !hdr_empty);
+
   // symbols arrive whole and within their reserved count
   a_within_count: assert property (@(posedge clk) disable iff (!rst_n)
     (in_valid_a && !in_sos_a && keep) |-> (beat_cnt < beat_limit));
@@ -107,6 +112,7 @@ bind vz_obuf vz_obuf_sva #(
   .reg_srst_req (reg_srst_req),
   .used_words   (used_words),
   .q_count      (q_count),
+  .hdr_empty    (hdr_empty),
   .q_push       (q_push),
   .q_pop        (q_pop),
   .in_valid_a   (in_valid_a),
