@@ -46,7 +46,8 @@ Every window report half is pushed into the early-half FIFO with the CFO.
 Its depth is ceil((2·2^LOG2_NMAX + 64) / 263) + 1, which is 33 in the large
 build and 17 in the small one. Each ``fft_sos`` pushes its sequence number
 and saturation flag into an eight-entry FIFO, except that of a tracking-only
-symbol, which is never demodulated. An SNR is held in one register
+symbol, which is never demodulated, and one that arrives while the early-half
+FIFO is empty, whose half has then already been reported or discarded. An SNR is held in one register
 until its symbol reaches the head of the early-half FIFO. All sequence
 comparisons take the difference modulo 2^16 as a signed number.
 
@@ -94,8 +95,8 @@ small one, and nothing is taken during it. Reports held when the flush
 started are not delivered, and ``rp_drop`` does not count them. Halves,
 saturation flags and SNRs that arrive after the flush are joined normally,
 and an SNR or saturation flag of a discarded half is dropped by the sequence
-comparisons of the join. The close-out states are those of the output
-buffer.
+comparisons of the join or, while no half is held, not taken. The close-out
+states are those of the output buffer.
 
 Reset
 -----

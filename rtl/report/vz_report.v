@@ -116,8 +116,17 @@ module vz_report #(
   wire              sat_full;
   wire              sat_empty;
   wire [SAT_W-1:0]  sat_head;
+  wire              sat_push;
   wire              sat_pop;
   wire [$clog2(SAT_DEPTH):0] sat_count;
+
+  // A flag that arrives while no half is held belongs to a half that has
+  // already been reported or was discarded by a flush, so it is not kept.
+  // After a flush the FFT still delivers the flags of every discarded symbol
+  // in flight, more than the FIFO holds.
+  assign sat_push = fft_valid & fft_sos & running & ~sat_full
+                  & ~fft_desc[DESC_FLAG_LSB + FLAG_TRAIN]
+                  & (early_count != {($clog2(EARLY_DEPTH)+1){1'b0}});
 
   vz_fifo #(
     .DEPTH   (SAT_DEPTH),
@@ -125,7 +134,7 @@ module vz_report #(
   ) u_sat (
     .clk     (clk),
     .rst_n   (rst_n),
-    .wr_en   (fft_valid & fft_sos & running & ~sat_full & ~fft_desc[DESC_FLAG_LSB + FLAG_TRAIN]),
+    .wr_en   (sat_push),
     .wr_data ({fft_desc[DESC_FLAG_LSB + FLAG_FFT_SAT], fft_desc[DESC_SEQ_LSB +: SEQ_W]}),
     .full    (sat_full),
     .rd_en   (sat_pop | (flush & ~sat_empty)),

@@ -308,7 +308,7 @@ async def soft_reset_withdrawn(dut):
     bench = await start(dut)
     rng = random.Random(16)
     seq = 300
-    for case in ("stalled_mid", "held_reports", "quiet_long", "snr_after"):
+    for case in ("stalled_mid", "held_reports", "quiet_long", "snr_after", "late_flags"):
         bench.beats, bench.quiet, bench.valid, bench.drops = [], [], [], []
         bench.actions, bench.ready, bench.srst = {}, {}, {}
         base = 10
@@ -330,7 +330,7 @@ async def soft_reset_withdrawn(dut):
                 bench.ready[c] = 0
             width = 200
             bench.half(srst + 50, Half(rng, seq + 9, demod=False))
-        else:
+        elif case == "snr_after":
             # a demodulated half held for its SNR, which arrives after the flush
             held = [Half(rng, seq + 1)]
             bench.half(base + 8, held[0])
@@ -338,10 +338,22 @@ async def soft_reset_withdrawn(dut):
             for c in range(base + 4, base + 60):
                 bench.ready[c] = 0
             bench.snr(srst + width + 150, held[0])
+        else:
+            # Twelve demodulated halves are discarded while their FFT starts
+            # are still in flight. The flags arrive after the flush, before
+            # any new half, and must not crowd out those of later symbols.
+            held = [Half(rng, seq + 1 + i, sat=True) for i in range(12)]
+            for i, half in enumerate(held):
+                bench.half(base + 2 + i, half)
+            for c in range(base + 4, base + 60):
+                bench.ready[c] = 0
+            for i, half in enumerate(held):
+                bench.fft(srst + width + 60 + 8 * i, half)
+                bench.snr(srst + width + 170 + i, half)
         for c in range(srst, srst + width):
             bench.srst[c] = 1
-        later = [Half(rng, seq + 10, demod=False), Half(rng, seq + 11),
-                 Half(rng, seq + 12, demod=False)]
+        later = [Half(rng, seq + 20, demod=False), Half(rng, seq + 21, sat=True),
+                 Half(rng, seq + 22, demod=False), Half(rng, seq + 23, sat=True)]
         first = srst + width + 200
         end = schedule_stream(bench, rng, later, first=first, spacing=60, latency=300)
         await bench.run(end)
@@ -361,7 +373,7 @@ async def soft_reset_withdrawn(dut):
         if case == "quiet_long":
             assert bench.quiet, "never quiet"
         assert not set(bench.quiet) & set(bench.valid)
-        seq += 20
+        seq += 40
 
 
 def check_reports_from(packets, halves, case):
