@@ -20,6 +20,7 @@ module vz_obuf_sva #(
   input wire                reg_srst_req,
   input wire [WCOUNT_W-1:0] used_words,
   input wire [2:0]          q_count,
+  input wire                hdr_empty,
   input wire [1:0]          q_push,
   input wire                q_pop,
   input wire                in_valid_a,
@@ -44,9 +45,15 @@ module vz_obuf_sva #(
   a_quiet_silent: assert property (@(posedge clk) disable iff (!rst_n)
     ob_quiet |-> !sb_tvalid);
   a_quiet_holds: assert property (@(posedge clk) disable iff (!rst_n)
-    ob_quiet |=> ob_quiet);
+    (ob_quiet && reg_srst_req) |=> ob_quiet);
+  a_quiet_withdrawn: assert property (@(posedge clk) disable iff (!rst_n)
+    (ob_quiet && !reg_srst_req) |=> !ob_quiet);
   a_quiet_requested: assert property (@(posedge clk) disable iff (!rst_n)
     (ob_quiet && !$past(ob_quiet)) |-> $past(reg_srst_req));
+
+  // no symbol beat is started while the request is out
+  a_no_start: assert property (@(posedge clk) disable iff (!rst_n)
+    (reg_srst_req && (!sb_tvalid || sb_tready)) |=> (!sb_tvalid || sb_tuser[ABORT]));
 
   // the close-out beat ends its packet
   a_abort_last: assert property (@(posedge clk) disable iff (!rst_n)
@@ -59,6 +66,10 @@ module vz_obuf_sva #(
     ({1'b0, q_count} + {2'b00, q_push} - {3'b000, q_pop}) <= Q_DEPTH);
   a_one_access: assert property (@(posedge clk) disable iff (!rst_n)
     !(wr_en && rd_en));
+
+  // every stored or queued beat belongs to a symbol whose header is held
+  a_words_headed: assert property (@(posedge clk) disable iff (!rst_n)
+    (used_words != 0 || q_count != 3'd0) |-> !hdr_empty);
 
   // symbols arrive whole and within their reserved count
   a_within_count: assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,6 +112,7 @@ bind vz_obuf vz_obuf_sva #(
   .reg_srst_req (reg_srst_req),
   .used_words   (used_words),
   .q_count      (q_count),
+  .hdr_empty    (hdr_empty),
   .q_push       (q_push),
   .q_pop        (q_pop),
   .in_valid_a   (in_valid_a),
