@@ -35,7 +35,7 @@ TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 TOP_PARTS                := dcstep frames decisions reconfiguration acquisition dc all one \
                            resets drift throughput lockstep newn spacing shortn seed spread \
                            seedgap stepwait gear cutpre finecfo combiner lossissue pulse \
-                           srstlock withdrawsb withdrawrp
+                           srstlock withdrawsb withdrawrp withdrawlost
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
 TOP_PART_dcstep          := dc_step_
@@ -64,6 +64,7 @@ TOP_PART_pulse           := rst_pulse_short
 TOP_PART_srstlock        := srst_after_lock_read
 TOP_PART_withdrawsb      := srst_withdrawn_decoder
 TOP_PART_withdrawrp      := srst_withdrawn_report
+TOP_PART_withdrawlost    := srst_withdrawn_lock_lost
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \

@@ -111,21 +111,38 @@ async def wait_report_open(harness, limit):
     return False
 
 
-async def withdrawn_request(dut, stalled):
+async def wait_lock_lost(harness, limit, step=256):
+    dut = harness.dut
+    for _ in range(0, limit, step):
+        if not Harness.field(await harness.read("STATUS"), "STATUS", "LOCK"):
+            return True
+        await ClockCycles(dut.clk, step)
+    return False
+
+
+async def withdrawn_request(dut, stalled, after_loss=False):
     """A soft reset requested while one port is stalled and withdrawn five
-    cycles later: no reset, and both ports carry on after the cut packet."""
+    cycles later: no reset, and both ports carry on after the cut packet.
+    With after_loss the request comes after the lock was lost in the silence
+    that follows the frames, while the FFT still drains their symbols."""
     harness = await start(dut)
     report = Report(dut._log)
     connected, ant_en = all_antennas(harness)
     cfg = Config(n=256, l=32, b=8, d=12, bits=4, k=4)
-    stimulus = scenario.build([cfg] * 6, harness.num_ant, connected, seed=61)
+    # the first symbol leaves the FFT about 2^(LOG2_NMAX+1) groups after its window
+    frames = 3 if after_loss else 5 + (2 << harness.log2_nmax) // cfg.frame_len
+    stimulus = scenario.build([cfg] * frames, harness.num_ant, connected, seed=61)
     settings = await setup(harness, cfg, ant_en, dc_shift=DC_SHIFT_STRICT)
     await start_play(harness, stimulus)
-    assert await wait_mid_packet(harness, 200000), "no packet reached the soft-bit port"
+    if after_loss:
+        assert await wait_lock(harness, 200000) is not None, "no lock"
+        assert await wait_lock_lost(harness, 400000), "the lock outlasted the silence"
+    else:
+        assert await wait_mid_packet(harness, 200000), "no packet reached the soft-bit port"
     if stalled == "sb":
         dut.sb_ready_low.value = 1
     else:
-        assert await wait_report_open(harness, 20000), "no report reached the report port"
+        assert await wait_report_open(harness, 40000), "no report reached the report port"
         dut.rp_ready_low.value = 1
 
     # request, then withdrawal five cycles later
@@ -135,6 +152,8 @@ async def withdrawn_request(dut, stalled):
         start_when=lambda c: c == request + 4)
     report.check(withdraw == request + 5,
                  f"withdrawal {withdraw - request} cycles after the request")
+    report.note(f"request in cycle {request}, player group "
+                f"{int(dut.player_position.value) // 4}")
     report.check(Harness.field(status, "STATUS", "SRST_DONE") == 0,
                  "the receive path went into reset with a port stalled")
     await ClockCycles(dut.clk, 200)
@@ -148,7 +167,12 @@ async def withdrawn_request(dut, stalled):
     windows_in = await harness.statistic("SYM_IN")
 
     stats = await end_of_frames(harness, stimulus)
-    check_stats(report, stats)
+    if after_loss:
+        report.note(f"statistics after the request: {stats}")
+        report.check(stats["LOCK_ACQ"] == 1 and stats["LOCK_LOST"] == 1,
+                     f"lock acquired {stats['LOCK_ACQ']} and lost {stats['LOCK_LOST']} times")
+    else:
+        check_stats(report, stats)
     report.check(stats["RP_DROP"] == 0, f"{stats['RP_DROP']} reports dropped")
     status = await harness.read("STATUS")
     report.check(Harness.field(status, "STATUS", "SRST_DONE") == 0, "SRST_DONE set")
@@ -169,7 +193,7 @@ async def withdrawn_request(dut, stalled):
     whole = {out.seq for out in delivered if out not in cut}
     missing = [d["seq"] for d in later if d["seq"] not in whole
                and not (d["flags"] >> HDL["FLAG_TRAIN"]) & 1]
-    report.check(bool(later) and not missing,
+    report.check((bool(later) or after_loss) and not missing,
                  f"{len(missing)} of {len(later)} data symbols windowed after the flush "
                  f"never delivered, first seqs {missing[:3]}")
 
@@ -195,6 +219,13 @@ async def srst_withdrawn_decoder_stall(dut):
 async def srst_withdrawn_report_stall(dut):
     """Soft reset withdrawn with the report port stalled inside a report."""
     await withdrawn_request(dut, "rp")
+
+
+@cocotb.test()
+async def srst_withdrawn_lock_lost(dut):
+    """Soft reset withdrawn with the report port stalled inside a report,
+    after the loss of lock, while symbols still drain."""
+    await withdrawn_request(dut, "rp", after_loss=True)
 
 
 # -----------------------------------------------------------------------------
