@@ -30,6 +30,7 @@ acq_cfo_inc           32                in    residual CFO measured on the pream
 sbc_est_valid         1                 in    fractional CFO estimate strobe
 sbc_est_cfo_ok        1                 in    estimate usable
 sbc_est_cfo_inc       32                in    residual CFO as an increment
+sbc_est_start         32                in    first group of the estimate's region
 in_td_*               see TD bus        out   derotated sample stream
 in_ant_en             NUM_ANT           out   enables in force
 in_nco_inc            32                out   NCO increment in force
@@ -413,11 +414,15 @@ cycle in which its cause is seen.
 Cause                                            Update
 ===============================================  ==============================================
 ``acq_found``                                    coarse = ``acq_cfo_inc`` + increment in force,
-                                                 integrator = 0, estimates gated off
-``win_sym_bound`` with ``seq_lock``              increment = coarse + integrator,
-                                                 estimates gated on
-``seq_search_start``                             estimates gated off
-estimate e in cycle t, gated on, ``seq_lock``,   integrator = integrator + (e >>> reg_cfo_shift)
+                                                 integrator = 0, estimates gated off,
+                                                 load pending, no load time
+``win_sym_bound`` with ``seq_lock``              increment = coarse + integrator
+``win_sym_bound`` with ``seq_lock`` and a load   load time E = time base of the next group
+pending, no ``acq_found``                        released, load no longer pending
+``seq_search_start``                             estimates gated off, no load pending, no load
+                                                 time
+estimate strobe in cycle t, taken (below)        estimates gated on
+estimate e in cycle t, taken, ``seq_lock``,      integrator = integrator + (e >>> reg_cfo_shift)
 ``sbc_est_cfo_ok``                               at the end of cycle t + 1
 ===============================================  ==============================================
 
@@ -436,8 +441,21 @@ lock sets 0.8, and a reacquisition measures a residual near 0 and sets
 0 + 0.8 again. Taking the measurement alone would lock at 0, and taking it on
 top of a cleared increment would count the offset twice.
 
-Estimates that arrive between ``acq_found`` and the next boundary are ignored,
-because they were measured with the increment of the previous lock.
+The boundary that loads the coarse value of a lock is the first one after
+its ``acq_found``. A group takes its phase step with the increment in force in
+its release cycle, so the group released in that boundary's cycle still steps
+with the previous increment, and E is the time base of the first group
+released after it. An estimate strobe in cycle t is taken when the estimates
+are gated on, or when a load time is set and ``sbc_est_start`` is E or later
+(``sbc_est_start`` - E modulo 2^32 below 2^31). Every pair of such a region
+then lies on groups whose phase steps all used the increment of this lock.
+Estimates of the previous lock's increment are ignored, and so is a region
+that began before E, even though its estimate arrives after the boundary. The
+first region after lock is widened and starts before E, so its estimate
+measures the whole carrier offset and is never taken. Regions start in
+order, so once an estimate is taken every later one of the lock is taken as
+well, and the gate stays on until the next ``acq_found`` or
+``seq_search_start``.
 
 Note that the coarse range of ±1 subcarrier applies to the residual seen at
 each acquisition, relative to the held increment. A wrong lock by a whole

@@ -72,6 +72,7 @@ sbc_est_end        OFFSET_W               out   prefix end
 sbc_est_noisi      1                      out   no position above the threshold, or reference below the floor
 sbc_est_cfo_ok     1                      out   sbc_est_cfo_inc is valid
 sbc_est_cfo_inc    NCO_W                  out   fractional CFO as an NCO increment
+sbc_est_start      TIME_W                 out   first group of the region
 =================  =====================  ====  ===========================================
 
 Offsets are two's complement samples relative to ``win_rgn_sched``. The
@@ -317,6 +318,7 @@ o(k).
 Field             Value
 ================  ===========================================================
 sbc_est_seq/tag   seq and tag fields of the region's descriptor
+sbc_est_start     ``win_rgn_start`` of the region
 sbc_est_max       o(maximum)
 sbc_est_isi       mode 0: o(min(k, i_last)), mode 1: the crossing below, L when no
                   position is above the threshold
