@@ -144,7 +144,9 @@ lock rather than the false alarm.
 The hold delays the restart after reset by 2N groups, and the first preamble
 that can be found starts 2N groups later than without it. A preamble whose
 plateau lies within the hold or within N/2 + 8 groups after it is not found
-whole, and the receiver locks on the next one, one frame later. The table
+whole, and the receiver locks on the next one, one frame later, because a
+run can only start after a valid metric below the threshold (section
+Threshold Test). The table
 gives the added acquisition time from reset, in groups and at the largest
 group rate of 96 million groups per second (one group per four cycles at
 384 MHz).
@@ -188,6 +190,19 @@ A run is a sequence of consecutive groups above the threshold. It ends at the
 first group that is not. A run longer than 2N groups is not a preamble and is
 never reported. Its P mantissas are summed over its first 2N + 1 groups into
 32-bit sums S.
+
+After ``seq_search_start`` and after every cycle in which ``in_dc_hold`` and
+``seq_search`` are both high, a run can start only at a group that follows a
+group with a valid metric below the threshold. Above-threshold groups before
+that group form no run, are never reported and give no reference. The first
+valid metric after a restart can lie on the plateau or the falling flank of a
+preamble that began before it, and a run started there would end at the
+flank as if it were a whole plateau, with a midpoint and a CFO of the cut
+part. A run that starts at a rise through Ta is the run the stream would
+give without the restart, because a valid metric does not depend on the
+restart point. An N change in search always starts the DC hold, so it is
+covered. The restart of a preamble check while tracking does not reset the
+condition.
 
 Preamble position and coarse CFO
 --------------------------------
@@ -306,9 +321,9 @@ d = (x_a(c) + x_b(r)) - (x_a(r) + x_b(c)): d >= 2, d = 1 and 2·p1 > p2,
 d = 0 and p1 > p2, or d = -1 and p1 > 2·p2. Because every nonzero mantissa
 has its leading one, this is the exact comparison of the two ratios.
 
-The search window holds every group of the run, from the first group above
-the threshold after one below it, after a restart or after
-``seq_search_start``, to the last one before the group that ends the run. A
+The search window holds every group of the run, from its first group, which
+follows a group with a valid metric below the threshold, to the last one
+before the group that ends the run. A
 run whose result is dropped while the CORDIC is busy has no ``acq_found``
 and gives no reference. The check window holds the groups that a pending
 check examines, from the cycle the check is armed to its result, whose time
