@@ -73,7 +73,8 @@ module vz_sbc #(
     output wire [`VZ_OFFSET_W-1:0] sbc_est_end,
     output wire                    sbc_est_noisi,
     output wire                    sbc_est_cfo_ok,
-    output wire [   `VZ_NCO_W-1:0] sbc_est_cfo_inc
+    output wire [   `VZ_NCO_W-1:0] sbc_est_cfo_inc,
+    output wire [  `VZ_TIME_W-1:0] sbc_est_start
 );
 
   // Shared include files hold constants for every unit
@@ -114,6 +115,7 @@ module vz_sbc #(
   wire [ BCODE_W-1:0] ctx_bcode;
   wire [   SEQ_W-1:0] ctx_seq;
   wire [   TAG_W-1:0] ctx_tag;
+  wire [  TIME_W-1:0] ctx_rgn_start;
 
   wire                tri_valid;
   wire [   TRI_W-1:0] tri_cr;
@@ -226,6 +228,7 @@ module vz_sbc #(
       .ctx_bcode        (ctx_bcode),
       .ctx_seq          (ctx_seq),
       .ctx_tag          (ctx_tag),
+      .ctx_rgn_start    (ctx_rgn_start),
       .rgn_active       (rgn_active),
       .rgn_count        (rgn_count),
       .rgn_drop         (rgn_drop),
@@ -339,6 +342,7 @@ module vz_sbc #(
       .ctx_bcode      (ctx_bcode),
       .ctx_seq        (ctx_seq),
       .ctx_tag        (ctx_tag),
+      .ctx_rgn_start  (ctx_rgn_start),
       .sbc_est_valid  (sbc_est_valid),
       .sbc_est_seq    (sbc_est_seq),
       .sbc_est_tag    (sbc_est_tag),
@@ -348,6 +352,7 @@ module vz_sbc #(
       .sbc_est_noisi  (sbc_est_noisi),
       .sbc_est_cfo_ok (sbc_est_cfo_ok),
       .sbc_est_cfo_inc(sbc_est_cfo_inc),
+      .sbc_est_start  (sbc_est_start),
       .eval_busy      (eval_busy),
       .ref_valid      (ref_valid)
   );

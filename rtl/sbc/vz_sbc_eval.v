@@ -42,6 +42,8 @@ module vz_sbc_eval #(
     input wire [`VZ_SEQ_W-1:0] ctx_seq,
     input wire [`VZ_TAG_W-1:0] ctx_tag,
 
+    input wire [`VZ_TIME_W-1:0] ctx_rgn_start,
+
     output reg                    sbc_est_valid,
     output reg [   `VZ_SEQ_W-1:0] sbc_est_seq,
     output reg [   `VZ_TAG_W-1:0] sbc_est_tag,
@@ -51,6 +53,7 @@ module vz_sbc_eval #(
     output reg                    sbc_est_noisi,
     output reg                    sbc_est_cfo_ok,
     output reg [   `VZ_NCO_W-1:0] sbc_est_cfo_inc,
+    output reg [  `VZ_TIME_W-1:0] sbc_est_start,
 
     output wire eval_busy,
     output wire ref_valid
@@ -445,6 +448,7 @@ module vz_sbc_eval #(
   reg  [OFFSET_W-1:0] res_end;
   reg  [   SEQ_W-1:0] res_seq;
   reg  [   TAG_W-1:0] res_tag;
+  reg  [  TIME_W-1:0] res_start;
   reg  [ NCODE_W-1:0] res_ncode;
   reg                 res_pending;
 
@@ -474,6 +478,7 @@ module vz_sbc_eval #(
       res_end    <= any_above ? last_off + block_off : prefix_off;
       res_seq    <= ctx_seq;
       res_tag    <= ctx_tag;
+      res_start  <= ctx_rgn_start;
       res_ncode  <= ctx_ncode;
     end
     if (confirm_valid && confirm_last)
@@ -568,6 +573,7 @@ module vz_sbc_eval #(
       sbc_est_noisi   <= 1'b0;
       sbc_est_cfo_ok  <= 1'b0;
       sbc_est_cfo_inc <= {NCO_W{1'b0}};
+      sbc_est_start   <= {TIME_W{1'b0}};
       res_pending     <= 1'b0;
     end else begin
       sbc_est_valid <= cordic_valid && res_pending;
@@ -576,6 +582,7 @@ module vz_sbc_eval #(
       if (cordic_valid && res_pending) begin
         sbc_est_seq <= res_seq;
         sbc_est_tag <= res_tag;
+        sbc_est_start <= res_start;
         sbc_est_max <= res_max;
         sbc_est_isi <= res_isi;
         sbc_est_end <= res_end;

@@ -61,6 +61,8 @@ module vz_sbc_rgn #(
     output reg [`VZ_SEQ_W-1:0] ctx_seq,
     output reg [`VZ_TAG_W-1:0] ctx_tag,
 
+    output reg [`VZ_TIME_W-1:0] ctx_rgn_start,
+
     output wire       rgn_active,
     output wire [2:0] rgn_count,
     output wire       rgn_drop,
@@ -403,6 +405,7 @@ module vz_sbc_rgn #(
       ctx_bcode      <= q_bcode[rd_idx];
       ctx_seq        <= q_seq[rd_idx];
       ctx_tag        <= q_tag[rd_idx];
+      ctx_rgn_start <= q_start[rd_idx];
     end
   end
 
