@@ -32,6 +32,7 @@ module vz_input #(
     input wire                 sbc_est_valid,
     input wire                 sbc_est_cfo_ok,
     input wire [`VZ_NCO_W-1:0] sbc_est_cfo_inc,
+    input wire [`VZ_TIME_W-1:0] sbc_est_start,
 
     output wire                         in_td_valid,
     output wire [                  1:0] in_td_slot,
@@ -121,16 +122,34 @@ module vz_input #(
   // ===========================================================================
   // NCO increment control
   // ===========================================================================
-  reg  [NCO_W-1:0] inc_q;
-  reg  [NCO_W-1:0] coarse_q;
-  reg  [NCO_W-1:0] integ_q;
-  reg  [NCO_W-1:0] est_q;
-  reg              est_valid_q;
-  reg              est_gate_q;
-  reg  [NCO_W-1:0] phase_q;
-  wire             bound_take;
+  reg  [ NCO_W-1:0] inc_q;
+  reg  [ NCO_W-1:0] coarse_q;
+  reg  [ NCO_W-1:0] integ_q;
+  reg  [ NCO_W-1:0] est_q;
+  reg               est_valid_q;
+  reg               est_gate_q;
+  reg               load_wait_q;
+  reg               load_done_q;
+  reg  [TIME_W-1:0] load_time_q;
+  reg  [ NCO_W-1:0] phase_q;
+  reg  [TIME_W-1:0] time_q;
+  wire              bound_take;
+  wire              lock_load;
+  wire              release_now;
+  wire [TIME_W-1:0] est_age;
+  wire              est_fresh;
+  wire              est_open;
 
-  assign bound_take = win_sym_bound & seq_lock;
+  assign bound_take  = win_sym_bound & seq_lock;
+  assign lock_load   = bound_take & load_wait_q & ~acq_found;
+  assign release_now = release_grp & (slot_q == SLOT_LAST);
+
+  // An estimate counts only when the first group of its region was released
+  // after the boundary that loaded this lock's coarse value. Once one passes,
+  // later regions start later, so the gate stays open until the next lock.
+  assign est_age   = sbc_est_start - load_time_q;
+  assign est_fresh = load_done_q & ~est_age[TIME_W-1];
+  assign est_open  = est_gate_q | est_fresh;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,9 +159,12 @@ module vz_input #(
       est_q       <= {NCO_W{1'b0}};
       est_valid_q <= 1'b0;
       est_gate_q  <= 1'b0;
+      load_wait_q <= 1'b0;
+      load_done_q <= 1'b0;
+      load_time_q <= {TIME_W{1'b0}};
     end else begin
       // loop estimate, scaled by the loop gain
-      est_valid_q <= sbc_est_valid & sbc_est_cfo_ok & seq_lock & est_gate_q;
+      est_valid_q <= sbc_est_valid & sbc_est_cfo_ok & seq_lock & est_open;
       est_q       <= $signed(sbc_est_cfo_inc) >>> reg_cfo_shift;
 
       // The new coarse value adds the increment the preamble was measured
@@ -154,10 +176,19 @@ module vz_input #(
         integ_q <= integ_q + est_q;
       end
 
-      // Estimates are ignored from a lock until the first symbol boundary
-      // after it, because they were measured with the previous increment.
-      if (acq_found | seq_search_start) est_gate_q <= 1'b0;
-      else if (bound_take) est_gate_q <= 1'b1;
+      // increment epoch of the lock
+      if (acq_found | seq_search_start) begin
+        est_gate_q  <= 1'b0;
+        load_wait_q <= acq_found;
+        load_done_q <= 1'b0;
+      end else begin
+        if (sbc_est_valid & est_fresh) est_gate_q <= 1'b1;
+        if (lock_load) begin
+          load_wait_q <= 1'b0;
+          load_done_q <= 1'b1;
+          load_time_q <= time_q + {{(TIME_W - 1) {1'b0}}, release_now};
+        end
+      end
 
       if (bound_take) inc_q <= coarse_q + integ_q;
     end
@@ -174,7 +205,6 @@ module vz_input #(
   reg                 hold_first;
   reg                 hold_last;
   reg  [         3:0] hold_len;
-  reg  [  TIME_W-1:0] time_q;
   reg  [   WIN_W-1:0] win_cnt_q;
   reg  [         3:0] win_len_q;
   wire [         3:0] win_len_now;

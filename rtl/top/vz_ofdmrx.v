@@ -151,6 +151,7 @@ module vz_ofdmrx #(
   wire                        sbc_est_noisi;
   wire                        sbc_est_cfo_ok;
   wire [NCO_W-1:0]            sbc_est_cfo_inc;
+  wire [TIME_W-1:0]           sbc_est_start;
 
   // acquisition
   wire                        acq_found;
@@ -286,6 +287,7 @@ module vz_ofdmrx #(
     .sbc_est_valid    (sbc_est_valid),
     .sbc_est_cfo_ok   (sbc_est_cfo_ok),
     .sbc_est_cfo_inc  (sbc_est_cfo_inc),
+    .sbc_est_start    (sbc_est_start),
     .in_td_valid      (in_td_valid),
     .in_td_slot       (in_td_slot),
     .in_td_i          (in_td_i),
@@ -349,7 +351,8 @@ module vz_ofdmrx #(
     .sbc_est_end      (sbc_est_end),
     .sbc_est_noisi    (sbc_est_noisi),
     .sbc_est_cfo_ok   (sbc_est_cfo_ok),
-    .sbc_est_cfo_inc  (sbc_est_cfo_inc)
+    .sbc_est_cfo_inc  (sbc_est_cfo_inc),
+    .sbc_est_start    (sbc_est_start)
   );
 
   // ===========================================================================
