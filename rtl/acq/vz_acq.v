@@ -227,6 +227,7 @@ module vz_acq #(
   // ===========================================================================
   wire                        metric_valid;
   wire                        metric_above;
+  wire                        metric_full;
   wire        [   TIME_W-1:0] metric_time;
   wire signed [     PM_W-1:0] metric_re;
   wire signed [     PM_W-1:0] metric_im;
@@ -248,6 +249,7 @@ module vz_acq #(
       .thresh        (reg_acq_thresh),
       .result_valid  (metric_valid),
       .result_above  (metric_above),
+      .result_full   (metric_full),
       .result_time   (metric_time),
       .result_re     (metric_re),
       .result_im     (metric_im),
@@ -282,6 +284,7 @@ module vz_acq #(
       .reg_acq_plateau (reg_acq_plateau),
       .metric_valid    (metric_valid),
       .metric_above    (metric_above),
+      .metric_full     (metric_full),
       .metric_time     (metric_time),
       .metric_re       (metric_re),
       .metric_im       (metric_im),

@@ -17,6 +17,7 @@ module vz_acq_metric (
     input  wire        [          15:0] thresh,
     output wire                         result_valid,
     output wire                         result_above,
+    output wire                         result_full,
     output wire        [`VZ_TIME_W-1:0] result_time,
     output wire signed [          17:0] result_re,
     output wire signed [          17:0] result_im,
@@ -231,6 +232,7 @@ module vz_acq_metric (
 
   reg                     m7_valid;
   reg                     m7_above;
+  reg                     m7_full;
   reg        [TIME_W-1:0] m7_time;
   reg signed [  PM_W-1:0] m7_re;
   reg signed [  PM_W-1:0] m7_im;
@@ -257,8 +259,10 @@ module vz_acq_metric (
     if (!rst_n) begin
       m7_valid <= 1'b0;
       m7_above <= 1'b0;
+      m7_full  <= 1'b0;
     end else begin
       m7_valid <= m6_valid;
+      m7_full  <= m6_valid & m6_metric;
       m7_above <= m6_valid & m6_metric & (m6_lhs >= {{(LHS_W - 2 * MAN_W) {1'b0}}, m6_rhs});
     end
   end
@@ -275,6 +279,7 @@ module vz_acq_metric (
 
   assign result_valid   = m7_valid;
   assign result_above   = m7_above;
+  assign result_full    = m7_full;
   assign result_time    = m7_time;
   assign result_re      = m7_re;
   assign result_im      = m7_im;

@@ -17,6 +17,7 @@ module vz_acq_plateau #(
 
     input wire                         metric_valid,
     input wire                         metric_above,
+    input wire                         metric_full,
     input wire        [`VZ_TIME_W-1:0] metric_time,
     input wire signed [          17:0] metric_re,
     input wire signed [          17:0] metric_im,
@@ -44,10 +45,12 @@ module vz_acq_plateau #(
   reg signed  [CSUM_W-1:0] run_re_q;
   reg signed  [CSUM_W-1:0] run_im_q;
   reg                      fire_q;
+  reg                      armed_q;
   wire        [ RUN_W-1:0] run_max;
   wire        [ RUN_W-1:0] hold;
   wire        [ RUN_W-1:0] run_next;
   wire                     run_ok;
+  wire                     run_take;
   wire signed [CSUM_W-1:0] metric_re_wide;
   wire signed [CSUM_W-1:0] metric_im_wide;
 
@@ -56,10 +59,13 @@ module vz_acq_plateau #(
                           {{(RUN_W - 12) {1'b0}}, reg_acq_plateau};
   assign run_next = (run_length_q > run_max) ? run_length_q : run_length_q + 1'b1;
   assign run_ok = (run_length_q >= hold) & (run_length_q <= run_max);
+  assign run_take = metric_above & armed_q;
   assign metric_re_wide = {{(CSUM_W - PM_W) {metric_re[PM_W-1]}}, metric_re};
   assign metric_im_wide = {{(CSUM_W - PM_W) {metric_im[PM_W-1]}}, metric_im};
 
-  // A run longer than 2N groups is no preamble and is never reported.
+  // A run longer than 2N groups is no preamble and is never reported. After
+  // a restart a run waits for a full metric below the threshold, because the
+  // first full metric can lie on the falling flank of a cut preamble.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_length_q <= {RUN_W{1'b0}};
@@ -68,10 +74,11 @@ module vz_acq_plateau #(
       run_re_q     <= {CSUM_W{1'b0}};
       run_im_q     <= {CSUM_W{1'b0}};
       fire_q       <= 1'b0;
+      armed_q      <= 1'b0;
     end else begin
       fire_q <= 1'b0;
       if (metric_valid) begin
-        if (metric_above) begin
+        if (run_take) begin
           if (run_length_q == {RUN_W{1'b0}}) begin
             run_start_q <= metric_time;
             run_re_q    <= metric_re_wide;
@@ -85,9 +92,13 @@ module vz_acq_plateau #(
         end else begin
           fire_q       <= run_ok & seq_search & ~seq_search_start;
           run_length_q <= {RUN_W{1'b0}};
+          if (metric_full && !metric_above) armed_q <= 1'b1;
         end
       end
-      if (seq_search_start) run_length_q <= {RUN_W{1'b0}};
+      if (seq_search_start) begin
+        run_length_q <= {RUN_W{1'b0}};
+        armed_q      <= 1'b0;
+      end
     end
   end
 
