@@ -35,7 +35,7 @@ class Stim:
 
     FIELDS = ("rst_n", "search_start", "lock", "bound", "found", "est_valid",
               "est_ok", "ant_en", "dc_shift", "pwr_len", "cfo_shift", "lop_level",
-              "acq_inc", "est_inc", "ncode")
+              "acq_inc", "est_inc", "ncode", "est_start")
 
     def __init__(self, cycles, num_ant):
         self.n = cycles
@@ -71,7 +71,8 @@ class Stim:
                     word |= (int(self.i[k, a]) & 0xFFFF) << (107 + 16 * a)
                     word |= (int(self.q[k, a]) & 0xFFFF) << (171 + 16 * a)
                 word |= (int(self.ncode[k]) & 0x7) << 235
-                handle.write(f"{word:064x}\n")
+                word |= (int(self.est_start[k]) & MASK32) << 256
+                handle.write(f"{word:072x}\n")
 
 
 def read_capture(path, num_ant):
@@ -146,6 +147,7 @@ def model(stim, num_ant):
             # registers during cycle k are their reset values
             state = dict(slot=0, en_init=1, ant_en=0, fifo=[[] for _ in range(num_ant)],
                          inc=0, coarse=0, integ=0, est=0, est_valid=0, gate=0,
+                         load_pending=0, load_time=None,
                          phase=0, time=0, win_cnt=0, win_len=0, rst_cycle=k, hold=0,
                          gear=0, dwell=0, reads=[], lock_q=0)
             if not stim.rst_n[k]:
@@ -200,24 +202,38 @@ def model(stim, num_ant):
                 s["win_len"] = int(stim.pwr_len[k])
             s["win_cnt"] = 0 if last else s["win_cnt"] + 1
 
-        # NCO control
+        # NCO control. An estimate is taken while the gate is on, or when its
+        # region starts at or after the load time E of the lock's increment.
         bound = stim.bound[k] and stim.lock[k]
-        nxt_est_valid = int(stim.est_valid[k] and stim.est_ok[k] and stim.lock[k] and s["gate"])
+        strobe = bool(stim.est_valid[k])
+        after_load = (s["load_time"] is not None
+                      and ((int(stim.est_start[k]) - s["load_time"]) & MASK32) < 1 << 31)
+        taken = strobe and (s["gate"] or after_load)
+        nxt_est_valid = int(taken and stim.est_ok[k] and stim.lock[k])
         nxt_est = s32(stim.est_inc[k]) >> int(stim.cfo_shift[k])
         coarse, integ, gate, inc = s["coarse"], s["integ"], s["gate"], s["inc"]
+        pending, load_time = s["load_pending"], s["load_time"]
         if stim.found[k]:
             coarse = (int(stim.acq_inc[k]) + s["inc"]) & MASK32
             integ = 0
         elif s["est_valid"]:
             integ = (s["integ"] + s["est"]) & MASK32
-        if stim.found[k] or stim.search_start[k]:
-            gate = 0
-        elif bound:
-            gate = 1
+        if stim.found[k]:
+            gate, pending, load_time = 0, 1, None
+        elif stim.search_start[k]:
+            gate, pending, load_time = 0, 0, None
+        else:
+            if taken:
+                gate = 1
+            if bound and pending:
+                # the group released in the boundary's own cycle still steps
+                # with the previous increment
+                load_time = s["time"]
+                pending = 0
         if bound:
             inc = (s["coarse"] + s["integ"]) & MASK32
-        s.update(coarse=coarse, integ=integ, gate=gate, inc=inc,
-                 est_valid=nxt_est_valid, est=nxt_est & MASK32)
+        s.update(coarse=coarse, integ=integ, gate=gate, inc=inc, load_pending=pending,
+                 load_time=load_time, est_valid=nxt_est_valid, est=nxt_est & MASK32)
 
         # gear schedule, stepped at the read cycle of slot 0 of every group
         gears[k] = s["gear"]

@@ -22,6 +22,7 @@ module tb_input #(
   input  wire [42:0] drv_ctrl,
   input  wire [31:0] drv_acq_cfo_inc,
   input  wire [31:0] drv_est_inc,
+  input  wire [31:0] drv_est_start,
 
   output wire        in_td_valid,
   output wire [1:0]  in_td_slot,
@@ -31,7 +32,7 @@ module tb_input #(
   output wire [31:0] in_nco_inc
 );
 
-  localparam WORD_W = 256;
+  localparam WORD_W = 288;
 
   reg  [WORD_W-1:0] stim [0:DEPTH-1];
   reg  [31:0]       index;
@@ -41,9 +42,9 @@ module tb_input #(
   wire [WORD_W-1:0] drive;
 
   assign word  = playing ? stim[index] : {WORD_W{1'b0}};
-  assign drive = playing ? word : {21'd0, drv_adc_q, drv_adc_i, drv_est_inc,
-                                   drv_acq_cfo_inc, drv_ctrl[42:5], drv_adc_valid,
-                                   drv_rst_n};
+  assign drive = playing ? word : {drv_est_start, 21'd0, drv_adc_q, drv_adc_i,
+                                   drv_est_inc, drv_acq_cfo_inc, drv_ctrl[42:5],
+                                   drv_adc_valid, drv_rst_n};
 
   initial begin
     playing = 1'b0;
@@ -109,6 +110,7 @@ module tb_input #(
     .sbc_est_valid    (drive[9]),
     .sbc_est_cfo_ok   (drive[10]),
     .sbc_est_cfo_inc  (drive[106:75]),
+    .sbc_est_start    (drive[287:256]),
     .in_td_valid      (in_td_valid),
     .in_td_slot       (in_td_slot),
     .in_td_i          (in_td_i),

@@ -28,6 +28,7 @@ async def start(dut):
     dut.drv_ctrl.value = 0
     dut.drv_acq_cfo_inc.value = 0
     dut.drv_est_inc.value = 0
+    dut.drv_est_start.value = 0
     await ClockCycles(dut.clk, 3)
 
 
@@ -281,7 +282,9 @@ async def dc_shift_rewritten(dut):
 @cocotb.test()
 async def nco_increment_timing(dut):
     """The increment changes only at a symbol boundary while locked, the
-    estimate loop and gating follow the model, the phase stays continuous."""
+    estimate loop and gating follow the model, the phase stays continuous.
+    An estimate is taken only once its region starts after the group that
+    first steps with the lock's increment."""
     await start(dut)
     ants = num_ant(dut)
     rng = np.random.default_rng(5)
@@ -301,26 +304,30 @@ async def nco_increment_timing(dut):
     for b in range(1000, n, 1100):
         stim.bound[b] = 1
     stim.bound[300] = 1
+
+    # Each region starts 150 groups before its estimate. The time base counts
+    # groups released from cycle 8 on, one every four cycles.
+    def estimate(cycle, value, ok=1):
+        stim.est_valid[cycle] = 1
+        stim.est_ok[cycle] = ok
+        stim.est_inc[cycle] = value
+        stim.est_start[cycle] = max(0, (cycle - 8) // 4 - 150)
+
     # estimates before and after the first boundary
     for e in range(700, n, 1100):
-        stim.est_valid[e] = 1
-        stim.est_ok[e] = 1 if (e // 1100) % 3 else 0
-        stim.est_inc[e] = 40000 // 2 + int(rng.integers(-100, 100))
-    stim.est_valid[1002] = 1
-    stim.est_ok[1002] = 1
-    stim.est_inc[1002] = 5000
+        estimate(e, 40000 // 2 + int(rng.integers(-100, 100)), 1 if (e // 1100) % 3 else 0)
+    # a region that began before the load of the lock's increment is ignored
+    estimate(1002, 5000)
     # a boundary while unlocked is ignored
-    stim.est_valid[7950] = stim.est_ok[7950] = 1
-    stim.est_inc[7950] = 30000
+    estimate(7950, 30000)
     stim.lock[8000:8500] = 0
     stim.bound[8200] = 1
-    # a second lock closes the estimate gate until the next boundary
+    # a second lock closes the estimate gate, and its first boundary sets a
+    # new load time that the estimate of cycle 13,300 precedes
     stim.found[12050] = 1
     stim.acq_inc[12050] = 7000
-    stim.est_valid[12200] = stim.est_ok[12200] = 1
-    stim.est_inc[12200] = -90000
-    stim.est_valid[13300] = stim.est_ok[13300] = 1
-    stim.est_inc[13300] = -20000
+    estimate(12200, -90000)
+    estimate(13300, -20000)
     exp, groups = im.model(stim, ants)
     rows = await play(dut, stim)
     compare(rows, exp, stim, ants, "nco")
