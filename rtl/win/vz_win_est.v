@@ -188,6 +188,8 @@ module vz_win_est (
   reg  [1:0]         last_issued_q;
   reg                cancel_valid_q;
   reg  [SEQ_W-1:0]   cancel_seq_q;
+  reg                lost_valid_q;
+  reg  [SEQ_W-1:0]   lost_seq_q;
 
   // ===========================================================================
   // Arithmetic
@@ -262,7 +264,8 @@ module vz_win_est (
         win_rpt_timing <= rpt_track ? held_w_q : rec_w;
         win_rpt_spread <= rpt_track ? (est_noisi_q ? held_l_q : spread_q) : {OFS_W{1'b0}};
         win_rpt_demod  <= rpt_track ? held_demod_q :
-                                      (rec_demod && !(cancel_valid_q && cancel_seq_q == rec_seq));
+                                      (rec_demod && !(cancel_valid_q && cancel_seq_q == rec_seq) &&
+                                       !(lost_valid_q && lost_seq_q == rec_seq));
       end
     end
   end
@@ -316,6 +319,8 @@ module vz_win_est (
       last_issued_q  <= 2'd0;
       cancel_valid_q <= 1'b0;
       cancel_seq_q   <= {SEQ_W{1'b0}};
+      lost_valid_q   <= 1'b0;
+      lost_seq_q     <= {SEQ_W{1'b0}};
       dec_wr         <= 1'b0;
       dec_seq        <= {SEQ_W{1'b0}};
       dec_mv         <= 2'b00;
@@ -344,13 +349,17 @@ module vz_win_est (
 
       // Loss of lock closes every open record with an aborted report. The
       // window not yet started never reaches the FFT, so it reports no SNR.
+      // A symbol issued in the cycle of the fall is the newest record, and
+      // its window, loaded in the same cycle, never starts.
       if (lock_q && !seq_lock) begin
         // oldest record first, so that reports stay in sequence order
         state_q        <= ST_FLUSH_READ;
         flush_count_q  <= 3'd0;
-        flush_index_q  <= last_issued_q + 1'b1;
+        flush_index_q  <= (iss_valid ? iss_seq[1:0] : last_issued_q) + 1'b1;
         cancel_valid_q <= fwd_pend_valid;
         cancel_seq_q   <= fwd_pend_seq;
+        lost_valid_q   <= iss_valid;
+        lost_seq_q     <= iss_seq;
       end else begin
         case (state_q)
           ST_IDLE: begin

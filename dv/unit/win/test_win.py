@@ -604,6 +604,56 @@ async def review_b_abort(dut):
     env.check_stream()
 
 
+@cocotb.test()
+async def abort_at_issue(dut):
+    """Loss of lock in the cycle of a symbol issue: the symbol still open
+    before it and the symbol itself are reported in sequence order, both with
+    FLAG_ABORT, and the window loaded in that cycle is cancelled."""
+    env = Env(dut, "abort_at_issue")
+    await env.start(BASE, backoff=8, hyst=2, avg=2)
+    env.est_latency = BASE.N + 40        # after the issue of the next symbol
+    t0 = env.now() + 400
+    ch = Channel(t0, lambda f: BASE, spread=12)
+    await lock_on(env, ch, err=+5)
+    while len(env.windows) < 7:
+        await ClockCycles(dut.clk, 64)
+
+    # The overflow ends the lock at the next edge, the edge that also
+    # registers the issue of the symbol in its strobe step.
+    strobe = 15
+    for _ in range(200_000):
+        await FallingEdge(dut.clk)
+        if int(dut.u_win.u_sched.state_q.value) != strobe:
+            continue
+        issued = {wm.desc_unpack(r["desc"])["seq"] for r in env.log_regions()}
+        reported = {wm.desc_unpack(r["desc"])["seq"] for r in env.log_reports()}
+        if issued - reported and int(dut.u_win.u_sched.frame_demod_q.value):
+            break
+    else:
+        assert False, "no issue of a demodulated symbol with an open record before it"
+    new_seq = int(dut.u_win.u_sched.seq_q.value)
+    dut.drv_ovf.value = 1
+    await FallingEdge(dut.clk)
+    dut.drv_ovf.value = 0
+    assert int(dut.u_win.iss_valid.value) == 1, "no issue in the cycle of the fall"
+    assert int(dut.u_win.seq_lock.value) == 0, "lock did not fall with the issue"
+    lost_cycle = env.cycle()
+    await ClockCycles(dut.clk, 4 * 600)
+
+    demod = [r for r in env.log_regions() if wm.desc_unpack(r["desc"])["seq"] == new_seq]
+    assert demod, "symbol issued at the fall has no region"
+    open_seqs = sorted((issued - reported) | {new_seq})
+    aborted = [r for r in env.log_reports() if r["cycle"] >= lost_cycle]
+    got = [wm.desc_unpack(r["desc"])["seq"] for r in aborted]
+    assert got == open_seqs, f"aborted reports {got}, open records {open_seqs}"
+    for r in aborted:
+        assert wm.desc_unpack(r["desc"])["flags"] & (1 << wm.FLAG_ABORT)
+    assert aborted[-1]["demod"] == 0, "window cancelled at the fall reports an SNR"
+    seqs = [wm.desc_unpack(r["desc"])["seq"] for r in env.log_reports()]
+    assert seqs == sorted(seqs) and len(seqs) == len(set(seqs)), "reports out of order"
+    env.check_stream()
+
+
 # =============================================================================
 # Late lock on short frames: the scan crosses a frame boundary
 # =============================================================================
