@@ -193,7 +193,9 @@ never reported. Its P mantissas are summed over its first 2N + 1 groups into
 
 After ``seq_search_start`` and after every cycle in which ``in_dc_hold`` and
 ``seq_search`` are both high, a run can start only at a group that follows a
-group with a valid metric below the threshold. Above-threshold groups before
+group with a valid metric below the threshold, where that group enters the
+sums after the cycle. Groups that entered before it and are still on their
+way through the sums and the test do not count. Above-threshold groups before
 that group form no run, are never reported and give no reference. The first
 valid metric after a restart can lie on the plateau or the falling flank of a
 preamble that began before it, and a run started there would end at the
