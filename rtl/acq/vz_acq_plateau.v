@@ -38,6 +38,8 @@ module vz_acq_plateau #(
   localparam PM_W = 18;  // normalized P mantissa, signed
   localparam RUN_W = LOG2_NMAX + 2;
   localparam CSUM_W = 32;  // CFO sum over a run
+  localparam FILL_W = 4;
+  localparam [FILL_W-1:0] FILL_SEEN = 8;
 
   reg         [ RUN_W-1:0] run_length_q;
   reg         [TIME_W-1:0] run_start_q;
@@ -46,6 +48,7 @@ module vz_acq_plateau #(
   reg signed  [CSUM_W-1:0] run_im_q;
   reg                      fire_q;
   reg                      armed_q;
+  reg         [FILL_W-1:0] fill_count_q;
   wire        [ RUN_W-1:0] run_max;
   wire        [ RUN_W-1:0] hold;
   wire        [ RUN_W-1:0] run_next;
@@ -65,7 +68,9 @@ module vz_acq_plateau #(
 
   // A run longer than 2N groups is no preamble and is never reported. After
   // a restart a run waits for a full metric below the threshold, because the
-  // first full metric can lie on the falling flank of a cut preamble.
+  // first full metric can lie on the falling flank of a cut preamble. Up to
+  // four older groups are still in the sums and the metric when the restart
+  // is requested, so the arming first counts eight results of restarted sums.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_length_q <= {RUN_W{1'b0}};
@@ -75,6 +80,7 @@ module vz_acq_plateau #(
       run_im_q     <= {CSUM_W{1'b0}};
       fire_q       <= 1'b0;
       armed_q      <= 1'b0;
+      fill_count_q <= {FILL_W{1'b0}};
     end else begin
       fire_q <= 1'b0;
       if (metric_valid) begin
@@ -92,12 +98,14 @@ module vz_acq_plateau #(
         end else begin
           fire_q       <= run_ok & seq_search & ~seq_search_start;
           run_length_q <= {RUN_W{1'b0}};
-          if (metric_full && !metric_above) armed_q <= 1'b1;
+          if (!metric_full && fill_count_q != FILL_SEEN) fill_count_q <= fill_count_q + 1'b1;
+          if (metric_full && !metric_above && fill_count_q == FILL_SEEN) armed_q <= 1'b1;
         end
       end
       if (seq_search_start) begin
         run_length_q <= {RUN_W{1'b0}};
         armed_q      <= 1'b0;
+        fill_count_q <= {FILL_W{1'b0}};
       end
     end
   end
