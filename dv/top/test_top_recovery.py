@@ -5,7 +5,7 @@
 import numpy as np
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from vzmodel.tx import Config
 
