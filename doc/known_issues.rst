@@ -337,3 +337,17 @@ reported by ``make test`` without failing it.
        had been delivered, and no unknown control output had been flagged.
        An earlier netlist reached cycle 34,560 in 75 minutes with every
        control output known.
+   * - Two recovery tests reach their case through fixed cycle phases
+     - ``top/lock_loss_at_issue`` clears RX_ENABLE 32 cycles (large build) or
+       1,111 cycles (small build) after the first soft-bit TLAST, and
+       ``top/srst_after_lock_read`` writes SOFT_RESET 23 to 25 cycles after the
+       LOCK_ACQ event. Both phases were measured on release 1.0, where they put
+       a symbol issue in the cycle of the fall of the lock, and the write
+       between the lock's first region and the reset. A later change of
+       pipeline latency can move the case out of reach while the tests still
+       pass, and nothing at the top-level ports shows whether it was reached.
+   * - Combiner descriptor case reached on the large build only
+     - ``top/combiner_desc_at_cfg_change`` fails on release 1.0 on the large
+       build only. On the small build the preamble after the changed frame
+       reaches the combiner after the last data symbol has left it, so the test
+       checks the configuration changes there without the fault's timing.
