@@ -348,6 +348,7 @@ reported by ``make test`` without failing it.
        pass, and nothing at the top-level ports shows whether it was reached.
    * - Combiner descriptor case reached on the large build only
      - ``top/combiner_desc_at_cfg_change`` fails on release 1.0 on the large
-       build only. On the small build the preamble after the changed frame
-       reaches the combiner after the last data symbol has left it, so the test
-       checks the configuration changes there without the fault's timing.
+       build only (``vz_mrc_sva`` a_data_only). On the small build the same
+       frames pass on release 1.0, so there the test checks the configuration
+       changes without reaching the fault. The combiner's own case is reached
+       on both builds by the unit test ``mrc/symbols_back_to_back``.
