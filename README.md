@@ -127,11 +127,11 @@ because without the hold a preamble starting at reset is already found.
 
 | N | First preamble found, without and with the hold | Added delay |
 |---|---|---|
-| 256 | group 361, group 783 | 422 groups (4.4 µs) |
-| 512 | group 708, group 1,557 | 849 groups (8.8 µs) |
-| 1,024 | group 1,393, group 3,087 | 1,694 groups (17.6 µs) |
-| 2,048 | group 2,792, group 6,205 | 3,413 groups (35.6 µs) |
-| 4,096 | group 5,640, group 12,541 | 6,901 groups (71.9 µs) |
+| 256 | group 361, group 806 | 445 groups (4.6 µs) |
+| 512 | group 708, group 1,602 | 894 groups (9.3 µs) |
+| 1,024 | group 1,393, group 3,192 | 1,799 groups (18.7 µs) |
+| 2,048 | group 2,792, group 6,385 | 3,593 groups (37.4 µs) |
+| 4,096 | group 5,640, group 12,841 | 7,201 groups (75.0 µs) |
 
 `make test-top-long` runs the acquisition test from search at every N of
 each build, L of 8 and N/4, at 5, 15 and 30 dB. It was run on the RTL with
