@@ -267,7 +267,13 @@ listed below.
 | `make gate-top` | synthesized small build from unknown state through reset, then the one-frame top-level test |
 
 `make pnr` runs the small build unit by unit from one layout configuration
-(`pnr/config.mk`) and one SDC (`syn/vz_ofdmrx.sdc`). The commands of the
+(`pnr/config.mk`) and one SDC (`syn/vz_ofdmrx.sdc`). The SDC gives every port
+of a unit 30 % of the period outside it, so a path that crosses from one unit
+into another without a register is allowed 0.7 of the period in each unit (the
+statistics read through vz_regs and vz_stats, 1.4 periods in all). The unit
+runs therefore do not show that the assembled receiver meets the clock. Paths
+between units are timed only by `make synth` and `make synth-small`, whose
+wires are estimated (`syn/results.rst`, sections 2 and 4). The commands of the
 flow's own tools are in `tools/`, and `tools/README.rst` lists their versions
 and which tool runs each step.
 
