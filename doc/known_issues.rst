@@ -108,8 +108,31 @@ reported by ``make test`` without failing it.
        and the lock is kept, because the preamble checks still pass. A first
        estimate taken from one symbol at 5 dB is weak whatever rule is used.
        The first-estimate stand-in removes one cause of such steps and adds
-       another (``win/first_genuine_run_late_max``). No recovery rule was
-       designed.
+       another (``win/first_genuine_run_late_max``). No recovery rule is
+       implemented. A test of the preamble position that acquisition measures
+       reaches only a schedule lost by more than its bound N/32 + 8 (72 at
+       N 2,048), and a normal region carries nothing that tells a lost
+       schedule from the legal states that stay without an ISI-free region
+       while every decision is right (L = B, or L 8 and B 8 with the prefix
+       between two subblock positions). A recovery needs a measurement by the
+       correlator over more than 2B, such as regions widened by N/16 and
+       averaged over M symbols in the no-ISI state with a loss of lock when
+       the prefix lies more than 2B from the schedule. At N 2,048, L 8 and
+       B 8 a first region measured across a 56-sample delay jump leaves the
+       schedule 56 samples late, and 12 of 19,140 decisions of the next three
+       frames are wrong (``top/late_lock_step_recovered``). A position test
+       in the preamble check must be sized on the check's own threshold
+       (reset 0.25, where the run middle is noisier than in the acquisition
+       bound table) and must not time a run that a DC residual in lock holds
+       past 2N groups. An average of the check position against the schedule
+       over 16 demodulated preambles would reach the 56-sample case at 5 dB
+       but was not calibrated.
+   * - No-ISI window near the prefix end at L = B
+     - Without an ISI-free region the window starts at L - min(backoff, B/2).
+       At L = B the schedule can be up to B/4 late when a subblock with 3/4
+       overlap stood in for the step, so at L 64, B 64 and the default backoff
+       the window can start 8 samples past the prefix end. This follows from
+       the placement rule and was found by reasoning, not by a test.
    * - No ISI-end estimate below about 0 dB
      - In the relative mode a preamble coefficient below 1/4 marks every region
        as without an ISI-free position, and the schedule then keeps the error of
