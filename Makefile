@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -83,6 +83,10 @@ study-sbc:
 # Rate-seed gate constants of the channel estimator on held-out realizations (model only)
 study-seed:
 	$(PYTHON) dv/unit/chest/seed_gate_study.py
+
+# Usable-symbol gate of the channel estimator's trackers on held-out realizations (model only)
+study-track:
+	$(PYTHON) dv/unit/chest/track_gate_study.py
 
 # Linear and cubic frequency interpolation on the two-path test channel (model only)
 study-chest:

@@ -202,8 +202,10 @@ cycles.
 Phase and Slope Trackers
 ------------------------
 
-Per data symbol the unit sums over the pilots z = Σa LS·conj(h) and
-Sφ = Σk z(k). Each z(k) is rounded to Zt = sat18((z + 2^15) >> 16), and
+Per data symbol the unit sums over the pilots z(k) = Σa (LS·conj(h) >> u(a))
+and Sφ = Σk z(k). LS·conj(h) is exact in 33 bits per part, and each part is
+shifted by the weight shift u(a) of its antenna (arithmetic, see Antenna
+Weights) before the antennas are added. Each z(k) is rounded to Zt = sat18((z + 2^15) >> 16), and
 Sd = Σk Zt(k)·conj(Zt(k - λ)) pairs pilots λ = D·2^q subcarriers apart, with
 q = log2 N - log2 G - 5 (λ is about N/10, so the slope is measured over a
 tenth of the band). The pair across subcarrier 0 in stagger phase 0 is
@@ -213,10 +215,14 @@ the shared CORDIC (24-bit input and angle, 22 stages) in vectoring mode. A
 zero vector gives angle 0 and magnitude 0.
 
 The errors are eP = angle(Sφ)·2^8 and eR = (angle(Sd)·21846) >> (log2 N + 3)
-in the 32-bit units above. The trackers are second order:
+in the 32-bit units above. The trackers are second order. A usable symbol
+(see Usable Symbols) updates them as follows:
 
 - Rpost = Rpred + (eR >> 2), ρR = ρR + (eR >> 4),
 - Ppost = Ppred + (eP >> 2), ρP = ρP + (eP >> 4).
+
+A data symbol that is not usable advances by prediction only. It sets
+Rpost = Rpred and Ppost = Ppred and keeps both rates.
 
 The rule is that a tracker applied one symbol late must carry the change per
 symbol as a state of its own and add it to the next prediction. A first-order
@@ -232,10 +238,11 @@ of the previous symbol to reach the unit plus one, or when it carries
 ``FLAG_LOCK_FIRST``. Symbols of every kind count, aborted and tracking-only
 ones included, and the first symbol after a reset breaks the sequence. At a
 preamble that is not aborted the rates restart from zero when no preamble was
-valid before, when N changes, or when a symbol since the last valid preamble
-broke the sequence, the preamble itself included. The break takes effect at
-that preamble only, and a data symbol before it still predicts with the old
-rates. A preamble that follows a tracking-only symbol seeds ρR and ρP instead
+valid before, or when a symbol since the last valid preamble broke the
+sequence, the preamble itself included. Otherwise, when its N or L differs from
+that of the last valid preamble, both rates are converted to the new symbol
+length (see Rate Conversion). The break takes effect at that preamble only,
+and a data symbol before it still predicts with the old rates. A preamble that follows a tracking-only symbol seeds ρR and ρP instead
 (see Slope Rate Seed and Common-Phase Rate Seed), and a rate whose seed is
 dropped then stays at zero.
 
@@ -248,7 +255,63 @@ region marks the lock. Without the rule, rates learned on a false lock would
 carry into the first frame of the next one.
 
 Every preamble sets Rpost to its slope R0 and clears Ppost. The labels of
-phase s take Rpost, Ppost and bexp after the update.
+phase s take Rpost, Ppost and bexp after the update, so those of a symbol that
+is not usable take Rpred and Ppred. Its pilots were written aligned to the
+prediction.
+
+Usable Symbols
+--------------
+
+The trackers learn only from symbols whose pilots carry signal. A data symbol
+that updates its estimate is usable when
+
+    T = 2·s + L2(n) + L2(a) ≥ Q_USE,
+
+with s the L2 difference of the symbol's SNR report (Noise, Weights and SNR)
+before its conversion to dB,
+
+    s = L2(M) + 1024·sh - 737 + L2(65536 + v) - 16384 - L2(ΣE),
+
+where M is the CORDIC magnitude of Sφ, sh its normalization shift and v the
+noise ratio of the phase before its update. s is -2^30 when Sφ is zero, and
+L2(ΣE) is 0 when ΣE is zero. n is the number of pilots per antenna, a the
+number of enabled antennas and Q_USE the constant of Tracker Gate
+Calibration. L2(a) is 0, 1,024, 1,631 and 2,048 for one to four antennas, and
+0 when none is enabled. T is held in 34 bits, two's complement.
+
+T is log2 of n·a·ρ², a measure of Sφ against its own noise. When the pilots
+carry noise alone, |Sφ| is of the order of √(n·a) times the noise and the
+stored value, so n·a·ρ² follows a distribution that depends neither on n·a
+nor on the level of that noise. One threshold therefore rejects such symbols
+at every size, while a symbol with signal passes at an SNR that falls as n·a
+grows.
+
+A symbol that is not usable still writes its pilots through the time filter,
+because the decision is known only after its last item. Its noise, noise
+ratio v, weights and SNR report follow as for any other symbol. Later data
+symbols of the same frame use those pilots. The next preamble rewrites every
+grid point.
+
+Rate Conversion
+---------------
+
+ρR is the slope change per symbol, ε·2^32·(N + L)/N for a sampling-clock
+offset ε, and ρP is the common-phase change per symbol, which grows with
+N + L for a carrier offset. A change of N or L at a preamble converts both,
+so that the drift per sample carries over. With Lcode = L/8, the index
+i = Lcode·2^(12 - log2 N) = 512·L/N lies within 0 and 128. With i0 and n0 the
+index and log2 N of the last valid preamble and i1 and n1 those of the
+current one,
+
+- F = RT(i0)·(512 + i1), with RT(i) = round(2^25/(512 + i)),
+- ρR' = (ρR·F + 2^24) >> 25,
+- ρP' = (ρP·F + 2^(t-1)) >> t, with t = 25 - n1 + n0,
+
+with arithmetic shifts of the signed 32-bit rates, taken modulo 2^32. RT is a
+generated constant table of 129 entries of 17 bits (65,536 for i = 0), and F
+lies below 2^27. A seed taken at the same preamble replaces the converted
+rate. A preamble with the N and L of the last valid one keeps the rates
+unchanged.
 
 Preamble Slope
 --------------
@@ -257,8 +320,10 @@ The FFT window starts up to the backoff before the prefix end, and the
 channel delay adds to that, so the estimates carry a linear phase in k. R
 holds it in absolute terms from the preamble on, so that Rpred is the slope
 of the current symbol. A preamble sums
-C = Σa Σk LS(k)·conj(LS(k - 2)) over the even used subcarriers k whose
-neighbour k - 2 is used on the same side of subcarrier 0, and all antennas.
+C = Σk Σa (LS(k)·conj(LS(k - 2)) >> u(a)) over the even used subcarriers k
+whose neighbour k - 2 is used on the same side of subcarrier 0, and all
+antennas, with each part of each product shifted by the weight shift of its
+antenna (Antenna Weights).
 C is normalized and passed through the CORDIC as Sφ is (the same register
 and steps). With its angle α in 24-bit units, R0 = α·2^7 (modulo 2^32), half
 the angle per two subcarriers. The slope enters the alignment only through
@@ -319,7 +384,8 @@ A positive db would saturate large stored values in 16 bits and clip their
 phase, and the scale of z does not matter to the seed.
 
 With h the aligned value and LS the preamble's value at g,
-z(g) = Σa LS·conj(h). Zt, Sd (same lag λ, the pair across subcarrier 0
+z(g) = Σa (LS·conj(h) >> u(a)), each part shifted by the weight shift of its
+antenna (Antenna Weights). Zt, Sd (same lag λ, the pair across subcarrier 0
 skipped in stagger phase 0), the CORDIC and eR follow Phase and Slope
 Trackers. The seed is ρ = eR >> log2 d (arithmetic). ρR takes the seed when
 the plausibility bound, the SNR floor and the seed gate below all pass.
@@ -332,9 +398,9 @@ seeding preamble,
 
     s = L2(ΣA - ΣE) - L2(ΣE)
 
-in Q.10 log2 units, with A and E the preamble sums of Noise, Weights and SNR
-(A over the even used subcarriers, E over the odd ones) added over the
-enabled antennas. The subtraction is exact in 48 bits. The odd subcarriers
+in Q.10 log2 units, with ΣA and ΣE the weighted sums of the preamble over the
+enabled antennas (Noise, Weights and SNR, A over the even used subcarriers,
+E over the odd ones). The subtraction is exact in 48 bits. The odd subcarriers
 carry the noise and the interference of the drift within the symbol, so s
 counts both as noise. When ΣA ≤ ΣE the seed is dropped. When ΣE = 0 and
 ΣA > 0, s is the constant S_SAT = 32,767, so that the gate passes on the SNR.
@@ -660,7 +726,9 @@ Logarithms are Q.10 values L2(x) = 1024·m + LT(i), where m is the position of
 the leading one of x, i the next six bits and LT(i) =
 round(1024·log2(1 + (i + 0.5)/64)). L2(0) = 0. For each antenna the unit sums
 the pilot residual E = Σ\|LS - h\|² and the pilot power A = Σ\|LS\|² over the
-n pilots. The measured noise is
+n pilots. ΣE and ΣA are the sums over the enabled antennas of E >> u(a) and
+A >> u(a) (48 bits, arithmetic), with the weight shifts of Antenna Weights.
+The measured noise is
 
 - data symbol: λmeas = L2(E) - L2(n) - L2(65536 + v) + 16384, with v the ratio
   of the phase before its update, which removes the stored estimate's own
@@ -694,6 +762,46 @@ its gain (L2 = 737) and normalization shift removed. A preamble reports
 0x7FFF. Symbols without a valid estimate, aborted symbols and data symbols
 before the first preamble report 0x8000. Every symbol other than a
 tracking-only one produces exactly one report.
+
+Antenna Weights
+---------------
+
+The sums over antennas that steer every antenna are weighted. These are z of
+the trackers, C of the preamble slope, z(g) of the seeds, and ΣA and ΣE of
+the SNR and the seed gates. Antenna a enters with the weight 2^-u(a), the
+maximum-ratio weight against the antenna of least noise rounded to a power of
+two. At the start of every symbol, with λ'(a) = max(λ(a), λfl) as for the
+combiner weights,
+
+- λmin is the smallest λ'(a) of the enabled antennas,
+- u(a) = (λ'(a) - λmin + 512) >> 10, clamped to 0 and 15.
+
+The shifts hold until the next symbol start. A disabled antenna carries zero
+from the input stage and adds nothing. After a reset every λ is 0, so every u
+is 0 until a preamble has measured the noise, and the first preamble after a
+reset sums with equal weights.
+
+With weights in proportion to 1/σ², Σa w·S / Σa w·N is the mean of the
+per-antenna S/N. The SNR reports and the preamble S/N s keep that meaning,
+and L2(n) + L2(a) + s of the seed gates becomes the S/N of a maximum-ratio
+sum. With equal noise every u is 0, which gives the sums of equal weights on
+which Seed Calibration was made.
+
+Tracker Gate Calibration
+------------------------
+
+Q_USE is chosen on realizations that no test uses
+(``dv/unit/chest/track_gate_study.py``, ``make study-track``) and then fixed.
+The study forms T as in Usable Symbols for symbols whose pilots carry noise
+alone, at a noise of -20 to +30 dB against the stored value, and for symbols
+with signal at -10 to 10 dB. The criterion, fixed before the study, is that no
+noise-alone symbol of the calibration set passes, and Q_USE is the smallest
+multiple of 64 above the largest T of those symbols. A cell is one
+combination of N (256, 1,024 and 4,096), D (6 and 24), 1, 2 or 4 antennas,
+v (1.0 and 0.333, the steady value for k = 1), the level and the channel kind
+(flat and exponential). The calibration set and a second set drawn in the
+same way from other realizations hold 4,000 noise-alone symbols per cell in
+576 cells.
 
 Mode Changes, Errors and Reset
 ------------------------------
