@@ -74,6 +74,7 @@ chest/vz_chest_align.v
 chest/vz_chest_angle.v
 chest/vz_chest_est.v
 chest/vz_chest_exprom.v
+chest/vz_chest_rcprom.v
 chest/vz_chest_wtrom.v
 chest/vz_chest_frame.v
 chest/vz_chest_interp.v

@@ -70,6 +70,7 @@ module vz_chest #(
   wire [NUM_ANT*16-1:0]      trk_w_man;
   wire [NUM_ANT*6-1:0]       trk_w_exp;
   wire [5:0]                 trk_g_exp;
+  wire [NUM_ANT*4-1:0]       trk_w_shift;
 
   wire                       est_valid_p9;
   wire                       est_sos_p9;
@@ -193,6 +194,7 @@ module vz_chest #(
     .rst_n         (rst_n),
     .est_sos_p0    (est_sos_p0),
     .est_desc_p0   (est_desc_p0),
+    .trk_w_shift   (trk_w_shift),
     .est_valid_p7  (est_valid_p7),
     .est_sos_p7    (est_sos_p7),
     .est_end_p7    (est_end_p7),
@@ -252,6 +254,7 @@ module vz_chest #(
     .trk_w_man          (trk_w_man),
     .trk_w_exp          (trk_w_exp),
     .trk_g_exp          (trk_g_exp),
+    .trk_w_shift        (trk_w_shift),
     .sts_done           (sts_done),
     .sts_e              (sts_e),
     .sts_a              (sts_a),

@@ -46,6 +46,10 @@ module vz_chest_noise #(
   output reg  [NUM_ANT*6-1:0]        trk_w_exp,
   output reg  [5:0]                  trk_g_exp,
 
+  // antenna weight shifts of the symbol and the usable-symbol decision
+  output reg  [NUM_ANT*4-1:0]        trk_w_shift,
+  output reg                         trk_use,
+
   // preamble sums over the enabled antennas, for the seed gate
   output wire [47:0]                 snr_sum_a,
   output wire [47:0]                 snr_sum_e,
@@ -70,6 +74,8 @@ module vz_chest_noise #(
   localparam        NL        = 2 * NUM_ANT + 4;
   localparam [5:0]  NA6       = NUM_ANT[5:0];
   localparam [5:0]  NL6       = NL[5:0];
+  // usable-symbol threshold on 2s + L2(n) + L2(a), Q.10 log2 units
+  localparam signed [33:0] Q_USE = 34'sd9024;
 
   // ===========================================================================
   // Descriptor fields
@@ -120,6 +126,43 @@ module vz_chest_noise #(
   endgenerate
 
   // ===========================================================================
+  // Antenna weight shifts
+  // ===========================================================================
+  // An antenna enters the sums over antennas with the weight 2^-u, u the
+  // whole steps of log2 by which its noise exceeds the least noise of the
+  // enabled antennas. The shifts stay 0 from a reset or a change of the
+  // enables until a preamble has measured every antenna.
+  reg  signed [19:0] lam_min;
+  reg                lam_all;
+  reg  [NUM_ANT-1:0] en_q;
+  reg  signed [19:0] lam_low;
+  reg  [3:0]         w_shift  [0:NUM_ANT-1];
+  integer            lm;
+
+  always @(*) begin
+    lam_low = 20'sd524287;
+    for (lm = 0; lm < NUM_ANT; lm = lm + 1)
+      if (in_ant_en[lm] && (lam_c[lm] < lam_low)) lam_low = lam_c[lm];
+  end
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < NUM_ANT; gw = gw + 1) begin : g_shift
+      // the fraction below one step is dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [21:0] excess = $signed({{2{lam_c[gw][19]}}, lam_c[gw]})
+                                  - $signed({{2{lam_min[19]}}, lam_min});
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [11:0] steps  = excess[21:10];
+      always @(*) begin
+        if (!lam_all || (steps < 12'sd0)) w_shift[gw] = 4'd0;
+        else if (steps > 12'sd15) w_shift[gw] = 4'd15;
+        else w_shift[gw] = steps[3:0];
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
   // Finisher state
   // ===========================================================================
   reg  [19:0]        l2v      [0:NL];
@@ -152,6 +195,12 @@ module vz_chest_noise #(
   reg  [16:0]        v_keep;
   reg  [16:0]        v_add;
   reg  [16:0]        v_old;
+  reg  [47:0]        term_e;
+  reg  [47:0]        term_a;
+  reg  [47:0]        e_max;
+  reg  [15:0]        l2_emax;
+  reg  signed [16:0] ant_term;
+  reg  signed [33:0] use_t;
 
   // An antenna index past NUM_ANT selects zero rather than past the word end
   function [47:0] ant_sum;
@@ -162,6 +211,17 @@ module vz_chest_noise #(
       ant_sum = 48'd0;
       for (k = 0; k < NUM_ANT; k = k + 1)
         if (ant == k[5:0]) ant_sum = sums[k*48+:48];
+    end
+  endfunction
+
+  function [3:0] ant_shift;
+    input [NUM_ANT*4-1:0] shifts;
+    input [5:0]           ant;
+    integer               k;
+    begin
+      ant_shift = 4'd0;
+      for (k = 0; k < NUM_ANT; k = k + 1)
+        if (ant == k[5:0]) ant_shift = shifts[k*4+:4];
     end
   endfunction
 
@@ -198,6 +258,7 @@ module vz_chest_noise #(
   always @(*) begin
     if (su_step == 4'd1) l2_in = {32'd0, reg_ce_noise_floor};
     else if (fin_busy && (fin_step >= 6'd3) && (fin_step < 6'd3 + NL6)) l2_in = l2_feed;
+    else if (fin_busy && (fin_step == 6'd3 + NL6)) l2_in = e_max;
     else l2_in = {24'd0, mag_sp};
   end
 
@@ -230,12 +291,19 @@ module vz_chest_noise #(
       ce_snr_valid <= 1'b0;
       bexp_ref     <= 6'd0;
       w_ok         <= 1'b0;
+      trk_use      <= 1'b0;
+      trk_w_shift  <= {(NUM_ANT*4){1'b0}};
+      lam_all      <= 1'b0;
+      en_q         <= {NUM_ANT{1'b0}};
       g_exp        <= 6'sd0;
       for (i = 0; i < 3; i = i + 1) lab_v[i] <= 17'd65536;
       for (i = 0; i < NUM_ANT; i = i + 1) lam[i] <= 20'sd0;
     end else begin
       trk_wload    <= 1'b0;
       ce_snr_valid <= 1'b0;
+      en_q         <= en;
+      if (en != en_q) lam_all <= 1'b0;
+      else if (fin_busy && (fin_step == 6'd38) && s_pre) lam_all <= 1'b1;
 
       // symbol setup
       if (est_sos_p0) begin
@@ -253,8 +321,11 @@ module vz_chest_noise #(
           4'd5: begin
             for (a = 0; a < NUM_ANT; a = a + 1)
               w_x[a] <= $signed({{4{g_exp[5]}}, g_exp, 10'd0}) - lam_c[a];
+            lam_min <= lam_low;
           end
           4'd6: begin
+            for (a = 0; a < NUM_ANT; a = a + 1)
+              trk_w_shift[a*4+:4] <= w_shift[a];
             trk_wload <= ~s_train;
             trk_g_exp <= (trk_est & w_ok & ~s_pre) ? g_exp : 6'd0;
             for (a = 0; a < NUM_ANT; a = a + 1) begin
@@ -294,11 +365,19 @@ module vz_chest_noise #(
           n_en  <= en_count;
         end
 
-        // enabled sums, one antenna per step
-        if ((fin_step < NA6) && ant_enabled(en, fin_step)) begin
-          sum_e <= ((fin_step == 6'd0) ? 48'd0 : sum_e) + ant_sum(sts_e, fin_step);
-          sum_a <= ((fin_step == 6'd0) ? 48'd0 : sum_a) + ant_sum(sts_a, fin_step);
+        // weighted enabled sums, each term added one step after its shift
+        if (fin_step < NA6) begin
+          term_e <= ant_enabled(en, fin_step) ? (ant_sum(sts_e, fin_step) >> ant_shift(trk_w_shift, fin_step))
+                                              : 48'd0;
+          term_a <= ant_enabled(en, fin_step) ? (ant_sum(sts_a, fin_step) >> ant_shift(trk_w_shift, fin_step))
+                                              : 48'd0;
         end
+        if ((fin_step != 6'd0) && (fin_step <= NA6)) begin
+          sum_e <= sum_e + term_e;
+          sum_a <= sum_a + term_a;
+          e_max <= ((fin_step == 6'd1) || (term_e > e_max)) ? term_e : e_max;
+        end
+        if (fin_step == 6'd6 + NL6) l2_emax <= l2_out[15:0];
 
         // logarithm results three cycles after each feed
         if ((fin_step >= 6'd6) && (fin_step < 6'd6 + NL6)) l2v[res_idx[3:0]] <= l2_out;
@@ -330,6 +409,11 @@ module vz_chest_noise #(
             v_add  <= (v_old >> {reg_ce_tf_shift, 1'b0}) + (17'd65536 >> {reg_ce_tf_shift, 1'b0});
           end
           6'd39: begin
+            // the antenna count of the gate never exceeds ΣE over the largest term
+            ant_term <= ($signed({1'b0, l2v[2*NUM_ANT+2][15:0]}) - $signed({1'b0, l2_emax})
+                         < $signed({5'd0, l2_ants(n_en)}))
+                        ? ($signed({1'b0, l2v[2*NUM_ANT+2][15:0]}) - $signed({1'b0, l2_emax}))
+                        : $signed({5'd0, l2_ants(n_en)});
             if (!s_pre) begin
               if (reg_ce_tf_shift == 3'd0) lab_v[s_s] <= 17'd65536;
               else lab_v[s_s] <= v_keep + v_add;
@@ -342,10 +426,13 @@ module vz_chest_noise #(
           6'd40: begin
             snr_prod <= s_acc * DB_PER_L2;
             t_max    <= t_best;
+            use_t    <= $signed({s_acc[31], s_acc, 1'b0}) + $signed({14'd0, l2v[2*NUM_ANT]})
+                        + $signed({{17{ant_term[16]}}, ant_term});
           end
           6'd41: begin
             snr_rnd <= snr_prod + 42'sd512;
             g_tmp   <= (G_TARGET - clog2_en(n_en)) - (t_max >>> 10);
+            trk_use <= (use_t >= Q_USE);
           end
           6'd42: begin
             ce_snr_valid <= 1'b1;
@@ -400,6 +487,19 @@ module vz_chest_noise #(
       if (x > 22'sd24) gexp_clamp = 6'sd24;
       else if (x < -22'sd24) gexp_clamp = -6'sd24;
       else gexp_clamp = x[5:0];
+    end
+  endfunction
+
+  // L2 of the number of enabled antennas
+  function [11:0] l2_ants;
+    input [2:0] n;
+    begin
+      case (n)
+        3'd2:    l2_ants = 12'd1024;
+        3'd3:    l2_ants = 12'd1631;
+        3'd4:    l2_ants = 12'd2048;
+        default: l2_ants = 12'd0;
+      endcase
     end
   endfunction
 

@@ -18,6 +18,9 @@ module vz_chest_stats #(
   input  wire [`VZ_DESC_W-1:0]    est_desc_p0,
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // antenna weight shifts of the symbol
+  input  wire [NUM_ANT*4-1:0]     trk_w_shift,
+
   // tap from the update stage
   input  wire                     est_valid_p7,
   input  wire                     est_sos_p7,
@@ -123,6 +126,7 @@ module vz_chest_stats #(
   reg  signed [16:0] eq_t0;
   reg  signed [15:0] si_t0;
   reg  signed [15:0] sq_t0;
+  reg  [3:0]         u_t0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) v_t0 <= 1'b0;
@@ -147,6 +151,7 @@ module vz_chest_stats #(
     eq_t0   <= $signed({est_lq_p7[15], est_lq_p7}) - $signed({est_hq_p7[15], est_hq_p7});
     si_t0   <= est_hi_p7;
     sq_t0   <= est_hq_p7;
+    u_t0    <= trk_w_shift[{est_ant_p7[ANT_AW-1:0], 2'b00}+:4];
   end
 
   reg                v_t1;
@@ -171,6 +176,7 @@ module vz_chest_stats #(
   reg  signed [31:0] s_qh_t1;
   reg  signed [31:0] s_qi_t1;
   reg  signed [31:0] s_iq_t1;
+  reg  [3:0]         u_t1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) v_t1 <= 1'b0;
@@ -199,6 +205,7 @@ module vz_chest_stats #(
     s_qh_t1 <= lq_t0 * sq_t0;
     s_qi_t1 <= lq_t0 * si_t0;
     s_iq_t1 <= li_t0 * sq_t0;
+    u_t1    <= u_t0;
   end
 
   reg                v_t2;
@@ -233,12 +240,13 @@ module vz_chest_stats #(
     mark_t2 <= mark_t1;
     a_t2    <= a_t1;
     k_t2    <= k_t1;
-    zi_t2   <= {m_ih_t1[31], m_ih_t1} + {m_qh_t1[31], m_qh_t1};
-    zq_t2   <= {m_qi_t1[31], m_qi_t1} - {m_iq_t1[31], m_iq_t1};
+    // weighted per antenna before the antenna sum
+    zi_t2   <= $signed({m_ih_t1[31], m_ih_t1} + {m_qh_t1[31], m_qh_t1}) >>> u_t1;
+    zq_t2   <= $signed({m_qi_t1[31], m_qi_t1} - {m_iq_t1[31], m_iq_t1}) >>> u_t1;
     e2_t2   <= {1'b0, m_ei_t1[33:0]} + {1'b0, m_eq_t1[33:0]};
     l2_t2   <= {1'b0, m_li_t1[31:0]} + {1'b0, m_lq_t1[31:0]};
-    si_t2   <= {s_ih_t1[31], s_ih_t1} + {s_qh_t1[31], s_qh_t1};
-    sq_t2   <= {s_qi_t1[31], s_qi_t1} - {s_iq_t1[31], s_iq_t1};
+    si_t2   <= $signed({s_ih_t1[31], s_ih_t1} + {s_qh_t1[31], s_qh_t1}) >>> u_t1;
+    sq_t2   <= $signed({s_qi_t1[31], s_qi_t1} - {s_iq_t1[31], s_iq_t1}) >>> u_t1;
   end
 
   // ===========================================================================

@@ -38,6 +38,7 @@ module vz_chest_track #(
   output wire [NUM_ANT*16-1:0]       trk_w_man,
   output wire [NUM_ANT*6-1:0]        trk_w_exp,
   output wire [5:0]                  trk_g_exp,
+  output wire [NUM_ANT*4-1:0]        trk_w_shift,
 
   // symbol statistics
   input  wire                        sts_done,
@@ -75,6 +76,7 @@ module vz_chest_track #(
   // Descriptor fields
   // ===========================================================================
   wire [NCODE_W-1:0]     d_ncode = est_desc_p0[DESC_N_LSB+:NCODE_W];
+  wire [LCODE_W-1:0]     d_lcode = est_desc_p0[DESC_L_LSB+:LCODE_W];
   wire [DCODE_W-1:0]     d_dcode = est_desc_p0[DESC_D_LSB+:DCODE_W];
   wire [SYMIDX_W-1:0]    d_sym   = est_desc_p0[DESC_SYM_LSB+:SYMIDX_W];
   wire [DESC_MOVE_W-1:0] d_move  = est_desc_p0[DESC_MOVE_LSB+:DESC_MOVE_W];
@@ -106,6 +108,7 @@ module vz_chest_track #(
   // ===========================================================================
   reg                    have_pre;
   reg  [NCODE_W-1:0]     n_pre;
+  reg  [LCODE_W-1:0]     l_pre;
   reg  [DCODE_W-1:0]     d_pre;
   reg  [31:0]            r_post;
   reg  [31:0]            p_post;
@@ -117,6 +120,14 @@ module vz_chest_track #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg                    rate_restart;
   /* verilator lint_on UNUSEDSIGNAL */
+  // rate conversion at a change of N or L
+  localparam [6:0]       CONV_F      = 7'd1;
+  localparam [6:0]       CONV_R_DONE = 7'd6;
+  localparam [6:0]       CONV_P_DONE = 7'd11;
+  reg                    conv_on;
+  reg  [7:0]             conv_old;
+  reg  [7:0]             conv_new;
+  reg  [4:0]             conv_sh;
   reg  [31:0]            lab_r     [0:2];
   reg  [31:0]            lab_p     [0:2];
   reg  [5:0]             lab_b     [0:2];
@@ -133,6 +144,7 @@ module vz_chest_track #(
   // A gap in the sequence numbers or a new lock ends the run of consecutive
   // symbols that the rates were learned on.
   wire                   sym_break = (d_seq != seq_next) | d_first;
+  wire                   restart   = ~have_pre | seq_break | sym_break;
 
   // ===========================================================================
   // Symbol setup
@@ -244,6 +256,7 @@ module vz_chest_track #(
   wire signed [31:0] e_p_kp = e_p >>> KP;
   wire signed [31:0] e_r_ki = e_r >>> KI;
   wire signed [31:0] e_p_ki = e_p >>> KI;
+  wire               trk_use;
 
   vz_chest_angle u_angle (
     .clk       (clk),
@@ -302,10 +315,70 @@ module vz_chest_track #(
     .trk_w_man          (trk_w_man),
     .trk_w_exp          (trk_w_exp),
     .trk_g_exp          (trk_g_exp),
+    .trk_w_shift        (trk_w_shift),
+    .trk_use            (trk_use),
     .ce_snr_valid       (ce_snr_valid),
     .ce_snr_seq         (ce_snr_seq),
     .ce_snr             (ce_snr)
   );
+
+  // ===========================================================================
+  // Rate conversion at a change of N or L, finisher steps 1 to 11
+  // ===========================================================================
+  // rate·F >> t with F = RT(i0)·(512 + i1), ρR on steps 2 to 6 with t = 25 and
+  // ρP on steps 7 to 11 with t = 25 + log2 N0 - log2 N1
+  reg  [26:0]        conv_f;
+  reg  signed [30:0] conv_hh;
+  reg  signed [29:0] conv_hl;
+  reg  [29:0]        conv_lh;
+  reg  [28:0]        conv_ll;
+  reg  signed [43:0] conv_hi;
+  reg  [43:0]        conv_lo;
+  reg  signed [59:0] conv_prod;
+  reg  signed [59:0] conv_rnd;
+  wire [16:0]        conv_rt;
+  wire               conv_step = fin_busy & s_pre & conv_on;
+  wire               conv_pass = (fin_step > CONV_R_DONE);
+  wire [6:0]         conv_phase = conv_pass ? (fin_step - 7'd5) : fin_step;
+  wire [31:0]        conv_in    = conv_pass ? p_rate : r_rate;
+  wire [4:0]         conv_t     = conv_pass ? conv_sh : 5'd25;
+  // the shifted product keeps 32 bits, the rates wrap
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [59:0] conv_out   = conv_rnd >>> conv_t;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0]        conv_rate  = conv_out[31:0];
+
+  function [7:0] length_index;
+    input [NCODE_W-1:0] ncode;
+    input [LCODE_W-1:0] lcode;
+    begin
+      length_index = lcode << (3'd4 - ncode);
+    end
+  endfunction
+
+  vz_chest_rcprom u_rcp (
+    .addr (conv_old),
+    .data (conv_rt)
+  );
+
+  always @(posedge clk) begin
+    if (conv_step & (fin_step == CONV_F))
+      conv_f <= {10'd0, conv_rt} * {17'd0, 2'b10, conv_new};
+    if (conv_step & (conv_phase == 7'd2)) begin
+      conv_hh <= $signed(conv_in[31:16]) * $signed({1'b0, conv_f[26:13]});
+      conv_hl <= $signed(conv_in[31:16]) * $signed({1'b0, conv_f[12:0]});
+      conv_lh <= conv_in[15:0] * conv_f[26:13];
+      conv_ll <= conv_in[15:0] * conv_f[12:0];
+    end
+    if (conv_step & (conv_phase == 7'd3)) begin
+      conv_hi <= $signed({conv_hh, 13'd0}) + $signed({{14{conv_hl[29]}}, conv_hl});
+      conv_lo <= {conv_lh, 13'd0} + {15'd0, conv_ll};
+    end
+    if (conv_step & (conv_phase == 7'd4))
+      conv_prod <= $signed({conv_hi, 16'd0}) + $signed({16'd0, conv_lo});
+    if (conv_step & (conv_phase == 7'd5))
+      conv_rnd <= conv_prod + (60'sd1 <<< (conv_t - 5'd1));
+  end
 
   // ===========================================================================
   // Sequencing
@@ -324,6 +397,8 @@ module vz_chest_track #(
       seq_next     <= {SEQ_W{1'b0}};
       rate_restart <= 1'b0;
       n_pre        <= {NCODE_W{1'b0}};
+      l_pre        <= {LCODE_W{1'b0}};
+      conv_on      <= 1'b0;
       d_pre        <= {DCODE_W{1'b0}};
       r_post       <= 32'd0;
       p_post       <= 32'd0;
@@ -355,14 +430,19 @@ module vz_chest_track #(
           if (d_abort) begin
             have_pre <= 1'b0;
           end else begin
-            rate_restart <= ~have_pre | (d_ncode != n_pre) | seq_break | sym_break;
-            if (!have_pre || (d_ncode != n_pre) || seq_break || sym_break) begin
+            rate_restart <= restart;
+            if (restart) begin
               r_rate <= 32'd0;
               p_rate <= 32'd0;
             end
+            conv_on   <= ~restart & ((d_ncode != n_pre) | (d_lcode != l_pre));
+            conv_old  <= length_index(n_pre, l_pre);
+            conv_new  <= length_index(d_ncode, d_lcode);
+            conv_sh   <= 5'd25 + {2'b00, n_pre} - {2'b00, d_ncode};
             seq_break <= 1'b0;
             have_pre <= 1'b1;
             n_pre    <= d_ncode;
+            l_pre    <= d_lcode;
             d_pre    <= d_dcode;
           end
         end else if (d_train) begin
@@ -445,15 +525,21 @@ module vz_chest_track #(
                 lab_p[i] <= 32'd0;
                 lab_b[i] <= s_bexp;
               end
-            end else begin
-              r_post     <= r_pred + e_r_kp;
-              p_post     <= p_pred + e_p_kp;
-              r_rate     <= r_rate + e_r_ki;
-              p_rate     <= p_rate + e_p_ki;
+            end
+          end
+          // a symbol whose pilots carry no usable signal advances by prediction
+          7'd42: begin
+            if (!s_pre) begin
+              r_post     <= trk_use ? (r_pred + e_r_kp) : r_pred;
+              p_post     <= trk_use ? (p_pred + e_p_kp) : p_pred;
+              if (trk_use) begin
+                r_rate   <= r_rate + e_r_ki;
+                p_rate   <= p_rate + e_p_ki;
+              end
               lab_b[s_s] <= s_bexp;
             end
           end
-          7'd39: begin
+          7'd43: begin
             if (!s_pre) begin
               lab_r[s_s] <= r_post;
               lab_p[s_s] <= p_post;
@@ -461,6 +547,12 @@ module vz_chest_track #(
           end
           7'd70: begin
             if (s_pre & trk_seed & phase_kept) p_rate <= phase_rate;
+          end
+          CONV_R_DONE: begin
+            if (s_pre & conv_on) r_rate <= conv_rate;
+          end
+          CONV_P_DONE: begin
+            if (s_pre & conv_on) p_rate <= conv_rate;
           end
           default: ;
         endcase

@@ -47,6 +47,9 @@ def main():
     write("vz_chest_sinrom", "quarter-wave sine table", chest.SIN_T, 9, 17, 0)
     write("vz_chest_logrom", "log2 fraction table", chest.LOG_T, 6, 10, 0)
     write("vz_chest_exprom", "exp2 fraction table", chest.EXP_T, 6, 16, 0)
+    # round(2^25/(512 + i)) for the rate conversion, i = 512·L/N
+    write("vz_chest_rcprom", "prefix reciprocal table, written by gen_tables.py",
+          [((1 << 26) + 512 + i) // (2 * (512 + i)) for i in range(129)], 8, 17, 0)
     # Four 18-bit two's complement weights a row, the leftmost tap highest.
     # Only addresses the interpolator forms are listed: f below G, and no
     # item at subcarrier 0.

@@ -16,6 +16,7 @@ TB_FILES         := rtl/macros/fakeram7_2048x39.v \
                     rtl/chest/vz_chest_sinrom.v \
                     rtl/chest/vz_chest_logrom.v \
                     rtl/chest/vz_chest_exprom.v \
+                    rtl/chest/vz_chest_rcprom.v \
                     rtl/chest/vz_chest_wtrom.v \
                     rtl/chest/vz_chest_log2.v \
                     rtl/chest/vz_chest_frame.v \
