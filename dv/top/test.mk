@@ -3,7 +3,7 @@
 # =============================================================================
 
 TB_TOP          := tb_top
-TB_MODULE       := test_top,test_top_sched
+TB_MODULE       := test_top,test_top_sched,test_top_tracking
 TB_DUT          := vz_ofdmrx
 TB_RTL          := $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/macros/*.v) \
                      $(filter-out $(ROOT)/rtl/top/%,$(wildcard $(ROOT)/rtl/*/vz_*.v)))) \
@@ -33,8 +33,8 @@ TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
 TOP_PARTS                := dcstep frames decisions reconfiguration acquisition dc all one \
-                           resets drift throughput lockstep newn spacing shortn seed spread \
-                           seedgap stepwait
+                           resets drift throughput tracking lockstep newn spacing shortn seed \
+                           spread seedgap stepwait
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
 TOP_PART_dcstep          := dc_step_
@@ -46,6 +46,7 @@ TOP_PART_one             := chain_one_antenna
 TOP_PART_resets          := (reset_mid|enabled_antennas)
 TOP_PART_drift           := (drift_|signal_loss)
 TOP_PART_throughput      := throughput
+TOP_PART_tracking        := (outage_noise|noisy_data|new_n_sampling|noisi_prefix|combining_noisy)
 TOP_PART_lockstep        := (lock_step_back|lock_step_part|first_windows_|k1_dispersive)
 TOP_PART_newn            := lock_step_early_new_n
 TOP_PART_spread          := (delay_spread_shares|acquisition_isi_free)
