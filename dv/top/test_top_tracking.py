@@ -223,33 +223,53 @@ async def outage_noise_rates(dut):
     report.done()
 
 
-@cocotb.test()
-async def noisy_data_symbols_rates(dut):
-    """Two data symbols of a frame under strong noise: every clean symbol after them right."""
+NOISY_FRAME = 2
+NOISY_SYMBOLS = (3, 4)
+
+
+async def noisy_symbols_run(dut):
+    """K 6 frames with 9,000 LSB rms per component added to two data symbols of frame 2."""
     cfg = Config(n=256, l=32, b=8, d=12, bits=4, k=6)
     num_ant = int(dut.NUM_ANT.value)
-    frames = 5
-    noisy_frame, noisy = 2, (3, 4)
-    configs = [cfg] * frames
-    first = noisy_frame * cfg.frame_len + noisy[0] * cfg.symbol_len
-    last = noisy_frame * cfg.frame_len + (noisy[-1] + 1) * cfg.symbol_len
+    configs = [cfg] * 5
+    first = NOISY_FRAME * cfg.frame_len + NOISY_SYMBOLS[0] * cfg.symbol_len
+    last = NOISY_FRAME * cfg.frame_len + (NOISY_SYMBOLS[-1] + 1) * cfg.symbol_len
     rng = np.random.default_rng(402)
     run = await noisy_run(dut, configs, scenario.flat_gains(rng, num_ant),
                           list(range(num_ant)), (1 << num_ant) - 1,
                           [(first, last, 9000.0, range(num_ant), False)], "", seed=402)
-    report, stats, base = run["report"], run["stats"], run["base"]
-    check_stats(report, stats)
-    if base is None:
+    check_stats(run["report"], run["stats"])
+    if run["base"] is not None:
+        note_snr(run, set(range(1, len(configs))))
+        run["counts"] = decisions_by_symbol(run["stimulus"], run["windows"], run["delivered"],
+                                            run["base"])
+    return run, cfg, len(configs)
+
+
+@cocotb.test()
+async def noisy_data_symbols_rates(dut):
+    """Noise on two data symbols: every decision before them and from the next preamble right."""
+    run, cfg, frames = await noisy_symbols_run(dut)
+    report = run["report"]
+    if run["base"] is None:
         report.done()
-    counts = decisions_by_symbol(run["stimulus"], run["windows"], run["delivered"], base)
-    note_snr(run, set(range(1, frames)))
-    before = {(f, j) for f in range(1, noisy_frame + 1) for j in range(1, cfg.k + 1)
-              if f < noisy_frame or j < noisy[0]}
-    rest = {(noisy_frame, j) for j in range(noisy[-1] + 1, cfg.k + 1)}
-    later = {(f, j) for f in range(noisy_frame + 1, frames) for j in range(1, cfg.k + 1)}
-    check_clean(report, counts, before, "before the noise: ")
-    check_clean(report, counts, rest, "rest of the noisy frame: ")
-    check_clean(report, counts, later, "from the next preamble on: ")
+    before = {(f, j) for f in range(1, NOISY_FRAME + 1) for j in range(1, cfg.k + 1)
+              if f < NOISY_FRAME or j < NOISY_SYMBOLS[0]}
+    later = {(f, j) for f in range(NOISY_FRAME + 1, frames) for j in range(1, cfg.k + 1)}
+    check_clean(report, run["counts"], before, "before the noise: ")
+    check_clean(report, run["counts"], later, "from the next preamble on: ")
+    report.done()
+
+
+@cocotb.test()
+async def noisy_data_symbols_same_frame(dut):
+    """Noise on two data symbols: the clean symbols after them in their frame decided right."""
+    run, cfg, _ = await noisy_symbols_run(dut)
+    report = run["report"]
+    if run["base"] is None:
+        report.done()
+    rest = {(NOISY_FRAME, j) for j in range(NOISY_SYMBOLS[-1] + 1, cfg.k + 1)}
+    check_clean(report, run["counts"], rest, "rest of the noisy frame: ")
     report.done()
 
 
@@ -260,7 +280,7 @@ async def noisy_data_symbols_rates(dut):
 
 @cocotb.test()
 async def new_n_sampling_offset(dut):
-    """98 ppm, named-frame change from N 256 to N 2,048: no wrong decision after its first frame."""
+    """98 ppm, N 256 to N 2,048 at a named frame: no wrong decision after its first frame."""
     # N 2,048 at 98 ppm is a quarter sample per symbol, the limit case of the
     # small build, and costs half the samples of N 4,096 at 49 ppm on the
     # large build, so both builds run it.
