@@ -20,7 +20,7 @@ def windows_of(rows, symbols, num_ant, backoff):
         window = np.zeros((num_ant, n), dtype=complex)
         window[: rows.shape[0]] = samples[:, start: start + n]
         desc = dict(seq=seq, frame=sym.frame, sym=sym.index, tag=1,
-                    n_code=sym.cfg.n_code, d_code=sym.cfg.d_code,
+                    n_code=sym.cfg.n_code, l_code=sym.cfg.l_code, d_code=sym.cfg.d_code,
                     m_code=sym.cfg.m_code, move=0, flags=0)
         out.append((desc, window))
     return out

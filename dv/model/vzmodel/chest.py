@@ -45,6 +45,53 @@ Q_ABS_P = 15965
 X_MAX = 0.4
 PHASE_SEED_LIMIT = {0: 2629097, 1: 1314548, 2: 657274, 3: 328637, 4: 164318}
 
+# -----------------------------------------------------------------------------
+# Antenna weights, usable symbols and rate conversion
+# -----------------------------------------------------------------------------
+U_MAX = 15            # weight shift 2^-u, u clamped to 0..15
+USE_W = 34            # T of the usable-symbol gate, two's complement
+S_ZERO = -(1 << 30)   # s of a zero common-phase sum
+RT_BITS = 25          # RT(i) = round(2^25 / (512 + i))
+Q_USE = 6208          # usable-symbol threshold, Tracker Gate Calibration
+
+
+def weight_shifts(lam, lam_floor, enabled):
+    """u(a) from the noise state at a symbol start; zero when no antenna is enabled."""
+    level = [max(v, lam_floor) for v in lam]
+    live = [v for v, on in zip(level, enabled) if on]
+    if not live:
+        return np.zeros(len(lam), dtype=np.int64)
+    low = min(live)
+    return np.array([min(U_MAX, max(0, (v - low + 512) >> 10)) for v in level],
+                    dtype=np.int64)
+
+
+def rate_table(i):
+    """RT(i) = round(2^25 / (512 + i)) for i = 0 to 128."""
+    width = 512 + i
+    return ((1 << (RT_BITS + 1)) + width) // (2 * width)
+
+
+def convert_rates(r_rate, p_rate, l_old, log2n_old, l_new, log2n_new):
+    """Rates converted to a new symbol length, both modulo 2^32."""
+    i0 = l_old << (12 - log2n_old)
+    i1 = l_new << (12 - log2n_new)
+    factor = rate_table(i0) * (512 + i1)
+    r = (_wrap(r_rate, 32) * factor + (1 << (RT_BITS - 1))) >> RT_BITS
+    t = RT_BITS - log2n_new + log2n_old
+    p = (_wrap(p_rate, 32) * factor + (1 << (t - 1))) >> t
+    return r & M32, p & M32
+
+
+def usable_term(mag, shift, v_old, e_sum, pilots, antennas):
+    """T = 2 s + L2(n) + L2(a) of the usable-symbol gate, 34 bits."""
+    if mag == 0:
+        snr = S_ZERO
+    else:
+        snr = (log2_q10(mag) + 1024 * shift - LOG2_K + log2_q10(65536 + v_old) - 16384
+               - log2_q10(e_sum))
+    return _wrap(2 * snr + log2_q10(pilots) + log2_q10(antennas), USE_W)
+
 
 def rate_bound(log2n):
     """B(N) of the plausibility bound."""
@@ -276,6 +323,7 @@ class Chest:
         self.ram_q = np.zeros((self.depth, na), dtype=np.int64)
         self.have_pre = False
         self.n_pre = 0
+        self.l_pre = 0
         self.d_pre = 0
         self.r_post = 0
         self.p_post = 0
@@ -337,6 +385,7 @@ class Chest:
         # symbol setup
         self.lam = [_wrap(v + 2048 * (self.bexp_ref - bexp), 20) for v in self.lam]
         self.bexp_ref = bexp
+        u = weight_shifts(self.lam, lam_floor, en)
         move_sh = (desc["move"] << (32 - log2n)) & M32
         # a stored tracking-only symbol opens a new record instead
         seed = False
@@ -406,24 +455,30 @@ class Chest:
         if pre:
             vi = ls_i[gidx]
             vq = ls_q[gidx]
-            if not self.have_pre or desc["n_code"] != self.n_pre or self.seq_break:
+            if not self.have_pre or self.seq_break:
                 self.r_rate = self.p_rate = 0
+            elif desc["n_code"] != self.n_pre or desc["l_code"] != self.l_pre:
+                self.r_rate, self.p_rate = convert_rates(self.r_rate, self.p_rate, self.l_pre,
+                                                         8 + self.n_pre, desc["l_code"], log2n)
             self.seq_break = False
             if seed:
                 # slope drift since the tracking-only symbol
                 odd = used & (k % 2 != 0)
                 even = used & (k % 2 == 0)
                 live = [a for a in range(na) if en[a]]
-                e_all = int(sum((ls_i[odd, a] ** 2 + ls_q[odd, a] ** 2).sum() for a in live))
-                a_all = int(sum((ls_i[even, a] ** 2 + ls_q[even, a] ** 2).sum() for a in live))
+                e_all = int(sum(int((ls_i[odd, a] ** 2 + ls_q[odd, a] ** 2).sum()) >> int(u[a])
+                                for a in live))
+                a_all = int(sum(int((ls_i[even, a] ** 2 + ls_q[even, a] ** 2).sum()) >> int(u[a])
+                                for a in live))
                 out.update(self.seed_rate(ls_i, ls_q, gidx, grid, gphase, addr, move_sh,
                                           bexp, log2n, log2g, gsp, preamble_snr(a_all, e_all),
-                                          len(live)))
+                                          len(live), u))
                 if out["seed_kept"]:
                     self.r_rate = out["seed_rate"] & M32
                 if out["seed_phase_kept"]:
                     self.p_rate = out["seed_phase"] & M32
             self.n_pre = desc["n_code"]
+            self.l_pre = desc["l_code"]
             self.d_pre = desc["d_code"]
             self.have_pre = True
             write = grid != 0
@@ -467,8 +522,8 @@ class Chest:
             eq = lq[sel] - aq[sel]
             e_sum = [int(v) for v in (ei * ei + eq * eq).sum(axis=0)]
             a_sum = [int(v) for v in (li[sel] ** 2 + lq[sel] ** 2).sum(axis=0)]
-            zi = (li[sel] * ai[sel] + lq[sel] * aq[sel]).sum(axis=1)
-            zq = (lq[sel] * ai[sel] - li[sel] * aq[sel]).sum(axis=1)
+            zi = ((li[sel] * ai[sel] + lq[sel] * aq[sel]) >> u[None, :]).sum(axis=1)
+            zq = ((lq[sel] * ai[sel] - li[sel] * aq[sel]) >> u[None, :]).sum(axis=1)
             sp_re, sp_im = int(zi.sum()), int(zq.sum())
             ti = _sat((zi + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
             tq = _sat((zq + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
@@ -535,8 +590,8 @@ class Chest:
             # slope between even neighbours, the pair across subcarrier 0 skipped
             ev = np.nonzero(even)[0]
             ev = ev[1:][np.diff(k[ev]) == 2]
-            cr = (ls_i[ev] * ls_i[ev - 2] + ls_q[ev] * ls_q[ev - 2]).sum()
-            cq = (ls_q[ev] * ls_i[ev - 2] - ls_i[ev] * ls_q[ev - 2]).sum()
+            cr = ((ls_i[ev] * ls_i[ev - 2] + ls_q[ev] * ls_q[ev - 2]) >> u[None, :]).sum()
+            cq = ((ls_q[ev] * ls_i[ev - 2] - ls_i[ev] * ls_q[ev - 2]) >> u[None, :]).sum()
             _, ang_s, _ = angle_of(int(cr), int(cq))
             r_zero = (ang_s << 7) & M32
             self.r_post = r_zero
@@ -546,8 +601,8 @@ class Chest:
             self.lab_p = [0, 0, 0]
             self.lab_b = [bexp] * 3
             self.lab_v = [65536] * 3
-            es = sum(e_sum[a] for a in range(na) if en[a])
-            asum = sum(a_sum[a] for a in range(na) if en[a])
+            es = sum(e_sum[a] >> int(u[a]) for a in range(na) if en[a])
+            asum = sum(a_sum[a] >> int(u[a]) for a in range(na) if en[a])
             snr_l2 = log2_q10(asum) - log2_q10(es) if es else None
         elif not upd_ok:
             self.r_post = r_pred
@@ -561,11 +616,18 @@ class Chest:
             e_r = ((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32
             e_p_s = _wrap(e_p, 32)
             e_r_s = _wrap(e_r, 32)
-            self.r_post = (r_pred + (e_r_s >> TRACK_KP)) & M32
-            self.p_post = (p_pred + (e_p_s >> TRACK_KP)) & M32
-            self.r_rate = (self.r_rate + (e_r_s >> TRACK_KI)) & M32
-            self.p_rate = (self.p_rate + (e_p_s >> TRACK_KI)) & M32
             v_old = self.lab_v[s]
+            es = sum(e_sum[a] >> int(u[a]) for a in range(na) if en[a])
+            use_t = usable_term(mag_p, sh_p, v_old, es, n_stat, sum(en))
+            usable = use_t >= Q_USE
+            if usable:
+                self.r_post = (r_pred + (e_r_s >> TRACK_KP)) & M32
+                self.p_post = (p_pred + (e_p_s >> TRACK_KP)) & M32
+                self.r_rate = (self.r_rate + (e_r_s >> TRACK_KI)) & M32
+                self.p_rate = (self.p_rate + (e_p_s >> TRACK_KI)) & M32
+            else:
+                self.r_post = r_pred
+                self.p_post = p_pred
             self.lab_r[s] = self.r_post
             self.lab_p[s] = self.p_post
             self.lab_b[s] = bexp
@@ -579,7 +641,6 @@ class Chest:
             for a in range(na):
                 meas = log2_q10(e_sum[a]) - ln
                 self.lam[a] = _wrap(self.lam[a] + ((meas - self.lam[a]) >> NOISE_KS), 20)
-            es = sum(e_sum[a] for a in range(na) if en[a])
             if es == 0:
                 snr_l2 = None
             else:
@@ -588,7 +649,7 @@ class Chest:
                 if mag_p == 0:
                     snr_l2 = -(1 << 30)
             out.update(e_phase=e_p_s, e_rate=e_r_s, ang_p=ang_p, ang_d=ang_d,
-                       sp=(sp_re, sp_im), sd=(sd_re, sd_im))
+                       sp=(sp_re, sp_im), sd=(sd_re, sd_im), use_t=use_t, usable=usable)
 
         # combined gain exponent for the next symbol
         ln = log2_q10(n_stat)
@@ -658,7 +719,7 @@ class Chest:
         return dict(train=True, snr=None, seq=desc["seq"])
 
     def seed_rate(self, ls_i, ls_q, gidx, grid, gphase, addr, move_sh, bexp, log2n,
-                  log2g, gsp, snr, antennas):
+                  log2g, gsp, snr, antennas, u):
         """Rate seeds from the stored pilots and the preamble, and the gate decisions."""
         dr = (self.train_moves + move_sh) & M32
         # only angles are used, so the stored value is never scaled up
@@ -674,8 +735,8 @@ class Chest:
         aq = _sat((wi * sn[:, None] + wq * c[:, None] + (1 << (sh - 1))) >> sh, 16)
         li = ls_i[gidx[sel]]
         lq = ls_q[gidx[sel]]
-        zi = (li * ai + lq * aq).sum(axis=1)
-        zq = (lq * ai - li * aq).sum(axis=1)
+        zi = ((li * ai + lq * aq) >> u[None, :]).sum(axis=1)
+        zq = ((lq * ai - li * aq) >> u[None, :]).sum(axis=1)
         ti = _sat((zi + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
         tq = _sat((zq + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
         lag = 3 * gsp << max(0, log2n - log2g - 5)

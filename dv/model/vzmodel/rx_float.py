@@ -68,10 +68,17 @@ def evm_db(measured, reference):
 # -----------------------------------------------------------------------------
 
 
-def preamble_slope(k, ls):
+def weigh(products, weights):
+    """Products of every antenna (rows) scaled by the antenna weights, if any."""
+    if weights is None:
+        return products
+    return products * np.asarray(weights, dtype=float)[:, None]
+
+
+def preamble_slope(k, ls, weights=None):
     """Phase slope per subcarrier from even preamble neighbours, radians."""
     pair = np.diff(k) == 2
-    c = np.sum(ls[:, 1:][:, pair] * np.conj(ls[:, :-1][:, pair]))
+    c = np.sum(weigh(ls[:, 1:][:, pair] * np.conj(ls[:, :-1][:, pair]), weights))
     return float(np.angle(c)) / 2
 
 
@@ -250,7 +257,10 @@ class TrackingGrid:
     checked only when the caller gives them.
 
     With start_rates given (timing slope and common phase per symbol,
-    radians), a restart takes them in place of zero and of any seed.
+    radians), a restart takes them in place of zero and of any seed. At a
+    change of N or L without a restart both rates are scaled to the new
+    symbol length. weights, when set, are the maximum-ratio weights of the
+    antennas in the sums over antennas that steer all of them.
     gates, when given, maps the seq of a seeding preamble to the estimator's
     own decisions (slope seed taken, common-phase seed taken), and a seed
     is then taken only where the estimator took it.
@@ -271,6 +281,8 @@ class TrackingGrid:
         self.seed_r = self.seed_p = None
         self.last_seq = None
         self.broken = True
+        self.l_code = None
+        self.weights = None
 
     def sequence(self, seq, lock_first=False):
         """Sequence check of every symbol before it is processed.
@@ -318,7 +330,8 @@ class TrackingGrid:
         turn = self.moves + 2 * np.pi * move / n
         at = np.searchsorted(subcarriers(n), k)
         ls = spectra[:, at] / reference_values(n)[at]
-        z = np.sum(ls * np.conj(stored * np.exp(1j * turn * k)[None, :]), axis=0)
+        z = np.sum(weigh(ls * np.conj(stored * np.exp(1j * turn * k)[None, :]), self.weights),
+                   axis=0)
         lag = d << max(0, int(np.log2(n)) - int(np.log2(d // 3)) - 5)
         index = {int(v): m for m, v in enumerate(k)}
         pairs = [(m, index[int(v) - lag]) for m, v in enumerate(k) if int(v) - lag in index]
@@ -337,7 +350,7 @@ class TrackingGrid:
         return seq is None or record["target"] is None or (seq & SEQ_MASK) == record["target"]
 
     def preamble(self, cfg, spectra, move=0, abort=False, seq=None, l_code=None):
-        restart = self.cfg is None or self.cfg.n != cfg.n or self.broken
+        restart = self.cfg is None or self.broken
         if abort:
             # the unit keeps no estimate after an aborted preamble
             self.broken = True
@@ -346,6 +359,12 @@ class TrackingGrid:
             given = restart and self.start_rates is not None
             if restart:
                 self.rate_r, self.rate_p = self.start_rates if given else (0.0, 0.0)
+            elif (l_code is not None and self.l_code is not None
+                  and (cfg.n != self.cfg.n or l_code != self.l_code)):
+                old = self.cfg.n + 8 * self.l_code
+                new = cfg.n + 8 * l_code
+                self.rate_r *= (new / cfg.n) / (old / self.cfg.n)
+                self.rate_p *= new / old
             if self.record_holds(cfg, seq, l_code):
                 self.seed_r, self.seed_p, change = self.seed(cfg, spectra, move)
                 slope_ok, phase_ok = True, True
@@ -362,6 +381,7 @@ class TrackingGrid:
         self.record = None
 
         self.cfg = cfg
+        self.l_code = l_code
         mask = preamble_mask(cfg.n)
         ls = spectra[:, mask] / reference_values(cfg.n)[mask]
         k = subcarriers(cfg.n)[mask]
@@ -370,7 +390,7 @@ class TrackingGrid:
         self.grid = ls[:, keep]
         self.phase = np.mod(self.grid_k // (cfg.d // 3), 3)
         # the timing phase starts from the preamble's own slope
-        slope = preamble_slope(k, ls)
+        slope = preamble_slope(k, ls, self.weights)
         self.label_r = np.full(3, slope)
         self.label_p = np.zeros(3)
         self.post_r = slope
@@ -392,7 +412,7 @@ class TrackingGrid:
         k = subcarriers(n)[mask]
         ls = spectra[:, mask] / reference_values(n)[mask]
         pos = np.searchsorted(self.grid_k, k)
-        z = np.sum(ls * np.conj(aligned[:, pos]), axis=0)
+        z = np.sum(weigh(ls * np.conj(aligned[:, pos]), self.weights), axis=0)
         lag = cfg.d << max(0, int(np.log2(n)) - int(np.log2(spacing)) - 5)
         index = {int(v): m for m, v in enumerate(k)}
         pairs = [(m, index[int(v) - lag]) for m, v in enumerate(k) if int(v) - lag in index]
@@ -438,10 +458,19 @@ class WindowReceiver:
         """
         from .tx import Config
         out = {}
+        steer = None
         for desc, samples in windows:
             cfg = Config.from_codes(desc["n_code"], 1, 0, desc["d_code"], desc["m_code"], 1)
             rows = np.asarray(samples, dtype=complex)
             keep = [a for a in range(rows.shape[0]) if (self.ant_en >> a) & 1]
+            # Preambles carry no combining weights, so the trackers keep those
+            # of the last data symbol.
+            if weights is not None and weights.get(desc["seq"]) is not None:
+                given = np.asarray(weights[desc["seq"]], dtype=float)[keep]
+                if given.size and given.max() > 0:
+                    steer = given / given.max()
+            if self.track:
+                self.grid.weights = steer
             spectra = np.fft.fftshift(np.fft.fft(rows[keep], axis=1), axes=1)
             flags = desc.get("flags", 0)
             abort = bool((flags >> FLAG_ABORT) & 1)
