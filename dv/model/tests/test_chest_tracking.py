@@ -16,17 +16,18 @@ FLOOR = chest.log2_q10(16)
 
 
 def test_equal_noise_gives_zero_shifts():
-    # spread of 400, below the rounding step of 512
-    lam = [20000, 20300, 19900, 20200]
+    # a spread below one step of 1,024
+    lam = [20000, 20900, 19900, 20200]
     assert list(chest.weight_shifts(lam, FLOOR, [True] * 4)) == [0, 0, 0, 0]
 
 
-def test_shift_is_the_rounded_noise_ratio():
-    # 20 dB more noise is log2(100) = 6.64, so u = 7
+def test_shift_is_the_noise_ratio_rounded_down():
+    # 20 dB more noise is log2(100) = 6.64, so u = 6
     strong = 20000
     weak = strong + round(1024 * np.log2(100))
-    assert list(chest.weight_shifts([strong, weak], FLOOR, [True, True])) == [0, 7]
-    assert list(chest.weight_shifts([weak, strong], FLOOR, [True, True])) == [7, 0]
+    assert list(chest.weight_shifts([strong, weak], FLOOR, [True, True])) == [0, 6]
+    assert list(chest.weight_shifts([weak, strong], FLOOR, [True, True])) == [6, 0]
+    assert list(chest.weight_shifts([strong, strong + 1023], FLOOR, [True, True])) == [0, 0]
 
 
 def test_shift_clamped_and_minimum_over_enabled_only():
@@ -94,9 +95,10 @@ def noise_only_terms(rng, pilots, antennas, count, v=65536 // 3):
         ls = scale * gaussian(rng, (pilots, antennas))
         stored = scale * np.exp(2j * np.pi * rng.uniform(size=(pilots, antennas)))
         s_phi = np.sum(ls * np.conj(stored))
-        e_sum = int(np.sum(np.abs(ls - stored) ** 2))
+        e_each = [int(e) for e in np.sum(np.abs(ls - stored) ** 2, axis=0)]
         mag, _, shift = chest.angle_of(int(s_phi.real), int(s_phi.imag))
-        terms.append(chest.usable_term(mag, shift, v, e_sum, pilots, antennas))
+        terms.append(chest.usable_term(mag, shift, v, sum(e_each), max(e_each), pilots,
+                                       antennas))
     return terms
 
 
@@ -110,9 +112,10 @@ def signal_terms(rng, pilots, antennas, count, snr_db, v=65536 // 3):
         ls = scale * (h + noise)
         stored = scale * h * np.ones((pilots, 1))
         s_phi = np.sum(ls * np.conj(stored))
-        e_sum = int(np.sum(np.abs(ls - stored) ** 2))
+        e_each = [int(e) for e in np.sum(np.abs(ls - stored) ** 2, axis=0)]
         mag, _, shift = chest.angle_of(int(s_phi.real), int(s_phi.imag))
-        terms.append(chest.usable_term(mag, shift, v, e_sum, pilots, antennas))
+        terms.append(chest.usable_term(mag, shift, v, sum(e_each), max(e_each), pilots,
+                                       antennas))
     return terms
 
 
@@ -131,4 +134,11 @@ def test_clean_pilots_are_usable(pilots, antennas):
 
 
 def test_zero_sum_is_not_usable():
-    assert chest.usable_term(0, 0, 65536, 1000, 17, 2) < chest.Q_USE
+    assert chest.usable_term(0, 0, 65536, 1000, 600, 17, 2) < chest.Q_USE
+
+
+def test_antenna_term_follows_the_noise_shares():
+    # one antenna holding all the noise counts as one, equal shares as all
+    base = chest.usable_term(1 << 20, 0, 65536, 4000, 4000, 17, 1)
+    assert chest.usable_term(1 << 20, 0, 65536, 4000, 4000, 17, 4) == base
+    assert chest.usable_term(1 << 20, 0, 65536, 4000, 1000, 17, 4) == base + 2048

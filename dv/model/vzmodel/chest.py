@@ -62,8 +62,7 @@ def weight_shifts(lam, lam_floor, enabled):
     if not live:
         return np.zeros(len(lam), dtype=np.int64)
     low = min(live)
-    return np.array([min(U_MAX, max(0, (v - low + 512) >> 10)) for v in level],
-                    dtype=np.int64)
+    return np.array([min(U_MAX, max(0, (v - low) >> 10)) for v in level], dtype=np.int64)
 
 
 def rate_table(i):
@@ -83,14 +82,15 @@ def convert_rates(r_rate, p_rate, l_old, log2n_old, l_new, log2n_new):
     return r & M32, p & M32
 
 
-def usable_term(mag, shift, v_old, e_sum, pilots, antennas):
-    """T = 2 s + L2(n) + L2(a) of the usable-symbol gate, 34 bits."""
+def usable_term(mag, shift, v_old, e_sum, e_max, pilots, antennas):
+    """T = 2 s + L2(n) + min(L2(sum E) - L2(E max), L2(a)) of the usable-symbol gate, 34 bits."""
     if mag == 0:
         snr = S_ZERO
     else:
         snr = (log2_q10(mag) + 1024 * shift - LOG2_K + log2_q10(65536 + v_old) - 16384
                - log2_q10(e_sum))
-    return _wrap(2 * snr + log2_q10(pilots) + log2_q10(antennas), USE_W)
+    share = min(log2_q10(e_sum) - log2_q10(e_max), log2_q10(antennas))
+    return _wrap(2 * snr + log2_q10(pilots) + share, USE_W)
 
 
 def rate_bound(log2n):
@@ -349,6 +349,8 @@ class Chest:
         self.train_expect = 0
         self.seq_last = None
         self.seq_break = False
+        self.weigh = False
+        self.en_last = None
 
     # -------------------------------------------------------------------------
     def symbol(self, desc, r, ant_en, tf_shift, floor):
@@ -385,7 +387,12 @@ class Chest:
         # symbol setup
         self.lam = [_wrap(v + 2048 * (self.bexp_ref - bexp), 20) for v in self.lam]
         self.bexp_ref = bexp
-        u = weight_shifts(self.lam, lam_floor, en)
+        # antenna weights only once every enabled antenna has been measured
+        if en != self.en_last:
+            self.weigh = False
+        self.en_last = en
+        u = (weight_shifts(self.lam, lam_floor, en) if self.weigh
+             else np.zeros(na, dtype=np.int64))
         move_sh = (desc["move"] << (32 - log2n)) & M32
         # a stored tracking-only symbol opens a new record instead
         seed = False
@@ -481,6 +488,7 @@ class Chest:
             self.l_pre = desc["l_code"]
             self.d_pre = desc["d_code"]
             self.have_pre = True
+            self.weigh = True
             write = grid != 0
         else:
             # alignment of the stored estimates
@@ -617,8 +625,9 @@ class Chest:
             e_p_s = _wrap(e_p, 32)
             e_r_s = _wrap(e_r, 32)
             v_old = self.lab_v[s]
-            es = sum(e_sum[a] >> int(u[a]) for a in range(na) if en[a])
-            use_t = usable_term(mag_p, sh_p, v_old, es, n_stat, sum(en))
+            shares = [e_sum[a] >> int(u[a]) for a in range(na) if en[a]]
+            es = sum(shares)
+            use_t = usable_term(mag_p, sh_p, v_old, es, max(shares, default=0), n_stat, sum(en))
             usable = use_t >= Q_USE
             if usable:
                 self.r_post = (r_pred + (e_r_s >> TRACK_KP)) & M32
