@@ -52,7 +52,7 @@ U_MAX = 15            # weight shift 2^-u, u clamped to 0..15
 USE_W = 34            # T of the usable-symbol gate, two's complement
 S_ZERO = -(1 << 30)   # s of a zero common-phase sum
 RT_BITS = 25          # RT(i) = round(2^25 / (512 + i))
-Q_USE = 6208          # usable-symbol threshold, Tracker Gate Calibration
+Q_USE = 9024          # usable-symbol threshold, Tracker Gate Calibration
 
 
 def weight_shifts(lam, lam_floor, enabled):
