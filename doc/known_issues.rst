@@ -294,6 +294,26 @@ reported by ``make test`` without failing it.
        against about 300 ps of clock insertion makes hold repair pad every path from
        an input, and in vz_sbc these buffers had put a path from ``in_td_time`` 2.2
        ps past the clock until the region start test was registered.
+   * - Noisy data symbols corrupt the rest of their frame (``top/noisy_data_symbols_same_frame``)
+     - A data symbol writes its pilots through the time filter while it
+       streams, before the usable-symbol decision of its statistics. With
+       9,000 LSB rms added to data symbols 3 and 4 of a frame (N 256, D 12,
+       16-QAM, K 6), two grid phases hold about half that noise, and symbols 5
+       and 6 of the same frame are decided wrong (release 301 and 281 of 768).
+       From the next preamble on every symbol is right. Making the write
+       undoable needs a second copy of a grid phase and its labels, which is
+       not built.
+   * - Correlator and acquisition sums over antennas without noise weight
+     - The estimator weights its antenna sums by their noise (Channel
+       Estimator, Antenna Weights), but the correlator of ``vz_sbc`` and the
+       acquisition sum their timing and carrier-offset terms over the enabled
+       antennas with equal weight, and these set the window and the NCO of
+       every antenna. On ``top/combining_noisy_antenna`` (24 dB and 4 dB
+       antennas, N 256, 64-QAM) the bit-exact model on the release windows
+       gives 22.25 dB with both antennas against 22.59 dB with the strong
+       one alone. On the same windows the model with antenna 0 alone gives
+       22.20 dB, so the loss comes with the windows and the NCO increment of
+       the both-antenna run (frame 1, symbols 3 to 5).
    * - Channel estimator alone 18 ps short in the synthesis estimate
      - Synthesized alone, as the first step of ``make pnr-unit UNIT=vz_chest``,
        the unit is estimated 18 ps short of the clock on the 48-bit noise sum

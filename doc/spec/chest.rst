@@ -265,7 +265,7 @@ Usable Symbols
 The trackers learn only from symbols whose pilots carry signal. A data symbol
 that updates its estimate is usable when
 
-    T = 2·s + L2(n) + L2(a) ≥ Q_USE,
+    T = 2·s + L2(n) + min(L2(ΣE) - L2(Emax), L2(a)) ≥ Q_USE,
 
 with s the L2 difference of the symbol's SNR report (Noise, Weights and SNR)
 before its conversion to dB,
@@ -275,16 +275,19 @@ before its conversion to dB,
 where M is the CORDIC magnitude of Sφ, sh its normalization shift and v the
 noise ratio of the phase before its update. s is -2^30 when Sφ is zero, and
 L2(ΣE) is 0 when ΣE is zero. n is the number of pilots per antenna, a the
-number of enabled antennas and Q_USE the constant of Tracker Gate
-Calibration. L2(a) is 0, 1,024, 1,631 and 2,048 for one to four antennas, and
-0 when none is enabled. T is held in 34 bits, two's complement.
+number of enabled antennas, Emax the largest E >> u(a) of the enabled
+antennas (the terms of ΣE, 0 when none is enabled) and Q_USE the constant of
+Tracker Gate Calibration. L2(a) is 0, 1,024, 1,631 and 2,048 for one to four
+antennas, and 0 when none is enabled. T is held in 34 bits, two's complement.
 
 T is log2 of n·a·ρ², a measure of Sφ against its own noise. When the pilots
 carry noise alone, |Sφ| is of the order of √(n·a) times the noise and the
-stored value, so n·a·ρ² follows a distribution that depends neither on n·a
-nor on the level of that noise. One threshold therefore rejects such symbols
-at every size, while a symbol with signal passes at an SNR that falls as n·a
-grows.
+stored value, so n·a·ρ² stays bounded whatever the level of that noise, while
+for a symbol with signal it grows with n·a. The bound holds for a sum of a
+antennas of equal weight. Weights that no longer match the noise make fewer
+antennas count, and ΣE over its largest term limits a to the number that
+count. The tail of the bound is heaviest at the fewest pilots, which sets
+Q_USE.
 
 A symbol that is not usable still writes its pilots through the time filter,
 because the decision is known only after its last item. Its noise, noise
@@ -727,7 +730,9 @@ the leading one of x, i the next six bits and LT(i) =
 round(1024·log2(1 + (i + 0.5)/64)). L2(0) = 0. For each antenna the unit sums
 the pilot residual E = Σ\|LS - h\|² and the pilot power A = Σ\|LS\|² over the
 n pilots. ΣE and ΣA are the sums over the enabled antennas of E >> u(a) and
-A >> u(a) (48 bits, arithmetic), with the weight shifts of Antenna Weights.
+A >> u(a) (48 bits), with the weight shifts of Antenna Weights. Each term is
+shifted one finisher step before it is added, so the sums are complete at
+step NUM_ANT + 1, the step at which the seed gate first reads them.
 The measured noise is
 
 - data symbol: λmeas = L2(E) - L2(n) - L2(65536 + v) + 16384, with v the ratio
@@ -774,34 +779,58 @@ two. At the start of every symbol, with λ'(a) = max(λ(a), λfl) as for the
 combiner weights,
 
 - λmin is the smallest λ'(a) of the enabled antennas,
-- u(a) = (λ'(a) - λmin + 512) >> 10, clamped to 0 and 15.
+- u(a) = (λ'(a) - λmin) >> 10, clamped to 15.
 
-The shifts hold until the next symbol start. A disabled antenna carries zero
-from the input stage and adds nothing. After a reset every λ is 0, so every u
-is 0 until a preamble has measured the noise, and the first preamble after a
-reset sums with equal weights.
+u counts whole steps, so antennas of equal noise keep u = 0 unless their
+smoothed λ differ by a factor of two. Every u is 0 when no antenna is enabled,
+and from a reset or a change of the antenna enables until a preamble has been
+processed, so that each enabled antenna has been measured. The shifts hold
+until the next symbol start. A disabled antenna carries zero from the input
+stage and adds nothing. The first preamble after a reset or an enable change
+therefore sums with equal weights.
 
 With weights in proportion to 1/σ², Σa w·S / Σa w·N is the mean of the
 per-antenna S/N. The SNR reports and the preamble S/N s keep that meaning,
 and L2(n) + L2(a) + s of the seed gates becomes the S/N of a maximum-ratio
-sum. With equal noise every u is 0, which gives the sums of equal weights on
-which Seed Calibration was made.
+sum. With equal noise every u is 0 but for rare excursions of λ, which gives
+the sums of equal weights on which Seed Calibration was made.
 
 Tracker Gate Calibration
 ------------------------
 
 Q_USE is chosen on realizations that no test uses
 (``dv/unit/chest/track_gate_study.py``, ``make study-track``) and then fixed.
-The study forms T as in Usable Symbols for symbols whose pilots carry noise
-alone, at a noise of -20 to +30 dB against the stored value, and for symbols
-with signal at -10 to 10 dB. The criterion, fixed before the study, is that no
-noise-alone symbol of the calibration set passes, and Q_USE is the smallest
-multiple of 64 above the largest T of those symbols. A cell is one
-combination of N (256, 1,024 and 4,096), D (6 and 24), 1, 2 or 4 antennas,
-v (1.0 and 0.333, the steady value for k = 1), the level and the channel kind
-(flat and exponential). The calibration set and a second set drawn in the
-same way from other realizations hold 4,000 noise-alone symbols per cell in
-576 cells.
+The criterion, fixed before the study, is that in every cell at most a share
+P_FALSE = 10^-6 of the symbols whose pilots carry noise alone pass. One such
+pass moves ρP by up to 0.2 rad per symbol, and an outage of 800 symbols then
+passes one with a probability below 10^-3. The study forms T of Usable Symbols
+from 10^7 noise-alone symbols per cell, in the cells where the bound has its
+heaviest tail. These are N 256, D 24, one antenna and v = 1.0, the pilots of
+stagger phase 0 (8 pilots) and 1 (9 pilots), a noise of -5, 0 and 5 dB against
+the stored value, and a stored value that is a flat channel or itself noise
+(k = 0 in an outage). Three further cells hold N 256, D 12 with one antenna,
+and N 256, D 24 with weights that no longer match equal noise, u of (0, 7) and
+(0, 7, 7, 7). Q_USE is the smallest multiple of 64 that meets the criterion on
+the calibration set.
+
+The table gives the result.
+
+===========  ================================================================
+Value        Result
+===========  ================================================================
+P_FALSE      10^-6 per noise-alone symbol (criterion)
+Q_USE        9,024 (n·a·ρ² ≥ 450)
+===========  ================================================================
+
+At Q_USE the calibration set passes at most 10 of 10^7 noise-alone symbols in
+a cell (8 pilots, 0 dB, flat stored value), and 1 each with the unmatched
+weights. A symbol with signal passes at ρ ≥ √(450/(n·a)), which is 8.8 dB for
+8 pilots on one antenna, 5.5 dB at N 256, D 12 with two antennas (35 pilots)
+and -3.5 dB at N 4,096, D 6 with four antennas (2,220 pilots). Below these a
+symbol advances by prediction and the rates hold. On a second set
+drawn in the same way from other realizations, one cell exceeds P_FALSE with
+16 passes of 10^7 (8 pilots, 0 dB, flat stored value). The others pass at most
+8, and the cells with unmatched weights 3 and 2.
 
 Mode Changes, Errors and Reset
 ------------------------------
