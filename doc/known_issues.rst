@@ -314,13 +314,12 @@ reported by ``make test`` without failing it.
        one alone. On the same windows the model with antenna 0 alone gives
        22.20 dB, so the loss comes with the windows and the NCO increment of
        the both-antenna run (frame 1, symbols 3 to 5).
-   * - Channel estimator alone 18 ps short in the synthesis estimate
-     - Synthesized alone, as the first step of ``make pnr-unit UNIT=vz_chest``,
-       the unit is estimated 18 ps short of the clock on the 48-bit noise sum
-       of the trackers (``u_track.u_noise.sum_e``). The unit meets setup after
-       layout with +118.5 ps at WC, and both whole builds meet the estimate
-       (+92 ps by ``make synth``, +55 ps by ``make synth-small``). The sum
-       was not split.
+   * - Channel estimator not laid out again after the tracker changes
+     - Synthesized alone (``make synth-unit UNIT=vz_chest BUILD=small``), the
+       unit meets the clock by +28 ps in the estimate of the layout, on the
+       path from the finisher step count to the SNR sum
+       (``u_track.u_noise.s_acc``). The 48-bit noise sums now add registered
+       terms. The unit has not been laid out with these changes.
    * - DFT-domain interpolation of release 1.1 not complete
      - The specification (DFT-Domain Interpolation, Transform Engine), the
        transform engine with its testbench (``make test-chest_engine``), the
