@@ -71,6 +71,7 @@ $(addprefix test-,$(UNITS)): test-%:
 # DC removal gears against acquisition and the signal's own content (model only)
 study-dc:
 	$(PYTHON) dv/unit/input/dc_gear_study.py
+	$(PYTHON) dv/unit/input/dc_pulse_study.py
 
 # Coarse CFO source level of the acquisition on held-out streams (model only)
 study-acq:

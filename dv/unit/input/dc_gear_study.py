@@ -11,6 +11,8 @@
    gear-up schedule, at the first demodulated preamble of K = 1, 2 and 16.
 4. The noiseless coarse CFO error of the angle of P on the plateau through
    the search gear, against the same at the acquisition's input.
+5. The error that the estimate leaves on the subcarrier next to DC, with a
+   carrier offset, at a gear held long enough to settle.
 
 Model only, no simulator. The per-subcarrier figures depend on N only
 through L/N, so they are computed at N 256.
@@ -216,6 +218,34 @@ def main():
                 worst_gear = max(worst_gear, err_gear)
                 worst_taps = max(worst_taps, err_taps)
         print(f"   N {n:5d}: through gear 6 {worst_gear:.5f}, at the taps {worst_taps:.5f}")
+
+    print("5. Error on subcarrier -1 at a settled gear, 16-QAM, N 256, L 32, dB")
+    for gear in (10, 12, TRACK_GEAR):
+        for offset in (0.0, 0.3, 0.6, 0.75, 0.9):
+            mean, worst = next_to_dc(rng, gear, offset)
+            print(f"   gear {gear:2d} offset {offset:.2f}: mean {db(mean):+.1f}, "
+                  f"largest {db(worst):+.1f}")
+
+
+def next_to_dc(rng, gear, offset, n=256, prefix=32, symbols=None):
+    """Mean and largest error power on subcarrier -1, units of the mean power
+    of a 16-QAM point. A wrong decision needs about -10 dB."""
+    symbols = symbols or 10 * (2 ** gear) // (n + prefix) + 40
+    settled = 8 * 2 ** gear // (n + prefix)
+    used = np.fft.ifftshift(tx.used_mask(n))
+    spec = np.zeros((symbols, n), complex)
+    spec[:, used] = (rng.choice([-3.0, -1.0, 1.0, 3.0], (symbols, used.sum()))
+                     + 1j * rng.choice([-3.0, -1.0, 1.0, 3.0], (symbols, used.sum())))
+    body = np.fft.ifft(spec, axis=1)
+    x = np.concatenate([body[:, -prefix:], body], axis=1).reshape(1, -1)
+    x = x * np.exp(2j * np.pi * offset * np.arange(x.size) / n)
+    d = settle(x, np.full(x.size, gear))[0]
+    errors = []
+    for m in range(settled, symbols):
+        start = m * (n + prefix) + prefix
+        turn = np.exp(-2j * np.pi * offset * np.arange(start, start + n) / n)
+        errors.append(np.abs(np.fft.fft(d[start:start + n] * turn)[-1]) ** 2 / 10.0)
+    return np.mean(errors), np.max(errors)
 
 
 if __name__ == "__main__":
