@@ -13,6 +13,9 @@
    the search gear, against the same at the acquisition's input.
 5. The error that the estimate leaves on the subcarrier next to DC, with a
    carrier offset, at a gear held long enough to settle.
+6. The same error per demodulated frame from reset, for the gear-up counted
+   from lock or from the end of the hold, and for the running mean of every
+   sample since reset, which no time-domain estimate improves on much.
 
 Model only, no simulator. The per-subcarrier figures depend on N only
 through L/N, so they are computed at N 256.
@@ -226,6 +229,13 @@ def main():
             print(f"   gear {gear:2d} offset {offset:.2f}: mean {db(mean):+.1f}, "
                   f"largest {db(worst):+.1f}")
 
+    print("6. Largest error on subcarrier -1 per demodulated frame from reset, dB")
+    for k in (1, 6):
+        for offset in (0.6, 0.9):
+            for label, errors in after_reset(rng, k, offset).items():
+                text = " ".join(f"{db(value):+.1f}" for value in errors[:6])
+                print(f"   K {k} offset {offset:.1f} {label:12s}: {text}")
+
 
 def next_to_dc(rng, gear, offset, n=256, prefix=32, symbols=None):
     """Mean and largest error power on subcarrier -1, units of the mean power
@@ -246,6 +256,50 @@ def next_to_dc(rng, gear, offset, n=256, prefix=32, symbols=None):
         turn = np.exp(-2j * np.pi * offset * np.arange(start, start + n) / n)
         errors.append(np.abs(np.fft.fft(d[start:start + n] * turn)[-1]) ** 2 / 10.0)
     return np.mean(errors), np.max(errors)
+
+
+def after_reset(rng, k, offset, n=256, prefix=32, runs=8):
+    """Largest error on subcarrier -1 per demodulated frame, as next_to_dc."""
+    symbol = n + prefix
+    frames = 8 if k > 1 else 14
+    lead = 2 * n + 64
+    lock = lead + 11 * n // 8 + prefix
+    used = np.fft.ifftshift(tx.used_mask(n))
+    worst = {"from lock": 0, "from hold": 0, "running mean": 0}
+
+    def gears(start, length):
+        out, t = np.full(length, float(SEARCH_GEAR)), start
+        for gear in range(SEARCH_GEAR, TRACK_GEAR):
+            out[max(t, lock):max(t + 2 ** gear, lock)] = gear
+            t += 2 ** gear
+        out[max(t, lock):] = TRACK_GEAR
+        out[:lock] = SEARCH_GEAR
+        return out
+
+    for _ in range(runs):
+        count = frames * (k + 1)
+        spec = np.zeros((count, n), complex)
+        spec[:, used] = (rng.choice([-3.0, -1.0, 1.0, 3.0], (count, used.sum()))
+                         + 1j * rng.choice([-3.0, -1.0, 1.0, 3.0], (count, used.sum())))
+        body = np.fft.ifft(spec, axis=1)
+        x = np.concatenate([np.zeros(lead, complex),
+                            np.concatenate([body[:, -prefix:], body], axis=1).ravel()])
+        x = (x * np.exp(2j * np.pi * offset * np.arange(x.size) / n))[None, :]
+        total = np.cumsum(x[0])
+        estimates = {"from lock": settle(x, gears(lock, x.size))[0],
+                     "from hold": settle(x, gears(2 * n, x.size))[0],
+                     "running mean": np.concatenate([[0], total[:-1] / np.arange(1, x.size)])}
+        for label, d in estimates.items():
+            errors = []
+            for frame in range(1 if k > 1 else 2, frames):
+                largest = 0.0
+                for m in range(frame * (k + 1) + 1, (frame + 1) * (k + 1)):
+                    start = lead + m * symbol + prefix
+                    turn = np.exp(-2j * np.pi * offset * np.arange(start, start + n) / n)
+                    largest = max(largest, np.abs(np.fft.fft(d[start:start + n] * turn)[-1]) ** 2)
+                errors.append(largest / 10.0)
+            worst[label] = np.maximum(worst[label], np.array(errors))
+    return worst
 
 
 if __name__ == "__main__":
