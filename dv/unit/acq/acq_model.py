@@ -13,6 +13,7 @@ import cordic_model  # noqa: E402
 MASK32 = (1 << 32) - 1
 NORM_W = 17          # mantissa width of R after normalization
 CFO_NORM_W = 16      # magnitude bits of the CFO source at the CORDIC input
+DC_SHARE_SHIFT = 3   # a run is no preamble at a DC share of 2^-3
 
 
 # -----------------------------------------------------------------------------
@@ -150,15 +151,48 @@ def tap_sums(cur_i, cur_q, half_i, half_q, full_i, full_q, restarts, n_after):
     return pr, pi, np.maximum(ec, eh), valid
 
 
+def tap_dc_sums(cur_i, cur_q, half_i, half_q, full_i, full_q, restarts, n_after):
+    """Sample sums of the current and the older half window, per component,
+    over the same windows as tap_sums."""
+    total = cur_i.shape[0]
+    sums = []
+    for new, old in ((cur_i, half_i), (cur_q, half_q), (half_i, full_i), (half_q, full_q)):
+        entering, leaving = new.sum(axis=1), old.sum(axis=1)
+        out = np.zeros(total, dtype=np.int64)
+        cuts = list(restarts) + [total]
+        for j, (start, stop) in enumerate(zip(cuts[:-1], cuts[1:])):
+            sub = np.arange(stop - start) >= n_after[j] // 2
+            seg = slice(start, stop)
+            out[seg] = np.cumsum(entering[seg] - np.where(sub, leaving[seg], 0))
+        sums.append(out)
+    return sums
+
+
+def dc_flag(r, dc_sums, n_at):
+    """Groups whose half-window sample sum reaches 1/8 of (N/2) R: with s the
+    shift of R, u = log2 N - 1 and t = ceil((s + u) / 2), a half window
+    carries DC when (D_re >> t)^2 + (D_im >> t)^2 >= Rm >> (3 + 2t - s - u)."""
+    s = np.maximum(0, bitlen(r) - NORM_W)
+    rm = r >> s
+    u = np.array([int(n).bit_length() - 2 for n in n_at], dtype=np.int64)
+    t = (s + u + 1) >> 1
+    bar = rm >> (DC_SHARE_SHIFT + 2 * t - s - u)
+    cur_re, cur_im, half_re, half_im = dc_sums
+    cur = (cur_re >> t) ** 2 + (cur_im >> t) ** 2
+    half = (half_re >> t) ** 2 + (half_im >> t) ** 2
+    return (cur >= bar) | (half >= bar)
+
+
 def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, checks,
-              kill=(), skip=()):
+              kill=(), skip=(), dc=None):
     """Group-by-group run logic. n_at[k]: N in force at group k. checks: list
     of (first group index at which the check is armed, lo, hi). Returns found
     events and check results, each with the group index that produced it, and
     the groups of the window that gives its plateau reference (the run of a
     found event, the above-threshold groups of a check window). A found event
     carries the coarse CFO of its run: the reference group's P when that
-    group's coefficient is at least 3/4, the run sum S of P otherwise."""
+    group's coefficient is at least 3/4, the run sum S of P otherwise. A run
+    with a group that carries DC (dc) is not reported."""
     hold = max(1, hold)
     found = []
     results = []
@@ -206,7 +240,8 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
             run = run_next
             end = times[k]
             continue
-        if hold <= run <= run_max and search[k]:
+        carries_dc = dc is not None and bool(np.any(dc[first:k]))
+        if hold <= run <= run_max and search[k] and not carries_dc:
             span = (end - start) & MASK32
             mid = (start + (span >> 1)) & MASK32
             pre = (mid - (n - 1) - l_search // 2) & MASK32

@@ -146,6 +146,7 @@ class Scenario:
                 hi_t = (int(self.sched[c]) + d_n - 1 + d_l + d_n // 16) & MASK32
                 checks.append((c + 2, lo, hi_t))
         pr, pi, r, valid = am.tap_sums(ci, cq, hi, hq, fi, fq, restarts, n_after)
+        dc_sums = am.tap_dc_sums(ci, cq, hi, hq, fi, fq, restarts, n_after)
         for start in invalid:
             nxt = [x for x in restarts if x >= start]
             stop = nxt[0] if nxt else self.groups
@@ -174,8 +175,9 @@ class Scenario:
         for c0 in starts:
             kill.add(int(np.searchsorted(result_cycle, c0 + 1)))
         rm = r >> np.maximum(0, am.bitlen(r) - am.NORM_W)
+        dc = am.dc_flag(r, dc_sums, n_at)
         found, results = am.run_logic(times, above, valid, prm, pim, rm, int(self.plateau[BASE]),
-                                      n_at, l_search, search, check_groups, kill, skip)
+                                      n_at, l_search, search, check_groups, kill, skip, dc)
         trace = {self.time_of(g): bool(above[g] and valid[g]) for g in range(self.groups)}
         for event in found + results:
             mask = np.zeros(self.groups, dtype=bool)
@@ -867,4 +869,41 @@ async def sweep_through_search_gear(dut):
         dut._log.info("search gear N=%d worst position error %d (bound %d), worst CFO error "
                       "%.4f subcarrier (bound 0.05)", n, worst_pos[n], n // 32 + 8,
                       worst_cfo.get(n, float("nan")))
+    assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
+
+
+@cocotb.test()
+async def dc_pulses_in_search(dut):
+    """Noise of 300 LSB rms per component on every antenna and 13 DC pulses of
+    5 % of full scale on antenna 0, 3N apart, N/2 - 3N/16 to N/2 + 3N/16
+    groups long, through the search gear at the reset threshold, N 256 and
+    512. Bit-exact events and no preamble found."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(47)
+    failures = []
+    for n in (256, 512):
+        lead = 2 * n
+        groups = lead + 13 * 3 * n + 2 * n
+        r_i = np.round(rng.normal(0, 300, (groups, ants))).astype(np.int64)
+        r_q = np.round(rng.normal(0, 300, (groups, ants))).astype(np.int64)
+        angle = rng.uniform(0, 2 * np.pi)
+        widths = np.round(np.linspace(5 / 16, 11 / 16, 13) * n).astype(int)
+        for j, width in enumerate(widths):
+            start_group = lead + 3 * n * j
+            r_i[start_group:start_group + width, 0] += round(0.05 * 32768 * np.cos(angle))
+            r_q[start_group:start_group + width, 0] += round(0.05 * 32768 * np.sin(angle))
+        r_i, r_q = search_gear(r_i, r_q, ncode(n))
+        scen = Scenario(ants, r_i, r_q, int(rng.integers(0, 2 ** 32)))
+        scen.lag[:] = n
+        scen.cfg[:] = cfg_word(n, n // 8)
+        scen.thresh[:] = 0x4000
+        scen.plateau[:] = 16
+        scen.hold[: scen.cycle_of(2 * n)] = 1
+        got = await play(dut, scen)
+        label = f"N {n}"
+        differ, _, _ = mismatches(scen, got, label)
+        failures += differ
+        if got[0]:
+            failures.append(f"{label}: {len(got[0])} of 13 DC pulses found as preambles")
     assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)

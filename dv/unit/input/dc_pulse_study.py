@@ -144,19 +144,24 @@ def near(run, t0s, n):
 
 
 def calibration():
-    rng = np.random.default_rng(91000)
-    lowest, runs, dropped = np.inf, 0, 0
-    for n in (256, 512, 1024):
-        for antennas in (2, 4):
-            for rms in (150.0, 300.0, 600.0):
-                for amplitude in (0.02, 0.05, 0.1, 0.3):
-                    y = remove(pulses(rng, n, antennas, rms, amplitude), n)
-                    found = search(y, n)
-                    runs += len(found)
-                    dropped += len(found) - len(search(y, n, level=LEVEL))
-                    lowest = min([lowest] + [run[2] for run in found])
-    print(f"pulses: {runs} runs without the test, {runs - dropped} with it, "
-          f"lowest largest share {lowest:.3f}")
+    for ta in (0.25, 0.20, 0.1353):
+        rng = np.random.default_rng(91000)
+        lowest, runs, kept, quiet = np.inf, 0, 0, 0
+        for n in (256, 512, 1024):
+            for antennas in (2, 4):
+                for rms in (150.0, 300.0, 600.0):
+                    for amplitude in (0.0, 0.02, 0.05, 0.1, 0.3):
+                        y = remove(pulses(rng, n, antennas, rms, amplitude), n)
+                        if amplitude == 0.0:
+                            quiet += len(search(y, n, ta, LEVEL))
+                            continue
+                        found = search(y, n, ta)
+                        runs += len(found)
+                        kept += len(search(y, n, ta, LEVEL))
+                        lowest = min([lowest] + [run[2] for run in found])
+        print(f"pulses, Ta {ta}: {runs} runs without the test, {kept} with it "
+              f"({quiet} on noise alone), lowest largest share {lowest:.3f}")
+    rng = np.random.default_rng(91500)
     for ta in (0.25, 0.10):
         lowest, runs, kept, quiet = np.inf, 0, 0, 0
         for kind in ("rise", "ramp", "double"):
