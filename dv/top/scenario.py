@@ -141,7 +141,17 @@ class Report:
         self.log.info(message)
 
     def done(self):
-        assert not self.failures, f"{len(self.failures)} checks failed, first: {self.failures[0]}"
+        finish(self.failures)
+
+
+def finish(failures):
+    """Fails the test with every failed check on a line of its own.
+
+    dv/bin/check_results.py waives a listed shortfall line by line, so a check
+    that fails beside it is never hidden behind it.
+    """
+    if failures:
+        raise AssertionError("\n".join(" ".join(f.split("\n")) for f in failures))
 
 
 def llr_values(data, bits):

@@ -336,7 +336,7 @@ async def hard_decisions_all_modulations(dut):
         hold_to_float(report, stimulus, windows, delivered, (1 << num_ant) - 1,
                       label=f"{bits} bits: ", at_most=0.0, check_zeros=True)
         failures += report.failures
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -530,7 +530,7 @@ async def acquisition_from_search(dut):
         failures += case
         ran += 1
     assert ran, f"no case matches VZ_TOP_CASES {' '.join(chosen)}"
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -643,7 +643,7 @@ async def qam1024_two_path_backoff(dut):
     failures = []
     for cfg in cases:
         failures += await qam1024_case(dut, cfg, f"N{cfg.n}: ")
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -694,7 +694,7 @@ async def frame_skip_every_n(dut):
             hold_to_float(report, stimulus, windows, delivered, ant_en, label=label,
                           noiseless=True, first_frame=first)
             failures += report.failures
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -719,7 +719,7 @@ async def enabled_antennas(dut):
         hold_to_float(report, stimulus, windows, delivered, ant_en,
                       label=f"antennas {connected}: ", at_most=0.001, check_zeros=True)
         failures += report.failures
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -1160,7 +1160,7 @@ async def throughput_decoder_stalls(dut):
     beats = max(tx.data_count(cfg, s) for s in range(1, cfg.k + 1))
     assert ready_cycles > beats, f"decoder rate {ready_cycles} below {beats} beats a symbol"
     failures += await throughput_case(dut, cfg, 8192, True, True, f"N{nmax}: ")
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 def buffer_words(nmax):
@@ -1525,7 +1525,7 @@ async def drift_converged_from_lock(dut):
     failures = []
     for cfg, frames in cases:
         failures += await drift_case(dut, cfg, frames, 5e-6, f"N{cfg.n}: ")
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------

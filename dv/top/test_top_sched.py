@@ -390,7 +390,7 @@ async def lock_step_early_new_n(dut):
     failures = []
     for cfg, new, jump in cases:
         failures += await step_new_n_case(dut, cfg, new, jump, f"N{cfg.n} to N{new.n}: ")
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -510,7 +510,7 @@ async def first_windows_before_decision(dut):
         judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
                         set(range(1, len(configs))), run["ant_en"], label)
         failures += report.failures
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -598,7 +598,7 @@ async def k1_dispersive_every_n(dut):
                              f"{label}frame {first} EVM {evms[first]:.1f} dB against "
                              f"{later:.1f} dB later: its preamble window holds ISI")
         failures += report.failures
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -646,7 +646,7 @@ async def delay_spread_shares(dut):
             report.check(below == 0, f"{label}{below} of {len(spreads)} spreads below D_ref "
                                      f"{d_ref}")
         failures += report.failures
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -659,7 +659,7 @@ async def acquisition_isi_free_5db(dut):
     """Lock at 5 dB, N 1,024, L 256: every window in the ISI-free region (long-run seed)."""
     # the seed of this case in the long selection of acquisition_from_search
     failures = await acquisition_case(dut, Config(n=1024, l=256, b=8, k=6), 5.0, 36)
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -793,7 +793,7 @@ async def split_step_seed_n4096(dut):
                 judge_decisions(report, run["stimulus"], windows, run["delivered"], base,
                                 set(range(1, len(configs))), run["ant_en"], label)
             failures += report.failures
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
@@ -934,7 +934,7 @@ async def seed_gap_split_step(dut):
     for cfg, changes, step in cases:
         label = f"N{cfg.n} step {step}: "
         failures += await seed_gap_case(dut, cfg, changes, step, label)
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
 
 
 # -----------------------------------------------------------------------------
