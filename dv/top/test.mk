@@ -3,7 +3,7 @@
 # =============================================================================
 
 TB_TOP          := tb_top
-TB_MODULE       := test_top,test_top_sched
+TB_MODULE       := test_top,test_top_sched,test_top_dc_recovery
 TB_DUT          := vz_ofdmrx
 TB_RTL          := $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/macros/*.v) \
                      $(filter-out $(ROOT)/rtl/top/%,$(wildcard $(ROOT)/rtl/*/vz_*.v)))) \
@@ -34,7 +34,7 @@ TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 # Longest first, from the time of each test in make test-top
 TOP_PARTS                := dcstep frames decisions reconfiguration acquisition dc all one \
                            resets drift throughput lockstep newn spacing shortn seed spread \
-                           seedgap stepwait
+                           seedgap stepwait latestep dcgear dcpulse
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
 TOP_PART_dcstep          := dc_step_
@@ -54,6 +54,9 @@ TOP_PART_shortn          := first_region_then_short_n
 TOP_PART_seed            := split_step_seed
 TOP_PART_seedgap         := seed_gap_split_step
 TOP_PART_stepwait        := (step_part_deferred|step_wait_report_lead)
+TOP_PART_latestep        := late_lock_step_recovered
+TOP_PART_dcgear          := dc_gear_up_carrier_offset
+TOP_PART_dcpulse         := dc_pulses_in_search
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \
