@@ -9,8 +9,10 @@ Open Items
 
 The table lists every failing test, missed target, unbuilt feature and known
 weakness of the current design, one line and a reason each. Failing tests
-stay in the suite and are listed in ``dv/known_failures.txt``, so they are
-reported by ``make test`` without failing it.
+stay in the suite. ``dv/known_failures.txt`` lists each shortfall with its
+build and the text of its failure message, so ``make test`` reports it
+without failing, while any other failed check of the same test still fails
+the run.
 
 .. list-table::
    :header-rows: 1

@@ -3,28 +3,96 @@
 # check_results.py : judge cocotb results files against known issues
 # =============================================================================
 """Fails when a results file is missing, holds no test case, or reports a
-failure that is not listed in dv/known_failures.txt."""
+failure that dv/known_failures.txt does not list for its test and set."""
 
 import argparse
 import pathlib
+import re
 import sys
 import xml.etree.ElementTree as ET
+from dataclasses import dataclass
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+KNOWN = ROOT / "dv" / "known_failures.txt"
+
+ENTRY = re.compile(r"^(?P<name>\S+/\S+)\s+(?P<sets>\S+)\s+/(?P<text>.+?)/\s+(?P<reason>\S.*)$")
 
 
-def load_known():
+@dataclass
+class Known:
+    sets: tuple
+    text: re.Pattern
+    reason: str
+    line: int
+
+    def covers(self, run_set):
+        return any(run_set == s or run_set.startswith(s + "_") for s in self.sets)
+
+
+# -----------------------------------------------------------------------------
+# Known failures
+# -----------------------------------------------------------------------------
+
+
+def load_known(path=KNOWN):
+    """Listed shortfalls by unit/test. A line that does not parse is an error."""
     known = {}
-    path = ROOT / "dv" / "known_failures.txt"
     if not path.exists():
         return known
-    for line in path.read_text().splitlines():
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        name, _, reason = line.partition(" ")
-        known[name] = reason.strip()
+        match = ENTRY.match(line)
+        if match is None:
+            raise SystemExit(f"{path.name}:{number}: not of the form "
+                             "'unit/test set[,set] /text/ reason'")
+        try:
+            text = re.compile(match["text"])
+        except re.error as error:
+            raise SystemExit(f"{path.name}:{number}: text /{match['text']}/: {error}")
+        known.setdefault(match["name"], []).append(
+            Known(tuple(match["sets"].split(",")), text, match["reason"], number))
     return known
+
+
+def run_set(run_dir):
+    """Parameter set of a run folder <simulator>_<set>[_<part>], without the simulator."""
+    _, _, rest = run_dir.name.partition("_")
+    return rest
+
+
+def shortfalls(element):
+    """Lines of a failure message, without the explanation that pytest adds."""
+    lines = []
+    for line in (element.get("message") or "").splitlines():
+        if line.startswith("assert "):
+            break
+        if line.strip():
+            lines.append(line.strip())
+    return lines
+
+
+def unlisted(lines, entries):
+    return [line for line in lines if not any(e.text.fullmatch(line) for e in entries)]
+
+
+def entries_for(known, name, run_dir):
+    return [e for e in known.get(name, []) if e.covers(run_set(run_dir))]
+
+
+def listed(case, entries):
+    """True when a failed test case shows listed shortfalls and nothing else."""
+    failure = case.find("failure")
+    if failure is None or case.find("error") is not None or not entries:
+        return False
+    lines = shortfalls(failure)
+    return bool(lines) and not unlisted(lines, entries)
+
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
 
 
 def judge(run_dir, unit, known, fail_pattern=""):
@@ -51,16 +119,25 @@ def judge(run_dir, unit, known, fail_pattern=""):
     for case in ET.parse(results).getroot().iter("testcase"):
         count += 1
         name = f"{unit}/{case.get('name')}"
-        bad = case.find("failure") is not None or case.find("error") is not None
-        if not bad:
+        entries = entries_for(known, name, run_dir)
+        failure = case.find("failure")
+        error = case.find("error")
+        if failure is None and error is None:
             passed += 1
-            if name in known:
+            if entries:
                 notes.append(f"NOTE {run}: {name} is listed as a known issue but passed")
-        elif name in known:
+        elif listed(case, entries):
             known_failed += 1
-            notes.append(f"KNOWN ISSUE {run}: {name}: {known[name]}")
+            for line in shortfalls(failure):
+                reason = next(e.reason for e in entries if e.text.fullmatch(line))
+                notes.append(f"KNOWN ISSUE {run}: {name}: {line} ({reason})")
+        elif error is not None:
+            problems.append(f"{run}: {name} ended in an error")
+        elif not shortfalls(failure):
+            problems.append(f"{run}: {name} failed without a message")
         else:
-            problems.append(f"{run}: {name} failed")
+            rest = unlisted(shortfalls(failure), entries)
+            problems.append(f"{run}: {name} failed: " + "; ".join(rest))
     if count == 0:
         problems.append(f"{run}: results file holds no test case")
     return passed, known_failed, problems, notes
@@ -71,10 +148,11 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--fail-pattern", default="",
                         help="log text that marks a failed assertion")
+    parser.add_argument("--known", default=str(KNOWN), help="list of known failures")
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
 
-    known = load_known()
+    known = load_known(pathlib.Path(args.known))
     passed = known_failed = 0
     problems = []
     for result in args.results:

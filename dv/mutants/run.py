@@ -3,10 +3,10 @@
 # run.py : apply each mutant to a copy and run its test
 # =============================================================================
 """A mutant is killed when its test fails, the simulator stops on an
-assertion, or the testbench's cycle watchdog fires. A failure listed in
-dv/known_failures.txt is no kill. A copy that does not build and a line that
-no longer holds the table's old text are reported as such and count as neither
-killed nor survived. A survivor with an equivalence proof in
+assertion, or the testbench's cycle watchdog fires. A failure that shows only
+shortfalls listed in dv/known_failures.txt for its test and set is no kill.
+A copy that does not build and a line that no longer holds the table's old
+text are reported as such and count as neither killed nor survived. A survivor with an equivalence proof in
 dv/mutants/eqy/<id>.eqy is settled when that proof passes, and waived
 survivors are listed in dv/mutants/waivers.tsv with a reason.
 
@@ -26,6 +26,8 @@ import time
 import xml.etree.ElementTree as ET
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "bin"))
+from check_results import entries_for, listed, load_known  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 PROOFS = ROOT / "dv" / "mutants" / "eqy"
@@ -121,18 +123,8 @@ def prepare(row):
     (work / "prepare.result").write_text("ready\n")
 
 
-def known_failures(unit):
-    names = set()
-    if KNOWN.exists():
-        for line in KNOWN.read_text().splitlines():
-            name = line.split("#")[0].strip().split(" ")[0]
-            if name.startswith(unit + "/"):
-                names.add(name.partition("/")[2])
-    return names
-
-
 def judge(work, unit):
-    known = known_failures(unit)
+    known = load_known(KNOWN)
     runs = sorted(path for path in (work / "build" / "test" / unit).glob("*_*")
                   if not path.name.startswith("model_"))
     if not runs:
@@ -149,9 +141,9 @@ def judge(work, unit):
             return "killed"
         if results.exists():
             for case in ET.parse(results).getroot().iter("testcase"):
-                if case.get("name") in known:
-                    continue
-                if case.find("failure") is not None or case.find("error") is not None:
+                failed = case.find("failure") is not None or case.find("error") is not None
+                entries = entries_for(known, f"{unit}/{case.get('name')}", run)
+                if failed and not listed(case, entries):
                     return "killed"
     return "survived" if started else "no build"
 

@@ -245,8 +245,9 @@ make test
 
 It runs the reference-model self-tests, every unit testbench on the event
 simulator and the top-level selection under Verilator, and ends with a line
-of passed and failed counts. Tests listed in `dv/known_failures.txt` are
-reported as known issues and do not fail the target. The other targets are
+of passed and failed counts. A shortfall listed in `dv/known_failures.txt`
+for its test and build is reported as a known issue and does not fail the
+target, while any other failed check of that test does. The other targets are
 listed below.
 
 | Target | Function |
