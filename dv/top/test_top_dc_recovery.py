@@ -266,7 +266,7 @@ async def dc_gear_up_carrier_offset(dut):
         wrong, zeros, total = decision_errors(stimulus, windows, delivered, base, first)
         report.note(f"{label}first demodulated frame {demodulated[0]}: {wrong} of {total} "
                     f"decisions wrong, {zeros} zero")
-        by_frame = {f: decision_errors(stimulus, windows, delivered, base, {f})[0]
+        by_frame = {f: int(decision_errors(stimulus, windows, delivered, base, {f})[0])
                     for f in sorted(judged)}
         report.note(f"{label}wrong decisions by frame {by_frame}")
         wrong, zeros, total = decision_errors(stimulus, windows, delivered, base, judged)
