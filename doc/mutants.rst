@@ -20,8 +20,9 @@ is expected to catch the fault. The table holds 30 rows.
 ``dv/mutants/run.py`` copies ``rtl``, ``dv``, ``tools`` and the Makefile,
 replaces the line in the copy and runs the row's test target there. A mutant
 is killed when a test fails, the simulator stops on an assertion or the
-testbench's cycle watchdog fires. A copy that does not build and a wall-clock
-time-out are no kill. A survivor is settled in one of three ways:
+testbench's cycle watchdog fires. A failure that shows only the shortfalls
+listed for its test and build in ``dv/known_failures.txt`` is no kill, and
+neither are a copy that does not build and a wall-clock time-out. A survivor is settled in one of three ways:
 
 * a new directed test in the unit's test module, with expected values from
   the unit's model, that passes on the design and fails on the mutant,
