@@ -1093,8 +1093,9 @@ The DC removal was changed to settle in a search gear while the receiver does
 not track, to step up one gear per own time constant after lock, and to hold
 acquisition while the estimate settles. The change was reviewed before its
 RTL was final, against the requirements and the specifications. DG1, DG4, DG6
-and DG7 were fixed in the specification and the RTL. DG2, DG3 and DG5 are
-limits stated in the specification and listed as known issues. The table
+and DG7 were fixed in the specification and the RTL, and DG2 later by the DC
+share test of acquisition. DG3 and DG5 are limits stated in the
+specification and listed as known issues. The table
 gives the findings.
 
 .. list-table::
@@ -1126,9 +1127,11 @@ gives the findings.
        rate of the change, not of the gear, and its run passed the plateau
        test in every trial of these cases.
      - serious
-     - Not built. The limit is stated in the input stage specification and
-       listed as a known issue. A rejection test at the lag N/4 was proposed.
-     - none
+     - Fixed later by the DC share test of acquisition (acquisition
+       specification, DC Share), which rejects these runs at Ta 0.25 and
+       above. A rejection test at the lag N/4 was not built.
+     - ``make study-dc``, ``acq/dc_pulses_in_search``,
+       ``top/dc_pulses_in_search``
    * - DG3
      - N 4,096 with ACQ_THRESH 0x1A00 (Ta 0.10). A 5 % step after the hold
        gave 72 and 79 reported runs in 60 steps with noise of 92 and 300 LSB

@@ -214,17 +214,29 @@ the run.
        first two demodulated frames, where the float chain on the same
        windows misses 3 (``make test-top``). Release 1.0 decided every one
        of them right.
-   * - Slow DC changes while searching
-     - The search gear keeps the lag N/2 metric of an offset that changes in
-       one step at or below e^-2. An offset change with a finite rise (time
-       constant N/8 or longer), a ramp or two steps in a row leaves a residual
-       that falls at the rate of the change, and its run can be reported as a
-       preamble while searching. A rejection test at the lag N/4 was not
-       built.
-   * - DC protection needs Ta above 0.1353
-     - With ACQ_THRESH below the search gear's ceiling e^-2 = 0.1353 a
-       settling step can hold a run above the threshold again, as in release
-       1.0. The register accepts such values.
+   * - Decisions next to DC with a carrier offset (``top/dc_gear_up_carrier_offset``)
+     - At N 256, L 32, K 1, 16-QAM and a carrier offset of +0.9 and -0.9
+       subcarrier on a noiseless flat channel, 2 and 3 of 6,912 decisions
+       after the first demodulated frame are wrong on the small build and 1
+       and 3 on the large build (``make test-top``), where none is allowed.
+       With the offset, the subcarrier next to DC lies 0.1 spacing from DC
+       at the DC removal's input, and every gear's estimate holds part of it
+       and leaks it back after derotation. The gears below 13, in force for
+       32 FFT lengths after lock, cost 16-QAM decisions from an offset of
+       0.6 on, and at the programmed gear 14 a 64-QAM or larger
+       constellation has no margin there (input stage specification,
+       Carrier Offset). No schedule mends it, because even the mean of every
+       sample since reset leaves -5.5 dB of a point's power on that
+       subcarrier in the second demodulated frame at K 1 (``make
+       study-dc``). A mend needs a DC measurement aligned to the FFT window,
+       which is not built.
+   * - DC changes while searching below the reset threshold
+     - The acquisition's DC share test rejects the runs of DC pulses, finite
+       rises, ramps and two steps in a row at ACQ_THRESH 0x4000 and above.
+       Below it a few such runs pass with a share under 1/8, 3 of 689 pulse
+       runs at Ta 0.20 and 17 of 814 at Ta 0.1353 (``make study-dc``), and
+       below 0.1353 a single settling step can also hold a run above the
+       threshold, as in release 1.0. The register accepts such values.
    * - Noiseless coarse CFO through the search gear
      - The acquisition's figures were measured at its input. Through the
        search gear the noiseless angle of P on the plateau errs by up to

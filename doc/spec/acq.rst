@@ -3,9 +3,10 @@ Acquisition
 
 ``vz_acq`` searches for the preamble by its half-symbol periodicity. It keeps
 exact running sums of the lag-N/2 autocorrelation over the delay-line taps,
-detects the plateau of the normalized metric, times the preamble from the
-middle of the above-threshold interval and measures the coarse CFO with the
-shared CORDIC. While tracking it checks every scheduled preamble.
+detects the plateau of the normalized metric, rejects runs that carry the
+residual of a DC change, times the preamble from the middle of the
+above-threshold interval and measures the coarse CFO with the shared CORDIC.
+While tracking it checks every scheduled preamble.
 
 Ports
 -----
@@ -51,8 +52,9 @@ submodules listed in the table.
 ==================  ==============================================================
 Module              Function
 ==================  ==============================================================
-``vz_acq_sums``     tap products and the four exact running sums (A0 to A5)
-``vz_acq_metric``   threshold test and reference pair of each group (M1 to M7)
+``vz_acq_sums``     tap products and the eight exact running sums (A0 to A5)
+``vz_acq_metric``   threshold test, DC share and reference pair of each group
+                    (M1 to M7)
 ``vz_acq_plateau``  run length, run bounds and P sum of the plateau
 ``vz_acq_check``    preamble check while tracking
 ``vz_acq_cfo``      preamble time and coarse CFO of a finished run (E1 to E3)
@@ -71,10 +73,11 @@ samples are zero.
 * P(n) = Σ cur·conj(half), 46 bits signed per component.
 * E_cur(n) = Σ \|cur\|² and E_half(n) = Σ \|half\|², 46 bits.
 * R(n) = max(E_cur(n), E_half(n)).
+* D_cur(n) = Σ cur and D_half(n) = Σ half, 30 bits signed per component.
 
 Each slot adds the entering terms, and once N/2 groups have been added since
 the restart it subtracts the leaving terms, formed from the same slot's taps
-(half·conj(full), \|half\|² and \|full\|²). These are exactly the terms added
+(half·conj(full), \|half\|², \|full\|², half and full). These are exactly the terms added
 N/2 groups earlier, so the sums never drift. The metric of a group is valid
 once N/2 groups have been added since the restart.
 
@@ -184,11 +187,78 @@ first group that is not. A run longer than 2N groups is not a preamble and is
 never reported. Its P mantissas are summed over its first 2N + 1 groups into
 32-bit sums S.
 
+DC share
+--------
+
+The input stage's search gear leaves a residual after every change of the
+input DC, and two residuals of opposite sign N/2 groups apart, as a DC pulse
+of about N/2 groups leaves them, hold the coefficient near 1 (input stage
+specification, Search Gear). Such a residual is a low-frequency waveform, so
+the sum of the samples of a half window is large. The preamble has no DC
+subcarrier and only even subcarriers, so on the plateau that sum holds only
+the leakage of a carrier offset, and a window of data or noise has a sum of
+about (N/2)^(-1/2) of its rms. The DC share of a group is therefore
+
+    max(\|D_cur\|², \|D_half\|²) / ((N/2)·R)
+
+which is at most the number of antennas. A group carries DC when its share
+reaches 1/8, computed without a divider on the normalized sums as follows,
+with s and Rm from step 1 of the threshold test and u = log2 N - 1 for the N
+in force.
+
+1. t = ceil((s + u)/2) and p = 2t - s - u (0 or 1).
+2. Dm = D >> t (arithmetic, per component, 12 bits signed), for D_cur and
+   D_half.
+3. The group carries DC when Dm_re² + Dm_im² >= Rm >> (3 + p) for D_cur or
+   for D_half.
+
+In search, a run with at least one group that carries DC is not a preamble.
+The run is counted and ends like any other, but gives no ``acq_found`` and
+no reference. The groups that carry DC stay above the threshold, so the run's
+bounds are those of the threshold test alone. The preamble check while
+tracking ignores the DC share, because after a DC change while locked the
+programmed gear leaves a residual for many FFT lengths, and the scheduled
+preambles must still be confirmed through it.
+
+The level 1/8 was chosen on runs that no test uses (``make study-dc``, float
+model of the search gear and of the search). The table gives the largest DC
+share of each run, its lowest value over the runs of DC changes and its
+highest value over preamble runs.
+
+=========================================================  =======  ===========
+Runs without the test                                      Runs     Share
+=========================================================  =======  ===========
+DC pulses of 2 to 30 % of full scale, widths N/2 ± 3N/16,  637      0.201 lowest
+N 256 to 1,024, 2 and 4 antennas, noise 150 to 600 LSB
+rms per component, Ta 0.25
+Finite rises, ramps and two steps in a row, N 256 and      89       0.300 lowest
+1,024, Ta 0.25
+Preambles, N 256 to 4,096, L 8 to N/4, 5 to 30 dB, CFO     1,082    0.054 highest
+-0.9 to 0.9, 1 to 4 antennas, multipath with L >= 32,
+a settled offset of 4 %
+=========================================================  =======  ===========
+
+With the level every run of the first two rows is rejected and no preamble
+run is. On the held-out case of 13 DC pulses of 5 % of full scale on one
+antenna in noise of 300 LSB rms per component, at N 256 and 512, the search
+reported 12 (two antennas) and 8 (four antennas) runs without the test and
+none with it. The test covers these changes at Ta >= 0.25. Below that a
+residual can pass the threshold with a smaller share, and the study kept 3
+of 689 pulse runs at Ta 0.20 and 17 of 814 at Ta 0.1353 (4 on noise alone).
+
+A preamble is skipped when a DC residual holds 1/8 of a half window's energy
+on its plateau, which needs a DC change within about 1.5N groups before it
+or an unremoved offset of about 0.38 of the signal rms with ``DC_SHIFT`` 0.
+The receiver then locks on the next preamble. A transmitter carrier at the
+carrier offset, up to 9 dB below the signal, rejected no preamble in the
+study.
+
 Preamble position and coarse CFO
 --------------------------------
 
 In search (``seq_search`` high when the run ends), a run of at least
-``reg_acq_plateau`` and at most 2N groups is reported. With its first group
+``reg_acq_plateau`` and at most 2N groups, none of which carries DC, is
+reported. With its first group
 at time t_s and its last at t_e, the midpoint is m = t_s + floor((t_e -
 t_s)/2). With P summed over the last N/2 groups, the plateau of a preamble
 whose first prefix sample is t0 spans n from t0 + N - 1 to t0 + N - 1 + L, so
@@ -304,8 +374,8 @@ has its leading one, this is the exact comparison of the two ratios.
 The search window holds every group of the run, from the first group above
 the threshold after one below it, after a restart or after
 ``seq_search_start``, to the last one before the group that ends the run. A
-run whose result is dropped while the CORDIC is busy has no ``acq_found``
-and gives no reference. The check window holds the groups that a pending
+run whose result is dropped while the CORDIC is busy, or that carries DC, has
+no ``acq_found`` and gives no reference. The check window holds the groups that a pending
 check examines, from the cycle the check is armed to its result, whose time
 lies in the check window and which are above the threshold. Unlike the
 confirmation, these groups need not end a run of ``reg_acq_plateau`` groups.
@@ -325,7 +395,11 @@ decides the check.
 The pair of a run also carries the P mantissas of its group (Pm_re and
 Pm_im, 18 bits each) and the outcome of a/b >= 3/4, which is formed at R1
 from the new group's pair. Both are replaced with the pair at R2 and read by
-the CFO stage E1 with the run's time and S.
+the CFO stage E1 with the run's time and S. Beside them ``vz_acq_ref`` keeps
+one bit per run that is set by every group of the run that carries DC and
+cleared by the first group of a run, and E1 does not start on a run with the
+bit set. The metric forms Dm at M3, its squares at M4 and the comparison at
+M5 and M6, so the bit travels with the group's threshold decision.
 
 On a noiseless channel the reference is 1 within the mantissa rounding. In
 AWGN it is about (SNR/(1 + SNR))², slightly raised by taking the largest of

@@ -244,16 +244,17 @@ two antennas, Ta = 0.25 and a plateau of 16. At gear 6 the metric peaked at
 0.238 and no run was reported. At gear 7, with noise of 92 LSB rms, every
 step gave a reported run, and at gear 8 with 916 LSB rms as well.
 
-The protection has two limits. It holds for Ta above the ceiling e^-2 =
-0.1353, and with a lower Ta a settling step can again hold a run above the
-threshold. It holds for
-an offset that changes in one step. An offset that changes with a finite
-rise (a time constant of N/8 or longer), along a ramp, or in two steps in a
-row leaves a residual that falls at the rate of the change rather than that
-of the gear. Its lag N/2 coefficient can then exceed the threshold while
-searching, and the run can be reported as a preamble. A rejection test at
-the lag N/4, where the preamble correlates with itself much less than such a
-residual, was not built.
+The ceiling covers an offset that changes in one step, and it holds for Ta
+above e^-2 = 0.1353. No time constant covers every change. An offset that
+changes with a finite rise (a time constant of N/8 or longer), along a ramp
+or in two steps in a row leaves a residual that falls at the rate of the
+change rather than that of the gear, and a pulse of about N/2 groups leaves
+two residuals of the same shape and opposite sign N/2 groups apart, whose
+lag N/2 coefficient approaches 1 whatever the gear. Acquisition rejects
+such runs by their DC share (acquisition specification, DC Share). With
+that test the study reported none of 637 pulse runs and none of 93 runs of
+rises, ramps and two steps at Ta 0.25. Below Ta 0.25 the test misses a few
+pulse runs (17 of 814 at Ta 0.1353).
 
 While the gear holds, the removal is a linear, time-invariant high-pass
 filter. It keeps the half-symbol periodicity of the preamble and the phase
@@ -303,6 +304,36 @@ first demodulated preamble, K 16 (17.6N)    -1.1 dB         -21.3 dB
 
 At the first demodulated preamble the schedule lowers the content by 11.6 dB
 with K = 2, by 14.9 dB with K = 1 and by 20.2 dB with K = 16.
+
+Carrier offset
+--------------
+
+With a carrier offset of ε subcarriers, subcarrier -1 (for a positive ε)
+lies 1 - \|ε\| spacings from DC at the removal's input, where its spectrum
+is sinc²(1 - \|ε\|) of its peak, and the estimate leaks back into it after
+derotation by the same factor. At ε = 0 both factors are close to zero. The
+table gives the error that the estimate of a settled gear leaves on
+subcarrier -1, as mean and largest over the symbols, in dB of the mean power
+of a 16-QAM point, at N 256 with L = 32 (``make study-dc``). A wrong 16-QAM
+decision needs about -10 dB.
+
+=====  ==============  ==============  ==============  ==============
+Gear   ε = 0           ε = 0.3         ε = 0.6         ε = 0.9
+=====  ==============  ==============  ==============  ==============
+10     -27.4, -24.3    -21.3, -17.3    -13.2, -7.6     -10.1, -4.5
+12     -40.1, -37.1    -31.8, -25.0    -17.2, -11.4    -16.5, -10.4
+14     -51.7, -49.3    -35.6, -30.5    -22.7, -19.3    -20.1, -16.0
+=====  ==============  ==============  ==============  ==============
+
+From ε = 0.6 on, the gears below 13 therefore cost 16-QAM decisions next to
+DC, and they are in force for 32 FFT lengths after lock, well beyond the
+first demodulated frame. At the reset value k = 14 a 16-QAM decision keeps
+about 5 dB of margin, and a 64-QAM or larger constellation has none. Neither
+another schedule nor the mean of every sample since reset removes it, since
+that mean, the best estimate of a constant that a time-domain removal can
+form, still leaves -5.5 dB with K = 1 and -10.5 dB with K = 6 on subcarrier
+-1 of the second demodulated frame at ε = 0.9. Only a measurement aligned to
+the FFT window can separate DC from the subcarrier next to it.
 
 DC hold
 -------

@@ -203,6 +203,10 @@ still reads 0x10.
   `dc_step_in_lock`). The change was reviewed (design review DG1 to DG7).
 - A clipped input sample gives no step to the DC estimate, so an overdriven
   burst leaves no residual that outlasts the signal.
+- Acquisition reports no search run that holds the residual of a DC change,
+  judged by the sample sum of its half windows (DC share), so a DC pulse,
+  a ramp or two steps in a row while searching no longer lock the receiver
+  (`make test-top`, `dc_pulses_in_search`).
 - Window control takes the best subblock in place of a first estimate's run
   when the timing maximum lies at or past the run's prefix end (design review
   WR1 gives the case it gets wrong).
@@ -230,7 +234,10 @@ before using the block:
 - For about 64 FFT lengths after lock the DC removal steps up its gears, and
   in that time it follows part of the signal next to DC. In the first
   demodulated frame this costs a few 1024-QAM decisions on the subcarriers
-  next to DC, and more with a carrier offset.
+  next to DC. With a carrier offset of 0.6 subcarrier or more it costs
+  16-QAM decisions on the subcarrier next to DC beyond the first
+  demodulated frame, and at the programmed gear a 64-QAM or larger
+  constellation has no margin there.
 - `ACQ_THRESH` resets to Ta 0.25, while the acquisition bounds were measured
   at 0.5.
 - The large build is synthesized and timed whole but not laid out.
