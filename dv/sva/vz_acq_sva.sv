@@ -119,12 +119,19 @@ module vz_acq_cfo_sva (
   input wire       clk,
   input wire       rst_n,
   input wire [4:0] busy_q,
-  input wire       launch
+  input wire       launch,
+  input wire       run_done,
+  input wire       run_ref_dc,
+  input wire       e1_valid
 );
 
   // one run in flight through the CORDIC
   a_launch_idle: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     launch |-> busy_q == 5'd0);
+
+  // a run that carries DC never reaches the CORDIC
+  a_dc_dropped: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    run_done && run_ref_dc |=> !e1_valid);
 
 endmodule
 
@@ -157,7 +164,10 @@ bind vz_acq_cfo vz_acq_cfo_sva u_vz_acq_cfo_sva (
   .clk           (clk),
   .rst_n         (rst_n),
   .busy_q        (busy_q),
-  .launch        (launch)
+  .launch        (launch),
+  .run_done      (run_done),
+  .run_ref_dc    (run_ref_dc),
+  .e1_valid      (e1_valid)
 );
 
 bind vz_acq_metric vz_acq_metric_sva u_vz_acq_metric_sva (

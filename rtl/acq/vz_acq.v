@@ -30,6 +30,7 @@ module vz_acq #(
     input wire [`VZ_CFG_W-1:0] reg_act_cfg,
     input wire [         15:0] reg_acq_thresh,
     input wire [         11:0] reg_acq_plateau,
+    input wire [          3:0] reg_dc_shift,
     input wire                 in_dc_hold,
 
     input wire                  win_rgn_valid,
@@ -60,6 +61,7 @@ module vz_acq #(
   // ---------------------------------------------------------------------------
   localparam PM_W = 18;  // normalized P mantissa, signed
   localparam SUM_W = 46;  // exact window sums
+  localparam DC_SUM_W = 30;  // sample sums of the DC share
   localparam CSUM_W = 32;  // CFO sum over a run
   localparam FILL_W = LOG2_NMAX;
   localparam CLR_GUARD = 8;
@@ -195,6 +197,10 @@ module vz_acq #(
   wire signed [ SUM_W-1:0] sum_im;
   wire signed [ SUM_W-1:0] sum_cur;
   wire signed [ SUM_W-1:0] sum_half;
+  wire signed [DC_SUM_W-1:0] sum_dc_cur_i;
+  wire signed [DC_SUM_W-1:0] sum_dc_cur_q;
+  wire signed [DC_SUM_W-1:0] sum_dc_half_i;
+  wire signed [DC_SUM_W-1:0] sum_dc_half_q;
 
   vz_acq_sums #(
       .NUM_ANT(NUM_ANT)
@@ -219,7 +225,12 @@ module vz_acq #(
       .sum_re    (sum_re),
       .sum_im    (sum_im),
       .sum_cur   (sum_cur),
-      .sum_half  (sum_half)
+      .sum_half  (sum_half),
+
+      .sum_dc_cur_i (sum_dc_cur_i),
+      .sum_dc_cur_q (sum_dc_cur_q),
+      .sum_dc_half_i(sum_dc_half_i),
+      .sum_dc_half_q(sum_dc_half_q)
   );
 
   // ===========================================================================
@@ -234,6 +245,14 @@ module vz_acq #(
   wire signed [REF_EXP_W-1:0] metric_num_exp;
   wire        [REF_MAN_W-1:0] metric_den;
   wire signed [REF_EXP_W-1:0] metric_den_exp;
+
+  // Without the DC removal no settling residual exists, and a static offset
+  // common to the antennas would otherwise block acquisition.
+  wire metric_dc_on;
+  wire metric_dc;
+  wire run_ref_dc;
+
+  assign metric_dc_on = (reg_dc_shift != 4'd0);
 
   vz_acq_metric u_metric (
       .clk           (clk),
@@ -254,7 +273,15 @@ module vz_acq #(
       .result_num    (metric_num),
       .result_num_exp(metric_num_exp),
       .result_den    (metric_den),
-      .result_den_exp(metric_den_exp)
+      .result_den_exp(metric_den_exp),
+
+      .ncode        (ncode_q),
+      .dc_on        (metric_dc_on),
+      .sum_dc_cur_i (sum_dc_cur_i),
+      .sum_dc_cur_q (sum_dc_cur_q),
+      .sum_dc_half_i(sum_dc_half_i),
+      .sum_dc_half_q(sum_dc_half_q),
+      .result_dc    (metric_dc)
   );
 
   // ===========================================================================
@@ -346,6 +373,7 @@ module vz_acq #(
       .run_ref_re  (run_ref_re),
       .run_ref_im  (run_ref_im),
       .run_ref_high(run_ref_high),
+      .run_ref_dc  (run_ref_dc),
       .cfo_launch  (cfo_launch),
       .cfo_found   (cfo_found),
       .acq_found   (acq_found),
@@ -367,6 +395,7 @@ module vz_acq #(
       .metric_num_exp(metric_num_exp),
       .metric_den    (metric_den),
       .metric_den_exp(metric_den_exp),
+      .metric_dc     (metric_dc),
       .run_first     (run_first),
       .run_done      (run_done),
       .chk_arm       (chk_arm),
@@ -377,6 +406,7 @@ module vz_acq #(
       .run_ref_re    (run_ref_re),
       .run_ref_im    (run_ref_im),
       .run_ref_high  (run_ref_high),
+      .run_ref_dc    (run_ref_dc),
       .ref_valid     (acq_ref_valid),
       .ref_num       (acq_ref_num),
       .ref_num_exp   (acq_ref_num_exp),

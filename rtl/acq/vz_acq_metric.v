@@ -15,6 +15,12 @@ module vz_acq_metric (
     input  wire signed [          45:0] sum_cur,
     input  wire signed [          45:0] sum_half,
     input  wire        [          15:0] thresh,
+    input  wire        [           2:0] ncode,
+    input  wire                         dc_on,
+    input  wire signed [          29:0] sum_dc_cur_i,
+    input  wire signed [          29:0] sum_dc_cur_q,
+    input  wire signed [          29:0] sum_dc_half_i,
+    input  wire signed [          29:0] sum_dc_half_q,
     output wire                         result_valid,
     output wire                         result_above,
     output wire        [`VZ_TIME_W-1:0] result_time,
@@ -23,7 +29,8 @@ module vz_acq_metric (
     output wire        [          15:0] result_num,
     output wire signed [           7:0] result_num_exp,
     output wire        [          15:0] result_den,
-    output wire signed [           7:0] result_den_exp
+    output wire signed [           7:0] result_den_exp,
+    output wire                         result_dc
 );
 
   localparam TIME_W = `VZ_TIME_W;
@@ -37,6 +44,11 @@ module vz_acq_metric (
   localparam RED_W = 16;  // reduced mantissa of the reference pair
   localparam REXP_W = 8;
   localparam LZ_W = 6;
+  localparam DC_SUM_W = 30;
+  localparam DC_MAN_W = 12;  // normalized sample sum, signed
+  localparam DC_SQ_W = 2 * DC_MAN_W;
+  localparam DC_T_W = 6;
+  localparam DC_SHARE = 3;  // a share of 2^-3 carries DC
 
   // ===========================================================================
   // M1: R as the larger half energy
@@ -273,6 +285,96 @@ module vz_acq_metric (
     m7_den_exp <= (m6_den_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m6_den_top;
   end
 
+  // ===========================================================================
+  // DC share of the group, M1 to M7 beside the threshold test
+  // ===========================================================================
+  // A half window carries DC when |D|^2 >= (N/2)·R/8. With t = ceil((s + u)/2)
+  // and u = log2 N - 1 the test reads |D >> t|^2 >= Rm >> (3 + 2t - s - u).
+  reg signed [   DC_SUM_W-1:0] m1_dc_cur_i;
+  reg signed [   DC_SUM_W-1:0] m1_dc_cur_q;
+  reg signed [   DC_SUM_W-1:0] m1_dc_half_i;
+  reg signed [   DC_SUM_W-1:0] m1_dc_half_q;
+  reg        [            2:0] m1_ncode;
+  reg                          m1_dc_on;
+  reg signed [   DC_SUM_W-1:0] m2_dc_cur_i;
+  reg signed [   DC_SUM_W-1:0] m2_dc_cur_q;
+  reg signed [   DC_SUM_W-1:0] m2_dc_half_i;
+  reg signed [   DC_SUM_W-1:0] m2_dc_half_q;
+  reg        [            2:0] m2_ncode;
+  reg                          m2_dc_on;
+  reg signed [   DC_MAN_W-1:0] m3_dc_cur_i;
+  reg signed [   DC_MAN_W-1:0] m3_dc_cur_q;
+  reg signed [   DC_MAN_W-1:0] m3_dc_half_i;
+  reg signed [   DC_MAN_W-1:0] m3_dc_half_q;
+  reg                          m3_dc_odd;
+  reg                          m3_dc_on;
+  reg        [    DC_SQ_W-1:0] m4_dc_cur_i_sq;
+  reg        [    DC_SQ_W-1:0] m4_dc_cur_q_sq;
+  reg        [    DC_SQ_W-1:0] m4_dc_half_i_sq;
+  reg        [    DC_SQ_W-1:0] m4_dc_half_q_sq;
+  reg        [      MAN_W-1:0] m4_dc_bar;
+  reg                          m4_dc_on;
+  reg        [      DC_SQ_W:0] m5_dc_cur;
+  reg        [      DC_SQ_W:0] m5_dc_half;
+  reg        [      MAN_W-1:0] m5_dc_bar;
+  reg                          m5_dc_on;
+  reg                          m6_dc;
+  reg                          m7_dc;
+  wire       [     DC_T_W-1:0] m2_dc_sum;
+  wire       [     DC_T_W-1:0] m2_dc_t;
+  // the shift leaves the sum inside the mantissa width
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [  DC_SUM_W-1:0] m2_dc_cur_i_norm;
+  wire signed [  DC_SUM_W-1:0] m2_dc_cur_q_norm;
+  wire signed [  DC_SUM_W-1:0] m2_dc_half_i_norm;
+  wire signed [  DC_SUM_W-1:0] m2_dc_half_q_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m2_dc_sum         = {1'b0, m2_shift} + {3'b000, m2_ncode} + 6'd7;
+  assign m2_dc_t           = (m2_dc_sum + 1'b1) >> 1;
+  assign m2_dc_cur_i_norm  = m2_dc_cur_i >>> m2_dc_t;
+  assign m2_dc_cur_q_norm  = m2_dc_cur_q >>> m2_dc_t;
+  assign m2_dc_half_i_norm = m2_dc_half_i >>> m2_dc_t;
+  assign m2_dc_half_q_norm = m2_dc_half_q >>> m2_dc_t;
+
+  always @(posedge clk) begin
+    m1_dc_cur_i     <= sum_dc_cur_i;
+    m1_dc_cur_q     <= sum_dc_cur_q;
+    m1_dc_half_i    <= sum_dc_half_i;
+    m1_dc_half_q    <= sum_dc_half_q;
+    m1_ncode        <= ncode;
+    m1_dc_on        <= dc_on;
+    m2_dc_cur_i     <= m1_dc_cur_i;
+    m2_dc_cur_q     <= m1_dc_cur_q;
+    m2_dc_half_i    <= m1_dc_half_i;
+    m2_dc_half_q    <= m1_dc_half_q;
+    m2_ncode        <= m1_ncode;
+    m2_dc_on        <= m1_dc_on;
+    m3_dc_cur_i     <= m2_dc_cur_i_norm[DC_MAN_W-1:0];
+    m3_dc_cur_q     <= m2_dc_cur_q_norm[DC_MAN_W-1:0];
+    m3_dc_half_i    <= m2_dc_half_i_norm[DC_MAN_W-1:0];
+    m3_dc_half_q    <= m2_dc_half_q_norm[DC_MAN_W-1:0];
+    m3_dc_odd       <= m2_dc_sum[0];
+    m3_dc_on        <= m2_dc_on;
+    m4_dc_cur_i_sq  <= m3_dc_cur_i * m3_dc_cur_i;
+    m4_dc_cur_q_sq  <= m3_dc_cur_q * m3_dc_cur_q;
+    m4_dc_half_i_sq <= m3_dc_half_i * m3_dc_half_i;
+    m4_dc_half_q_sq <= m3_dc_half_q * m3_dc_half_q;
+    m4_dc_bar       <= m3_r >> (DC_SHARE + m3_dc_odd);
+    m4_dc_on        <= m3_dc_on;
+    m5_dc_cur       <= {1'b0, m4_dc_cur_i_sq} + {1'b0, m4_dc_cur_q_sq};
+    m5_dc_half      <= {1'b0, m4_dc_half_i_sq} + {1'b0, m4_dc_half_q_sq};
+    m5_dc_bar       <= m4_dc_bar;
+    m5_dc_on        <= m4_dc_on;
+    m6_dc           <= m5_dc_on & ((m5_dc_cur >= {{(DC_SQ_W + 1 - MAN_W) {1'b0}}, m5_dc_bar}) |
+                                   (m5_dc_half >= {{(DC_SQ_W + 1 - MAN_W) {1'b0}}, m5_dc_bar}));
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m7_dc <= 1'b0;
+    else m7_dc <= m6_dc;
+  end
+
   assign result_valid   = m7_valid;
   assign result_above   = m7_above;
   assign result_time    = m7_time;
@@ -282,5 +384,6 @@ module vz_acq_metric (
   assign result_num_exp = m7_num_exp;
   assign result_den     = m7_den;
   assign result_den_exp = m7_den_exp;
+  assign result_dc      = m7_dc;
 
 endmodule

@@ -29,7 +29,11 @@ module vz_acq_sums #(
     output wire signed [          45:0] sum_re,
     output wire signed [          45:0] sum_im,
     output wire signed [          45:0] sum_cur,
-    output wire signed [          45:0] sum_half
+    output wire signed [          45:0] sum_half,
+    output wire signed [          29:0] sum_dc_cur_i,
+    output wire signed [          29:0] sum_dc_cur_q,
+    output wire signed [          29:0] sum_dc_half_i,
+    output wire signed [          29:0] sum_dc_half_q
 );
 
   localparam SAMPLE_W = `VZ_SAMPLE_W;
@@ -40,6 +44,8 @@ module vz_acq_sums #(
   localparam SUM_W = 46;  // exact window sums
   localparam LOW_W = 23;
   localparam HIGH_W = SUM_W - LOW_W;
+  localparam DC_DELTA_W = SAMPLE_W + 1;  // entering minus leaving sample
+  localparam DC_SUM_W = 30;  // sample sums over N/2 groups of every slot
 
   // ===========================================================================
   // A0: tap register
@@ -135,6 +141,19 @@ module vz_acq_sums #(
     a1_fq_fq <= a0_fq * a0_fq;
   end
 
+  // sample sums of the two half windows, entering minus leaving
+  reg signed [DC_DELTA_W-1:0] a1_dc_cur_i;
+  reg signed [DC_DELTA_W-1:0] a1_dc_cur_q;
+  reg signed [DC_DELTA_W-1:0] a1_dc_half_i;
+  reg signed [DC_DELTA_W-1:0] a1_dc_half_q;
+
+  always @(posedge clk) begin
+    a1_dc_cur_i  <= $signed({a0_ci[SAMPLE_W-1], a0_ci}) - (a0_sub ? $signed({a0_hi[SAMPLE_W-1], a0_hi}) : 0);
+    a1_dc_cur_q  <= $signed({a0_cq[SAMPLE_W-1], a0_cq}) - (a0_sub ? $signed({a0_hq[SAMPLE_W-1], a0_hq}) : 0);
+    a1_dc_half_i <= $signed({a0_hi[SAMPLE_W-1], a0_hi}) - (a0_sub ? $signed({a0_fi[SAMPLE_W-1], a0_fi}) : 0);
+    a1_dc_half_q <= $signed({a0_hq[SAMPLE_W-1], a0_hq}) - (a0_sub ? $signed({a0_fq[SAMPLE_W-1], a0_fq}) : 0);
+  end
+
   // ===========================================================================
   // A2: complex products and energies
   // ===========================================================================
@@ -181,6 +200,26 @@ module vz_acq_sums #(
     a2_cur_e  <= wide(a1_ci_ci) + wide(a1_cq_cq);
     a2_half_e <= wide(a1_hi_hi) + wide(a1_hq_hq);
     a2_full_e <= wide(a1_fi_fi) + wide(a1_fq_fq);
+  end
+
+  reg signed [DC_DELTA_W-1:0] a2_dc_cur_i;
+  reg signed [DC_DELTA_W-1:0] a2_dc_cur_q;
+  reg signed [DC_DELTA_W-1:0] a2_dc_half_i;
+  reg signed [DC_DELTA_W-1:0] a2_dc_half_q;
+  reg signed [DC_DELTA_W-1:0] a3_dc_cur_i;
+  reg signed [DC_DELTA_W-1:0] a3_dc_cur_q;
+  reg signed [DC_DELTA_W-1:0] a3_dc_half_i;
+  reg signed [DC_DELTA_W-1:0] a3_dc_half_q;
+
+  always @(posedge clk) begin
+    a2_dc_cur_i  <= a1_dc_cur_i;
+    a2_dc_cur_q  <= a1_dc_cur_q;
+    a2_dc_half_i <= a1_dc_half_i;
+    a2_dc_half_q <= a1_dc_half_q;
+    a3_dc_cur_i  <= a2_dc_cur_i;
+    a3_dc_cur_q  <= a2_dc_cur_q;
+    a3_dc_half_i <= a2_dc_half_i;
+    a3_dc_half_q <= a2_dc_half_q;
   end
 
   // ===========================================================================
@@ -292,6 +331,33 @@ module vz_acq_sums #(
     a4_d_half <= high_part(a3_d_half);
   end
 
+  // sample sums, one 30-bit add per slot
+  reg signed [DC_SUM_W-1:0] dc_cur_i_q;
+  reg signed [DC_SUM_W-1:0] dc_cur_q_q;
+  reg signed [DC_SUM_W-1:0] dc_half_i_q;
+  reg signed [DC_SUM_W-1:0] dc_half_q_q;
+
+  function signed [DC_SUM_W-1:0] dc_wide;
+    input [DC_DELTA_W-1:0] value;
+    begin
+      dc_wide = {{(DC_SUM_W - DC_DELTA_W) {value[DC_DELTA_W-1]}}, value};
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_cur_i_q  <= {DC_SUM_W{1'b0}};
+      dc_cur_q_q  <= {DC_SUM_W{1'b0}};
+      dc_half_i_q <= {DC_SUM_W{1'b0}};
+      dc_half_q_q <= {DC_SUM_W{1'b0}};
+    end else if (a3_valid) begin
+      dc_cur_i_q  <= (a3_clear ? {DC_SUM_W{1'b0}} : dc_cur_i_q) + dc_wide(a3_dc_cur_i);
+      dc_cur_q_q  <= (a3_clear ? {DC_SUM_W{1'b0}} : dc_cur_q_q) + dc_wide(a3_dc_cur_q);
+      dc_half_i_q <= (a3_clear ? {DC_SUM_W{1'b0}} : dc_half_i_q) + dc_wide(a3_dc_half_i);
+      dc_half_q_q <= (a3_clear ? {DC_SUM_W{1'b0}} : dc_half_q_q) + dc_wide(a3_dc_half_q);
+    end
+  end
+
   // ===========================================================================
   // A5: high halves, sums complete
   // ===========================================================================
@@ -325,6 +391,18 @@ module vz_acq_sums #(
     end
   end
 
+  reg signed [DC_SUM_W-1:0] a5_dc_cur_i;
+  reg signed [DC_SUM_W-1:0] a5_dc_cur_q;
+  reg signed [DC_SUM_W-1:0] a5_dc_half_i;
+  reg signed [DC_SUM_W-1:0] a5_dc_half_q;
+
+  always @(posedge clk) begin
+    a5_dc_cur_i  <= dc_cur_i_q;
+    a5_dc_cur_q  <= dc_cur_q_q;
+    a5_dc_half_i <= dc_half_i_q;
+    a5_dc_half_q <= dc_half_q_q;
+  end
+
   always @(posedge clk) begin
     a5_low_re   <= low_re_q;
     a5_low_im   <= low_im_q;
@@ -341,5 +419,10 @@ module vz_acq_sums #(
   assign sum_im    = {high_im_q, a5_low_im};
   assign sum_cur   = {high_cur_q, a5_low_cur};
   assign sum_half  = {high_half_q, a5_low_half};
+
+  assign sum_dc_cur_i  = a5_dc_cur_i;
+  assign sum_dc_cur_q  = a5_dc_cur_q;
+  assign sum_dc_half_i = a5_dc_half_i;
+  assign sum_dc_half_q = a5_dc_half_q;
 
 endmodule

@@ -375,6 +375,7 @@ module vz_ofdmrx #(
     .reg_act_cfg      (reg_act_cfg),
     .reg_acq_thresh   (reg_acq_thresh),
     .reg_acq_plateau  (reg_acq_plateau),
+    .reg_dc_shift     (reg_dc_shift),
     .in_dc_hold       (in_dc_hold),
     .win_rgn_valid    (win_rgn_valid),
     .win_rgn_sched    (win_rgn_sched),

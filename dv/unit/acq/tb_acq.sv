@@ -80,6 +80,7 @@ module tb_acq #(
     .reg_act_cfg      (word[160:135]),
     .reg_acq_thresh   (word[176:161]),
     .reg_acq_plateau  (word[188:177]),
+    .reg_dc_shift     (4'd14),
     .in_dc_hold       (word[313]),
     .win_rgn_valid    (word[3]),
     .win_rgn_sched    (word[220:189]),
