@@ -381,11 +381,13 @@ not track, the removal uses min(k, 6) in place of k, a time constant of
 2^(min(k, 6)-8) FFT lengths, so that an offset settles before acquisition
 can lock on it. After lock it steps up one shift at a time, each held for its
 own time constant, and reaches k after (2^k - 2^min(k, 6))/256 FFT lengths
-(63.75 at the reset value). An offset that changes in one step while
-searching cannot cause a lock for ACQ_THRESH above the search ceiling e^-2 =
-0.1353 (0x22A6 or more). Other changes (a pulse, a finite rise, a ramp or two
-steps in a row) are rejected by the acquisition's DC share test, which holds
-for ACQ_THRESH 0x4000 (the reset value) and above. Writing 0 clears the
+(63.75 at the reset value). The protection against a lock on a settling
+offset is required for ACQ_THRESH above the search ceiling e^-2 = 0.1353 (0x22A6
+or more). A single step is held below the threshold by the search gear, and
+a pulse, a finite rise, a ramp or two steps in a row are rejected by the
+acquisition's DC share, which is not formed while DC_SHIFT is 0. Below the
+reset value 0.25 the share still misses a few pulse runs (known issues).
+Writing 0 clears the
 DC estimate of every antenna, and the removal starts again from zero when a
 non-zero value is written. After a change of DC_SHIFT or of the active N,
 after a reset or soft reset, and after a change of ANT_EN taken at a search

@@ -225,18 +225,33 @@ the run.
        32 FFT lengths after lock, cost 16-QAM decisions from an offset of
        0.6 on, and at the programmed gear 14 a 64-QAM or larger
        constellation has no margin there (input stage specification,
-       Carrier Offset). No schedule mends it, because even the mean of every
+       Carrier Offset). No gear schedule mends it, and even the mean of every
        sample since reset leaves -5.5 dB of a point's power on that
        subcarrier in the second demodulated frame at K 1 (``make
-       study-dc``). A mend needs a DC measurement aligned to the FFT window,
-       which is not built.
-   * - DC changes while searching below the reset threshold
-     - The acquisition's DC share test rejects the runs of DC pulses, finite
-       rises, ramps and two steps in a row at ACQ_THRESH 0x4000 and above.
-       Below it a few such runs pass with a share under 1/8, 3 of 689 pulse
-       runs at Ta 0.20 and 17 of 814 at Ta 0.1353 (``make study-dc``), and
-       below 0.1353 a single settling step can also hold a run above the
-       threshold, as in release 1.0. The register accepts such values.
+       study-dc``). A DC measurement aligned to the FFT window, where the
+       derotated data subcarriers are orthogonal to bin 0, would separate
+       DC from that subcarrier. A float sketch of it left -41 dB at 0.9
+       subcarrier, with its noise reaching subcarrier -1 raised by 19 dB,
+       so it must average over symbols. It is not built.
+   * - DC pulses while searching below the reset threshold
+     - The register description states the protection against a lock on a
+       settling offset for ACQ_THRESH above 0.1353. The acquisition's DC
+       share test rejects the runs of DC pulses, finite rises, ramps and two
+       steps in a row at ACQ_THRESH 0x4000 and above, but below it a few
+       such runs pass with a share under 1/8, 3 of 689 pulse runs at Ta 0.20
+       and 17 of 814 at Ta 0.1353, 4 of them on noise alone (``make
+       study-dc``). A test that does not depend on Ta, such as the change of
+       the search gear's estimate per antenna, was not built.
+   * - DC protection needs Ta above 0.1353
+     - With ACQ_THRESH below the search gear's ceiling e^-2 = 0.1353 a
+       settling step can hold a run above the threshold again, as in release
+       1.0. The register accepts such values.
+   * - DC share near its level on coherent antennas
+     - The sample sums add over the antennas, so with the same channel on
+       every antenna a preamble run reached a share of 0.107 against the
+       level of 1/8 (4,400 runs at N 256, none rejected), and a front end
+       whose DC steps by about 0.4 of the signal rms within N groups before
+       every preamble is not acquired. Per-antenna sums were not built.
    * - Noiseless coarse CFO through the search gear
      - The acquisition's figures were measured at its input. Through the
        search gear the noiseless angle of P on the plateau errs by up to

@@ -23,6 +23,7 @@ seq_search_start    1           in    receiver enters search
 reg_act_cfg         CFG_W       in    active configuration (N and L used)
 reg_acq_thresh      16          in    threshold Ta, Q0.16
 reg_acq_plateau     12          in    plateau length in groups, 0 counts as 1
+reg_dc_shift        4           in    DC removal shift k, 0 turns the DC share off
 in_dc_hold          1           in    DC estimate still settling, no preamble
 win_rgn_valid       1           in    region descriptor strobe
 win_rgn_sched       32          in    scheduled prefix start
@@ -201,8 +202,8 @@ about (N/2)^(-1/2) of its rms. The DC share of a group is therefore
 
     max(\|D_cur\|², \|D_half\|²) / ((N/2)·R)
 
-which is at most the number of antennas. A group carries DC when its share
-reaches 1/8, computed without a divider on the normalized sums as follows,
+which is at most the number of antennas. While ``reg_dc_shift`` is not 0, a
+group carries DC when its share reaches 1/8, computed without a divider on the normalized sums as follows,
 with s and Rm from step 1 of the threshold test and u = log2 N - 1 for the N
 in force.
 
@@ -239,17 +240,24 @@ a settled offset of 4 %
 =========================================================  =======  ===========
 
 With the level every run of the first two rows is rejected and no preamble
-run is. On the held-out case of 13 DC pulses of 5 % of full scale on one
+run is. The preamble row gives each antenna its own channel phase. With the
+same channel on every antenna the sums add coherently and a preamble run
+reached 0.107, 0.7 dB under the level, in 4,400 runs at N 256, none of
+which was rejected. On the held-out case of 13 DC pulses of 5 % of full scale on one
 antenna in noise of 300 LSB rms per component, at N 256 and 512, the search
 reported 12 (two antennas) and 8 (four antennas) runs without the test and
-none with it. The test covers these changes at Ta >= 0.25. Below that a
-residual can pass the threshold with a smaller share, and the study kept 3
-of 689 pulse runs at Ta 0.20 and 17 of 814 at Ta 0.1353 (4 on noise alone).
+none with it. Below Ta 0.25 a residual can pass the threshold with a
+smaller share, and the study kept 3 of 689 pulse runs at Ta 0.20 and 17 of
+814 at Ta 0.1353 (4 on noise alone).
 
 A preamble is skipped when a DC residual holds 1/8 of a half window's energy
-on its plateau, which needs a DC change within about 1.5N groups before it
-or an unremoved offset of about 0.38 of the signal rms with ``DC_SHIFT`` 0.
-The receiver then locks on the next preamble. A transmitter carrier at the
+in one of its run's groups, which needs a DC change of more than about 0.4
+of the signal rms within about 1.5N groups before its plateau. The receiver
+then locks on the next preamble, so a front end whose DC steps by that much
+at the start of every burst, within N groups of the preamble, is not
+acquired. The share is not formed while ``DC_SHIFT`` is 0, because no
+settling residual exists then and an offset common to A antennas would
+give a share of A·c²/(s² + c²) for an offset c and a signal rms s. A transmitter carrier at the
 carrier offset, up to 9 dB below the signal, rejected no preamble in the
 study.
 

@@ -254,7 +254,8 @@ lag N/2 coefficient approaches 1 whatever the gear. Acquisition rejects
 such runs by their DC share (acquisition specification, DC Share). With
 that test the study reported none of 637 pulse runs and none of 93 runs of
 rises, ramps and two steps at Ta 0.25. Below Ta 0.25 the test misses a few
-pulse runs (17 of 814 at Ta 0.1353).
+pulse runs (17 of 814 at Ta 0.1353), so there the protection that the
+register description states is not complete (known issues).
 
 While the gear holds, the removal is a linear, time-invariant high-pass
 filter. It keeps the half-symbol periodicity of the preamble and the phase
@@ -328,12 +329,13 @@ Gear   ε = 0           ε = 0.3         ε = 0.6         ε = 0.9
 From ε = 0.6 on, the gears below 13 therefore cost 16-QAM decisions next to
 DC, and they are in force for 32 FFT lengths after lock, well beyond the
 first demodulated frame. At the reset value k = 14 a 16-QAM decision keeps
-about 5 dB of margin, and a 64-QAM or larger constellation has none. Neither
-another schedule nor the mean of every sample since reset removes it, since
-that mean, the best estimate of a constant that a time-domain removal can
-form, still leaves -5.5 dB with K = 1 and -10.5 dB with K = 6 on subcarrier
--1 of the second demodulated frame at ε = 0.9. Only a measurement aligned to
-the FFT window can separate DC from the subcarrier next to it.
+about 5 dB of margin, and a 64-QAM or larger constellation has none.
+Another schedule does not remove it. Even the mean of every sample since
+reset leaves -5.5 dB with K = 1 and -10.5 dB with K = 6 on subcarrier -1 of
+the second demodulated frame at ε = 0.9. A measurement aligned to the FFT
+window separates the two, because after derotation every data subcarrier
+is orthogonal to bin 0 over the window, and such a measurement is not
+built.
 
 DC hold
 -------
