@@ -9,8 +9,10 @@ Open Items
 
 The table lists every failing test, missed target, unbuilt feature and known
 weakness of the current design, one line and a reason each. Failing tests
-stay in the suite and are listed in ``dv/known_failures.txt``, so they are
-reported by ``make test`` without failing it.
+stay in the suite. ``dv/known_failures.txt`` lists each shortfall with its
+build and the text of its failure message, so ``make test`` reports it
+without failing, while any other failed check of the same test still fails
+the run.
 
 .. list-table::
    :header-rows: 1
@@ -235,17 +237,44 @@ reported by ``make test`` without failing it.
        first two demodulated frames, where the float chain on the same
        windows misses 3 (``make test-top``). Release 1.0 decided every one
        of them right.
-   * - Slow DC changes while searching
-     - The search gear keeps the lag N/2 metric of an offset that changes in
-       one step at or below e^-2. An offset change with a finite rise (time
-       constant N/8 or longer), a ramp or two steps in a row leaves a residual
-       that falls at the rate of the change, and its run can be reported as a
-       preamble while searching. A rejection test at the lag N/4 was not
-       built.
+   * - Decisions next to DC with a carrier offset (``top/dc_gear_up_carrier_offset``)
+     - At N 256, L 32, K 1, 16-QAM and a carrier offset of +0.9 and -0.9
+       subcarrier on a noiseless flat channel, 2 and 3 of 6,912 decisions
+       after the first demodulated frame are wrong on the small build and 1
+       and 3 on the large build (``make test-top``), where none is allowed.
+       With the offset, the subcarrier next to DC lies 0.1 spacing from DC
+       at the DC removal's input, and every gear's estimate holds part of it
+       and leaks it back after derotation. The gears below 13, in force for
+       32 FFT lengths after lock, cost 16-QAM decisions from an offset of
+       0.6 on, and at the programmed gear 14 a 64-QAM or larger
+       constellation has no margin there (input stage specification,
+       Carrier Offset). No gear schedule mends it, and even the mean of every
+       sample since reset leaves -5.5 dB of a point's power on that
+       subcarrier in the second demodulated frame at K 1 (``make
+       study-dc``). A DC measurement aligned to the FFT window, where the
+       derotated data subcarriers are orthogonal to bin 0, would separate
+       DC from that subcarrier. A float sketch of it left -41 dB at 0.9
+       subcarrier, with its noise reaching subcarrier -1 raised by 19 dB,
+       so it must average over symbols. It is not built.
+   * - DC pulses while searching below the reset threshold
+     - The register description states the protection against a lock on a
+       settling offset for ACQ_THRESH above 0.1353. The acquisition's DC
+       share test rejects the runs of DC pulses, finite rises, ramps and two
+       steps in a row at ACQ_THRESH 0x4000 and above, but below it a few
+       such runs pass with a share under 1/8, 3 of 689 pulse runs at Ta 0.20
+       and 17 of 814 at Ta 0.1353, 4 of them on noise alone (``make
+       study-dc``). A test that does not depend on Ta, such as the change of
+       the search gear's estimate per antenna, was not built.
    * - DC protection needs Ta above 0.1353
      - With ACQ_THRESH below the search gear's ceiling e^-2 = 0.1353 a
        settling step can hold a run above the threshold again, as in release
        1.0. The register accepts such values.
+   * - DC share near its level on coherent antennas
+     - The sample sums add over the antennas, so with the same channel on
+       every antenna a preamble run reached a share of 0.107 against the
+       level of 1/8 (4,400 runs at N 256, none rejected), and a front end
+       whose DC steps by about 0.4 of the signal rms within N groups before
+       every preamble is not acquired. Per-antenna sums were not built.
    * - Noiseless coarse CFO through the search gear
      - The acquisition's figures were measured at its input. Through the
        search gear the noiseless angle of P on the plateau errs by up to

@@ -3,7 +3,7 @@
 # =============================================================================
 
 TB_TOP          := tb_top
-TB_MODULE       := test_top,test_top_sched,test_top_recovery,test_top_tracking
+TB_MODULE       := test_top,test_top_sched,test_top_recovery,test_top_tracking,test_top_dc_recovery
 TB_DUT          := vz_ofdmrx
 TB_RTL          := $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/macros/*.v) \
                      $(filter-out $(ROOT)/rtl/top/%,$(wildcard $(ROOT)/rtl/*/vz_*.v)))) \
@@ -35,7 +35,8 @@ TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 TOP_PARTS                := dcstep frames decisions reconfiguration acquisition dc all one \
                            resets drift throughput lockstep newn spacing shortn seed spread \
                            seedgap stepwait gear cutpre finecfo combiner lossissue pulse \
-                           srstlock withdrawsb withdrawrp withdrawlost tracking
+                           srstlock withdrawsb withdrawrp withdrawlost tracking \
+                           latestep dcgear dcpulse
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
 TOP_PART_dcstep          := dc_step_
@@ -66,6 +67,9 @@ TOP_PART_srstlock        := srst_after_lock_read
 TOP_PART_withdrawsb      := srst_withdrawn_decoder
 TOP_PART_withdrawrp      := srst_withdrawn_report
 TOP_PART_withdrawlost    := srst_withdrawn_lock_lost
+TOP_PART_latestep        := late_lock_step_recovered
+TOP_PART_dcgear          := dc_gear_up_carrier_offset
+TOP_PART_dcpulse         := dc_pulses_in_search
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \
