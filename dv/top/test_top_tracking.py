@@ -398,4 +398,4 @@ async def combining_noisy_antenna(dut):
                             f"alone at {results['strong antenna']:.2f} dB")
     else:
         failures.append(f"SNR not measured in both runs: {results}")
-    assert not failures, f"{len(failures)} checks failed, first: {failures[0]}"
+    scenario.finish(failures)
