@@ -1212,3 +1212,176 @@ it halves the steps taken far from the prefix, and the fix was not built.
        region, stepping only when two first estimates agree. The issue is
        listed.
      - win ``first_genuine_run_late_max`` (listed as failing)
+
+Review of the Release 1.0 Fault Mends
+=====================================
+
+Four mends of release 1.0 change rules of the architecture: the noise weight
+of the estimator's antenna sums, the usable-symbol gate and the rate
+conversion of its trackers, the window target without an ISI-free region,
+and the DC share of an acquisition run. A recovery rule for a schedule far
+from the prefix and a DC measurement aligned to the FFT window were also
+proposed. Each proposal was reviewed before its RTL by a reviewer who had
+no part in it and got the specifications, the proposal and the failing
+cases. The tables give the findings, the fixes made in the specification and
+the RTL, and the reason where none was made.
+
+The first table gives the findings on the channel estimator's trackers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TK1
+     - K 6, 9,000 LSB rms on data symbols 3 and 4 of a frame. The time
+       filter writes their pilots into the estimate RAM before the gate
+       decides, so data symbols 5 and 6 of that frame read noisy pilots
+       (301 and 281 of 768 decisions wrong in release 1.0).
+     - critical
+     - None. An undoable pilot write needs a second copy of a grid phase's
+       words and labels, which is not built. Listed as a known issue.
+     - top ``noisy_data_symbols_same_frame`` (listed)
+   * - TK2
+     - Item case of a 4 dB and a 24 dB antenna. The correlator and
+       acquisition sum their timing and carrier terms over the antennas
+       without noise weight, so the NCO increment differs and the combined
+       SNR stays 0.34 dB below the strong antenna alone.
+     - critical
+     - The estimator's sums are weighted. The correlator and acquisition
+       sums are not changed and are listed as a known issue.
+     - top ``combining_noisy_antenna`` (listed)
+   * - TK3
+     - N 256, D 24, one antenna, an outage of three preambles. The gate
+       statistic's noise-only tail depends on the pilot count and on stale
+       weights, so about one noise symbol in 5,000 passes the proposed level.
+     - serious
+     - The antenna term is min(L2(ΣE) - L2(Emax), L2(a)), and Q_USE (9,024)
+       is chosen on held-out cells against 10^-6 noise-only passes per
+       symbol, with 8 and 9 pilots and stale weights (``make study-track``).
+     - top ``outage_noise_rates``, model ``test_chest_tracking``
+   * - TK4
+     - An antenna enabled at a search start keeps a noise value from while
+       it was disabled, so the first seed takes it alone.
+     - serious
+     - Every weight shift is 0 from reset or an enable change until a
+       preamble has measured every antenna.
+     - model ``test_chest_tracking``
+   * - TK5
+     - Equal antenna noise at 9 pilots gives a shift of 1 on about 5 % of
+       symbols, so the seed calibration would not hold.
+     - minor
+     - The shift is rounded down.
+     - model ``test_chest_tracking``
+   * - TK6
+     - The rate conversion reads the old N after the symbol start has
+       overwritten it.
+     - minor
+     - The old and new L indices and the shift are latched at the preamble's
+       symbol start.
+     - top ``new_n_sampling_offset``
+
+The second table gives the findings on window control.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WV1
+     - L 32, B 8, flat channel, first estimate taken from the best subblock,
+       which is the first one in the prefix. A guard of min(B/2, L/2) puts
+       the window at the prefix start at backoff 8 and 8 samples into the
+       previous symbol at backoff 16.
+     - serious
+     - Without an ISI-free region the guard is L - B/2 with the symbol's own
+       L and B, and the stored spread is not read.
+     - top ``noisi_prefix_change``, win ``noisi_subblock_change``
+   * - WV2
+     - Proposed loss of lock on a mistimed preamble. At Ta 0.25, N 256, L 8,
+       one antenna and 5 dB, 10 of 3,000 checks fall beyond the bound, so
+       LOL_COUNT 1 drops good locks.
+     - serious
+     - The rule was withdrawn. No recovery rule is built, and the case is
+       listed as a known issue.
+     - top ``late_lock_step_recovered`` (listed)
+   * - WV3
+     - The same rule with a DC step in lock. The residual keeps the run above
+       Ta past 2N groups, so every check would be missed.
+     - serious
+     - As WV2.
+     - top ``dc_step_in_lock``
+   * - WV4
+     - Result time of the check, split lock step, N change, K 1.
+     - none
+     - No fault found.
+     - none
+   * - WV5
+     - A schedule 56 samples late is within the acquisition bound, so no
+       single check can see it. An average of the check position over 16
+       preambles would.
+     - remark
+     - Recorded in the known issue.
+     - none
+
+The third table gives the findings on the DC share and on the carrier-offset
+case of the DC removal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DV1
+     - DC_SHIFT 0 with the same static offset on every antenna. The share
+       is A·c²/(s² + c²), so at 4 antennas no preamble is found from an
+       offset of 0.2 of the signal rms.
+     - serious
+     - The share is not formed while DC_SHIFT is 0.
+     - acq ``dc_pulses_in_search``
+   * - DV2
+     - Ta between 0.1353 and 0.25. Pulse runs still pass (3 of 689 at 0.20,
+       17 of 814 at 0.1353).
+     - serious
+     - None. A test keyed on the change of the search-gear estimate is not
+       built. Listed as a known issue.
+     - none
+   * - DV3
+     - The same channel on every antenna. A preamble run reached a share of
+       0.107, 0.7 dB under the level.
+     - minor
+     - Stated in the acquisition specification. Per-antenna sums are not
+       built.
+     - none
+   * - DV4
+     - Carrier offset 0.9 subcarrier. A DC estimate summed over the FFT
+       window after derotation is orthogonal to every data subcarrier and
+       leaves -41 dB on subcarrier -1, so the argument that no estimate
+       ahead of the FFT can meet the case is false.
+     - serious
+     - The argument was removed. The aligned estimate is not built, and the
+       case is listed as a known issue.
+     - top ``dc_gear_up_carrier_offset`` (listed)
+   * - DV5
+     - Widths at N 4,096, integer form, one antenna disabled.
+     - none
+     - No fault found.
+     - none
+   * - DV6
+     - A DC step of 0.5 of the signal rms within N groups before every
+       preamble.
+     - minor
+     - Stated as a limit in the acquisition specification.
+     - none
