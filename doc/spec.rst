@@ -227,8 +227,7 @@ clipped input sample             counted per antenna
 FFT saturation                   flagged in the descriptor and report,
                                  counted per symbol
 no ISI-free region               flagged in the descriptor and report, window
-                                 at prefix end minus the smaller of backoff
-                                 and B/2, counted
+                                 at prefix end minus backoff, counted
 missed preamble while locked     counted, lock lost after the programmed
                                  number in a row
 illegal configuration commit     rejected, error status, interrupt

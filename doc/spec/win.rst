@@ -253,9 +253,8 @@ x < -M·``reg_win_hyst``, and 0 otherwise or when the estimate has no ISI-free
 region. ``reg_win_hyst`` is sampled with the estimate.
 
 **Delay spread.** A used estimate sets the stored spread d and the no-ISI
-state (its ``sbc_est_noisi``) from symbol s + 2 on. The stored spread places
-the window only in the ISI-free state, where it is a channel property and is
-kept through every configuration change.
+state (its ``sbc_est_noisi``) from symbol s + 2 on. The stored spread is a
+channel property and is kept through every configuration change.
 
 Requirements on the Correlator
 ------------------------------
@@ -285,12 +284,10 @@ limited to 0 to L. With d the stored spread,
     g = min(d + B/2, floor((d + L)/2))
 
 so the window keeps B/2 from the measured ISI end, or sits in the middle of an
-ISI-free run shorter than B. In the no-ISI state no ISI end is measured, and
-the schedule places the prefix end where the best subblock ends. The guard
-point is then that subblock's centre, g = L - B/2, with the L and B of the
-symbol being placed, so the window starts at L - min(backoff, B/2). The stored
-spread is not read in this state, because it was measured under the L and B
-of its estimate. The backoff is ``reg_win_backoff`` sampled at the issue. The window therefore starts at the backoff point unless that lies
+ISI-free run shorter than B. In the no-ISI state g = d, and because the stored
+spread then comes from the timing maximum, the window starts no earlier than
+the centre of the best subblock. The backoff is ``reg_win_backoff`` sampled at
+the issue. The window therefore starts at the backoff point unless that lies
 closer to the ISI end than the guard, and never past the prefix end. At the
 first issued symbol, at the symbol that takes the step and at the first
 issued symbol of a frame with a new N, L or B, w takes the target at once. Otherwise w moves by

@@ -65,7 +65,6 @@ module vz_win_place (
   reg              offset_jump_q;
   reg  [OFS_W-1:0] backoff_point_q;
   reg  [OFS_W-1:0] margin_point_q;
-  reg  [OFS_W-1:0] centre_point_q;
   reg  [OFS_W-1:0] limit_q;
   reg  [OFS_W-1:0] spread_half_q;
   reg  [OFS_W-1:0] spread_mid_q;
@@ -115,7 +114,6 @@ module vz_win_place (
       offset_jump_q    <= 1'b0;
       backoff_point_q  <= {OFS_W{1'b0}};
       margin_point_q   <= {OFS_W{1'b0}};
-      centre_point_q   <= {OFS_W{1'b0}};
       limit_q          <= {OFS_W{1'b0}};
       spread_half_q    <= {OFS_W{1'b0}};
       spread_mid_q     <= {OFS_W{1'b0}};
@@ -146,7 +144,6 @@ module vz_win_place (
       if (place_points) begin
         backoff_point_q <= frame_l_ext - {{(OFS_W-10){1'b0}}, backoff_q};
         margin_point_q  <= frame_l_ext - {{(OFS_W-6){1'b0}}, half_b, 1'b0};
-        centre_point_q  <= frame_l_ext - {{(OFS_W-5){1'b0}}, half_b};
         spread_half_q   <= spread + {{(OFS_W-5){1'b0}}, half_b};
         spread_mid_q    <= {1'b0, spread[OFS_W-1:1]} + {1'b0, frame_l_ext[OFS_W-1:1]};
       end
@@ -154,13 +151,9 @@ module vz_win_place (
       // The window keeps B/2 from a measured ISI end, or sits in the middle
       // of an ISI-free run shorter than B. A backoff as long as the prefix
       // would otherwise put it on the ISI end with no margin for timing.
-      // Without an ISI-free region the schedule holds the best subblock's end
-      // at the prefix end, and the guard is that subblock's centre under the
-      // symbol's own L and B. The stored spread is not read there, because it
-      // was measured under the B and L of its estimate.
       if (place_guard)
-        guard_q <= noisi                   ? centre_point_q :
-                   half_minus_mid[OFS_W-1] ? spread_half_q  : spread_mid_q;
+        guard_q <= noisi                   ? spread        :
+                   half_minus_mid[OFS_W-1] ? spread_half_q : spread_mid_q;
 
       // Later of backoff point and guard. Until the first decision the target
       // is also held at the later of L - B and the guard, because the

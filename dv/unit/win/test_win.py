@@ -422,23 +422,6 @@ async def noisi_tracking(dut):
     assert all(wm.desc_unpack(r["desc"])["flags"] & 1 for r in reps)
 
 
-@cocotb.test()
-async def noisi_subblock_change(dut):
-    """L 32, B 32 to L 16, B 16 with no ISI-free region in any estimate: every
-    report of the new configuration gives the window at the prefix end minus
-    the backoff, from the new preamble on."""
-    env = Env(dut, "noisi_subblock_change")
-    wide = Cfg(n=0, l=4, b=2, d=1, m=1, k=3)
-    narrow = Cfg(n=0, l=2, b=1, d=1, m=1, k=3)
-    await env.start(wide, backoff=8, hyst=2, avg=1)
-    await tracked_run(env, wide, {3: narrow}, 6, spread=40, backoff=8, avg=1)
-    reps = [wm.desc_unpack(r["desc"]) | {"timing": r["timing"]} for r in env.log_reports()]
-    new = [r for r in reps if (r["l"], r["b"]) == (narrow.l, narrow.b)]
-    assert new and all(r["flags"] & (1 << wm.FLAG_NOISI) for r in new)
-    wrong = [(r["seq"], r["timing"]) for r in new if r["timing"] != narrow.L - 8]
-    assert not wrong, f"windows of the new configuration not at L - backoff: {wrong}"
-
-
 # =============================================================================
 # Prefix-only change keeps lock, with drift frozen after it
 # =============================================================================

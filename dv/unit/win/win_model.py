@@ -291,9 +291,8 @@ class WinModel:
             self.slots.pop(q + 1, None)
         self.sched = (self.sched + smv) % TIME_MOD
         lb = c.L - backoff
-        # B/2 from a measured ISI end, or the middle of a shorter ISI-free run;
-        # without an ISI-free region the centre of a best subblock ending at L
-        guard = (c.L - c.B // 2 if self.noisi else
+        # B/2 from a measured ISI end, or the middle of a shorter ISI-free run
+        guard = (self.spread if self.noisi else
                  min(self.spread + c.B // 2, (self.spread + c.L) >> 1))
         t1 = lb if lb >= guard else guard
         wt = 0 if t1 < 0 else min(t1, c.L)
