@@ -50,11 +50,11 @@ the run.
        subblocks (``worked_case_default_15db``, ``worked_case_default_30db``).
    * - Drift from lock at N 4,096 (``top/drift_converged_from_lock``)
      - From the first demodulated frame at N 4,096, K 2 and 5 ppm the large
-       build misses 2, 1 and 0 of 61,020 decisions in frames 1 to 3, with no
-       soft bit zero, and the float chain on the same windows misses 4, 1 and
-       1 (``make test-top``). Frame 1 is within the float chain's count plus
-       0.5 %, and the goal of no wrong decision from frame 2 on is missed by
-       one decision of frame 2. The DC removal is still stepping up its gears
+       build misses one of 61,020 decisions in each of frames 2 and 3, and
+       frame 1 is within the float chain's count plus 0.5 % (``make
+       test-top``). Before the estimator's tracker changes it missed 2, 1 and
+       0 in frames 1 to 3, where the float chain on the same windows missed 4,
+       1 and 1. The DC removal is still stepping up its gears
        in these frames (First demodulated frame at 1024-QAM). Release 1.0,
        with one gear from reset, missed 2, 0 and 1, as its float chain did.
    * - First frame against later ones at K 1 (``top/k1_dispersive_every_n`` on the large build)
@@ -242,10 +242,11 @@ the run.
        Shorter dwells lower it without a carrier offset but raise it at 0.3
        subcarrier, where subcarrier -1 already reads -17 dB with the present
        schedule. No schedule was found that meets both. The noiseless
-       two-path test at N 4,096 on the large build misses 4 of 127,580
-       decisions the same way, on subcarriers -1 and +1 of symbol 1 of the
-       first two demodulated frames, where the float chain on the same
-       windows misses 3 (``make test-top``). Release 1.0 decided every one
+       two-path test at N 4,096 on the large build misses 5 of 127,580
+       decisions in the first two demodulated frames, where the float chain
+       on the same windows misses 3 (``make test-top``). Before the
+       estimator's tracker changes it missed 4, on subcarriers -1 and +1 of
+       symbol 1; where the fifth lies was not read. Release 1.0 decided every one
        of them right.
    * - Decisions next to DC with a carrier offset (``top/dc_gear_up_carrier_offset``)
      - At N 256, L 32, K 1, 16-QAM and a carrier offset of +0.9 and -0.9

@@ -103,7 +103,7 @@ the relative threshold mode with T² 0.94.
 | Delay spread at 30 dB on dispersive channels | never below the reference | none below (96 to 102 against 88 with an echo at 87; none below 37 on the 15-path channel) | `make test-top` (`delay_spread_high_snr`, `delay_spread_shares`) |
 | Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -56.8 dB small, -55.3 dB large | `make test-top` (`evm_n256`) |
 | Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.4 dB (large build, which alone takes N 4,096) | `make test-top` (`evm_n4096`) |
-| Noiseless 1024-QAM on a two-path channel | no wrong decision | none at N 256 on both builds and at N 4,096 on the small build's largest N; on the large build at N 4,096, 4 of 127,580 wrong next to DC in the first two demodulated frames while the DC removal steps up its gears, float chain on the same windows 3 (missed, listed) | `make test-top` (`qam1024_two_path_backoff`) |
+| Noiseless 1024-QAM on a two-path channel | no wrong decision | none at N 256 on both builds and at N 4,096 on the small build's largest N; on the large build at N 4,096, 5 of 127,580 wrong in the first two demodulated frames while the DC removal steps up its gears (4, next to DC, before the estimator's tracker changes), float chain on the same windows 3 (missed, listed) | `make test-top` (`qam1024_two_path_backoff`) |
 | Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel | `make test-top` (`reconfiguration_run`) |
 | Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); no wrong decision at N 256, and 2 of 95,680 (N 2,048, small) and 4 of 191,360 (N 4,096, large) wrong next to DC in the first demodulated frame while the DC removal steps up its gears (listed) | `make test-top` (`throughput_decoder_stalls`) |
 | Lock step, window spacing and preamble placement after lock | every frame windowed whole or counted as skipped, preambles ahead of their regions | passes at N 256 to 4,096, K 1 to 3, steps up to the acquisition bound, N changes at the next preamble | `make test-top` (parts `lockstep`, `newn`, `spacing`, `shortn`, `seed`) |
@@ -111,11 +111,11 @@ the relative threshold mode with T² 0.94.
 | Coarse CFO, noiseless, one path or every path delay below L, every N | ≤ 0.0005 subcarrier | at most 0.00003 on both builds | `make test-acq` (`coarse_cfo_noiseless`) |
 | Coarse CFO in AWGN, 5 to 30 dB, two or four streams | ≤ 0.05 subcarrier | at most 0.0144 (N 512) | `make test-acq` (`search_sweep`) |
 | Sampling-clock offset of 400 ppm at N 256 from lock | EVM after a schedule move within 3 dB of the median | -23.4 against -26.2 dB (large), -24.8 against -25.7 dB (small), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
-| 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | 2, 1 and 0 wrong in frames 1 to 3, the float chain on the same windows 4, 1 and 1 (missed in frame 2, listed) | `make test-top` (`drift_converged_from_lock`) |
+| 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | one wrong decision in each of frames 2 and 3, frame 1 within its bound (release 1.0: 2, 0 and 1; the float chain before the tracker changes 4, 1 and 1) (missed, listed) | `make test-top` (`drift_converged_from_lock`) |
 | DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 16,463 and 16,487 groups against 16,383; small build 18 and 24 wrong against 14 and 24 (before the step and after settling), large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
-| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | fourteen units laid out, vz_chest, vz_input, vz_acq, vz_win and vz_fft again on the current RTL: worst setup +102.2 ps (vz_input), worst hold +6.2 ps (vz_sbc), no router violation, every unit proved equal to its RTL with no free point | `make pnr` |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | fourteen units laid out, the eight units changed since release 1.0 (vz_input, vz_acq, vz_sbc, vz_win, vz_chest, vz_mrc, vz_obuf, vz_report) again on the current RTL: worst setup +100.7 ps (vz_sbc), worst hold +5.5 ps (vz_sbc), no router violation, every unit proved equal to its RTL; paths between units are not covered (see below) | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +2 ps, 317,233 cells (the whole small build +23 ps, `make synth-small`) | `make synth` |
-| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 93.1 % lines, 96.6 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
+| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 90.8 % lines, 96.7 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the current RTL | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the release 1.0 netlist (59,472 cycles), not rerun on the current one; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged | `make gate-top-frame`, `make gate-top-event` |
 
@@ -217,6 +217,31 @@ still reads 0x10.
   float chain and reset-value study are in. The rest is not built yet (see
   the known issues).
 - The long acquisition selection passes 17 of 24 cases on the small build.
+- A soft reset withdrawn before SRST_DONE reads 1 no longer leaves the
+  streams quiet. The output buffer and the report assembler finish the
+  close-out, discard what they hold and resume with the next whole symbol
+  and report. Discarded symbols carry no drop flag and are not counted, so
+  the gap shows only in the sequence numbers.
+- At a loss of lock in the cycle of a symbol issue, window control reports
+  that symbol after the older open ones, so reports stay in sequence order.
+- The fine CFO loop takes only estimates whose region was derotated under
+  the increment loaded at lock, so the first regions after lock no longer
+  pull the NCO away from the coarse value.
+- After a search start or a DC hold, acquisition starts a run only after a
+  valid metric below the threshold, so it no longer locks on the falling
+  flank of a cut preamble.
+- The channel estimator weights each antenna's term by its noise in every
+  sum over the antennas, learns the tracking rates only from symbols whose
+  pilots are significant, and converts the rates at a change of N or L
+  instead of clearing them (design review TK1 to TK6).
+- The combiner carries each symbol's output shift, data flag and descriptor
+  with its items.
+- Three bound checkers that fired on right behaviour were mended (tap delay
+  after a short reset, region order across a soft reset, DC gear dwell at
+  g + n = 16).
+- `dv/known_failures.txt` lists each shortfall with its build and the line
+  of the failure message it waives, so every other check of a listed test
+  gates the run.
 
 ## Known issues
 
@@ -239,7 +264,16 @@ before using the block:
   demodulated frame, and at the programmed gear a 64-QAM or larger
   constellation has no margin there.
 - `ACQ_THRESH` resets to Ta 0.25, while the acquisition bounds were measured
-  at 0.5.
+  at 0.5. Below Ta 0.25 a DC pulse while searching can still lock the
+  receiver on noise.
+- A schedule left more than about 2B from the prefix by the lock step is
+  never moved back, and the lock is kept (`top/late_lock_step_recovered`).
+- After an L or B change without an ISI-free region the window starts at
+  the new prefix end (`top/noisi_prefix_change`).
+- Two data symbols swamped by noise spoil the later symbols of their own
+  frame through the time filter, and a much noisier antenna still lowers the
+  combined SNR slightly, because the correlator and acquisition sums carry
+  no noise weight.
 - The large build is synthesized and timed whole but not laid out.
 
 ## Use
@@ -312,25 +346,23 @@ longest first:
   longest tests start first (`MUTANT_FIRST`).
 
 The last `.ci/run` on a fresh clone with an empty HOME ran every step in
-2,646 s on eight cores, with layout and synthesis runs sharing the machine in
-its first minutes. Its test step failed on one test,
-`top/qam1024_two_path_backoff` on the large build, and its coverage report
-on one exclusion row of window control whose line had moved. The test was
-then listed as a known issue and the row moved to its line. The test summary
-of that run, judged again against the list, gives 666 passed, 0 failed and 12
-listed known issues, and the coverage report run again on its data passes.
-The table gives the steps of that run, with the times of the long steps from
-the start of the job pool.
+3,086 s on eight cores, with layout and synthesis runs sharing the machine
+for most of it, and passed. The run before it failed on two tests of the
+large build and on the coverage report's exclusion row of window control,
+whose line had moved. The two tests failed under a window placement rule
+that was then withdrawn (known issue No-ISI window after an L or B change),
+and the row was moved to its line. The table gives the steps of the passing
+run, with the times of the long steps from the start of the job pool.
 
 | Step | Make target | Result | Time |
 |---|---|---|---|
-| lint | `make lint` | passed | 17 s |
+| lint | `make lint` | passed | 15 s |
 | elab | `make elab` | passed | 3 s |
-| test | `make test` | 666 passed, 1 failed (since listed), 11 known issues | 2,597 s |
-| mutants | `make mutants` | passed, 26 killed, 3 proved equivalent, 1 waived | 2,324 s |
-| coverage | `make coverage` | passed | 1,911 s |
-| formal | `make formal` | passed, 14 proofs | 809 s |
-| coverage report | `make coverage-report` | failed on the moved row; run again after the fix: passed, 93.1 % of lines, 96.6 % of branches, 39 of 39 cover points | 8 s |
+| test | `make test` | passed, 757 passed, 0 failed, 22 failed runs of tests as listed in `dv/known_failures.txt` | 3,042 s |
+| mutants | `make mutants` | passed, 26 killed, 3 proved equivalent, 1 waived | 2,437 s |
+| coverage | `make coverage` | passed | 2,233 s |
+| formal | `make formal` | passed, 17 proofs | 751 s |
+| coverage report | `make coverage-report` | passed, 90.8 % of lines, 96.7 % of branches, 39 of 39 cover points | 11 s |
 
 The longest single jobs set the shortest possible run. Measured earlier one
 at a time, the proof of mutant row 8 took 325 to 581 s of processor time,
