@@ -55,9 +55,9 @@ module are public (``dv/top/tb_top_public.vlt``).
 Results
 =======
 
-The synthesis figures of the small build are given in the table below
-(``make synth-small``, one thread). They are those of the netlist of the
-release 1.0 RTL, which the runs below used.
+The synthesis figures of the netlist of the release 1.0 RTL, which the
+event-simulator run below used, are given in the following table
+(``make synth-small``, one thread).
 
 ================================  ==============================================
 Figure                            Value
@@ -70,21 +70,18 @@ Setup slack, layout estimate      -5 ps
 Clock relaxed                     no
 ================================  ==============================================
 
-The layout estimate of that netlist misses the clock by 5 ps on the 48-bit
-sum Z0 of the channel estimator (``u_chest.u_stats``). Z0 has since been
-summed in two halves, and ``make synth-small`` on the current RTL meets the
-clock by the estimate with +23 ps (318,158 cells, ``syn/results.rst``). Only
-the reset run was repeated on that netlist (``make gate-top-reset``). It
-passed with the same result as below, every control output known and three
-payload outputs partly unknown with their qualifier low. The one-frame runs
-were not repeated.
+The reset run and the one-frame run under Verilator were repeated on the
+netlist of the current RTL, after the mends of the release faults (327,280
+cells, estimate -6 ps, ``syn/results.rst`` section 4). Both passed, with the
+results given below for them. The one-frame run on the event simulator was
+not repeated.
 
 The gate-level runs gave the results below.
 
 ====================  ======================================================
 Run                   Result
 ====================  ======================================================
-Reset from X          pass: the seven control outputs (sb_tvalid, sb_tlast,
+Reset from X          pass on the current netlist: the seven control outputs (sb_tvalid, sb_tlast,
 (``gate-top-reset``)  rp_tvalid, rp_tlast, apb_pready, apb_pslverr, irq)
                       were known in reset and in the 16 cycles after it.
                       sb_tdata, sb_tuser and rp_tdata were partly unknown
@@ -99,13 +96,14 @@ event simulator       with ``GATE_TOP_EVENT_PS=170000000`` to run the whole
                       90,000 ns to cycle 34,560 in 75 minutes with every
                       control output known, and delivered 27 report beats
                       and 764 soft-bit beats equal to those of the RTL.
-One frame under       pass: one lock, one skipped frame, no overflow or
-Verilator             drop, the 8 data symbols of the frame delivered once
-(``gate-top-frame``)  with matching reports, and 3,056 soft bits with no
-                      wrong sign and none at zero, as on the RTL. The test
-                      ends at 154,865 ns (59,472 cycles). The target took
-                      1,638 s after flattening, of which the test run took
-                      469 s.
+One frame under       pass on the current netlist: one lock, one skipped
+Verilator             frame, no overflow or drop, the 8 data symbols of the
+(``gate-top-frame``)  frame delivered once with matching reports, and 3,056
+                      soft bits with no wrong sign and none at zero, as on
+                      the RTL. The test ends at 154,865 ns (59,472 cycles).
+                      The target took 2,507 s with flattening, of which the
+                      test run took 499 s, on a machine shared with other
+                      runs. The release netlist passed the same way.
 ====================  ======================================================
 
 The wall times of the one-frame run under Verilator are listed in the table

@@ -404,10 +404,13 @@ the run.
        FFT's stage module, because a one-group delay of two antennas is
        shorter than that module's three-cycle feedback. Every other stage,
        the twiddles and the delays are the FFT's own modules.
-   * - Margin of the large build's synthesis estimate
-     - ``make synth`` meets the clock by +2 ps on a correlator path that
-       this release did not change, where an earlier run of the same build
-       gave +92 ps. The estimate moves by tens of picoseconds from run to run.
+   * - Whole small build 6 ps short in the synthesis estimate
+     - ``make synth-small`` estimates the small build at -6 ps on a path of
+       the correlator's subblock bank (b3_clear to acc_ci[38]) that no mend
+       changed, and ``make synth`` the large build at +18 ps. vz_sbc laid out
+       alone meets setup with +100.7 ps. The estimate moves by tens of
+       picoseconds from run to run on unchanged paths, so its margin is thin
+       and this miss was not mended.
    * - Gate-level one-frame run on the event simulator not finished
      - The one-frame test passes on the synthesized small build of the release
        under Verilator (``make gate-top-frame``), which is two-state and reads

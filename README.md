@@ -114,10 +114,10 @@ the relative threshold mode with T² 0.94.
 | 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | one wrong decision in each of frames 2 and 3, frame 1 within its bound (release 1.0: 2, 0 and 1; the float chain before the tracker changes 4, 1 and 1) (missed, listed) | `make test-top` (`drift_converged_from_lock`) |
 | DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 16,463 and 16,487 groups against 16,383; small build 18 and 24 wrong against 14 and 24 (before the step and after settling), large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | fourteen units laid out, the eight units changed since release 1.0 (vz_input, vz_acq, vz_sbc, vz_win, vz_chest, vz_mrc, vz_obuf, vz_report) again on the current RTL: worst setup +100.7 ps (vz_sbc), worst hold +5.5 ps (vz_sbc), no router violation, every unit proved equal to its RTL; paths between units are not covered (see below) | `make pnr` |
-| Full large build, synthesis estimate | no negative slack | +2 ps, 317,233 cells (the whole small build +23 ps, `make synth-small`) | `make synth` |
+| Full large build, synthesis estimate | no negative slack | +18 ps, 324,831 cells (the whole small build -6 ps on an unchanged correlator path, missed, `make synth-small`) | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 90.8 % lines, 96.7 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the current RTL | `make gate-top-reset` |
-| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the release 1.0 netlist (59,472 cycles), not rerun on the current one; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged | `make gate-top-frame`, `make gate-top-event` |
+| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the netlist of the current RTL; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged, and the current netlist was not run there | `make gate-top-frame`, `make gate-top-event` |
 
 The acquisition hold of the DC removal lasts 2N groups after reset. The
 table gives the delay it adds to the first preamble found from reset, measured
