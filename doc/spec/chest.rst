@@ -281,7 +281,7 @@ Tracker Gate Calibration. L2(a) is 0, 1,024, 1,631 and 2,048 for one to four
 antennas, and 0 when none is enabled. T is held in 34 bits, two's complement.
 
 T is log2 of n·a·ρ², a measure of Sφ against its own noise. When the pilots
-carry noise alone, |Sφ| is of the order of √(n·a) times the noise and the
+carry noise alone, \|Sφ\| is of the order of √(n·a) times the noise and the
 stored value, so n·a·ρ² stays bounded whatever the level of that noise, while
 for a symbol with signal it grows with n·a. The bound holds for a sum of a
 antennas of equal weight. Weights that no longer match the noise make fewer
