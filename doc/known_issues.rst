@@ -404,6 +404,13 @@ the run.
        FFT's stage module, because a one-group delay of two antennas is
        shorter than that module's three-cycle feedback. Every other stage,
        the twiddles and the delays are the FFT's own modules.
+   * - Symbols discarded by a withdrawn soft reset carry no drop flag
+     - When a soft-reset request is withdrawn, the output buffer and the
+       report assembler discard every symbol and report they hold or receive
+       during the request, without the drop flag on the next symbol and
+       without counting them in OB_DROP or RP_DROP. A decoder sees the loss
+       only as a gap in the sequence numbers. A drop flag on the first symbol
+       after such a loss was not built.
    * - Whole small build 6 ps short in the synthesis estimate
      - ``make synth-small`` estimates the small build at -6 ps on a path of
        the correlator's subblock bank (b3_clear to acc_ci[38]) that no mend
