@@ -121,8 +121,13 @@ the run.
        averaged over M symbols in the no-ISI state with a loss of lock when
        the prefix lies more than 2B from the schedule. At N 2,048, L 8 and
        B 8 a first region measured across a 56-sample delay jump leaves the
-       schedule 56 samples late, and 12 of 19,140 decisions of the next three
-       frames are wrong (``top/late_lock_step_recovered``). A position test
+       schedule 56 samples late, and 11 (small build) and 12 (large build) of
+       19,140 decisions of the next three frames are wrong
+       (``top/late_lock_step_recovered``). At N 4,096 with 1024-QAM on the
+       large build the same jump gives a lock step of 208 against the bound
+       of 136, every later window starts 51 samples past the body start, and
+       37,231 of 191,370 decisions of the next three frames are wrong
+       (``top/late_lock_step_recovered_n4096``). A position test
        in the preamble check must be sized on the check's own threshold
        (reset 0.25, where the run middle is noisier than in the acquisition
        bound table) and must not time a run that a DC residual in lock holds
@@ -248,7 +253,7 @@ the run.
        estimator's tracker changes it missed 4, on subcarriers -1 and +1 of
        symbol 1; where the fifth lies was not read. Release 1.0 decided every one
        of them right.
-   * - Decisions next to DC with a carrier offset (``top/dc_gear_up_carrier_offset``)
+   * - Decisions next to DC with a carrier offset (``top/dc_gear_up_carrier_offset``, ``top/dc_gear_up_offset_sweep``)
      - At N 256, L 32, K 1, 16-QAM and a carrier offset of +0.9 and -0.9
        subcarrier on a noiseless flat channel, 2 and 3 of 6,912 decisions
        after the first demodulated frame are wrong on the small build and 1
@@ -266,16 +271,25 @@ the run.
        derotated data subcarriers are orthogonal to bin 0, would separate
        DC from that subcarrier. A float sketch of it left -41 dB at 0.9
        subcarrier, with its noise reaching subcarrier -1 raised by 19 dB,
-       so it must average over symbols. It is not built.
-   * - DC pulses while searching below the reset threshold
+       so it must average over symbols. It is not built. Over offsets of
+       ±0.6 and ±0.75 subcarrier at 16-QAM (K 1 on transmitter seeds 1 to 3,
+       K 6 on seeds 1 and 2) one decision of the second demodulated frame is
+       wrong at -0.6 on seed 1 and at -0.75 on seeds 1 and 3, on both builds,
+       and K 6 loses none. 64-QAM at K 1 and ±0.9 subcarrier loses 6 or 7 of
+       10,368 decisions spread over frames 3 to 11 of the run
+       (``top/dc_gear_up_offset_sweep``).
+   * - DC pulses while searching below the reset threshold (``top/dc_pulses_in_search_low_thresh`` on the small build)
      - The register description states the protection against a lock on a
        settling offset for ACQ_THRESH above 0.1353. The acquisition's DC
        share test rejects the runs of DC pulses, finite rises, ramps and two
        steps in a row at ACQ_THRESH 0x4000 and above, but below it a few
        such runs pass with a share under 1/8, 3 of 689 pulse runs at Ta 0.20
        and 17 of 814 at Ta 0.1353, 4 of them on noise alone (``make
-       study-dc``). A test that does not depend on Ta, such as the change of
-       the search gear's estimate per antenna, was not built.
+       study-dc``). With the 13 pulses of ``top/dc_pulses_in_search`` at
+       N 256 and ACQ_THRESH 0x2400 (Ta 0.1406) the small build locks once on
+       noise and delivers 4 symbols. ACQ_THRESH 0x3333, N 512 and the large
+       build give no lock. A test that does not depend on Ta, such as the
+       change of the search gear's estimate per antenna, was not built.
    * - DC protection needs Ta above 0.1353
      - With ACQ_THRESH below the search gear's ceiling e^-2 = 0.1353 a
        settling step can hold a run above the threshold again, as in release

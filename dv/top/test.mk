@@ -32,11 +32,11 @@ TB_PARAMS_small := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
-TOP_PARTS                := dcstep frames decisions reconfiguration acquisition dc all one \
-                           resets drift throughput lockstep newn spacing shortn seed spread \
-                           seedgap stepwait gear cutpre finecfo combiner lossissue pulse \
+TOP_PARTS                := dcstep frames decisions gearsweep reconfiguration acquisition dc \
+                           all one resets drift throughput lockstep newn spacing shortn seed \
+                           spread seedgap stepwait gear cutpre finecfo combiner lossissue pulse \
                            srstlock withdrawsb withdrawrp withdrawlost tracking \
-                           latestep dcgear dcpulse
+                           latestep dcgear dcpulse lowthresh latestepmax
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
 TOP_PART_dcstep          := dc_step_
@@ -67,9 +67,12 @@ TOP_PART_srstlock        := srst_after_lock_read
 TOP_PART_withdrawsb      := srst_withdrawn_decoder
 TOP_PART_withdrawrp      := srst_withdrawn_report
 TOP_PART_withdrawlost    := srst_withdrawn_lock_lost
-TOP_PART_latestep        := late_lock_step_recovered
+TOP_PART_latestep        := late_lock_step_recovered$$
+TOP_PART_latestepmax     := late_lock_step_recovered_n4096
 TOP_PART_dcgear          := dc_gear_up_carrier_offset
-TOP_PART_dcpulse         := dc_pulses_in_search
+TOP_PART_gearsweep       := dc_gear_up_offset_sweep
+TOP_PART_dcpulse         := dc_pulses_in_search$$
+TOP_PART_lowthresh       := dc_pulses_in_search_low_thresh
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \

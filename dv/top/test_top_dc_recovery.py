@@ -73,39 +73,37 @@ def check_windows_and_decisions(report, run, located, frames, label):
                              f"{sorted(frames)}")
 
 
-@cocotb.test()
-async def late_lock_step_recovered(dut):
-    """N 2,048, L 8, B 8, first estimate 56 late: windows in the prefix after the first frame."""
-    cfg = Config(n=2048, l=8, b=8, d=24, bits=2, k=2)
+async def late_step_case(dut, cfg, label):
+    """Failures of one late lock step run, or the case not reached."""
     configs = [cfg] * LATE_FRAMES
     num_ant = int(dut.NUM_ANT.value)
     paths = scenario.flat_gains(np.random.default_rng(cfg.n + 5), num_ant)
-    run = await jump_run(dut, configs, paths, late_first_region(LATE_JUMP), "")
+    run = await jump_run(dut, configs, paths, late_first_region(LATE_JUMP), label)
     report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
     stats = run["stats"]
-    note_reports(run, "")
+    note_reports(run, label)
     report.check(stats["OVF"] == 0 and stats["OB_DROP"] == 0,
-                 f"{stats['OVF']} input overflows, {stats['OB_DROP']} output-buffer drops")
+                 f"{label}{stats['OVF']} input overflows, {stats['OB_DROP']} output-buffer drops")
     await check_counts(report, run["harness"], windows, run["delivered"])
     if base is None:
-        report.done()
+        return report.failures
 
     # The case: a lock step beyond the acquisition bound that leaves the
     # schedule more than 2B late, from a first region at data symbol 1
     late = acquisition_late(run["stimulus"], cfg)
     bound = cfg.n // 32 + 8
-    report.note(f"acquisition late by {late} in the model, bound {bound}")
+    report.note(f"{label}acquisition late by {late} in the model, bound {bound}")
     located = window_starts(run["stimulus"], windows, base, run["delay_of"],
                             reach=2 * LATE_JUMP)
-    note_timing(run, "", located)
+    note_timing(run, label, located)
     first_region = next((r for r in decoded if r["flags"] >> HDL["FLAG_LOCK_FIRST"] & 1), None)
     demodulated = sorted({frame_of(d, base) for d, _ in scenario.demodulated(windows)
                           if frame_of(d, base) < LATE_FRAMES})
     if not report.check(first_region is not None and frame_of(first_region, base) == 0
                         and first_region["sym"] == 1 and bool(demodulated),
-                        f"no first region at data symbol 1 of the lock frame or no frame "
-                        f"demodulated, demodulated frames {demodulated}"):
-        report.done()
+                        f"{label}no first region at data symbol 1 of the lock frame or no "
+                        f"frame demodulated, demodulated frames {demodulated}"):
+        return report.failures
     first_frame = demodulated[0]
     preamble = next((r for r in decoded if frame_of(r, base) == first_frame and r["sym"] == 0),
                     None)
@@ -113,38 +111,60 @@ async def late_lock_step_recovered(dut):
                                                      preamble["seq"])
     first_offset = next((o for d, o, _ in sorted(located.values(), key=lambda v: v[2])
                          if frame_of(d, base) == first_frame and not scenario.is_train(d)), None)
-    report.note(f"lock step {step}, first window of frame {first_frame} at {first_offset} from "
-                f"the body, demodulated frames {demodulated}")
+    report.note(f"{label}lock step {step}, first window of frame {first_frame} at "
+                f"{first_offset} from the body, demodulated frames {demodulated}")
     if not report.check(step is not None and step > bound and first_offset is not None
                         and first_offset > 2 * cfg.b,
-                        f"the case no longer arises: lock step {step} and frame {first_frame} "
-                        f"window at {first_offset} from the body, where a step above {bound} "
-                        f"and a window more than {2 * cfg.b} late are needed"):
-        report.done()
+                        f"{label}the case no longer arises: lock step {step} and frame "
+                        f"{first_frame} window at {first_offset} from the body, where a step "
+                        f"above {bound} and a window more than {2 * cfg.b} late are needed"):
+        return report.failures
 
     # Either the lock is kept and the windows are back in the prefix after
     # the first demodulated frame, or the lock is dropped and the new lock
     # demodulates right from its second demodulated frame.
     if stats["LOCK_LOST"] == 0:
-        report.check(stats["LOCK_ACQ"] == 1, f"lock acquired {stats['LOCK_ACQ']} times")
+        report.check(stats["LOCK_ACQ"] == 1, f"{label}lock acquired {stats['LOCK_ACQ']} times")
         judged = set(range(first_frame + 1, LATE_FRAMES))
-        if report.check(bool(judged), f"no frame after the first demodulated frame "
+        if report.check(bool(judged), f"{label}no frame after the first demodulated frame "
                                       f"{first_frame}"):
-            check_windows_and_decisions(report, run, located, judged, "")
+            check_windows_and_decisions(report, run, located, judged, label)
     else:
         relocks = [r for r in decoded if r["flags"] >> HDL["FLAG_LOCK_FIRST"] & 1]
         report.check(stats["LOCK_ACQ"] >= 2 and len(relocks) >= 2,
-                     f"lock lost {stats['LOCK_LOST']} times, acquired {stats['LOCK_ACQ']} "
-                     f"times, {len(relocks)} first regions")
+                     f"{label}lock lost {stats['LOCK_LOST']} times, acquired "
+                     f"{stats['LOCK_ACQ']} times, {len(relocks)} first regions")
         if len(relocks) >= 2:
             after = {frame_of(d, base) for d, _ in scenario.demodulated(windows)
                      if ((d["seq"] - relocks[-1]["seq"]) & 0xFFFF) < 0x8000}
             judged = set(range(min(after, default=LATE_FRAMES) + 1, LATE_FRAMES))
-            report.note(f"frames demodulated after the new lock {sorted(after)}")
-            if report.check(bool(judged), "no frame demodulated after the new lock's first "
-                                          "within the run"):
-                check_windows_and_decisions(report, run, located, judged, "after the new lock: ")
-    report.done()
+            report.note(f"{label}frames demodulated after the new lock {sorted(after)}")
+            if report.check(bool(judged), f"{label}no frame demodulated after the new lock's "
+                                          "first within the run"):
+                check_windows_and_decisions(report, run, located, judged,
+                                            f"{label}after the new lock: ")
+    return report.failures
+
+
+@cocotb.test()
+async def late_lock_step_recovered(dut):
+    """N 2,048, L 8, B 8, first estimate 56 late: windows in the prefix after the first frame."""
+    cfg = Config(n=2048, l=8, b=8, d=24, bits=2, k=2)
+    scenario.finish(await late_step_case(dut, cfg, ""))
+
+
+# The same jump at N 4,096 with 1024-QAM. The acquisition model times the
+# lock preamble about 150 groups early here, so the step comes out near 210,
+# inside the first region's widening of 256.
+
+
+@cocotb.test()
+async def late_lock_step_recovered_n4096(dut):
+    """Large build, N 4,096, 1024-QAM, first estimate 56 late: as at N 2,048."""
+    if int(dut.LOG2_NMAX.value) < 12:
+        return
+    cfg = Config(n=4096, l=8, b=8, d=24, bits=10, k=2)
+    scenario.finish(await late_step_case(dut, cfg, "N4096: "))
 
 
 # -----------------------------------------------------------------------------
@@ -205,6 +225,43 @@ async def dc_pulses_in_search(dut):
         windows, delivered, _ = collect(harness, report)
         report.check(not delivered, f"{label}{len(delivered)} symbols delivered from noise")
         failures += report.failures
+    scenario.finish(failures)
+
+
+# ACQ_THRESH between the search ceiling e^-2 (0x22A6) and its reset value,
+# where the register description still requires the protection.
+
+LOW_THRESHOLDS = (0x3333, 0x2400)
+
+
+@cocotb.test()
+async def dc_pulses_in_search_low_thresh(dut):
+    """The pulses of dc_pulses_in_search at ACQ_THRESH 0x3333 and 0x2400: no lock."""
+    failures = []
+    for n in (256, 512):
+        for threshold in LOW_THRESHOLDS:
+            label = f"N{n} ACQ_THRESH 0x{threshold:04X}: "
+            harness = await start(dut)
+            report = Report(dut._log)
+            cfg = Config(n=n, l=n // 4, b=16, d=12, bits=2, k=2)
+            stimulus, pulses = pulse_stimulus(cfg, harness.num_ant, n + 9)
+            report.note(f"{label}pulses (rise group, width) {pulses}")
+            await harness.write("ACQ_THRESH", threshold)
+            await setup(harness, cfg, (1 << harness.num_ant) - 1)
+            report.check(await harness.read("ACQ_THRESH") == threshold,
+                         f"{label}ACQ_THRESH reads 0x{await harness.read('ACQ_THRESH'):04X}")
+            start_cycle = int(dut.cycle.value)
+            stats = await play(harness, stimulus)
+            packets, _ = split_symbols(harness.reports())
+            firsts = [(p.beats[0].cycle - start_cycle) // 4 for p in packets
+                      if len(p.beats) == 3 and scenario.decode_report(p.beats)["flags"]
+                      >> HDL["FLAG_LOCK_FIRST"] & 1]
+            report.check(stats["LOCK_ACQ"] == 0,
+                         f"{label}{stats['LOCK_ACQ']} locks on noise, reports of a first "
+                         f"region near groups {firsts}")
+            windows, delivered, _ = collect(harness, report)
+            report.check(not delivered, f"{label}{len(delivered)} symbols delivered from noise")
+            failures += report.failures
     scenario.finish(failures)
 
 
@@ -279,4 +336,80 @@ async def dc_gear_up_carrier_offset(dut):
                      f"{label}{wrong} of {total} decisions wrong and {zeros} zero after the "
                      "first demodulated frame")
         failures += report.failures
+    scenario.finish(failures)
+
+
+# -----------------------------------------------------------------------------
+# DC gear-up offset sweep
+# -----------------------------------------------------------------------------
+# 16-QAM at 0.6 and 0.75 subcarrier of either sign, K 1 on three transmitter
+# seeds and K 6 on two, and 64-QAM at 0.9, where the programmed gear leaves
+# no margin next to DC. Five K 6 frames cover the 32 FFT lengths below gear 13.
+
+SWEEP_OFFSETS = (0.6, -0.6, 0.75, -0.75)
+SWEEP_CASES = (
+    [(4, 1, spacings, 12, seed) for seed in (1, 2, 3) for spacings in SWEEP_OFFSETS]
+    + [(4, 6, spacings, 5, seed) for seed in (1, 2) for spacings in SWEEP_OFFSETS]
+    + [(6, 1, spacings, 12, 1) for spacings in (0.9, -0.9)]
+)
+
+
+async def gear_up_case(dut, bits, k, spacings, frames, seed, label):
+    """Failures of one gear-up run: nothing wrong or zero after the first frame."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    num_ant = harness.num_ant
+    ant_en = (1 << num_ant) - 1
+    cfg = Config(n=256, l=32, b=8, d=12, bits=bits, k=k)
+    configs = [cfg] * frames
+    stimulus = scenario.build(configs, num_ant, list(range(num_ant)), cfo=spacings / cfg.n,
+                              seed=seed)
+    settings = await setup(harness, cfg, ant_en)
+    stats = await play(harness, stimulus)
+    windows, delivered, _ = collect(harness, report)
+    report.note(f"{label}statistics at the end of the frames: {stats}")
+    report.check(stats["OVF"] == 0 and stats["OB_DROP"] == 0,
+                 f"{label}{stats['OVF']} input overflows, {stats['OB_DROP']} drops")
+    report.check(stats["LOCK_ACQ"] == 1 and stats["LOCK_LOST"] == 0,
+                 f"{label}lock acquired {stats['LOCK_ACQ']} times, lost "
+                 f"{stats['LOCK_LOST']} times")
+    scenario.compare_chain(report, windows, delivered, settings, label)
+    decoded = scenario.check_reports(report, harness.reports(), windows, label)
+    await check_counts(report, harness, windows, delivered)
+    base, _ = lock_base(report, decoded, label)
+    if base is None:
+        return report.failures
+
+    demodulated = sorted({frame_of(d, base) for d, _ in scenario.demodulated(windows)
+                          if frame_of(d, base) < frames})
+    if not report.check(bool(demodulated) and demodulated[0] < frames - 2,
+                        f"{label}demodulated frames {demodulated}"):
+        return report.failures
+    judged = set(range(demodulated[0] + 1, frames))
+    report.check(set(demodulated) >= judged, f"{label}frames {sorted(judged)} not all "
+                                             f"demodulated: {demodulated}")
+    wrong, zeros, total = decision_errors(stimulus, windows, delivered, base, {demodulated[0]})
+    report.note(f"{label}first demodulated frame {demodulated[0]}: {wrong} of {total} "
+                f"decisions wrong, {zeros} zero")
+    by_frame = {f: int(decision_errors(stimulus, windows, delivered, base, {f})[0])
+                for f in sorted(judged)}
+    report.note(f"{label}wrong decisions by frame {by_frame}")
+
+    wrong, zeros, total = decision_errors(stimulus, windows, delivered, base, judged)
+    bits_sent = len(judged) * sum(tx.data_count(cfg, j) * cfg.bits for j in range(1, k + 1))
+    report.check(total == bits_sent, f"{label}{total} of {bits_sent} soft bits delivered "
+                                     "after the first demodulated frame")
+    report.check(wrong == 0 and zeros == 0,
+                 f"{label}{wrong} of {total} decisions wrong and {zeros} zero after the "
+                 "first demodulated frame")
+    return report.failures
+
+
+@cocotb.test()
+async def dc_gear_up_offset_sweep(dut):
+    """N 256, 16-QAM at K 1 and 6 with offsets of 0.6 and 0.75, 64-QAM at 0.9: as above."""
+    failures = []
+    for bits, k, spacings, frames, seed in SWEEP_CASES:
+        label = f"{1 << bits}-QAM K{k} {spacings:+} subcarrier seed {seed}: "
+        failures += await gear_up_case(dut, bits, k, spacings, frames, seed, label)
     scenario.finish(failures)

@@ -262,12 +262,14 @@ before using the block:
   next to DC. With a carrier offset of 0.6 subcarrier or more it costs
   16-QAM decisions on the subcarrier next to DC beyond the first
   demodulated frame, and at the programmed gear a 64-QAM or larger
-  constellation has no margin there.
+  constellation has no margin there (`top/dc_gear_up_carrier_offset`,
+  `top/dc_gear_up_offset_sweep`).
 - `ACQ_THRESH` resets to Ta 0.25, while the acquisition bounds were measured
   at 0.5. Below Ta 0.25 a DC pulse while searching can still lock the
-  receiver on noise.
+  receiver on noise (`top/dc_pulses_in_search_low_thresh`).
 - A schedule left more than about 2B from the prefix by the lock step is
-  never moved back, and the lock is kept (`top/late_lock_step_recovered`).
+  never moved back, and the lock is kept (`top/late_lock_step_recovered`,
+  `top/late_lock_step_recovered_n4096`).
 - After an L or B change without an ISI-free region the window starts at
   the new prefix end (`top/noisi_prefix_change`).
 - Two data symbols swamped by noise spoil the later symbols of their own
