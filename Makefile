@@ -73,7 +73,7 @@ $(addprefix test-,$(UNITS)): test-%:
 study-dc:
 	$(PYTHON) dv/unit/input/dc_gear_study.py
 	$(PYTHON) dv/unit/input/dc_pulse_study.py
-	$(PYTHON) dv/unit/input/dc_rule_study.py
+	$(PYTHON) dv/unit/input/dc_share_study.py
 
 # Coarse CFO source level of the acquisition on held-out streams (model only)
 study-acq:
