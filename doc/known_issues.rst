@@ -280,12 +280,18 @@ the run.
      - With ACQ_THRESH below the search gear's ceiling e^-2 = 0.1353 a
        settling step can hold a run above the threshold again, as in release
        1.0. The register accepts such values.
-   * - DC share near its level on coherent antennas
+   * - Preambles rejected by the DC share on coherent antennas
      - The sample sums add over the antennas, so with the same channel on
-       every antenna a preamble run reached a share of 0.107 against the
-       level of 1/8 (4,400 runs at N 256, none rejected), and a front end
-       whose DC steps by about 0.4 of the signal rms within N groups before
-       every preamble is not acquired. Per-antenna sums were not built.
+       every antenna the share rejects some preambles. At N 256 and Ta 0.25
+       it rejected 24 of 2,160 with four antennas and 5 of 2,160 with three,
+       and at N 512 none. A transmitter carrier adds in the same way. At 9 dB
+       below the signal it rejected 143 of 180 preambles with four antennas
+       on a common phase and 13 of 180 with two on their own phases
+       (acquisition specification, DC Share, ``make study-dc``). The
+       receiver then locks one frame later. Per-antenna sums were not built.
+       A DC step of one signal rms or more shortly before every preamble
+       (up to one FFT length before it at 16 signal rms) can also keep the
+       receiver from acquiring.
    * - Noiseless coarse CFO through the search gear
      - The acquisition's figures were measured at its input. Through the
        search gear the noiseless angle of P on the plateau errs by up to

@@ -262,26 +262,85 @@ a settled offset of 4 %
 =========================================================  =======  ===========
 
 With the level every run of the first two rows is rejected and no preamble
-run is. The preamble row gives each antenna its own channel phase. With the
-same channel on every antenna the sums add coherently and a preamble run
-reached 0.107, 0.7 dB under the level, in 4,400 runs at N 256, none of
-which was rejected. On the held-out case of 13 DC pulses of 5 % of full scale on one
-antenna in noise of 300 LSB rms per component, at N 256 and 512, the search
-reported 12 (two antennas) and 8 (four antennas) runs without the test and
-none with it. Below Ta 0.25 a residual can pass the threshold with a
-smaller share, and the study kept 3 of 689 pulse runs at Ta 0.20 and 17 of
-814 at Ta 0.1353 (4 on noise alone).
+run is. The preamble row gives each antenna its own channel phase. On the
+held-out case of 13 DC pulses of 5 % of full scale on one antenna in noise
+of 300 LSB rms per component, at N 256 and 512, the search reported 12 (two
+antennas) and 8 (four antennas) runs without the test and none with it.
+Below Ta 0.25 a residual can pass the threshold with a smaller share, and
+the study kept 3 of 689 pulse runs at Ta 0.20 and 17 of 814 at Ta 0.1353
+(4 on noise alone).
 
-A preamble is skipped when a DC residual holds 1/8 of a half window's energy
-in one of its run's groups, which needs a DC change of more than about 0.4
-of the signal rms within about 1.5N groups before its plateau. The receiver
-then locks on the next preamble, so a front end whose DC steps by that much
-at the start of every burst, within N groups of the preamble, is not
-acquired. The share is not formed while ``DC_SHIFT`` is 0, because no
-settling residual exists then and an offset common to A antennas would
-give a share of A·c²/(s² + c²) for an offset c and a signal rms s. A transmitter carrier at the
-carrier offset, up to 9 dB below the signal, rejected no preamble in the
-study.
+The sums D add over the antennas, so a preamble whose antennas see the same
+channel can reach the level by itself. The table gives the preambles
+rejected by the share at Ta 0.25 in the same float model (``make study-dc``)
+with the same channel on every antenna, of 720 per cell (CFO -0.9 to 0.9
+subcarrier, L 8 on a flat channel, L N/8 and N/4 on an exponential profile
+of spread L/4, a settled offset of 4 %).
+
+========  =====  ======  ======  =============
+Antennas  5 dB   10 dB   30 dB   Largest share
+========  =====  ======  ======  =============
+1         0      0       0       0.069
+2         0      1       0       0.129
+3         1      3       1       0.160
+4         2      8       14      0.249
+========  =====  ======  ======  =============
+
+These figures are for N 256. At N 512 none of the 8,640 preambles of the same
+cases was rejected, and the largest share was 0.101. With four antennas at
+N 256 the share rejected 28 of 2,160 preambles at Ta 0.1353 and 18 at Ta 0.5.
+The receiver then locks one frame later.
+
+A transmitter carrier reaches the receiver at the carrier offset and adds
+over the antennas in the same way. The table gives the preambles rejected
+by the share at Ta 0.25 with such a carrier present for the whole burst, of
+180 per cell (N 256, 1,024 and 4,096, L 8 and N/4, 5, 10 and 30 dB, CFO -0.9
+to 0.9 subcarrier). The carrier level is given relative to the signal
+power. The channel is flat, with a phase drawn for each antenna (own) or
+once for all of them (common).
+
+=======  ===========  ==========  =============  ==========  =============
+Carrier  1 antenna    2 antennas  2 antennas     4 antennas  4 antennas
+(dB)                  own phase   common phase   own phase   common phase
+=======  ===========  ==========  =============  ==========  =============
+-20      0            0           0              0           1
+-15      0            0           0              0           24
+-12      0            0           1              6           75
+-9       0            13          31             17          143
+-6       12           56          143            37          144
+=======  ===========  ==========  =============  ==========  =============
+
+At Ta 0.1353 and 0.5 the counts differ from these by at most 7 per cell. At
+-6 dB and Ta 0.1353 the carrier also holds the metric above the threshold
+for longer than 2N groups, and up to 9 preambles of a cell gave no run.
+
+A preamble is also skipped when the residual of a DC change in search holds
+1/8 of a half window's energy in one of its run's groups. The table gives
+the largest lead of a DC step on antenna 0 before the preamble's first
+prefix sample t0 at which the share rejected the preamble, in FFT lengths,
+over N 256 and 1,024 at 5 and 30 dB (Ta 0.25, L N/8, CFO 0.3 subcarrier,
+8 draws per lead in steps of N/4, same model). The step is given in
+multiples of the signal rms per antenna.
+
+=====  ============  ============================
+Step   1 antenna     2 antennas
+=====  ============  ============================
+0.5    none          none
+1      0.25 to 0.5   0.25 at N 256, none at 1,024
+2      0.25 to 0.5   0.25
+4      0.5 to 0.75   0.5
+8      0.75          0.75
+16     1.0           0.75 to 1.0
+=====  ============  ============================
+
+The receiver then locks on the next preamble, so a front end whose DC steps
+by one signal rms or more shortly before every preamble may not be acquired.
+A step of 8 or 16 signal rms up to 0.25N before t0 also left some preambles
+without any run.
+
+The share is not formed while ``DC_SHIFT`` is 0, because no
+settling residual exists then and an offset common to A antennas would give
+a share of A·c²/(s² + c²) for an offset c and a signal rms s.
 
 Preamble position and coarse CFO
 --------------------------------

@@ -298,7 +298,7 @@ listed below.
 | `make test-<unit>` | one unit (`SIM=verilator` for Verilator) |
 | `make test-top-long` | acquisition from search at every N of both builds, L 8 and N/4, 5, 15 and 30 dB |
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
-| `make study-dc` | search gear, gear-up schedule and hold of the DC removal (model only) |
+| `make study-dc` | search gear, gear-up schedule and hold of the DC removal, and the DC share of search runs (model only) |
 | `make study-dft` | reset values of the DFT interpolation's margins and edge band on held-out channels (model only) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test (`make -j` runs rows in parallel) |
