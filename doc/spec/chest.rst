@@ -199,6 +199,14 @@ makes v(gL + 3G) available. After the last item of a symbol the held items
 drain at one per cycle. The output follows the item that releases it by 23
 cycles.
 
+A symbol that starts while the previous one drains is held further ahead.
+When a D 24 symbol is followed by a D 6 symbol at the least gap of 16 cycles,
+the lead on the large build is 84 items, or twelve grid words, and it lasts
+for the whole symbol because four antennas bring one item per cycle. The grid
+words therefore wait in a queue of 16 words on the large build. On the small
+build the input brings one item per two cycles, the lead falls back to the
+threshold, and the queue of 8 words never holds more than five.
+
 Phase and Slope Trackers
 ------------------------
 
@@ -943,4 +951,6 @@ snr_accuracy                  SNR within 1 dB (mean) and 2 dB (each symbol) at 1
 disabled_antennas             zero weights, EVM within 3 dB of the known-channel combiner
 reset_mid_symbol              reset inside a symbol, data before a preamble, restart
 config_change                 N and D changes at preambles, a data symbol of a foreign size
+d_change_least_gap            N 256, D 24 to D 6 and D 24 to D 12 at preambles with 17 cycles
+                              from ``fft_eos`` to the next ``fft_sos``, bit-exact
 ============================  ==================================================================

@@ -70,12 +70,12 @@ module vz_chest_sva #(
   input wire                    word_wr,
   input wire                    wr_pend,
   input wire [7:0]              itp_occ,
-  input wire [3:0]              itp_gq_occ,
+  input wire [4:0]              itp_gq_occ,
   input wire                    itp_pop,
   input wire                    itp_tap_valid,
   input wire [2:0]              itp_tap_need,
-  input wire [2:0]              itp_gq_wp,
-  input wire [2:0]              itp_gq_rp,
+  input wire [4:0]              itp_gq_wp,
+  input wire [4:0]              itp_gq_rp,
   input wire                    ce_valid,
   input wire                    ce_sos,
   input wire                    ce_eos,
@@ -89,6 +89,7 @@ module vz_chest_sva #(
 );
 
   localparam [7:0] FIFO_DEPTH = 32 * NUM_ANT;
+  localparam [4:0] GQ_DEPTH   = (NUM_ANT == 4) ? 5'd16 : 5'd8;
 
   // markers only on valid items
   a_in_marks: assert property (@(posedge clk) disable iff (!rst_n)
@@ -120,9 +121,9 @@ module vz_chest_sva #(
   a_occ: assert property (@(posedge clk) disable iff (!rst_n)
     itp_occ <= FIFO_DEPTH);
   a_gq_occ: assert property (@(posedge clk) disable iff (!rst_n)
-    itp_gq_occ <= 4'd7);
+    itp_gq_occ <= GQ_DEPTH);
   a_gq_drained: assert property (@(posedge clk) disable iff (!rst_n)
-    (ce_valid && ce_eos) |-> (itp_gq_occ == 4'd0));
+    (ce_valid && ce_eos) |-> (itp_gq_occ == 5'd0));
 
   // every released item leaves the interpolator 13 cycles later, and no other
   a_itp_pop_nonempty: assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,14 +134,14 @@ module vz_chest_sva #(
     ce_valid |-> $past(itp_pop, 13));
 
   // the grid words of all four taps were in the queue when the item read them
-  reg  [2:0] gq_wp_q;
+  reg  [4:0] gq_wp_q;
 
   always @(posedge clk) gq_wp_q <= itp_gq_wp;
 
-  wire [2:0] gq_ahead = gq_wp_q - itp_gq_rp;
+  wire [4:0] gq_ahead = gq_wp_q - itp_gq_rp;
 
   a_itp_taps_written: assert property (@(posedge clk) disable iff (!rst_n)
-    itp_tap_valid |-> (gq_ahead >= itp_tap_need));
+    itp_tap_valid |-> (gq_ahead >= {2'b00, itp_tap_need}));
 
   // no SNR report while the next one is being formed
   a_snr_single: assert property (@(posedge clk) disable iff (!rst_n)

@@ -121,7 +121,7 @@ module vz_chest #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0]                 itp_occ;
-  wire [3:0]                 itp_gq_occ;
+  wire [4:0]                 itp_gq_occ;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

@@ -54,7 +54,7 @@ module vz_chest_interp #(
 
   // occupancy for the bound checker
   output wire [7:0]                    itp_occ,
-  output wire [3:0]                    itp_gq_occ
+  output wire [4:0]                    itp_gq_occ
 );
 
 // The shared include files hold constants for every unit
@@ -153,14 +153,21 @@ module vz_chest_interp #(
   // ===========================================================================
   // Grid words
   // ===========================================================================
-  reg  [WORD_W-1:0] gq [0:7];
-  reg  [2:0]        gq_wp;
-  reg  [2:0]        gq_rp;
+  // A symbol that starts while the previous one drains stays ahead of its own
+  // threshold. After a D 24 symbol on four antennas it can lead by 84 items,
+  // twelve grid words at D 6, so the large build queues 16 words. The
+  // pointers carry bits above the index to give the exact occupancy.
+  localparam GQ_AW    = (NUM_ANT == 4) ? 4 : 3;
+  localparam GQ_DEPTH = 1 << GQ_AW;
+
+  reg  [WORD_W-1:0] gq [0:GQ_DEPTH-1];
+  reg  [4:0]        gq_wp;
+  reg  [4:0]        gq_rp;
   reg  [WORD_W-1:0] prev;
   reg  [WORD_W-1:0] prev2;
 
   always @(posedge clk) begin
-    if (est_gw_valid) gq[gq_wp] <= est_gw_data;
+    if (est_gw_valid) gq[gq_wp[GQ_AW-1:0]] <= est_gw_data;
   end
 
   // ===========================================================================
@@ -181,12 +188,16 @@ module vz_chest_interp #(
   wire [15:0]            ri_q0   = rd_entry[0+:16];
 
   wire                   gpop     = v_q0 & pop_q0;
-  wire [2:0]             rp_eff   = gq_rp + {2'b00, gpop};
-  wire [WORD_W-1:0]      w0       = gq[rp_eff];
-  wire [WORD_W-1:0]      w1       = gq[rp_eff+3'd1];
-  wire [WORD_W-1:0]      w2       = gq[rp_eff+3'd2];
-  wire [WORD_W-1:0]      w3       = gq[rp_eff+3'd3];
-  wire [WORD_W-1:0]      wm1      = gpop ? gq[gq_rp] : prev;
+  wire [4:0]             rp_eff   = gq_rp + {4'd0, gpop};
+  wire [GQ_AW-1:0]       rx_0     = rp_eff[GQ_AW-1:0];
+  wire [GQ_AW-1:0]       rx_1     = rx_0 + {{(GQ_AW-2){1'b0}}, 2'd1};
+  wire [GQ_AW-1:0]       rx_2     = rx_0 + {{(GQ_AW-2){1'b0}}, 2'd2};
+  wire [GQ_AW-1:0]       rx_3     = rx_0 + {{(GQ_AW-2){1'b0}}, 2'd3};
+  wire [WORD_W-1:0]      w0       = gq[rx_0];
+  wire [WORD_W-1:0]      w1       = gq[rx_1];
+  wire [WORD_W-1:0]      w2       = gq[rx_2];
+  wire [WORD_W-1:0]      w3       = gq[rx_3];
+  wire [WORD_W-1:0]      wm1      = gpop ? gq[gq_rp[GQ_AW-1:0]] : prev;
   wire [WORD_W-1:0]      wm2      = gpop ? prev : prev2;
   wire [ANT_W-1:0]       ant_q0   = a_q0[ANT_W-1:0];
 
@@ -200,18 +211,18 @@ module vz_chest_interp #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v_q0  <= 1'b0;
-      gq_wp <= 3'd0;
-      gq_rp <= 3'd0;
+      gq_wp <= 5'd0;
+      gq_rp <= 5'd0;
     end else begin
       v_q0  <= pop;
-      if (est_gw_valid) gq_wp <= gq_wp + 3'd1;
+      if (est_gw_valid) gq_wp <= gq_wp + 5'd1;
       if (gpop) gq_rp <= rp_eff;
     end
   end
 
   always @(posedge clk) begin
     if (gpop) begin
-      prev  <= gq[gq_rp];
+      prev  <= gq[gq_rp[GQ_AW-1:0]];
       prev2 <= prev;
     end
     if (v_q0 & sos_q0) begin
@@ -220,7 +231,7 @@ module vz_chest_interp #(
     end
   end
 
-  assign itp_gq_occ = {1'b0, gq_wp - gq_rp};
+  assign itp_gq_occ = gq_wp - gq_rp;
 
   // ===========================================================================
   // Q1 : grid values of this antenna, gL - 2G to gL + 3G

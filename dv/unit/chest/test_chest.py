@@ -48,10 +48,10 @@ async def start(dut, ant_en=None, tf_shift=1, floor=16):
     await ClockCycles(dut.clk, 2)
 
 
-async def play(dut, symbols, reset_at=None):
+async def play(dut, symbols, reset_at=None, gap_frames=None):
     """Play the symbols, optionally pulsing reset at a cycle; returns outputs."""
     num_ant, _ = params(dut)
-    starts, length = write_stim(symbols, num_ant)
+    starts, length = write_stim(symbols, num_ant, gap_frames=gap_frames)
     dut.load.value = 1
     await ClockCycles(dut.clk, 1)
     await FallingEdge(dut.clk)
@@ -75,12 +75,13 @@ async def play(dut, symbols, reset_at=None):
     return starts, parse_output()
 
 
-async def run_exact(dut, symbols, ant_en=None, tf_shift=1, floor=16, label=""):
+async def run_exact(dut, symbols, ant_en=None, tf_shift=1, floor=16, label="",
+                    gap_frames=None):
     """Play, check bit-exact against the model, return model outputs and RTL log."""
     num_ant, log2_nmax = params(dut)
     ant_en = (1 << num_ant) - 1 if ant_en is None else ant_en
     await start(dut, ant_en, tf_shift, floor)
-    _, (seen, snr, comb) = await play(dut, symbols)
+    _, (seen, snr, comb) = await play(dut, symbols, gap_frames=gap_frames)
     outs, _ = run_model(symbols, num_ant, log2_nmax, ant_en, tf_shift, floor)
     errors = compare(symbols, outs, seen, snr, num_ant, dut._log.info)
     assert not errors, f"{label}: {len(errors)} mismatches, first: {errors[0]}"
@@ -469,6 +470,25 @@ async def config_change(dut):
     assert outs[-2]["snr"] == -32768 and not np.any(outs[-2]["h"]), \
         "a data symbol of another N must carry no estimate"
     assert np.any(outs[-1]["h"]), "the estimate must survive a foreign symbol"
+
+
+@cocotb.test()
+async def d_change_least_gap(dut):
+    """D 24 to D 6 and D 12 at the least symbol gap, bit-exact."""
+    # Four frames of silence leave 17 cycles from fft_eos to the next
+    # fft_sos. The symbol after a D 24 symbol then starts while the held
+    # items still drain and runs ahead of its own threshold for its whole
+    # length on four antennas.
+    num_ant, _ = params(dut)
+    st = Stream(num_ant=num_ant, n=256, d=24, bits=4, k=2, snr_db=35, seed=95, spread=8)
+    st.frame_symbols()
+    st.cfg = st.cfg.with_changes(d=6)
+    st.frame_symbols()
+    st.cfg = st.cfg.with_changes(d=24)
+    st.frame_symbols()
+    st.cfg = st.cfg.with_changes(d=12)
+    st.frame_symbols()
+    await run_exact(dut, st.symbols, label="least gap", gap_frames=4)
 
 
 def qam_decisions(symbol, items, num_ant, bits):
