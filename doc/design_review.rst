@@ -1385,3 +1385,174 @@ case of the DC removal.
      - minor
      - Stated as a limit in the acquisition specification.
      - none
+
+Second Review of the Release 1.0 Fault Mends
+============================================
+
+Four further changes were proposed for the faults that the first mends left
+open: a window target without an ISI-free region taken from the measured
+prefix end, a DC removal measured over the FFT windows in lock, a DC test of
+search runs that holds below the reset threshold, and noise weights for the
+acquisition and correlator sums over antennas. Each was reviewed by a reviewer
+who had no part in it, against the specifications, the proposal and its study,
+with float and bit-exact model runs of their own. The last two were not built.
+
+The first table gives the findings on the DC test of search runs (a DC part of
+the reference group and a memory of DC-carrying groups over N/2 before a run,
+study at ``make study-dc``). The rule was not built, so no fix was made in the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DP1
+     - A DC step in lock of 8 to 32 signal rms, loss of lock, K 1. The guard of
+       N groups after a restart ends while the older half window still holds
+       e^-2 to e^-4 of the locked gear's residual, so the memory loads and the
+       relock is rejected in 3 to 5 of 64 cases at 8 rms and 59 to 61 of 64 at
+       16 rms, against 0 and 20 for the share alone.
+     - serious
+     - None, the rule was not built. A memory loaded from the newer half window
+       alone removed the added losses in the review's draw.
+     - none
+   * - DP2
+     - Calibration. The relock limit of 4 rms was set after the calibration
+       table was seen, preambles on the target were measured at 5 dB only, and
+       the margin of the DC-part level rests on a largest value of 0.058 where
+       coherent antennas reach 0.077.
+     - serious
+     - None. A new calibration needs its criteria fixed first and a fresh
+       target draw.
+     - none
+   * - DP3
+     - N 256, four antennas on the same exponential channel, 30 dB. The memory
+       rejects 8 of 300 preambles that the share passes, because the groups at
+       the data-to-prefix boundary within N/2 before the run reach a share of
+       0.126 to 0.181.
+     - serious
+     - None, as DP1.
+     - none
+   * - DP4
+     - Runs caused by DC still pass on the target set (5 at Ta 0.1353, 2 at
+       0.15), while the proposal removed the register caveat.
+     - serious
+     - The caveat stays in the register description, and the shortfall is a
+       known issue (DC pulses while searching below the reset threshold).
+     - top ``dc_pulses_in_search_low_thresh`` (listed)
+   * - DP5
+     - The proposed limit text for a DC step in search before a preamble was
+       wrong for one antenna and for steps of 8 to 16 rms.
+     - minor
+     - The acquisition specification gives the reach of the present share by
+       step size and antenna count (``make study-dc``).
+     - none
+   * - DP6
+     - The memory count was not cleared at a restart, so after an N change in
+       search runs stayed rejected for about 5 FFT lengths.
+     - minor
+     - None, as DP1.
+     - none
+   * - DP7
+     - Top-level cases at 0x2666 judged a noise draw, since noise alone gives
+       about 0.5 runs per stream there.
+     - minor
+     - None, as DP1. The listed top-level test runs at 0x3333 and 0x2400.
+     - none
+   * - DP8
+     - The four products and two squares of the DC-part test equal one product
+       of two squared magnitudes already formed.
+     - remark
+     - None, as DP1.
+     - none
+   * - DP9
+     - Two statements of the acquisition specification were false for the
+       present share: a transmitter carrier 9 dB below the signal is rejected
+       in some preambles, and coherent antennas lose preambles.
+     - remark
+     - Both statements were replaced by the figures of ``make study-dc``, and
+       the known issue of coherent antennas gives them.
+     - none
+
+The second table gives the findings on noise weights for the acquisition and
+correlator sums (shifts 2^-u from each antenna's noise E - |P| at lock, carried
+with the plateau reference into the correlator, study at ``make
+study-weights``). The rule was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AW1
+     - A best antenna at 6 to 10 dB and one to three antennas 20 dB noisier. A
+       weight of 1/σ² leaves a noise-dominated antenna 1 to 2.4 times the best
+       antenna's noise in a correlation product, so 23 of 25 regions have no
+       ISI-free region and the combined SNR falls up to 7.4 dB below the best
+       antenna alone.
+     - critical
+     - None, the rule was not built. A weight that falls with the antenna's own
+       SNR, such as \|P\|/(E² - \|P\|²), is the form to study.
+     - none
+   * - AW2
+     - An enabled antenna without signal and with less noise than the live one
+       became the reference and shifted the live antenna down (4.45 against
+       6.79 dB of the release).
+     - critical
+     - As AW1.
+     - none
+   * - AW3
+     - Antennas with a weak channel or without signal at equal noise get no
+       weight, so the release fault stays for them.
+     - serious
+     - Listed as a known issue of the present design (Correlator and
+       acquisition sums over antennas without noise weight).
+     - none
+   * - AW4
+     - A weighted DC share caps a noisy antenna's share at about 2^-u, so DC
+       pulses on that antenna in silence were reported as preambles (12 of 13).
+     - critical
+     - As AW1. A share formed per antenna from unweighted sums rejected every
+       pulse.
+     - none
+   * - AW5
+     - Rounding and the choice of weight were decided on the realizations whose
+       figures were reported, and the floor F was never varied.
+     - serious
+     - As AW1.
+     - none
+   * - AW6
+     - The listed case has no carrier offset, so it cannot tell a working fine
+       CFO loop from none.
+     - serious
+     - As AW1. A test with a carrier offset must count regions without an
+       ISI-free region and the CFO estimates taken.
+     - none
+   * - AW7
+     - Equal noise does not guarantee u = 0, so the proposed assertion would
+       fire on the target case.
+     - minor
+     - As AW1.
+     - none
+   * - AW8
+     - The latencies of the found event, the check result and the correlator
+       estimate were not restated, and the lag of three groups was defined for
+       continuous input only.
+     - minor
+     - As AW1.
+     - none
+   * - AW9
+     - Flooring each shifted per-sample term biases the CFO sum by about
+       9·10^-5 subcarrier.
+     - remark
+     - As AW1.
+     - none
