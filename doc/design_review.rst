@@ -1302,9 +1302,12 @@ The second table gives the findings on window control.
        the window at the prefix start at backoff 8 and 8 samples into the
        previous symbol at backoff 16.
      - serious
-     - Without an ISI-free region the guard is L - B/2 with the symbol's own
-       L and B, and the stored spread is not read.
-     - top ``noisi_prefix_change``, win ``noisi_subblock_change``
+     - Without an ISI-free region the window is placed from the end of the
+       best subblock of the last used estimate, L + e, at
+       L + e - min(backoff, B/2) with the symbol's own L and B, and the stored
+       spread is not read.
+     - top ``noisi_prefix_change``, win ``noisi_subblock_change`` and
+       ``noisi_prefix_end_error``
    * - WV2
      - Proposed loss of lock on a mistimed preamble. At Ta 0.25, N 256, L 8,
        one antenna and 5 dB, 10 of 3,000 checks fall beyond the bound, so

@@ -129,22 +129,6 @@ the run.
        past 2N groups. An average of the check position against the schedule
        over 16 demodulated preambles would reach the 56-sample case at 5 dB
        but was not calibrated.
-   * - No-ISI window after an L or B change (``top/noisi_prefix_change``)
-     - Without an ISI-free region the guard is the stored spread, which was
-       measured under the B of the estimate that set it and is kept through a
-       change of L or B. After N 256, L 32, B 32 is changed to L 16, B 16,
-       every report gives timing 16 = L, so the window starts at the prefix
-       end, 8 samples later than L - backoff (``make test-top``, both
-       builds). The guard L - B/2 with the symbol's own L and B (design review
-       WV1) mends the case and was built, but it moved windows 4 samples
-       earlier in two tests that passed. In ``top/step_wait_report_lead``
-       (large build, N 4,096 to N 256, L 8) the windows of frames 5 and 6
-       then started 9 to 11 samples before the body, outside the prefix, and
-       in ``top/combiner_desc_at_cfg_change`` (large build) the estimator's
-       checker ``a_itp_taps_written`` fired, so an interpolation read grid
-       words not yet written. The rule was withdrawn. The estimator's case was
-       not investigated, and whether it can be reached with the released
-       placement is not known.
    * - No ISI-end estimate below about 0 dB
      - In the relative mode a preamble coefficient below 1/4 marks every region
        as without an ISI-free position, and the schedule then keeps the error of

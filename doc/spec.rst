@@ -227,9 +227,9 @@ clipped input sample             counted per antenna
 FFT saturation                   flagged in the descriptor and report,
                                  counted per symbol
 no ISI-free region               flagged in the descriptor and report, window
-                                 at the later of the prefix end minus backoff
-                                 and the stored spread (window control),
-                                 counted
+                                 at the end of the best subblock minus the
+                                 smaller of backoff and B/2, held within 0
+                                 to L, counted
 missed preamble while locked     counted, lock lost after the programmed
                                  number in a row
 illegal configuration commit     rejected, error status, interrupt

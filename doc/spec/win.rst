@@ -217,8 +217,9 @@ last part. A loss of lock drops a step part not yet taken, the held report
 and the wait for ``seq_frame_go``. Each symbol that takes a part counts as taking the
 step below.
 Because the schedule moves by the whole of e, the stored spread becomes the
-ISI end measured from the stepped schedule, min(L, max(0, i - e)), and the
-no-ISI state is entered when the best subblock stood in for the run. A first
+ISI end measured from the stepped schedule, min(L, max(0, i - e)), the stored
+prefix-end error becomes 0, and the no-ISI state is entered when the best
+subblock stood in for the run. A first
 estimate without an ISI-free position, or with a run that ends before its
 best subblock, therefore steps from the timing maximum, and demodulation
 starts all the same. The report of the first region carries d as for any
@@ -252,9 +253,14 @@ The move of symbol s + 2 is +1 when x > M·``reg_win_hyst``, -1 when
 x < -M·``reg_win_hyst``, and 0 otherwise or when the estimate has no ISI-free
 region. ``reg_win_hyst`` is sampled with the estimate.
 
-**Delay spread.** A used estimate sets the stored spread d and the no-ISI
-state (its ``sbc_est_noisi``) from symbol s + 2 on. The stored spread is a
-channel property and is kept through every configuration change.
+**Delay spread.** A used estimate sets the stored spread d, the stored
+prefix-end error (its e) and the no-ISI state (its ``sbc_est_noisi``) from
+symbol s + 2 on. The stored spread places the window only in the ISI-free
+state, where it is a channel property. The stored prefix-end error places it
+only in the no-ISI state. It is the distance of the prefix end from the
+schedule, which a change of N, L or B leaves as it is, because the schedule
+moves by the old N + L at the change. Both are kept through every
+configuration change.
 
 Requirements on the Correlator
 ------------------------------
@@ -284,15 +290,25 @@ limited to 0 to L. With d the stored spread,
     g = min(d + B/2, floor((d + L)/2))
 
 so the window keeps B/2 from the measured ISI end, or sits in the middle of an
-ISI-free run shorter than B. In the no-ISI state g = d, and because the stored
-spread then comes from the timing maximum, the window starts no earlier than
-the centre of the best subblock. The backoff is ``reg_win_backoff`` sampled at
-the issue. The window therefore starts at the backoff point unless that lies
-closer to the ISI end than the guard, and never past the prefix end. At the
-first issued symbol, at the symbol that takes the step and at the first
-issued symbol of a frame with a new N, L or B, w takes the target at once. Otherwise w moves by
-at most one sample per symbol towards it (see Move Field for a symbol whose
-schedule moves back).
+ISI-free run shorter than B. The backoff is ``reg_win_backoff`` sampled at the
+issue. The window therefore starts at the backoff point unless that lies
+closer to the ISI end than the guard, and never past the prefix end.
+
+In the no-ISI state no ISI end is measured and no estimate moves the
+schedule, so the schedule keeps whatever error it had when the state was
+entered. Both points are then measured from the end of the best subblock of
+the last used estimate, L + e, with e the stored prefix-end error. The
+backoff point is L + e - backoff and the guard point is the centre of a
+subblock of the symbol's own B that ends there, g = L + e - B/2, so the
+target is L + e - min(backoff, B/2), limited to 0 to L. After a lock step the
+error is 0 and the target is L - min(backoff, B/2). The stored spread is not
+read in this state, because it depends on the L and B of the estimate that
+set it.
+
+At the first issued symbol, at the symbol that takes the step and at the
+first issued symbol of a frame with a new N, L or B, w takes the target at
+once. Otherwise w moves by at most one sample per symbol towards it (see Move
+Field for a symbol whose schedule moves back).
 
 Every window starts at least N_prev + WIN_GAP groups after the start of the
 previous window of the lock, N_prev being that window's length, as the FFT
@@ -317,6 +333,14 @@ offset is 224. When L changes to 144 the offset becomes max(112, min(136, 136))
 = 136 at the new preamble, so the window starts 8 samples after the ISI end and
 not 16 samples inside the ISI, and the schedule stays where the prefix end puts
 it.
+
+Example without an ISI-free region: a lock step taken at N 4,096, L 512
+and B 32 leaves the schedule 7 samples ahead of the prefix, and the frames
+then change to N 256, L 8 and B 8 with a backoff of 8. No estimate of the new
+frames finds an ISI-free run. Their best subblock, on the 4-sample grid, ends
+8 samples after the scheduled prefix end, so e = 8 and the target is
+min(8, 8 + 8 - 4) = 8, one sample after the true prefix start. The target
+L - B/2 = 4 would start the window 3 samples before it.
 
 A descriptor carrying ``FLAG_NOISI`` was placed in the no-ISI state. Such a
 symbol is windowed and demodulated like any other, and the lock is kept.

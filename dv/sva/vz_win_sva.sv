@@ -60,6 +60,9 @@ module vz_win_sva #(
   input wire [15:0]       tgt_raw,
   input wire [15:0]       tgt_guard,
   input wire [15:0]       tgt_spread,
+  input wire              tgt_noisi,
+  input wire [15:0]       tgt_err,
+  input wire [15:0]       tgt_half,
   input wire [15:0]       tgt_l
 );
 
@@ -220,15 +223,19 @@ module vz_win_sva #(
   a_bound_room: assert property (@(posedge clk) disable iff (!rst_n)
     bnd_push |-> !bnd_full);
 
-  // window target never before the guard, guard between ISI end and prefix end
+  // Window target never before the guard. The guard lies between the
+  // measured ISI end and the prefix end, or without an ISI-free region at the
+  // centre of a subblock that ends at the measured prefix end.
   wire [15:0] raw_minus_guard    = tgt_raw - tgt_guard;
   wire [15:0] guard_minus_spread = tgt_guard - tgt_spread;
   wire [15:0] l_minus_guard      = tgt_l - tgt_guard;
   a_target_guard: assert property (@(posedge clk) disable iff (!rst_n)
     tgt_valid |-> !raw_minus_guard[15]);
   a_guard_range: assert property (@(posedge clk) disable iff (!rst_n)
-    tgt_valid && !tgt_spread[15] && tgt_spread <= tgt_l |->
+    tgt_valid && !tgt_noisi && !tgt_spread[15] && tgt_spread <= tgt_l |->
       !guard_minus_spread[15] && !l_minus_guard[15]);
+  a_guard_noisi: assert property (@(posedge clk) disable iff (!rst_n)
+    tgt_valid && tgt_noisi |-> tgt_guard == tgt_l + tgt_err - tgt_half);
 
 endmodule
 
@@ -280,5 +287,8 @@ bind vz_win vz_win_sva #(
   .tgt_raw       (u_sched.u_place.target_raw_q),
   .tgt_guard     (u_sched.u_place.guard_q),
   .tgt_spread    (u_sched.spread_q),
+  .tgt_noisi     (u_sched.noisi_q),
+  .tgt_err       (u_sched.end_err_q),
+  .tgt_half      ({11'd0, u_sched.frame_b[5:1]}),
   .tgt_l         (u_sched.frame_l_ext)
 );

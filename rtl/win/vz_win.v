@@ -109,6 +109,7 @@ module vz_win #(
   wire                dec_upd;
   wire [OFFSET_W-1:0] dec_spread;
   wire                dec_noisi;
+  wire [OFFSET_W-1:0] dec_err;
   wire [SEQ_W-1:0]    dec_epoch;
   wire                step_wr;
   wire [OFFSET_W-1:0] step_val;
@@ -159,6 +160,7 @@ module vz_win #(
     .dec_upd         (dec_upd),
     .dec_spread      (dec_spread),
     .dec_noisi       (dec_noisi),
+    .dec_err         (dec_err),
     .dec_epoch       (dec_epoch),
     .step_wr         (step_wr),
     .step_val        (step_val),
@@ -224,6 +226,7 @@ module vz_win #(
     .dec_upd         (dec_upd),
     .dec_spread      (dec_spread),
     .dec_noisi       (dec_noisi),
+    .dec_err         (dec_err),
     .dec_epoch       (dec_epoch),
     .step_wr         (step_wr),
     .step_val        (step_val),

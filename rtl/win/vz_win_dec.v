@@ -15,6 +15,7 @@ module vz_win_dec (
   input  wire                        dec_upd,
   input  wire [`VZ_OFFSET_W-1:0]     dec_spread,
   input  wire                        dec_noisi,
+  input  wire [`VZ_OFFSET_W-1:0]     dec_err,
   input  wire [`VZ_SEQ_W-1:0]        dec_epoch,
   input  wire                        step_wr,
   input  wire [`VZ_OFFSET_W-1:0]     step_val,
@@ -64,6 +65,7 @@ module vz_win_dec (
   output wire [1:0]                  slot_mv,
   output wire [`VZ_OFFSET_W-1:0]     slot_spread,
   output wire                        slot_noisi,
+  output wire [`VZ_OFFSET_W-1:0]     slot_err,
 
   // lock step
   output wire                        step_eligible,
@@ -93,6 +95,7 @@ module vz_win_dec (
   reg  [1:0]       slot_upd_q;
   reg  [OFS_W-1:0] slot_spread_q [0:1];
   reg  [1:0]       slot_noisi_q;
+  reg  [OFS_W-1:0] slot_err_q    [0:1];
 
   // pending step
   reg              step_pend_q;
@@ -159,6 +162,7 @@ module vz_win_dec (
   assign slot_mv       = slot_mv_q[slot_now];
   assign slot_spread   = slot_spread_q[slot_now];
   assign slot_noisi    = slot_noisi_q[slot_now];
+  assign slot_err      = slot_err_q[slot_now];
   assign step_eligible = step_pend_q && step_ready_q && !step_distance[SEQ_W-1];
 
   // ===========================================================================
@@ -176,6 +180,8 @@ module vz_win_dec (
       slot_spread_q[0] <= {OFS_W{1'b0}};
       slot_spread_q[1] <= {OFS_W{1'b0}};
       slot_noisi_q     <= 2'b00;
+      slot_err_q[0]    <= {OFS_W{1'b0}};
+      slot_err_q[1]    <= {OFS_W{1'b0}};
     end else begin
       if (dec_wr && dec_epoch == epoch_seq) begin
         slot_valid_q[dec_seq[0]]  <= 1'b1;
@@ -184,6 +190,7 @@ module vz_win_dec (
         slot_upd_q[dec_seq[0]]    <= dec_upd;
         slot_spread_q[dec_seq[0]] <= dec_spread;
         slot_noisi_q[dec_seq[0]]  <= dec_noisi;
+        slot_err_q[dec_seq[0]]    <= dec_err;
       end
 
       if (clear_all) begin

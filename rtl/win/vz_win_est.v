@@ -44,6 +44,7 @@ module vz_win_est (
   output reg                         dec_upd,
   output reg  [`VZ_OFFSET_W-1:0]     dec_spread,
   output reg                         dec_noisi,
+  output reg  [`VZ_OFFSET_W-1:0]     dec_err,
   output reg  [`VZ_SEQ_W-1:0]        dec_epoch,
   output reg                         step_wr,
   output reg  [`VZ_OFFSET_W-1:0]     step_val,
@@ -327,6 +328,7 @@ module vz_win_est (
       dec_upd        <= 1'b0;
       dec_spread     <= {OFS_W{1'b0}};
       dec_noisi      <= 1'b0;
+      dec_err        <= {OFS_W{1'b0}};
       dec_epoch      <= {SEQ_W{1'b0}};
       step_wr        <= 1'b0;
       step_val       <= {OFS_W{1'b0}};
@@ -459,6 +461,7 @@ module vz_win_est (
                 dec_upd     <= 1'b1;
                 dec_spread  <= spread_q;
                 dec_noisi   <= est_noisi_q;
+                dec_err     <= err_q;
                 span_w_q    <= span_w_new_q;
                 span_d_q    <= span_d_new_q;
                 move_last_q <= est_noisi_q ? 2'b00 : decision;

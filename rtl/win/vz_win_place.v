@@ -28,6 +28,7 @@ module vz_win_place (
   input  wire [`VZ_OFFSET_W-1:0]     frame_l_ext,
   input  wire [`VZ_OFFSET_W-1:0]     spread,
   input  wire                        noisi,
+  input  wire [`VZ_OFFSET_W-1:0]     end_err,
   input  wire                        margin_set,
   input  wire                        decided,
   input  wire                        jump,
@@ -65,6 +66,7 @@ module vz_win_place (
   reg              offset_jump_q;
   reg  [OFS_W-1:0] backoff_point_q;
   reg  [OFS_W-1:0] margin_point_q;
+  reg  [OFS_W-1:0] centre_point_q;
   reg  [OFS_W-1:0] limit_q;
   reg  [OFS_W-1:0] spread_half_q;
   reg  [OFS_W-1:0] spread_mid_q;
@@ -103,6 +105,10 @@ module vz_win_place (
   wire [OFS_W-1:0] l_minus_raised = frame_l_ext - raised;
   wire             raise_over     = l_minus_raised[OFS_W-1];
 
+  // No schedule move is taken without an ISI-free region, so there the
+  // prefix end is placed where the best subblock of the last estimate ends.
+  wire [OFS_W-1:0] prefix_end     = noisi ? frame_l_ext + end_err : frame_l_ext;
+
   // ===========================================================================
   // Offset pipeline
   // ===========================================================================
@@ -114,6 +120,7 @@ module vz_win_place (
       offset_jump_q    <= 1'b0;
       backoff_point_q  <= {OFS_W{1'b0}};
       margin_point_q   <= {OFS_W{1'b0}};
+      centre_point_q   <= {OFS_W{1'b0}};
       limit_q          <= {OFS_W{1'b0}};
       spread_half_q    <= {OFS_W{1'b0}};
       spread_mid_q     <= {OFS_W{1'b0}};
@@ -142,8 +149,9 @@ module vz_win_place (
         margin_q <= margin_set;
 
       if (place_points) begin
-        backoff_point_q <= frame_l_ext - {{(OFS_W-10){1'b0}}, backoff_q};
+        backoff_point_q <= prefix_end - {{(OFS_W-10){1'b0}}, backoff_q};
         margin_point_q  <= frame_l_ext - {{(OFS_W-6){1'b0}}, half_b, 1'b0};
+        centre_point_q  <= prefix_end - {{(OFS_W-5){1'b0}}, half_b};
         spread_half_q   <= spread + {{(OFS_W-5){1'b0}}, half_b};
         spread_mid_q    <= {1'b0, spread[OFS_W-1:1]} + {1'b0, frame_l_ext[OFS_W-1:1]};
       end
@@ -151,9 +159,13 @@ module vz_win_place (
       // The window keeps B/2 from a measured ISI end, or sits in the middle
       // of an ISI-free run shorter than B. A backoff as long as the prefix
       // would otherwise put it on the ISI end with no margin for timing.
+      // Without an ISI-free region the guard is the centre of a subblock of
+      // the symbol's own B that ends at the measured prefix end. The stored
+      // spread is not read there, because it depends on the L and B of the
+      // estimate that set it.
       if (place_guard)
-        guard_q <= noisi                   ? spread        :
-                   half_minus_mid[OFS_W-1] ? spread_half_q : spread_mid_q;
+        guard_q <= noisi                   ? centre_point_q :
+                   half_minus_mid[OFS_W-1] ? spread_half_q  : spread_mid_q;
 
       // Later of backoff point and guard. Until the first decision the target
       // is also held at the later of L - B and the guard, because the

@@ -38,6 +38,7 @@ module vz_win_sched #(
   input  wire                        dec_upd,
   input  wire [`VZ_OFFSET_W-1:0]     dec_spread,
   input  wire                        dec_noisi,
+  input  wire [`VZ_OFFSET_W-1:0]     dec_err,
   input  wire [`VZ_SEQ_W-1:0]        dec_epoch,
   input  wire                        step_wr,
   input  wire [`VZ_OFFSET_W-1:0]     step_val,
@@ -187,6 +188,7 @@ module vz_win_sched #(
   wire [1:0]          slot_mv;
   wire [OFS_W-1:0]    slot_spread;
   wire                slot_noisi;
+  wire [OFS_W-1:0]    slot_err;
   wire                step_eligible;
   wire                step_fit;
   wire                tap_clash;
@@ -200,6 +202,7 @@ module vz_win_sched #(
   wire [DESC_MOVE_W-1:0] move_field;
   reg  [OFS_W-1:0]    spread_q;
   reg                 noisi_q;
+  reg  [OFS_W-1:0]    end_err_q;
   reg  [1:0]          sched_move_q;
   reg                 first_rgn_q;
   reg  [12:0]         rgn_before_q;
@@ -334,6 +337,7 @@ module vz_win_sched #(
       step_move_q     <= {OFS_W{1'b0}};
       spread_q        <= {OFS_W{1'b0}};
       noisi_q         <= 1'b0;
+      end_err_q       <= {OFS_W{1'b0}};
       issue_time_q    <= {TIME_W{1'b0}};
       win_start_q     <= {TIME_W{1'b0}};
     end else begin
@@ -413,12 +417,14 @@ module vz_win_sched #(
       if (lock_start || step_take || at_strobe)
         step_move_q <= step_take ? step_part_q : {OFS_W{1'b0}};
 
-      // The lock step overrides a decision for the same symbol.
+      // The lock step overrides a decision for the same symbol. It moves the
+      // schedule by the whole prefix-end error, which leaves none.
       if (lock_start || spread_take) begin
-        spread_q <= lock_start ? {OFS_W{1'b0}} :
-                    step_hit_q ? step_spread_q : slot_spread;
-        noisi_q  <= lock_start ? 1'b0 :
-                    step_hit_q ? step_noisi_q : slot_noisi;
+        spread_q  <= lock_start ? {OFS_W{1'b0}} :
+                     step_hit_q ? step_spread_q : slot_spread;
+        noisi_q   <= lock_start ? 1'b0 :
+                     step_hit_q ? step_noisi_q : slot_noisi;
+        end_err_q <= (lock_start || step_hit_q) ? {OFS_W{1'b0}} : slot_err;
       end
     end
   end
@@ -435,6 +441,7 @@ module vz_win_sched #(
     .dec_upd       (dec_upd),
     .dec_spread    (dec_spread),
     .dec_noisi     (dec_noisi),
+    .dec_err       (dec_err),
     .dec_epoch     (dec_epoch),
     .step_wr       (step_wr),
     .step_val      (step_val),
@@ -469,6 +476,7 @@ module vz_win_sched #(
     .slot_mv       (slot_mv),
     .slot_spread   (slot_spread),
     .slot_noisi    (slot_noisi),
+    .slot_err      (slot_err),
     .now_q         (now_q),
     .issue_due_q   (issue_due_q),
     .skip_due_q    (skip_due_q),
@@ -502,6 +510,7 @@ module vz_win_sched #(
     .frame_l_ext     (frame_l_ext),
     .spread          (spread_q),
     .noisi           (noisi_q),
+    .end_err         (end_err_q),
     .margin_set      (lock_start),
     .decided         (slot_used),
     .jump            (epoch_now),

@@ -422,6 +422,69 @@ async def noisi_tracking(dut):
     assert all(wm.desc_unpack(r["desc"])["flags"] & 1 for r in reps)
 
 
+@cocotb.test()
+async def noisi_subblock_change(dut):
+    """L 32, B 32 to L 16, B 16 with no ISI-free region in any estimate: every
+    report of the new configuration gives the window at the prefix end minus
+    the backoff, from the new preamble on."""
+    env = Env(dut, "noisi_subblock_change")
+    wide = Cfg(n=0, l=4, b=2, d=1, m=1, k=3)
+    narrow = Cfg(n=0, l=2, b=1, d=1, m=1, k=3)
+    await env.start(wide, backoff=8, hyst=2, avg=1)
+    await tracked_run(env, wide, {3: narrow}, 6, spread=40, backoff=8, avg=1)
+    reps = [wm.desc_unpack(r["desc"]) | {"timing": r["timing"]} for r in env.log_reports()]
+    new = [r for r in reps if (r["l"], r["b"]) == (narrow.l, narrow.b)]
+    assert new and all(r["flags"] & (1 << wm.FLAG_NOISI) for r in new)
+    wrong = [(r["seq"], r["timing"]) for r in new if r["timing"] != narrow.L - 8]
+    assert not wrong, f"windows of the new configuration not at L - backoff: {wrong}"
+
+
+@cocotb.test()
+async def noisi_prefix_end_error(dut):
+    """A schedule left off the true prefix by runs whose end reads early or
+    late keeps that error after a change to L = B, where no estimate has an
+    ISI-free region and none moves it. The windows follow the best subblock:
+    7 samples early at L 8, B 8 they stay inside the prefix, and 4 samples
+    late at L 16, B 16 they settle at the backoff before the true prefix end."""
+    wide = Cfg(n=0, l=4, b=2, d=1, m=1, k=3)
+    cases = (("early", Cfg(n=0, l=1, b=0, d=1, m=1, k=3), -7),
+             ("late", Cfg(n=0, l=2, b=1, d=1, m=1, k=3), +4))
+    for label, narrow, bias in cases:
+        env = Env(dut, f"noisi_prefix_end_error_{label}")
+        await env.start(wide, backoff=8, hyst=2, avg=1)
+
+        # runs of the wide frames read their end off by the bias, so the
+        # lock step and the decisions keep the schedule off by -bias
+        def est(rgn):
+            isi, end, noisi, mx, truth = env.channel.estimate(rgn["sched"])
+            if noisi:
+                return isi, end, noisi, mx
+            return isi, end + bias, noisi, mx
+        env.est_fn = est
+
+        def spread(f, j):
+            return 40 if f >= 3 else 12
+        syms, ch, _ = await tracked_run(env, wide, {3: narrow}, 6, spread=spread, backoff=8,
+                                        avg=1)
+        new = [s for s in syms if s.cfg == narrow and s.demod]
+        placed = [s for s in new if s.flags & (1 << wm.FLAG_NOISI)]
+        assert placed, f"{label}: no window of the new frames without an ISI-free region"
+        offsets = []
+        for s in new:
+            true, _, _, _ = ch.nearest(s.sched)
+            assert sdiff(s.sched, true) == bias, \
+                f"{label}: schedule {sdiff(s.sched, true)} from the true prefix, not {bias}"
+            offsets.append((s.seq, sdiff(s.wstart, true), s in placed))
+        outside = [o for o in offsets if not 0 <= o[1] <= narrow.L]
+        assert not outside, f"{label}: windows outside the true prefix {outside}"
+        if bias > 0:
+            # one sample per symbol towards the target, then held there
+            moved = [o[1] for o in offsets if o[2]]
+            reached = [k for k, o in enumerate(moved) if o == narrow.L - 8]
+            assert reached and all(o == narrow.L - 8 for o in moved[reached[0]:]), \
+                f"{label}: windows do not settle at the true prefix end minus 8: {offsets}"
+
+
 # =============================================================================
 # Prefix-only change keeps lock, with drift frozen after it
 # =============================================================================

@@ -158,6 +158,7 @@ class Decision:
     spread: int
     noisi: bool
     epoch: int
+    err: int
 
 
 class WinModel:
@@ -197,7 +198,7 @@ class WinModel:
         self.last_window = None     # (start, N) of the last window of the lock
         self.margin = True
         self.slots = {}
-        self.spread, self.noisi = 0, False
+        self.spread, self.noisi, self.err = 0, False, 0
         self.w_prev = 0
         self.epoch_seq, self.epoch_m = 0, 1
         self.wsum = self.dsum = 0
@@ -272,9 +273,11 @@ class WinModel:
             self.margin = False
         margin = self.margin
         if slot:
-            self.noisi, self.spread = slot.noisi, slot.spread
+            self.noisi, self.spread, self.err = slot.noisi, slot.spread, slot.err
         if step_hit:
+            # the step moves the schedule by the whole prefix-end error
             self.spread, self.noisi, self.step_done = spread_step, noisi_step, True
+            self.err = 0
             self.step_complete = self.step is None
         if self.idx == 0:
             # a frame is demodulated from the preamble that completes the step
@@ -290,9 +293,13 @@ class WinModel:
             self.epoch_seq, self.epoch_m = q, m_eff
             self.slots.pop(q + 1, None)
         self.sched = (self.sched + smv) % TIME_MOD
-        lb = c.L - backoff
-        # B/2 from a measured ISI end, or the middle of a shorter ISI-free run
-        guard = (self.spread if self.noisi else
+        # without an ISI-free region the schedule is not moved, so the prefix
+        # end is where the best subblock of the last estimate ends
+        end = c.L + self.err if self.noisi else c.L
+        lb = end - backoff
+        # B/2 from a measured ISI end, or the middle of a shorter ISI-free run,
+        # or the centre of a subblock ending at the measured prefix end
+        guard = (end - c.B // 2 if self.noisi else
                  min(self.spread + c.B // 2, (self.spread + c.L) >> 1))
         t1 = lb if lb >= guard else guard
         wt = 0 if t1 < 0 else min(t1, c.L)
@@ -391,7 +398,7 @@ class WinModel:
             dec = 1 if x > m * hyst else (-1 if x < -m * hyst else 0)
             if noisi:
                 dec = 0
-            self.slots[s + 2] = Decision(dec, spread_s, noisi, self.epoch_seq)
+            self.slots[s + 2] = Decision(dec, spread_s, noisi, self.epoch_seq, e)
             self.wsum, self.dsum, self.mv_last = wn, dn, dec
         else:
             self.mv_last = 0

@@ -268,8 +268,6 @@ before using the block:
   receiver on noise.
 - A schedule left more than about 2B from the prefix by the lock step is
   never moved back, and the lock is kept (`top/late_lock_step_recovered`).
-- After an L or B change without an ISI-free region the window starts at
-  the new prefix end (`top/noisi_prefix_change`).
 - Two data symbols swamped by noise spoil the later symbols of their own
   frame through the time filter, and a much noisier antenna still lowers the
   combined SNR slightly, because the correlator and acquisition sums carry
@@ -350,8 +348,7 @@ The last `.ci/run` on a fresh clone with an empty HOME ran every step in
 for most of it, and passed. The run before it failed on two tests of the
 large build and on the coverage report's exclusion row of window control,
 whose line had moved. The two tests failed under a window placement rule
-that was then withdrawn (known issue No-ISI window after an L or B change),
-and the row was moved to its line. The table gives the steps of the passing
+that was then withdrawn, and the row was moved to its line. The table gives the steps of the passing
 run, with the times of the long steps from the start of the job pool.
 
 | Step | Make target | Result | Time |
