@@ -1302,10 +1302,10 @@ The second table gives the findings on window control.
        the window at the prefix start at backoff 8 and 8 samples into the
        previous symbol at backoff 16.
      - serious
-     - Without an ISI-free region the window is placed from the end of the
-       best subblock of the last used estimate, L + e, at
-       L + e - min(backoff, B/2) with the symbol's own L and B, and the stored
-       spread is not read.
+     - Without an ISI-free region the window is placed from the held prefix
+       end L + E, at L + E - min(backoff, B/2) with the symbol's own L and B,
+       and the stored spread is not read. E takes a later best-subblock end
+       at once and an earlier one by one sample per used estimate.
      - top ``noisi_prefix_change``, win ``noisi_subblock_change`` and
        ``noisi_prefix_end_error``
    * - WV2

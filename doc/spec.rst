@@ -227,9 +227,11 @@ clipped input sample             counted per antenna
 FFT saturation                   flagged in the descriptor and report,
                                  counted per symbol
 no ISI-free region               flagged in the descriptor and report, window
-                                 at the end of the best subblock minus the
-                                 smaller of backoff and B/2, held within 0
-                                 to L, counted
+                                 at the held prefix end L + E minus the
+                                 smaller of backoff and B/2, within 0 to L,
+                                 where E follows a later best-subblock end at
+                                 once and an earlier one by one sample per
+                                 estimate (window control), counted
 missed preamble while locked     counted, lock lost after the programmed
                                  number in a row
 illegal configuration commit     rejected, error status, interrupt

@@ -91,9 +91,9 @@ time, capture included. A snapshot is handled as follows.
    sampled, and the snapshot is refused and counted when the descriptor
    carries ``FLAG_NOISI`` or when the window is longer than M, that is
    pre + d + post + 1 > M (see Tap Window). ``FLAG_NOISI`` means that window
-   control placed the symbol in the no-ISI state, where its stored spread
-   comes from the timing maximum and not from an ISI end. The engine stays
-   idle.
+   control placed the symbol in the no-ISI state, from the held prefix end
+   and not from a measured ISI end, so no delay spread bounds the taps. The
+   engine stays idle.
 3. Otherwise the engine takes the snapshot, and the sampled values are kept
    with the set.
 
@@ -564,8 +564,10 @@ Event   Name             Offset  Counter
 
 **Descriptor.** Three fields are appended after ``bexp`` and flag bit 7 is
 assigned, so ``DESC_W`` becomes 119. Window control fills the appended fields
-at the issue of every symbol. The stored spread and the offset are those used
-to place the symbol's window (Window Control, Window Placement).
+at the issue of every symbol. The offset is the one of the symbol's window.
+The spread field is the stored delay spread, which placed that window only
+when ``FLAG_NOISI`` is clear. A ``FLAG_NOISI`` window was placed from the held
+prefix end (Window Control, Window Placement).
 
 =============  =======  ======  ==============================================================
 Field          Bits     Width   Meaning

@@ -217,8 +217,8 @@ last part. A loss of lock drops a step part not yet taken, the held report
 and the wait for ``seq_frame_go``. Each symbol that takes a part counts as taking the
 step below.
 Because the schedule moves by the whole of e, the stored spread becomes the
-ISI end measured from the stepped schedule, min(L, max(0, i - e)), the stored
-prefix-end error becomes 0, and the no-ISI state is entered when the best
+ISI end measured from the stepped schedule, min(L, max(0, i - e)), the held
+prefix-end error E becomes 0, and the no-ISI state is entered when the best
 subblock stood in for the run. A first
 estimate without an ISI-free position, or with a run that ends before its
 best subblock, therefore steps from the timing maximum, and demodulation
@@ -253,14 +253,22 @@ The move of symbol s + 2 is +1 when x > M·``reg_win_hyst``, -1 when
 x < -M·``reg_win_hyst``, and 0 otherwise or when the estimate has no ISI-free
 region. ``reg_win_hyst`` is sampled with the estimate.
 
-**Delay spread.** A used estimate sets the stored spread d, the stored
-prefix-end error (its e) and the no-ISI state (its ``sbc_est_noisi``) from
-symbol s + 2 on. The stored spread places the window only in the ISI-free
-state, where it is a channel property. The stored prefix-end error places it
-only in the no-ISI state. It is the distance of the prefix end from the
-schedule, which a change of N, L or B leaves as it is, because the schedule
-moves by the old N + L at the change. Both are kept through every
-configuration change.
+**Delay spread and prefix end.** A used estimate sets the stored spread d and
+the no-ISI state (its ``sbc_est_noisi``) from symbol s + 2 on. From the same
+symbol it updates the held prefix-end error E with its own e:
+
+    E' = max(e, E - 1)
+
+A later prefix end is taken at once, and an earlier one is followed by one
+sample per used estimate. Every used estimate updates E, with or without an
+ISI-free region. The lock start and every symbol that takes a step part set
+E to 0. E therefore never leaves the range of e, -(L + B) to 2B.
+
+The stored spread places the window only in the ISI-free state, where it is
+a channel property. E places it only in the no-ISI state. It is the distance
+of the prefix end from the schedule, which a change of N, L or B leaves as it
+is, because the schedule moves by the old N + L at the change. d, E and the
+state are kept through every configuration change.
 
 Requirements on the Correlator
 ------------------------------
@@ -296,14 +304,23 @@ closer to the ISI end than the guard, and never past the prefix end.
 
 In the no-ISI state no ISI end is measured and no estimate moves the
 schedule, so the schedule keeps whatever error it had when the state was
-entered. Both points are then measured from the end of the best subblock of
-the last used estimate, L + e, with e the stored prefix-end error. The
-backoff point is L + e - backoff and the guard point is the centre of a
-subblock of the symbol's own B that ends there, g = L + e - B/2, so the
-target is L + e - min(backoff, B/2), limited to 0 to L. After a lock step the
-error is 0 and the target is L - min(backoff, B/2). The stored spread is not
-read in this state, because it depends on the L and B of the estimate that
-set it.
+entered. Both points are then measured from the held prefix end L + E. The
+backoff point is L + E - backoff and the guard point is the centre of a
+subblock of the symbol's own B that ends there, g = L + E - B/2, so the
+target is
+
+    w_target = min(L, max(0, L + E - min(backoff, B/2)))
+
+After a lock step E is 0 and the target is L - min(backoff, B/2). The stored
+spread is not read in this state, because it depends on the L and B of the
+estimate that set it.
+
+The prefix end is held because a single estimate often reads it early and
+almost never late. When an echo leaves an ISI-free run shorter than B, the
+subblocks over the echo's ISI have nearly equal coefficients, and the best of
+them can end anywhere up to L - B samples before the prefix end. A subblock
+that ends after the prefix end correlates the body with the next symbol and
+is the best one only by noise.
 
 At the first issued symbol, at the symbol that takes the step and at the
 first issued symbol of a frame with a new N, L or B, w takes the target at
@@ -341,6 +358,14 @@ frames finds an ISI-free run. Their best subblock, on the 4-sample grid, ends
 8 samples after the scheduled prefix end, so e = 8 and the target is
 min(8, 8 + 8 - 4) = 8, one sample after the true prefix start. The target
 L - B/2 = 4 would start the window 3 samples before it.
+
+Example with an echo inside the prefix: N 256, L 32, B 8, backoff 8, a second
+path 28 samples after the first, and a schedule on the true prefix, so E = 0
+and the target is 28, the end of the echo's ISI. One estimate whose best
+subblock starts at the prefix start reads e = -24. It lowers E to -1 and the
+target to 27, and the next estimate that reads 0 restores both. The target
+L + e - B/2 = 4 of that estimate alone would put the window 24 samples into
+the echo's ISI, and at a frame with a new N, L or B it would be taken at once.
 
 A descriptor carrying ``FLAG_NOISI`` was placed in the no-ISI state. Such a
 symbol is windowed and demodulated like any other, and the lock is kept.
