@@ -106,7 +106,7 @@ module vz_win_place (
   wire             raise_over     = l_minus_raised[OFS_W-1];
 
   // No schedule move is taken without an ISI-free region, so there the
-  // prefix end is placed where the best subblock of the last estimate ends.
+  // prefix end is placed at the held prefix-end error.
   wire [OFS_W-1:0] prefix_end     = noisi ? frame_l_ext + end_err : frame_l_ext;
 
   // ===========================================================================
@@ -160,7 +160,7 @@ module vz_win_place (
       // of an ISI-free run shorter than B. A backoff as long as the prefix
       // would otherwise put it on the ISI end with no margin for timing.
       // Without an ISI-free region the guard is the centre of a subblock of
-      // the symbol's own B that ends at the measured prefix end. The stored
+      // the symbol's own B that ends at the held prefix end. The stored
       // spread is not read there, because it depends on the L and B of the
       // estimate that set it.
       if (place_guard)

@@ -312,6 +312,11 @@ module vz_win_sched #(
   wire demod_decide  = at_decide && preamble_now;
   wire done_set      = at_decide && step_hit_q;
   wire spread_take   = at_decide && (slot_used || step_hit_q);
+
+  // held prefix-end error
+  wire [OFS_W-1:0] err_decayed = end_err_q - {{(OFS_W-1){1'b0}}, 1'b1};
+  wire [OFS_W-1:0] err_over    = slot_err - err_decayed;
+  wire [OFS_W-1:0] err_held    = err_over[OFS_W-1] ? err_decayed : slot_err;
   wire epoch_decide  = at_decide && epoch_now;
 
   always @(posedge clk or negedge rst_n) begin
@@ -418,13 +423,15 @@ module vz_win_sched #(
         step_move_q <= step_take ? step_part_q : {OFS_W{1'b0}};
 
       // The lock step overrides a decision for the same symbol. It moves the
-      // schedule by the whole prefix-end error, which leaves none.
+      // schedule by the whole prefix-end error, which leaves none. A single
+      // estimate often reads the prefix end early over an echo's ISI, so an
+      // earlier end lowers the held error by one sample only.
       if (lock_start || spread_take) begin
         spread_q  <= lock_start ? {OFS_W{1'b0}} :
                      step_hit_q ? step_spread_q : slot_spread;
         noisi_q   <= lock_start ? 1'b0 :
                      step_hit_q ? step_noisi_q : slot_noisi;
-        end_err_q <= (lock_start || step_hit_q) ? {OFS_W{1'b0}} : slot_err;
+        end_err_q <= (lock_start || step_hit_q) ? {OFS_W{1'b0}} : err_held;
       end
     end
   end
