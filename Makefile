@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track study-win-drift test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -96,6 +96,12 @@ study-chest:
 # Margins and edge band of the DFT interpolation on held-out realizations (model only)
 study-dft:
 	$(PYTHON) dv/unit/chest/dft_study.py
+
+# Window drift at L = B without an ISI-free region (window bench, injected estimates)
+study-win-drift:
+	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=win SIM=$(SIM) SEED=$(SEED) \
+	  TB_MODULE=noisi_drift_study TB_RUNS=small TB_PARTS_small= BUILD=$(ROOT)/build/study/win
+	cat build/study/win/$(SIM)_small/noisi_drift_study.txt
 
 # Acquisition at every N and SNR on both builds, outside the CI selection
 test-top-long:

@@ -129,6 +129,20 @@ the run.
        past 2N groups. An average of the check position against the schedule
        over 16 demodulated preambles would reach the 56-sample case at 5 dB
        but was not calibrated.
+   * - Sample-clock drift without an ISI-free region
+     - At L = B a channel with any echo leaves every estimate without an
+       ISI-free region, so no decision moves the schedule, and the no-ISI
+       target never lies past the scheduled prefix end L. A sample-clock
+       offset then carries the true prefix away from the schedule. At N 256,
+       L 8, B 8, K 16 and 400 ppm (0.11 samples per symbol), every window
+       from symbol 5 of frame 5 on, counting the lock frame as frame 0 (90
+       symbols in), starts 1 to 4 samples before the true prefix start, 30 of
+       117 windows by frame 7. This is outside the 400 ppm range of the receiver
+       specification. The figures were measured on the window testbench with
+       injected estimates whose best subblock is the one on the B/2 grid that
+       ends nearest the true prefix end, and not with the correlator
+       (``make study-win-drift``). A schedule move in the no-ISI state once
+       the averaged prefix-end error passes B/2 was not designed.
    * - No ISI-end estimate below about 0 dB
      - In the relative mode a preamble coefficient below 1/4 marks every region
        as without an ISI-free position, and the schedule then keeps the error of

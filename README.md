@@ -268,6 +268,9 @@ before using the block:
   receiver on noise.
 - A schedule left more than about 2B from the prefix by the lock step is
   never moved back, and the lock is kept (`top/late_lock_step_recovered`).
+- At L = B with any echo no decision moves the schedule, so a sample-clock
+  offset of 400 ppm at N 256 puts the windows before the true prefix after
+  about 90 symbols (`make study-win-drift`).
 - Two data symbols swamped by noise spoil the later symbols of their own
   frame through the time filter, and a much noisier antenna still lowers the
   combined SNR slightly, because the correlator and acquisition sums carry
@@ -298,6 +301,7 @@ listed below.
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
 | `make study-dc` | search gear, gear-up schedule and hold of the DC removal (model only) |
 | `make study-dft` | reset values of the DFT interpolation's margins and edge band on held-out channels (model only) |
+| `make study-win-drift` | window drift at L = B and 400 ppm without an ISI-free region (window testbench, injected estimates) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test (`make -j` runs rows in parallel) |
 | `make coverage` | line and branch coverage under Verilator, cover points of the test plan |
