@@ -270,8 +270,9 @@ before using the block:
 - A schedule left more than about 2B from the prefix by the lock step is
   never moved back, and the lock is kept (`top/late_lock_step_recovered`,
   `top/late_lock_step_recovered_n4096`).
-- After an L or B change without an ISI-free region the window starts at
-  the new prefix end (`top/noisi_prefix_change`).
+- At L = B with any echo no decision moves the schedule, so a sample-clock
+  offset of 400 ppm at N 256 puts the windows before the true prefix after
+  about 90 symbols (`make study-win-drift`).
 - Two data symbols swamped by noise spoil the later symbols of their own
   frame through the time filter, and a much noisier antenna still lowers the
   combined SNR slightly, because the correlator and acquisition sums carry
@@ -302,6 +303,7 @@ listed below.
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
 | `make study-dc` | search gear, gear-up schedule and hold of the DC removal, and the DC share of search runs (model only) |
 | `make study-dft` | reset values of the DFT interpolation's margins and edge band on held-out channels (model only) |
+| `make study-win-drift` | window drift at L = B and 400 ppm without an ISI-free region (window testbench, injected estimates) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test (`make -j` runs rows in parallel) |
 | `make coverage` | line and branch coverage under Verilator, cover points of the test plan |
@@ -352,8 +354,7 @@ The last `.ci/run` on a fresh clone with an empty HOME ran every step in
 for most of it, and passed. The run before it failed on two tests of the
 large build and on the coverage report's exclusion row of window control,
 whose line had moved. The two tests failed under a window placement rule
-that was then withdrawn (known issue No-ISI window after an L or B change),
-and the row was moved to its line. The table gives the steps of the passing
+that was then withdrawn, and the row was moved to its line. The table gives the steps of the passing
 run, with the times of the long steps from the start of the job pool.
 
 | Step | Make target | Result | Time |
