@@ -36,7 +36,7 @@ TOP_PARTS                := dcstep frames decisions reconfiguration acquisition 
                            resets drift throughput lockstep newn spacing shortn seed spread \
                            seedgap stepwait gear cutpre finecfo combiner lossissue pulse \
                            srstlock withdrawsb withdrawrp withdrawlost tracking \
-                           latestep dcgear dcpulse
+                           latestep dcgear dcpulse noisiecho
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
 TOP_PART_dcstep          := dc_step_
@@ -70,6 +70,7 @@ TOP_PART_withdrawlost    := srst_withdrawn_lock_lost
 TOP_PART_latestep        := late_lock_step_recovered
 TOP_PART_dcgear          := dc_gear_up_carrier_offset
 TOP_PART_dcpulse         := dc_pulses_in_search
+TOP_PART_noisiecho       := noisi_echo_
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \

@@ -11,7 +11,7 @@ from vzmodel.tx import Config
 
 import scenario
 from scenario import Report
-from test_top import check_stats, collect, play, setup, start
+from test_top import check_stats, collect, echo_paths, play, setup, start
 from test_top_sched import jump_run, lock_base, note_reports
 from vztop import HDL
 
@@ -353,6 +353,74 @@ async def noisi_prefix_change(dut):
     counts = decisions_by_symbol(run["stimulus"], run["windows"], run["delivered"], base)
     judged = {(f, j) for f in (2, 3) for j in range(1, new.k + 1)}
     check_clean(report, counts, judged, "new frames: ")
+    report.done()
+
+
+# -----------------------------------------------------------------------------
+# Echo inside the prefix without an ISI-free subblock
+# -----------------------------------------------------------------------------
+
+ECHO_DELAY = 28
+
+
+@cocotb.test()
+async def noisi_echo_new_n(dut):
+    """Echo at 28 against L 32, B 8, N 256 to 512: windows after the change ISI-free."""
+    # The ISI-free run of 4 samples is shorter than B, so every subblock over
+    # the echo's ISI scores about the same and the best one need not end at
+    # the prefix end.
+    cfg = Config(n=256, l=32, b=8, d=6, bits=8, k=12)
+    new = cfg.with_changes(n=512)
+    change = 3
+    configs = [cfg] * change + [new] * 3
+    num_ant = int(dut.NUM_ANT.value)
+    paths = echo_paths(np.random.default_rng(733), num_ant, 0, ECHO_DELAY)
+    run = await jump_run(dut, configs, paths, [(0, 0, 0, 0)], "", commit=(new, change))
+    report, stats, base = run["report"], run["stats"], run["base"]
+    check_stats(report, stats)
+    report.check(stats["CFG_LATE"] == 0 and stats["PRE_MISS"] == 0,
+                 f"{stats['CFG_LATE']} late commits, {stats['PRE_MISS']} missed preambles")
+    if base is None:
+        report.done()
+    after = set(range(change, len(configs)))
+    noisi = 1 << HDL["FLAG_NOISI"]
+
+    timing = {r["seq"]: r["timing"] for r in run["decoded"]}
+    for frame in range(1, len(configs)):
+        reports = [r for r in run["decoded"]
+                   if r["demod"] and ((r["frame"] - base) & 0xFFFF) == frame]
+        report.note(f"frame {frame} (N {configs[frame].n}) timing: "
+                    + " ".join(f"{r['sym']}:{r['timing']}{'n' if r['flags'] & noisi else ''}"
+                               for r in reports))
+
+    # windows of the new frames
+    new_windows = frame_windows(scenario.demodulated(run["windows"]), base, after)
+    report.check(len(new_windows) == len(after) * (new.k + 1),
+                 f"{len(new_windows)} windows in frames {sorted(after)}, expected "
+                 f"{len(after) * (new.k + 1)}")
+    placed = [d for d, _ in new_windows if d["flags"] & noisi]
+    report.check(len(placed) == len(new_windows),
+                 f"{len(new_windows) - len(placed)} of {len(new_windows)} windows after the "
+                 "change placed with an ISI-free region, so the case is not reached")
+    located = scenario.window_offsets(run["stimulus"], new_windows, base)
+    lowest = -(new.l - ECHO_DELAY)
+    bad = [((d["frame"] - base) & 0xFFFF, d["sym"], o) for d, o in located
+           if not lowest <= o <= 0]
+    early = sorted({o + new.l - timing[d["seq"]] for d, o in located if d["seq"] in timing})
+    report.note(f"window start from the body after the change: "
+                f"{[o for _, o in located]}, schedule from the true prefix {early}")
+    report.check(bool(located) and not bad,
+                 f"{len(bad)} windows of frames {sorted(after)} outside the ISI-free part "
+                 f"[{lowest}, 0] of the prefix, first (frame, symbol, offset) {bad[:3]}")
+
+    # decisions
+    counts = decisions_by_symbol(run["stimulus"], run["windows"], run["delivered"], base)
+    for frame in range(1, len(configs)):
+        rows = [counts[key] for key in counts if key[0] == frame]
+        report.note(f"frame {frame} (N {configs[frame].n}): "
+                    f"{sum(r[0] for r in rows)} of {sum(r[2] for r in rows)} decisions wrong")
+    judged = {(f, j) for f in after for j in range(1, new.k + 1)}
+    check_clean(report, counts, judged, "after the change to N 512: ")
     report.done()
 
 

@@ -486,6 +486,73 @@ async def noisi_prefix_end_error(dut):
 
 
 # =============================================================================
+# Early best subblock at a change of N
+# =============================================================================
+ECHO_DELAY = 28
+
+
+async def early_subblock_run(dut, early, symbols):
+    small = Cfg(n=0, l=4, b=0, d=1, m=1, k=4)
+    large = Cfg(n=1, l=4, b=0, d=1, m=1, k=4)
+    change = 3
+    label = f"e {early} at symbols {list(symbols)}"
+    env = Env(dut, f"noisi_early_subblock_at_change_{-early}_{len(symbols)}")
+    await env.start(small, backoff=8, hyst=2, avg=4)
+    hits = []
+
+    # positions on the B/2 grid, as the schedule is exact after the step
+    def est(rgn):
+        true, c, f, j = env.channel.nearest(rgn["sched"])
+        end = sdiff(true, rgn["sched"]) + c.L
+        if not rgn["first"] and f == change - 1 and j in symbols:
+            end += early
+            hits.append(rgn["desc"]["seq"])
+        return c.L, c.L, True, end - c.B
+    env.est_fn = est
+
+    # the bench stays attached to the DUT after the run, so it must stop
+    # answering the regions of the next case
+    try:
+        syms, ch, _ = await tracked_run(env, small, {change: large}, 6, err=+12, backoff=8,
+                                        avg=4)
+    finally:
+        env.est_enable = False
+    assert len(hits) == len(symbols), f"{label}: early estimates at seqs {hits}"
+    demod = [s for s in syms if s.demod]
+    assert any(s.cfg == large for s in demod), f"{label}: no window after the change"
+    assert all(s.flags & (1 << wm.FLAG_NOISI) for s in demod if s.cfg == large), \
+        f"{label}: a window after the change placed with an ISI-free region"
+    outside = []
+    for s in demod:
+        true, c, f, j = ch.nearest(s.sched)
+        offset = sdiff(s.wstart, true)
+        if not ECHO_DELAY <= offset <= c.L:
+            outside.append((f, j, s.w, offset))
+    if outside:
+        raise AssertionError(f"{label}: {len(outside)} windows outside the ISI-free part "
+                             f"[{ECHO_DELAY}, {small.L}], first (frame, symbol, w, offset) "
+                             f"{outside[:6]}")
+
+
+@cocotb.test()
+async def noisi_early_subblock_at_change(dut):
+    """N 256 to 512 at L 32, B 8 with an echo at 28, so no estimate has an
+    ISI-free region and the ISI-free part of the prefix is 28 to 32. The best
+    subblock ends at the true prefix end, except in the last estimates before
+    the change, where it ends 4 to 24 samples early. Every demodulated window
+    must start in the ISI-free part."""
+    failures = []
+    for early, symbols in ((-4, (3,)), (-12, (3,)), (-24, (3,)), (-20, (3, 4))):
+        try:
+            await early_subblock_run(dut, early, symbols)
+        except AssertionError as error:
+            dut._log.error(str(error))
+            failures.append(str(error))
+    if failures:
+        raise AssertionError("\n".join(failures))
+
+
+# =============================================================================
 # Prefix-only change keeps lock, with drift frozen after it
 # =============================================================================
 @cocotb.test()
