@@ -273,7 +273,10 @@ class WinModel:
             self.margin = False
         margin = self.margin
         if slot:
-            self.noisi, self.spread, self.err = slot.noisi, slot.spread, slot.err
+            # the held prefix end takes a later end at once and an earlier
+            # one sample by sample
+            self.noisi, self.spread = slot.noisi, slot.spread
+            self.err = max(slot.err, self.err - 1)
         if step_hit:
             # the step moves the schedule by the whole prefix-end error
             self.spread, self.noisi, self.step_done = spread_step, noisi_step, True
@@ -293,8 +296,8 @@ class WinModel:
             self.epoch_seq, self.epoch_m = q, m_eff
             self.slots.pop(q + 1, None)
         self.sched = (self.sched + smv) % TIME_MOD
-        # without an ISI-free region the schedule is not moved, so the prefix
-        # end is where the best subblock of the last estimate ends
+        # without an ISI-free region the schedule is not moved, so the window
+        # is placed from the held prefix end
         end = c.L + self.err if self.noisi else c.L
         lb = end - backoff
         # B/2 from a measured ISI end, or the middle of a shorter ISI-free run,
