@@ -129,6 +129,21 @@ the run.
        past 2N groups. An average of the check position against the schedule
        over 16 demodulated preambles would reach the 56-sample case at 5 dB
        but was not calibrated.
+   * - Window one sample into an echo's ISI without an ISI-free region (``top/noisi_echo_new_n``, ``win/noisi_early_subblock_at_change``)
+     - When an echo leaves an ISI-free run of only B/2 (L 32, B 8, echo at 28),
+       the no-ISI target L + E - B/2 lies at the end of the echo's ISI with no
+       margin on that side. An estimate whose best subblock ends early lowers
+       the held prefix end E by one sample, and the window then starts one
+       sample into the ISI. At a frame with a new N, L or B the preamble and
+       its first four data symbols keep that offset until the first decision
+       of the new epoch (offset 27 against 28 to 32 for e of -4 to -24,
+       ``make test-win``). At the top level the error of the lock step adds to
+       it, because the no-ISI state never moves the schedule. On the small
+       build the schedule lies 2 samples early, 29 of the 39 windows after the
+       change to N 512 start 5 to 7 samples before the body, and 3, 3 and 1
+       of 33,280 decisions of frames 3 to 5 are wrong (``make test-top``).
+       On the large build the schedule is exact, and two windows start one
+       sample into the ISI with no wrong decision.
    * - No ISI-end estimate below about 0 dB
      - In the relative mode a preamble coefficient below 1/4 marks every region
        as without an ISI-free position, and the schedule then keeps the error of
