@@ -36,7 +36,7 @@ TOP_PARTS                := dcstep frames decisions gearsweep reconfiguration ac
                            all one resets drift throughput lockstep newn spacing shortn seed \
                            spread seedgap stepwait gear cutpre finecfo combiner lossissue pulse \
                            srstlock withdrawsb withdrawrp withdrawlost tracking \
-                           latestep dcgear dcpulse lowthresh latestepmax
+                           latestep dcgear dcpulse lowthresh latestepmax noisiecho
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
 TOP_PART_dcstep          := dc_step_
@@ -73,6 +73,8 @@ TOP_PART_dcgear          := dc_gear_up_carrier_offset
 TOP_PART_gearsweep       := dc_gear_up_offset_sweep
 TOP_PART_dcpulse         := dc_pulses_in_search$$
 TOP_PART_lowthresh       := dc_pulses_in_search_low_thresh
+TOP_PART_dcpulse         := dc_pulses_in_search
+TOP_PART_noisiecho       := noisi_echo_
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \
