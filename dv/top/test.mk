@@ -73,7 +73,6 @@ TOP_PART_dcgear          := dc_gear_up_carrier_offset
 TOP_PART_gearsweep       := dc_gear_up_offset_sweep
 TOP_PART_dcpulse         := dc_pulses_in_search$$
 TOP_PART_lowthresh       := dc_pulses_in_search_low_thresh
-TOP_PART_dcpulse         := dc_pulses_in_search
 TOP_PART_noisiecho       := noisi_echo_
 TOP_PART_long            := acquisition_from_search
 
