@@ -1400,7 +1400,56 @@ acquisition and correlator sums over antennas. Each was reviewed by a reviewer
 who had no part in it, against the specifications, the proposal and its study,
 with float and bit-exact model runs of their own. The last two were not built.
 
-The first table gives the findings on the DC test of search runs (a DC part of
+The first table gives the findings on the window target without an
+ISI-free region, L + e - min(backoff, B/2) with e the prefix-end error of the
+last used estimate. The review also checked the deeper grid-word queue of the
+channel estimator and found it sufficient on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WE1
+     - N 256, L 32, B 8, 256-QAM, noiseless, an echo 3 dB weaker at 28, N 512
+       from frame 3. Subblocks over the echo's ISI score alike, so one best
+       subblock read e = -20 and the new preamble and four data symbols were
+       placed 20 samples into the ISI (2,239, 1,381 and 108 of 33,280
+       decisions wrong in frames 3 to 5 on the small build).
+     - serious
+     - The prefix-end error is held: a later end is taken at once, an earlier
+       one lowers it by one sample per used estimate. A window can still start
+       one sample into the ISI where the ISI-free run is only B/2 (listed).
+     - top ``noisi_echo_new_n`` (listed), win
+       ``noisi_early_subblock_at_change`` (listed)
+   * - WE2
+     - N 256, L 8, B 8, K 16, 400 ppm with an echo. No estimate has an
+       ISI-free region, so the schedule is never moved and windows start 1 to
+       4 samples before the true prefix from about 90 symbols on. The release
+       placement does the same.
+     - serious
+     - None. Listed as a known issue with the figures of ``make
+       study-win-drift``. A schedule move in the no-ISI state was not designed.
+     - none
+   * - WE3
+     - The unit tests' stand-in always ends its best subblock at the true
+       prefix end, so no test could fail on WE1.
+     - minor
+     - A unit test with early best subblocks and a top-level test with an echo
+       inside the prefix were added.
+     - as WE1
+   * - WE4
+     - The release 1.1 specification still placed a FLAG_NOISI window from the
+       stored spread.
+     - remark
+     - The DFT-domain specification states the held prefix end.
+     - none
+
+The second table gives the findings on the DC test of search runs (a DC part of
 the reference group and a memory of DC-carrying groups over N/2 before a run,
 study at ``make study-dc``). The rule was not built, so no fix was made in the
 RTL.
@@ -1482,7 +1531,7 @@ RTL.
        the known issue of coherent antennas gives them.
      - none
 
-The second table gives the findings on noise weights for the acquisition and
+The third table gives the findings on noise weights for the acquisition and
 correlator sums (shifts 2^-u from each antenna's noise E - |P| at lock, carried
 with the plateau reference into the correlator, study at ``make
 study-weights``). The rule was not built.
