@@ -68,10 +68,12 @@ $(addprefix test-,$(UNITS)): test-%:
 	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=$* SIM=$(call sim_of,$*) SEED=$(SEED) \
 	  $(call cov_of,$*)
 
-# DC removal gears against acquisition and the signal's own content (model only)
+# DC removal gears against acquisition and the signal's own content, and the
+# removal measured over the FFT windows in lock (model only)
 study-dc:
 	$(PYTHON) dv/unit/input/dc_gear_study.py
 	$(PYTHON) dv/unit/input/dc_pulse_study.py
+	$(PYTHON) dv/unit/input/dc_window_study.py
 
 # Coarse CFO source level of the acquisition on held-out streams (model only)
 study-acq:
