@@ -387,9 +387,13 @@ corner stays near 2^(8-k)/(2π) subcarrier spacings (0.0025 at the reset
 value). The input stage adds log2 N - 8 to k itself. While the receiver does
 not track, the removal uses min(k, 6) in place of k, a time constant of
 2^(min(k, 6)-8) FFT lengths, so that an offset settles before acquisition
-can lock on it. After lock it steps up one shift at a time, each held for its
-own time constant, and reaches k after (2^k - 2^min(k, 6))/256 FFT lengths
-(63.75 at the reset value). The protection against a lock on a settling
+can lock on it. From 12 on the removal takes no per-sample step in lock. It
+measures the residual over every FFT window placed after the lock step and
+corrects the estimate once per window, the first window whole and later
+ones with the same time constant, so the signal next to DC no longer enters
+the estimate (input stage specification, Window Removal). With 1 to 11 it
+steps up after lock one shift at a time, each held for its own time
+constant, and reaches k after (2^k - 2^min(k, 6))/256 FFT lengths. The protection against a lock on a settling
 offset is required for ACQ_THRESH above the search ceiling e^-2 = 0.1353 (0x22A6
 or more). A single step is held below the threshold by the search gear, and
 a pulse, a finite rise, a ramp or two steps in a row are rejected by the

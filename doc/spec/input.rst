@@ -31,6 +31,11 @@ sbc_est_valid         1                 in    fractional CFO estimate strobe
 sbc_est_cfo_ok        1                 in    estimate usable
 sbc_est_cfo_inc       32                in    residual CFO as an increment
 sbc_est_start         32                in    first group of the estimate's region
+win_dcw_valid         1                 in    window event for the DC measurement
+win_dcw_sched         32                in    scheduled prefix start S of the event's symbol
+win_dcw_start         32                in    first group W of the event's window
+win_dcw_ncode         3                 in    N code of the event's window
+win_dcw_pre           1                 in    the event's symbol is a preamble
 in_td_*               see TD bus        out   derotated sample stream
 in_ant_en             NUM_ANT           out   enables in force
 in_nco_inc            32                out   NCO increment in force
@@ -54,6 +59,10 @@ Module                Function
 ====================  ============================================================
 ``vz_input_align``    per-antenna alignment FIFOs, overflow and the release decision
 ``vz_input_dc``       clip detection and DC removal (S1 and S2)
+``vz_input_dcwin``    DC measurement over the FFT windows and its updates
+``vz_input_dcrot``    iterative rotator of the window sums
+``vz_input_dcrom``    gain, weight and reciprocal tables of the window
+                      removal, written by ``rtl/input/gen_dcwin_tables.py``
 ``vz_input_power``    window power, power report and loss of power (P3 to P7)
 ``vz_input_derot``    derotation, CORDIC gain compensation and the TD bus registers
 ====================  ============================================================
@@ -105,27 +114,34 @@ cycle r = c + 2 + a, and the shift k = ``reg_dc_shift``, the N code n =
 (section Gears) are taken in the same cycle. For a sample x of a released
 group the stage computes the following.
 
-1. d = floor(A / 2^19) and y = x - d (18 bits, no overflow).
+1. d = floor(A / 2^19) while ``seq_lock`` is low and
+   d = floor((A + 2^18) / 2^19) while it is high, and y = x - d (18 bits, no
+   overflow).
 2. With k from 1 to 15 and the effective shift s = g + n (1 to 19), A becomes
-   A + floor(y·2^19 / 2^s) at the end of cycle r + 2.
+   A + floor(y·2^19 / 2^s) at the end of cycle r + 2. In window mode
+   (``seq_lock`` high and k of 12 or more, section Window Removal) no sample
+   gives this step.
 3. The bus sample is y saturated to 16 bits.
 
 A sample read with k = 0 passes unchanged (y = x) and gives no step. A
 disabled antenna's slot carries y = 0, gives no step, and its integrators
 keep their value. Because s never exceeds 19, every step equals y·2^(19-s)
-exactly.
+exactly. Every sum written to A is limited to the range -2^35 to
+2^35 - 1 (±2^16 LSB). A per-sample step never reaches the limit, and a
+window update can.
 
 A clipped sample (section Clipping) has the estimate subtracted like any
-other but gives no step, because its value is the rail rather than the
-input. An overdriven burst would otherwise load its near-DC content into
+other but gives no per-sample step, because its value is the rail rather
+than the input. An overdriven burst would otherwise load its near-DC content into
 the estimate, and a gear below k keeps that residual for thousands of
 groups. On a silent input after the burst the residual then holds the power
 above the loss-of-power level and, being constant, passes every preamble
 check, so the lock would outlast the signal.
 
 The gear sets only the step of each sample, and A is never written when it
-changes. The estimate therefore has no step when lock is declared or lost or
-when the gear rises. A holds the estimate on one scale for every shift, so a
+changes. The estimate therefore has no step when the gear rises, and when
+lock is declared or lost it moves by at most one LSB, from the change
+between floor and rounding. A holds the estimate on one scale for every shift, so a
 change of N at an application point while samples flow, or a change of k
 between non-zero values, likewise changes the time constant from the next
 read cycle on and leaves the estimate where it is.
@@ -148,8 +164,10 @@ Gears
 -----
 
 The removal settles in a short gear while the receiver does not track, and
-after lock it steps up one gear at a time to the programmed shift k. The gear
-g of a sample is taken in its read cycle. While ``seq_lock`` is low it is the
+after lock it steps up one gear at a time to the programmed shift k. From
+k = 12 on the gears set no step in lock, because the window removal takes
+over, but G and D are kept by the same rules. The gear g of a sample is
+taken in its read cycle. While ``seq_lock`` is low it is the
 search gear min(k, 6). While ``seq_lock`` is high it is the schedule gear G,
 limited to the range from min(k, 6) to k. G (4 bits) and a dwell count D
 (LOG2_NMAX + 6 bits) are registers of the stage. At the end of every cycle
@@ -177,7 +195,9 @@ gear reaches k after (2^k - 2^min(k, 6))·2^n groups from lock, which is
 removal behaves as section Programmed Gear specifies. Loss of lock returns
 to the search gear with the first sample read while ``seq_lock`` is low.
 
-A change of k while locked moves G into the new range at once. A lower k
+A change of k while locked moves G into the new range at once. A change
+from 12 or more to a value from 1 to 11 resumes the per-sample steps at
+gear G with the next read. A lower k
 takes effect with the next read, because a shorter gear only follows the
 estimate faster. A higher k continues the schedule from the present gear
 rather than jumping to k, because a jump would leave the present gear's
@@ -190,7 +210,9 @@ Programmed gear
 ---------------
 
 At the gear g = k the time constant is about 2^s groups, which is 2^(k-8) FFT
-lengths at every N. A change Δ of the input DC leaves Δ·(1 - 2^-s)^t after t
+lengths at every N. The window removal has the same time constant at
+k >= 12, because its steady gain gives the decay (1 - 2^-s)^E over the E
+groups between measured windows. A change Δ of the input DC leaves Δ·(1 - 2^-s)^t after t
 groups, so the estimate settles to 1 % of the change after ln(100)·2^s, about
 4.6·2^s groups, which is 295 FFT lengths at the reset value (75,449 groups at
 N 256). Once settled, the estimate still follows the signal's own content
@@ -271,7 +293,10 @@ hold. They were not measured again through the search gear.
 Gear-up schedule
 ----------------
 
-The estimate of a gear follows the signal's own content near DC. The DC
+The schedule serves k from 7 to 11 in lock, and the search gear with every
+k. From 12 on the window removal replaces it in lock. The figures of this
+section, given for k = 14, show why. The estimate of a gear follows the
+signal's own content near DC. The DC
 subcarrier is unused, but subcarriers ±1 lie inside the corner of gear 6,
 so in the search gear the estimate holds about one subcarrier's power. After
 derotation this content lies at minus the carrier offset, between
@@ -327,16 +352,221 @@ Gear   ε = 0           ε = 0.3         ε = 0.6         ε = 0.9
 14     -51.7, -49.3    -35.6, -30.5    -22.7, -19.3    -20.1, -16.0
 =====  ==============  ==============  ==============  ==============
 
-From ε = 0.6 on, the gears below 13 therefore cost 16-QAM decisions next to
-DC, and they are in force for 32 FFT lengths after lock, well beyond the
-first demodulated frame. At the reset value k = 14 a 16-QAM decision keeps
-about 5 dB of margin, and a 64-QAM or larger constellation has none.
-Another schedule does not remove it. Even the mean of every sample since
-reset leaves -5.5 dB with K = 1 and -10.5 dB with K = 6 on subcarrier -1 of
-the second demodulated frame at ε = 0.9. A measurement aligned to the FFT
-window separates the two, because after derotation every data subcarrier
-is orthogonal to bin 0 over the window, and such a measurement is not
-built.
+From ε = 0.6 on, the per-sample gears below 13 would therefore cost 16-QAM
+decisions next to DC for 32 FFT lengths after lock, and even gear 14 leaves
+a 64-QAM or larger constellation no margin. Another schedule does not remove
+it. Even the mean of every sample since reset leaves -5.5 dB with K = 1 and
+-10.5 dB with K = 6 on subcarrier -1 of the second demodulated frame at
+ε = 0.9. A measurement aligned to the FFT window separates the two, because
+after derotation every data subcarrier is orthogonal to bin 0 over the
+window. The window removal below is that measurement.
+
+Window removal
+--------------
+
+While ``seq_lock`` is high and k is 12 or more (window mode), the
+integrators take no per-sample step. The stage sums every window that window
+control reports for it, measures the residual DC over the window and
+corrects each integrator once per window. The sum of a window's derotated
+samples is bin 0 of its FFT and orthogonal to every data subcarrier, so the
+estimate no longer follows the signal next to DC. A residual r gives the
+sum B = r·e^(jψ)·N·h(ε), with ψ the NCO angle at the window centre,
+ε = inc·N/2^32 the offset that the NCO removes and
+h(ε) = sin(πε)/(N·sin(πε/N)). A preamble carries only even subcarriers, so
+it is summed on its two halves, each orthogonal to them, which gains h(ε/2)
+in place of h(ε) (-3 dB against -19 dB at ε = 0.9). The measurement is made
+in the input stage from the window timing rather than taken from bin 0 of
+the FFT, which returns a window 2^(LOG2_NMAX+1) groups after its start, too
+late for a correction before the next window.
+
+**Mode.** Window mode holds in every cycle with ``seq_lock`` high and
+k >= 12. In every cycle out of window mode the state of this section is
+cleared: windows, sums, weights and updates not yet applied. A loss of lock
+therefore drops them, and the search gear reads from the first cycle with
+``seq_lock`` low. In the first cycle of window mode the flag F is set when
+``seq_lock`` was low or k was 0 in the cycle before (a lock, or a restart
+from cleared integrators), and cleared otherwise (k raised from 1 to 11 in
+lock). A change of k between values of 12 or more only changes the decay of
+the weights.
+
+**Events.** Window control reports every windowed symbol that is placed from
+the complete lock step with one event (window control specification, DC
+Windows): its scheduled prefix start S, its window start W, its N code n and
+whether it is a preamble. The stage takes events in window mode only, in
+order, and holds two. Event m stands for window m, and N in this section is
+256·2^n of the window in question.
+
+**Measured windows.** Window m is measured when both of the following hold
+at its group C1 (table below):
+
+* it is a preamble, or e_d < 640 (\|ε\| below 0.625 subcarrier), or F is set,
+* the loop gain G exists, so \|ε\| (\|ε\|/2 for a preamble) lies below 4
+  subcarriers and not within 1/16 of a non-zero integer.
+
+F is cleared at group C3 of the first measured preamble. The limit of 0.625
+subcarrier was chosen on calibration seeds (``make study-dc``). Above it a
+data window gains h² of -6.6 dB or less and raises the leakage of a residual
+CFO by as much, so such windows are used only until the first preamble.
+
+**Sums.** For antenna a the stage sums the TD bus samples of slot a with
+time base W to W + N - 1 into B_a (I and Q, 16 + LOG2_NMAX bits, exact). For
+a preamble B1_a covers W to W + N/2 - 1 and B2_a covers W + N/2 to
+W + N - 1. The clip count c_a is the number of samples of antenna a in the
+window that meet the condition of section Clipping. Clipped samples stay in
+the sums.
+
+**Captures.** The table gives what the stage takes at the release of three
+groups of each window, in the decision cycle of the release, with psi the
+phase that the group takes and inc the increment in force.
+
+==================================  ====================================================
+Group released                      Capture
+==================================  ====================================================
+C1 = W + N/2 (data),                e = \|inc\| (32 bits), e_d = floor(e / 2^(14-n)),
+W + N/4 (preamble)                  e_p = floor(e / 2^(15-n)), ψ1 = bits 31:16 of
+                                    psi + floor(inc/2), d_a = floor((A_a + 2^18) / 2^19)
+                                    of every antenna, and whether the window is measured
+C2 = W + 3N/4 (preamble only)       ψ2, formed as ψ1
+C3 = W + N - 1                      the weight (below)
+==================================  ====================================================
+
+The increment is constant over every window, because window control changes
+it only between windows, and the integrators are constant over the reads of
+every measured window, so d_a is the estimate subtracted from every sample
+of the window.
+
+**Loop gain.** G approximates 1/(K·h) as a signed Q6.12 value, with K the
+gain of a 14-stage rotator (1.6467). It is formed from e10 = e_d for a data
+window and e10 = e_p for a preamble, with frac = e10 mod 1024,
+whole = floor(e10 / 1024) and i = floor(min(frac, 1023 - frac) / 2).
+
+1. With e10 >= 4,096 there is no gain.
+2. With i < 32, G = 2,487 when whole = 0 and frac < 512, and otherwise there
+   is no gain.
+3. Otherwise G = floor(e10·GAIN[i] / 1024), negated when whole is odd.
+
+GAIN[i] = round(2^12·π / (K·sin(π·(2i + 1)/1024))) for i = 32 to 255 (16
+bits), and 2,487 = round(2^12/K). G lies within 1.55 % of 1/(K·h) wherever
+it exists, at every N.
+
+**Weights.** The weight of a measured window is v = 1/G² (Q2.22), formed
+without a division. With t the bit position of the leading one of \|G\|
+(11 to 17) and j the six bits below it (bits t - 1 to t - 6),
+v = 4·WEIGHT[j] for t = 11 and v = floor(WEIGHT[j] / 4^(t-12)) otherwise.
+The stage keeps the weight sum Wt (35 bits, Q13.22) and an N code n_w, both
+0 at the start of window mode. At every group release in window mode Wt
+becomes Wt - floor(Wt / 2^s), with s = k + n_w and k of that cycle. At the
+release of C3 of a measured window Wt and the gain μ (Q1.16) are set as
+follows, and n_w then takes the window's n.
+
+* For the first measured window since the start of window mode, Wt = v and
+  μ = 1.
+* For every later one, Wt = min(2^35 - 1, Wt - floor(Wt / 2^s) + v) and
+  μ = min(65,536, floor(v·RECIP[j] / 2^t)), with t the bit position of the
+  leading one of this Wt and j the six bits below it.
+
+WEIGHT[j] = round(2^22 / m_j²) and RECIP[j] = round(2^16 / m_j) for j = 0 to
+63, with m_j = 1 + (2j + 1)/128. The first window therefore replaces the
+estimate whole, and later ones are averaged in proportion to h² like a
+running mean. Once Wt has settled, μ = 1 - (1 - 2^-s)^E for windows E groups
+apart, which is the decay of the per-sample loop at gear k. A change of N
+takes effect on the decay from the measured window after it.
+
+**Update.** Each measured window gives one update U_a per antenna, formed in
+the following steps.
+
+1. r0 = R(floor(B_a / 2^n), -ψ1) for a data window, and
+   r0 = R(floor(B1_a / 2^n), -ψ1) + R(floor(B2_a / 2^n), -ψ2) for a preamble
+   (27 bits). R(x, φ) is the rotation of the CORDIC specification with IN_W
+   26, ANGLE_W 16 and 14 stages, by φ modulo 2^16. r0 is K·h times the
+   window's mean residual, with 8 fraction bits.
+2. b = floor(r0·G / 32), saturated to 34 bits (15 fraction bits).
+3. q = floor((A'_a - d_a·2^19) / 16), with A'_a the integrator once the
+   update of every earlier window has been added.
+4. x = b - q, saturated to 34 bits.
+5. U_a = floor(x·μ / 65,536) (34 bits), or 0 when antenna a is disabled or
+   c_a > N/8.
+
+Because q takes A' against the d of the window itself, the loop stays exact
+whatever the delay of an update and the rounding of d. The clip limit N/8
+was chosen on calibration seeds, where an input 6 dB under full scale
+skips 1 of 1,024 antenna windows, and N/16 skips 876.
+
+**Apply point.** The update of window m takes effect from group P. It is
+added like a per-sample step of the read of slot a of group P - 1, in cycle
+r: the S2 step register takes U_a·16 and A_a takes the limited sum at the
+end of cycle r + 2, so group P is the first read with the update. P is formed from the events of windows m, m + 1
+and m + 2, with maxima taken on the time base modulo 2^32.
+
+* Early point E = max(S(m+1), W(m) + N(m) + 4·NUM_ANT + 12). P = E when
+  E < W(m+1), and window m - 1 was either not measured or its update was
+  early.
+* Otherwise P = max(S(m+2), W(m+1) + N(m+1)).
+
+The early point lies in the head of the prefix of symbol m + 1, before its
+window, and the other point is the prefix start of the symbol after window
+m + 1. Both lie between windows, and the second pairs no prefix sample of
+the correlator across the change. The update is added whatever the clip of
+the sample read, and it is dropped when window mode has ended by cycle r.
+An integrator is written by no other step in window mode.
+
+**Timing.** The sums of a window move to a hold bank in the second cycle
+after its last sample leaves the TD bus, before the first sample of the next
+window, and a preamble's first half moves there likewise at its half point.
+A sequencer then turns each antenna's sum through one rotator that takes 16
+cycles per vector, and a 35 x 20 multiplier in a stage of its own forms b
+and U in the eight cycles that follow. The first half of a preamble is
+turned during its second half. The update of a window is formed after the
+update before it has been applied, within 4·NUM_ANT + 12 groups of the
+window's last group at the full group rate, so it is ready at the early
+point. Bound checkers check that every window's sums reach the hold bank
+before its slot's next window sample, that the hold bank is read before it
+is written again, that no integrator changes over the reads of a measured
+window, and that every update is formed before its apply point.
+
+**Figures.** The study (``make study-dc``) models the stage in fixed point
+with two antennas, a flat channel with its own phase per antenna, windows 8
+groups before the prefix end, a residual CFO of 0.003 subcarrier and DC of
+4 % of full scale. It has no multipath, no sampling-clock offset and ideal
+equalization. The table gives, for the target seeds and offsets of
+±0.3, ±0.6 and ±0.9 subcarrier, the largest error on subcarriers -2 to +2 in
+demodulated frames 2 to 4 and on subcarriers ±2 of the demodulated preambles
+from the second, in dB of the mean 1024-QAM point power. A wrong decision
+needs -28.3 dB. The per-sample gear-up at k = 14 is given for comparison.
+
+==============  =================  ==================  ===================
+Case            Frames 2 to 4      Preambles 2 to 4    Gear-up, frames 2
+                                                       to 4
+==============  =================  ==================  ===================
+N 256, K 1      -47.0 dB           -57.0 dB            -4.2 dB
+N 256, K 6      -47.8 dB           -56.1 dB            -8.3 dB
+N 2,048, K 1    -40.2 dB           -52.3 dB            -5.8 dB
+N 2,048, K 6    -41.4 dB           -53.2 dB            -7.0 dB
+N 4,096, K 1    -38.4 dB           -50.2 dB            -5.5 dB
+N 4,096, K 6    -38.4 dB           -50.3 dB            -6.8 dB
+==============  =================  ==================  ===================
+
+No decision is wrong after the first demodulated frame, where the gear-up
+misses 496 to 1,979 per row. The first demodulated
+frame reads -37.1 dB or below, and its preamble -43.3 dB or below. At
+N 2,048 and 4,096 the level is the rounding of d, ±0.5 LSB.
+
+With noise of 5 dB the estimate adds at most 3 dB over the channel noise on
+the subcarrier next to DC in the first demodulated frame at ε = 0.9, and at
+most 0 dB from the second. Once settled it lies 6 to 8 dB under the noise
+there, against 13 to 14 dB for the per-sample gear k, because a data window
+above the limit is not measured and a preamble's h² is -3 dB. With a
+residual CFO of 0.02 subcarrier frames 2 to 4 stay at -30.9 dB or below,
+and at 0.05 (the acquisition's bound at 5 dB, where 1024-QAM does not run)
+offsets of -0.9 lose up to 36 of the decisions next to DC at N 4,096. With
+full scale 6 dB over the rms of one component 7.4 % of the samples clip, 3
+of 512 antenna windows skip at N 256 and none at N 2,048, and 16-QAM loses
+no decision. After a step of 2,463 LSB in lock the time constant is within
+0.6 % of 2^s at N 256 and 1,024.
+
+Offsets of 4 subcarriers or more, or within 1/16 of a non-zero integer,
+arise only from a change of N in lock. Such windows are not measured, so a
+change of the input DC is then not followed until the lock ends.
 
 DC hold
 -------
@@ -402,7 +632,9 @@ Clipping
 
 A sample of an enabled antenna whose raw I or Q equals +32,767 or -32,768
 raises ``in_clip[a]`` for one cycle, in cycle c + 3 + a. The same sample
-gives no step to the DC estimate (section DC Removal).
+gives no per-sample step to the DC estimate (section DC Removal). It stays
+in the window sums of the window removal, and it counts towards the clip
+limit there.
 
 Power and loss of power
 -----------------------

@@ -42,6 +42,11 @@ win_frame_start      1          out   pulse, the schedule entered a frame
 win_frame_demod      1          out   with win_frame_start, frame is demodulated
 win_rgn_*            see bus    out   region descriptor
 win_sym_bound        1          out   pulse, symbol boundary for the NCO
+win_dcw_valid        1          out   pulse, window for the DC measurement
+win_dcw_sched        32         out   its scheduled prefix start S
+win_dcw_start        32         out   its window start S + w
+win_dcw_ncode        3          out   N code of its frame
+win_dcw_pre          1          out   it is a preamble
 win_push, win_valid  1          out   FFT push and real-sample flag
 win_sos              1          out   first push of a window
 win_slot             2          out   slot of the push
@@ -446,6 +451,33 @@ any other symbol, and the window is forwarded like any other, so it adds no
 FFT stall. The report half carries ``FLAG_TRAIN`` and ``win_rpt_demod`` low,
 and the frame still counts as skipped. ``SYM_IN`` counts these windows,
 ``SYM_OUT`` does not.
+
+DC Windows
+----------
+
+Window control reports to the input stage each window that its DC removal
+can measure over. ``win_dcw_valid`` pulses in the cycle of a symbol's
+``win_rgn_valid`` when the symbol is windowed, for demodulation or for
+tracking alone, and the lock step is complete at its issue, its own last
+part included. These are the windows of demodulated frames and the
+tracking-only windows of the third kind (section Tracking-Only Symbols). The
+first region and the windows placed from the acquisition timing give no
+event. The table gives the fields.
+
+=================  ===========================================================
+Field              Value
+=================  ===========================================================
+win_dcw_sched      S, the scheduled prefix start after the symbol's own move
+win_dcw_start      S + w, the window start after the spacing rule
+win_dcw_ncode      N code of the symbol's frame
+win_dcw_pre        1 when the symbol is a preamble
+=================  ===========================================================
+
+The symbol is issued ISSUE_LEAD groups before S and w is not negative, so
+the event leads its window start by at least 64 groups of the TD bus time
+base, and a bound assertion checks this. Events come in sequence order, and
+the NCO increment is constant over every reported window (section FFT
+Forwarding).
 
 FFT Forwarding
 --------------

@@ -34,10 +34,11 @@ is Verilog-2005 for one 384 MHz clock on ASAP7.
   N up to 2,048) from one RTL, selected by `NUM_ANT` and `LOG2_NMAX`.
 - Run-time FFT sizes 256 to 4,096, prefix L from B to N/4 in steps of 8,
   subblock B of 8, 16 or 32, pilot spacing 6, 12 or 24, QPSK to 1024-QAM.
-- DC removal per antenna with a short search gear while unlocked and a
-  gear-up schedule to the programmed shift after lock, and an acquisition
-  hold while the estimate settles after reset, a soft reset, an N change, a
-  shift write or an antenna change.
+- DC removal per antenna with a short search gear while unlocked, and in
+  lock a measurement of the residual over each FFT window that corrects the
+  estimate once per window (a per-sample gear-up for shifts below 12), and
+  an acquisition hold while the estimate settles after reset, a soft reset,
+  an N change, a shift write or an antenna change.
 - Preamble acquisition with plateau midpoint timing and coarse CFO taken from
   the group of the largest plateau coefficient, or from the run sum of P
   below an SNR of about 9 dB.
@@ -256,14 +257,14 @@ before using the block:
 - Below about 0 dB no ISI-end estimate is found, and the window keeps the
   error of its lock step.
 - Every lock with K = 1 skips two frames before demodulation starts.
-- For about 64 FFT lengths after lock the DC removal steps up its gears, and
-  in that time it follows part of the signal next to DC. In the first
-  demodulated frame this costs a few 1024-QAM decisions on the subcarriers
-  next to DC. With a carrier offset of 0.6 subcarrier or more it costs
-  16-QAM decisions on the subcarrier next to DC beyond the first
-  demodulated frame, and at the programmed gear a 64-QAM or larger
-  constellation has no margin there (`top/dc_gear_up_carrier_offset`,
-  `top/dc_gear_up_offset_sweep`).
+- In lock the DC removal holds the search estimate until the first window
+  placed from the lock step, and at 5 dB with a carrier offset of 0.9
+  subcarrier it adds up to 3 dB of noise on the subcarrier next to DC in
+  the first demodulated frame. A change of N in lock that leaves the offset
+  4 subcarriers or more, or within 1/16 of a non-zero integer, stops its
+  updates until the lock ends. With DC_SHIFT below 12 it steps up gears per
+  sample after lock and follows part of the signal next to DC, which costs
+  16-QAM decisions there from a carrier offset of 0.6 subcarrier.
 - `ACQ_THRESH` resets to Ta 0.25, while the acquisition bounds were measured
   at 0.5. Below Ta 0.25 a DC pulse while searching can still lock the
   receiver on noise (`top/dc_pulses_in_search_low_thresh`).
@@ -300,7 +301,7 @@ listed below.
 | `make test-<unit>` | one unit (`SIM=verilator` for Verilator) |
 | `make test-top-long` | acquisition from search at every N of both builds, L 8 and N/4, 5, 15 and 30 dB |
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
-| `make study-dc` | search gear, gear-up schedule and hold of the DC removal (model only) |
+| `make study-dc` | search gear, gear-up schedule, hold and window removal of the DC removal (model only) |
 | `make study-dft` | reset values of the DFT interpolation's margins and edge band on held-out channels (model only) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test (`make -j` runs rows in parallel) |
