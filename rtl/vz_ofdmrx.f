@@ -21,6 +21,9 @@ common/vz_reset_sync.v
 input/vz_input.v
 input/vz_input_align.v
 input/vz_input_dc.v
+input/vz_input_dcrom.v
+input/vz_input_dcrot.v
+input/vz_input_dcwin.v
 input/vz_input_derot.v
 input/vz_input_power.v
 

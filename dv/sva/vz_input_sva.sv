@@ -118,7 +118,7 @@ module vz_input_dc_sva (
   input wire [4:0]  s1_shift,
   input wire        s2_step_valid,
   input wire [1:0]  s2_slot,
-  input wire [36:0] s2_step_i,
+  input wire [38:0] s2_step_i,
   input wire [36:0] acc0_i,
   input wire [3:0]  gear_q,
   input wire [1:0]  in_slot,
@@ -173,16 +173,108 @@ module vz_input_dc_sva (
      $past(reg_act_ncode) == $past(reg_act_ncode, 2))
       |-> $past(gear_reads) + 20'd1 == (20'd1 << ({1'b0, $past(gear_q)} + {2'b00, $past(reg_act_ncode)})));
 
-  // The integrator moves only by a sample's step or a clear, never at a gear change
+  // The integrator moves only by a step (a sample's or a window update),
+  // limited to +-2^35, or by a clear, never at a gear change
+  reg  signed [38:0] acc0_last;
+  reg  signed [38:0] step_last;
+  wire signed [38:0] acc0_sum = acc0_last + step_last;
+  wire signed [38:0] acc0_lim = (acc0_sum > 39'sd34359738367) ? 39'sd34359738367 :
+                                (acc0_sum < -39'sd34359738368) ? -39'sd34359738368 : acc0_sum;
+
+  always @(posedge clk) begin
+    acc0_last <= $signed({{2{acc0_i[36]}}, acc0_i});
+    step_last <= $signed(s2_step_i);
+  end
+
   a_dc_no_step: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     ($past(rst_n) && acc0_i != $past(acc0_i)) |->
       ($past(reg_dc_shift) == 4'd0 ||
-       ($past(s2_step_valid) && $past(s2_slot) == 2'd0 && acc0_i == $past(acc0_i) + $past(s2_step_i))));
+       ($past(s2_step_valid) && $past(s2_slot) == 2'd0 && $signed(acc0_i) == acc0_lim)));
 
-  // The estimate stays in the sample range, so y = x - d never overflows
+  // The limit keeps the estimate within +-2^16, so y = x - d never overflows
   a_dc_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    in_valid |-> ($signed(dc_est_i) >= -18'sd32768 && $signed(dc_est_i) <= 18'sd32767 &&
-                  $signed(dc_est_q) >= -18'sd32768 && $signed(dc_est_q) <= 18'sd32767));
+    in_valid |-> ($signed(dc_est_i) >= -18'sd65536 && $signed(dc_est_i) <= 18'sd65536 &&
+                  $signed(dc_est_q) >= -18'sd65536 && $signed(dc_est_q) <= 18'sd65536));
+
+endmodule
+
+module vz_input_dcwin_sva (
+  input wire        clk,
+  input wire        rst_n,
+  input wire        mode,
+  input wire        ev_take,
+  input wire [31:0] ev_start,
+  input wire [31:0] td_time,
+  input wire        advance,
+  input wire        cur_valid,
+  input wire [31:0] cur_start,
+  input wire [12:0] cur_len,
+  input wire        nxt_valid,
+  input wire [31:0] nxt_start,
+  input wire        td_valid,
+  input wire [1:0]  td_slot,
+  input wire        stale,
+  input wire        hit_c1,
+  input wire        hit_c3,
+  input wire        rule_q,
+  input wire        gain_req,
+  input wire        mu_req,
+  input wire        half_req,
+  input wire        meas_q,
+  input wire        w1_half,
+  input wire        w1_end,
+  input wire        hld_valid,
+  input wire [1:0]  hld_idx,
+  input wire        upd_wait,
+  input wire [1:0]  upd_idx,
+  input wire        rel_valid,
+  input wire [31:0] rel_time,
+  input wire        apply_now,
+  input wire [1:0]  ap_state_hld,
+  input wire [31:0] ap_at_hld,
+  input wire [31:0] ap_at_upd
+);
+
+  wire [31:0] lead      = ev_start - td_time;
+  wire [31:0] cur_apply = rel_time - cur_start;
+  wire [31:0] nxt_apply = rel_time - nxt_start;
+
+  // an event leads its window start, and a window reaches the current
+  // record before its first sample
+  a_dcw_lead: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ev_take |-> (!lead[31] && lead >= 32'd64));
+  a_dcw_queue: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ev_take |-> (!cur_valid || !nxt_valid || advance));
+  a_dcw_next_late: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (mode && td_valid && td_slot == 2'd0 && nxt_valid) |-> td_time != nxt_start);
+  a_dcw_stale: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    !stale);
+
+  // The sums reach the hold bank, and the hold bank is read before the
+  // next window's sums or first half overwrite it.
+  a_dcw_hold_free: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (w1_half || (w1_end && meas_q)) |-> !hld_valid);
+  a_dcw_half_done: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (w1_end && meas_q) |-> (!half_req && !mu_req));
+
+  // gain and weight are ready at the release that uses them, and no capture
+  // overwrites what a pending update still reads
+  a_dcw_gain_ready: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (hit_c3 && rule_q) |-> !gain_req);
+  a_dcw_capture_free: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    hit_c1 |-> !hld_valid);
+
+  // every update is formed before its apply point and is added exactly there
+  a_dcw_formed: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (mode && rel_valid && hld_valid && ap_state_hld == 2'd1) |-> rel_time != ap_at_hld);
+  a_dcw_apply_exact: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    apply_now |-> rel_time == ap_at_upd);
+
+  // no integrator changes inside a window: the first group with the update
+  // is the window start or lies past the window end
+  a_dcw_apply_gap: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    apply_now |-> ((!cur_valid || cur_apply[31] || cur_apply >= {19'd0, cur_len} - 32'd1) &&
+                   (!nxt_valid || nxt_apply[31])));
 
 endmodule
 
@@ -236,4 +328,41 @@ bind vz_input_dc vz_input_dc_sva u_vz_input_dc_sva (
   .in_valid      (in_valid),
   .dc_est_i      (dc_est_i),
   .dc_est_q      (dc_est_q)
+);
+
+bind vz_input_dcwin vz_input_dcwin_sva u_vz_input_dcwin_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .mode          (mode),
+  .ev_take       (ev_take),
+  .ev_start      (ev_start),
+  .td_time       (td_time),
+  .advance       (advance),
+  .cur_valid     (cur_valid),
+  .cur_start     (cur_start),
+  .cur_len       (cur_len),
+  .nxt_valid     (nxt_valid),
+  .nxt_start     (nxt_start),
+  .td_valid      (td_valid),
+  .td_slot       (td_slot),
+  .stale         (stale),
+  .hit_c1        (hit_c1),
+  .hit_c3        (hit_c3),
+  .rule_q        (rule_q),
+  .gain_req      (gain_req),
+  .mu_req        (mu_req),
+  .half_req      (half_req),
+  .meas_q        (meas_q),
+  .w1_half       (w1_half),
+  .w1_end        (w1_end),
+  .hld_valid     (hld_valid),
+  .hld_idx       (hld_idx),
+  .upd_wait      (upd_wait),
+  .upd_idx       (upd_idx),
+  .rel_valid     (rel_valid),
+  .rel_time      (rel_time),
+  .apply_now     (apply_now),
+  .ap_state_hld  (ap_state[hld_idx]),
+  .ap_at_hld     (ap_at[hld_idx]),
+  .ap_at_upd     (ap_at[upd_idx])
 );

@@ -33,6 +33,11 @@ module vz_input #(
     input wire                 sbc_est_cfo_ok,
     input wire [`VZ_NCO_W-1:0] sbc_est_cfo_inc,
     input wire [`VZ_TIME_W-1:0] sbc_est_start,
+    input wire                  win_dcw_valid,
+    input wire [`VZ_TIME_W-1:0] win_dcw_sched,
+    input wire [`VZ_TIME_W-1:0] win_dcw_start,
+    input wire [           2:0] win_dcw_ncode,
+    input wire                  win_dcw_pre,
 
     output wire                         in_td_valid,
     output wire [                  1:0] in_td_slot,
@@ -204,7 +209,9 @@ module vz_input #(
   reg  [ ANGLE_W-1:0] hold_angle;
   reg                 hold_first;
   reg                 hold_last;
+  reg                 hold_apply;
   reg  [         3:0] hold_len;
+  wire                rel_apply;
   reg  [   WIN_W-1:0] win_cnt_q;
   reg  [         3:0] win_len_q;
   wire [         3:0] win_len_now;
@@ -225,6 +232,7 @@ module vz_input #(
       hold_angle <= phase_q[NCO_W-1-:ANGLE_W];
       hold_first <= (win_cnt_q == {WIN_W{1'b0}});
       hold_last  <= win_last;
+      hold_apply <= rel_apply;
       hold_len   <= win_len_now;
     end
   end
@@ -303,6 +311,7 @@ module vz_input #(
   reg  [ ANGLE_W-1:0] s0_angle;
   reg                 s0_first;
   reg                 s0_last;
+  reg                 s0_apply;
   reg  [         3:0] s0_len;
   wire                slot_used;
 
@@ -325,6 +334,7 @@ module vz_input #(
     s0_angle <= hold_angle;
     s0_first <= hold_first;
     s0_last  <= hold_last;
+    s0_apply <= hold_apply;
     s0_len   <= hold_len;
   end
 
@@ -339,6 +349,11 @@ module vz_input #(
   wire                dc_first;
   wire                dc_last;
   wire [         3:0] dc_len;
+  wire                win_mode;
+  wire [NUM_ANT*34-1:0] upd_i;
+  wire [NUM_ANT*34-1:0] upd_q;
+  wire [NUM_ANT*37-1:0] acc_i;
+  wire [NUM_ANT*37-1:0] acc_q;
 
   vz_input_dc #(
       .NUM_ANT  (NUM_ANT),
@@ -349,6 +364,9 @@ module vz_input #(
       .reg_dc_shift (reg_dc_shift),
       .reg_act_ncode(reg_act_ncode),
       .seq_lock     (seq_lock),
+      .win_mode     (win_mode),
+      .upd_i        (upd_i),
+      .upd_q        (upd_q),
       .in_valid     (s0_valid),
       .in_slot      (s0_slot),
       .in_i         (s0_i),
@@ -358,6 +376,7 @@ module vz_input #(
       .in_first     (s0_first),
       .in_last      (s0_last),
       .in_len       (s0_len),
+      .in_apply     (s0_apply),
       .out_valid    (dc_valid),
       .out_slot     (dc_slot),
       .out_i        (dc_i),
@@ -366,7 +385,44 @@ module vz_input #(
       .out_first    (dc_first),
       .out_last     (dc_last),
       .out_len      (dc_len),
-      .clip         (in_clip)
+      .clip         (in_clip),
+      .acc_i        (acc_i),
+      .acc_q        (acc_q)
+  );
+
+  // ===========================================================================
+  // DC measurement over the windows
+  // ===========================================================================
+  vz_input_dcwin #(
+      .NUM_ANT  (NUM_ANT),
+      .LOG2_NMAX(LOG2_NMAX)
+  ) u_dcwin (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reg_dc_shift(reg_dc_shift),
+      .seq_lock    (seq_lock),
+      .ant_en      (ant_en_q),
+      .ev_valid    (win_dcw_valid),
+      .ev_sched    (win_dcw_sched),
+      .ev_start    (win_dcw_start),
+      .ev_ncode    (win_dcw_ncode),
+      .ev_pre      (win_dcw_pre),
+      .rel_valid   (release_now),
+      .rel_time    (time_q),
+      .rel_phase   (phase_q),
+      .rel_inc     (inc_q),
+      .rel_apply   (rel_apply),
+      .acc_i       (acc_i),
+      .acc_q       (acc_q),
+      .clip        (in_clip),
+      .td_valid    (in_td_valid),
+      .td_slot     (in_td_slot),
+      .td_i        (in_td_i),
+      .td_q        (in_td_q),
+      .td_time     (in_td_time),
+      .win_mode    (win_mode),
+      .upd_i       (upd_i),
+      .upd_q       (upd_q)
   );
 
   // ===========================================================================

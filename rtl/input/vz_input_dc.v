@@ -14,6 +14,10 @@ module vz_input_dc #(
     input wire [3:0] reg_dc_shift,
     input wire [2:0] reg_act_ncode,
     input wire       seq_lock,
+    input wire       win_mode,
+
+    input wire [NUM_ANT*34-1:0] upd_i,
+    input wire [NUM_ANT*34-1:0] upd_q,
 
     input wire                    in_valid,
     input wire [             1:0] in_slot,
@@ -24,6 +28,7 @@ module vz_input_dc #(
     input wire                    in_first,
     input wire                    in_last,
     input wire [             3:0] in_len,
+    input wire                    in_apply,
 
     output wire                    out_valid,
     output wire [             1:0] out_slot,
@@ -33,7 +38,9 @@ module vz_input_dc #(
     output wire                    out_first,
     output wire                    out_last,
     output wire [             3:0] out_len,
-    output wire [     NUM_ANT-1:0] clip
+    output wire [     NUM_ANT-1:0] clip,
+    output wire [  NUM_ANT*37-1:0] acc_i,
+    output wire [  NUM_ANT*37-1:0] acc_q
 );
 
   // only the DC constants of the shared include are used here
@@ -48,9 +55,17 @@ module vz_input_dc #(
   localparam DIFF_W = SAMPLE_W + 2;
   localparam ANT_W = (NUM_ANT > 1) ? $clog2(NUM_ANT) : 1;
   localparam ANGLE_W = 16;
+  localparam U_W = 34;
+  localparam U_SHIFT = DC_FRAC - 15;
+
+  localparam STEP_W = DC_W + 2;
+
+  localparam signed [STEP_W-1:0] ACC_MAX = {4'b0000, {(STEP_W - 4) {1'b1}}};
+  localparam signed [STEP_W-1:0] ACC_MIN = {4'b1111, {(STEP_W - 4) {1'b0}}};
 
   localparam [SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   localparam [SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+  localparam signed [DC_W-1:0] DC_HALF = 1 <<< (DC_FRAC - 1);
 
   integer               a;
 
@@ -120,13 +135,21 @@ module vz_input_dc #(
   reg                        s1_on;
   reg         [ SHIFT_W-1:0] s1_shift;
   reg         [ NUM_ANT-1:0] clip_q;
+  reg                        s1_win;
+  reg                        s1_apply;
   wire signed [  DIFF_W-1:0] dc_est_i;
   wire signed [  DIFF_W-1:0] dc_est_q;
   wire                       in_clip;
 
-  // integrator value with DC_FRAC fraction bits, floored
-  assign dc_est_i = dc_acc_i[in_slot[ANT_W-1:0]][DC_W-1-:DIFF_W];
-  assign dc_est_q = dc_acc_q[in_slot[ANT_W-1:0]][DC_W-1-:DIFF_W];
+  // integrator value with DC_FRAC fraction bits, floored in search and
+  // rounded in lock
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DC_W-1:0] dc_read_i = dc_acc_i[in_slot[ANT_W-1:0]] + (seq_lock ? DC_HALF : {DC_W{1'b0}});
+  wire signed [DC_W-1:0] dc_read_q = dc_acc_q[in_slot[ANT_W-1:0]] + (seq_lock ? DC_HALF : {DC_W{1'b0}});
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dc_est_i = dc_read_i[DC_W-1-:DIFF_W];
+  assign dc_est_q = dc_read_q[DC_W-1-:DIFF_W];
   assign in_clip  = (in_i == SAMPLE_MAX) | (in_i == SAMPLE_MIN) |
                     (in_q == SAMPLE_MAX) | (in_q == SAMPLE_MIN);
 
@@ -135,11 +158,15 @@ module vz_input_dc #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
+      s1_win   <= 1'b0;
+      s1_apply <= 1'b0;
       s1_on    <= 1'b0;
       s1_shift <= {SHIFT_W{1'b0}};
       clip_q   <= {NUM_ANT{1'b0}};
     end else begin
       s1_valid <= in_valid;
+      s1_win   <= win_mode;
+      s1_apply <= in_valid & in_apply & win_mode;
       s1_on    <= (reg_dc_shift != 4'd0);
       s1_shift <= {1'b0, dc_gear} + {2'b00, reg_act_ncode};
       for (a = 0; a < NUM_ANT; a = a + 1)
@@ -167,6 +194,7 @@ module vz_input_dc #(
   // A clipped sample gives no step. Its value is the rail rather than the
   // input, and an overdriven burst would otherwise leave a residual of
   // the burst in the estimate for the time constant of the gear in force.
+  // In window mode the step register carries only the window updates.
   reg                        s2_valid;
   reg         [  SLOT_W-1:0] s2_slot;
   reg signed  [SAMPLE_W-1:0] s2_i;
@@ -176,8 +204,8 @@ module vz_input_dc #(
   reg                        s2_last;
   reg         [         3:0] s2_len;
   reg                        s2_step_valid;
-  reg signed  [    DC_W-1:0] s2_step_i;
-  reg signed  [    DC_W-1:0] s2_step_q;
+  reg signed  [  STEP_W-1:0] s2_step_i;
+  reg signed  [  STEP_W-1:0] s2_step_q;
   wire signed [    DC_W-1:0] dc_step_i;
   wire signed [    DC_W-1:0] dc_step_q;
   wire                       dc_on;
@@ -192,6 +220,12 @@ module vz_input_dc #(
   endfunction
 
   assign dc_on = (reg_dc_shift != 4'd0);
+
+  // window update of the slot read in S1, at the integrator scale
+  wire [U_W-1:0] upd_sel_i = upd_i[s1_slot[ANT_W-1:0]*U_W+:U_W];
+  wire [U_W-1:0] upd_sel_q = upd_q[s1_slot[ANT_W-1:0]*U_W+:U_W];
+  wire signed [STEP_W-1:0] upd_step_i = {{(STEP_W - U_W - U_SHIFT) {upd_sel_i[U_W-1]}}, upd_sel_i, {U_SHIFT{1'b0}}};
+  wire signed [STEP_W-1:0] upd_step_q = {{(STEP_W - U_W - U_SHIFT) {upd_sel_q[U_W-1]}}, upd_sel_q, {U_SHIFT{1'b0}}};
   assign dc_step_i = ($signed({{(DC_W - DIFF_W) {s1_i[DIFF_W-1]}}, s1_i}) <<< DC_FRAC) >>> s1_shift;
   assign dc_step_q = ($signed({{(DC_W - DIFF_W) {s1_q[DIFF_W-1]}}, s1_q}) <<< DC_FRAC) >>> s1_shift;
 
@@ -201,7 +235,7 @@ module vz_input_dc #(
       s2_step_valid <= 1'b0;
     end else begin
       s2_valid      <= s1_valid;
-      s2_step_valid <= s1_valid & s1_en & s1_on & dc_on & ~s1_clip;
+      s2_step_valid <= s1_apply | (s1_valid & s1_en & s1_on & dc_on & ~s1_clip & ~s1_win);
     end
   end
 
@@ -213,13 +247,24 @@ module vz_input_dc #(
     s2_first  <= s1_first;
     s2_last   <= s1_last;
     s2_len    <= s1_len;
-    s2_step_i <= dc_step_i;
-    s2_step_q <= dc_step_q;
+    s2_step_i <= s1_apply ? upd_step_i : {{2{dc_step_i[DC_W-1]}}, dc_step_i};
+    s2_step_q <= s1_apply ? upd_step_q : {{2{dc_step_q[DC_W-1]}}, dc_step_q};
   end
 
   // ---------------------------------------------------------------------------
   // Integrator update
   // ---------------------------------------------------------------------------
+  // A window update can be large, so the sum is held to +-2^16 LSB, where
+  // the rounded estimate still fits the difference width.
+  function [DC_W-1:0] limit_acc;
+    input [STEP_W-1:0] value;
+    begin
+      if ($signed(value) > ACC_MAX) limit_acc = ACC_MAX[DC_W-1:0];
+      else if ($signed(value) < ACC_MIN) limit_acc = ACC_MIN[DC_W-1:0];
+      else limit_acc = value[DC_W-1:0];
+    end
+  endfunction
+
   // The step is added at the end of S2, a cycle after the shift, to keep the
   // shift and the 37-bit add in separate stages. An antenna's next sample
   // reads its integrator four cycles after its last one and sees the sum.
@@ -237,8 +282,8 @@ module vz_input_dc #(
           dc_acc_i[a] <= {DC_W{1'b0}};
           dc_acc_q[a] <= {DC_W{1'b0}};
         end else if (s2_step_valid && s2_slot == a[SLOT_W-1:0]) begin
-          dc_acc_i[a] <= dc_acc_i[a] + s2_step_i;
-          dc_acc_q[a] <= dc_acc_q[a] + s2_step_q;
+          dc_acc_i[a] <= limit_acc({{2{dc_acc_i[a][DC_W-1]}}, dc_acc_i[a]} + s2_step_i);
+          dc_acc_q[a] <= limit_acc({{2{dc_acc_q[a][DC_W-1]}}, dc_acc_q[a]} + s2_step_q);
         end
       end
     end
@@ -253,5 +298,13 @@ module vz_input_dc #(
   assign out_last  = s2_last;
   assign out_len   = s2_len;
   assign clip      = clip_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_ANT; g = g + 1) begin : g_acc
+      assign acc_i[g*DC_W+:DC_W] = dc_acc_i[g];
+      assign acc_q[g*DC_W+:DC_W] = dc_acc_q[g];
+    end
+  endgenerate
 
 endmodule

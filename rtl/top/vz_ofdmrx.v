@@ -192,6 +192,11 @@ module vz_ofdmrx #(
   wire                        win_rgn_first;
   wire [DESC_W-1:0]           win_rgn_desc;
   wire                        win_sym_bound;
+  wire                        win_dcw_valid;
+  wire [TIME_W-1:0]           win_dcw_sched;
+  wire [TIME_W-1:0]           win_dcw_start;
+  wire [NCODE_W-1:0]          win_dcw_ncode;
+  wire                        win_dcw_pre;
   wire                        win_push;
   wire                        win_valid;
   wire                        win_sos;
@@ -288,6 +293,11 @@ module vz_ofdmrx #(
     .sbc_est_cfo_ok   (sbc_est_cfo_ok),
     .sbc_est_cfo_inc  (sbc_est_cfo_inc),
     .sbc_est_start    (sbc_est_start),
+    .win_dcw_valid    (win_dcw_valid),
+    .win_dcw_sched    (win_dcw_sched),
+    .win_dcw_start    (win_dcw_start),
+    .win_dcw_ncode    (win_dcw_ncode),
+    .win_dcw_pre      (win_dcw_pre),
     .in_td_valid      (in_td_valid),
     .in_td_slot       (in_td_slot),
     .in_td_i          (in_td_i),
@@ -485,6 +495,11 @@ module vz_ofdmrx #(
     .win_rgn_first    (win_rgn_first),
     .win_rgn_desc     (win_rgn_desc),
     .win_sym_bound    (win_sym_bound),
+    .win_dcw_valid    (win_dcw_valid),
+    .win_dcw_sched    (win_dcw_sched),
+    .win_dcw_start    (win_dcw_start),
+    .win_dcw_ncode    (win_dcw_ncode),
+    .win_dcw_pre      (win_dcw_pre),
     .win_push         (win_push),
     .win_valid        (win_valid),
     .win_sos          (win_sos),

@@ -72,6 +72,15 @@ module vz_win #(
   output wire                        win_sym_bound,
 
   // ---------------------------------------------------------------------------
+  // Windows for the DC measurement
+  // ---------------------------------------------------------------------------
+  output wire                        win_dcw_valid,
+  output wire [`VZ_TIME_W-1:0]       win_dcw_sched,
+  output wire [`VZ_TIME_W-1:0]       win_dcw_start,
+  output wire [2:0]                  win_dcw_ncode,
+  output wire                        win_dcw_pre,
+
+  // ---------------------------------------------------------------------------
   // FFT input
   // ---------------------------------------------------------------------------
   output wire                        win_push,
@@ -180,6 +189,11 @@ module vz_win #(
     .iss_len         (iss_len),
     .bnd_push        (bnd_push),
     .bnd_time        (bnd_time),
+    .dcw_valid       (win_dcw_valid),
+    .dcw_sched       (win_dcw_sched),
+    .dcw_start       (win_dcw_start),
+    .dcw_ncode       (win_dcw_ncode),
+    .dcw_pre         (win_dcw_pre),
     .win_rgn_valid   (win_rgn_valid),
     .win_rgn_start   (win_rgn_start),
     .win_rgn_end     (win_rgn_end),

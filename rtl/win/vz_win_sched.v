@@ -64,6 +64,13 @@ module vz_win_sched #(
   output reg                         bnd_push,
   output reg  [`VZ_TIME_W-1:0]       bnd_time,
 
+  // windowed symbol placed from the complete lock step
+  output reg                         dcw_valid,
+  output reg  [`VZ_TIME_W-1:0]       dcw_sched,
+  output reg  [`VZ_TIME_W-1:0]       dcw_start,
+  output reg  [2:0]                  dcw_ncode,
+  output reg                         dcw_pre,
+
   // region descriptor
   output reg                         win_rgn_valid,
   output reg  [`VZ_TIME_W-1:0]       win_rgn_start,
@@ -563,6 +570,11 @@ module vz_win_sched #(
       iss_len          <= {NLEN_W{1'b0}};
       bnd_push         <= 1'b0;
       bnd_time         <= {TIME_W{1'b0}};
+      dcw_valid        <= 1'b0;
+      dcw_sched        <= {TIME_W{1'b0}};
+      dcw_start        <= {TIME_W{1'b0}};
+      dcw_ncode        <= 3'd0;
+      dcw_pre          <= 1'b0;
       win_rgn_valid    <= 1'b0;
       win_rgn_start    <= {TIME_W{1'b0}};
       win_rgn_end      <= {TIME_W{1'b0}};
@@ -574,6 +586,7 @@ module vz_win_sched #(
     end else begin
       iss_valid       <= 1'b0;
       bnd_push        <= 1'b0;
+      dcw_valid       <= 1'b0;
       win_rgn_valid   <= 1'b0;
       win_frame_valid <= 1'b0;
       win_frame_start <= 1'b0;
@@ -761,6 +774,11 @@ module vz_win_sched #(
             iss_wstart    <= win_start_q;
             iss_len       <= frame_n[NLEN_W-1:0];
             seq_q         <= seq_q + 1'b1;
+            dcw_valid     <= (demod_now || train_q) && !blocked_q && step_complete_q;
+            dcw_sched     <= sched_q;
+            dcw_start     <= win_start_q;
+            dcw_ncode     <= frame_ncode;
+            dcw_pre       <= preamble_now;
             if (strobe_report)
               win_frame_start <= 1'b1;
             state_q       <= ST_EPOCH_M;
