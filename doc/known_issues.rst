@@ -49,31 +49,12 @@ the run.
        the eighth subblock after the first, so the ISI region covers eight
        subblocks (``worked_case_default_15db``, ``worked_case_default_30db``).
    * - Drift from lock at N 4,096 (``top/drift_converged_from_lock``)
-     - From the first demodulated frame at N 4,096, K 2 and 5 ppm the large
-       build misses one of 61,020 decisions in each of frames 2 and 3, and
-       frame 1 is within the float chain's count plus 0.5 % (``make
-       test-top``). Before the estimator's tracker changes it missed 2, 1 and
-       0 in frames 1 to 3, where the float chain on the same windows missed 4,
-       1 and 1. The DC removal is still stepping up its gears
-       in these frames (First demodulated frame at 1024-QAM). Release 1.0,
-       with one gear from reset, missed 2, 0 and 1, as its float chain did.
-   * - First frame against later ones at K 1 (``top/k1_dispersive_every_n`` on the large build)
-     - The test holds the float chain's EVM of the first demodulated frame to
-       within 3 dB of the later frames, to catch a preamble window with ISI.
-       With the DC gear-up after lock the large build fails at N 4,096, where
-       the frames read -56.3, -65.3 and -62.7 dB with no wrong decision
-       (``make test-top``). Every window lies 9 samples into the prefix, so
-       the first frame's loss is the DC removal's own tracking of the signal
-       next to DC at the gears below k (First demodulated frame at 1024-QAM),
-       not ISI. In release 1.0 the test failed at N 1,024 instead, where
-       the float chain reads -70.8, -74.4 and -74.7 dB. There the float chain
-       combines with the estimator's weights, which on this noiseless link
-       follow quantization noise and put 89 % of the weight of the first
-       frame on one antenna. With equal weights those frames read -73.5,
-       -74.9 and -74.0 dB. The tracking rates are not the cause: started from
-       zero or from the later frames' rates, the float chain moves no frame
-       by more than 0.1 dB (run outside the make targets, with the float
-       chain's start_rates option).
+     - At N 4,096, K 2 and 5 ppm the large build misses 2 of 61,020 decisions
+       in frame 3, the second after the first demodulated one, on subcarriers
+       -1656 and -1603 at the band edge, where the float chain on the same
+       windows misses 1 (``make test-top``). Frame 2 is exact, and the first
+       frame misses 2 as its float chain does. No decision next to DC is
+       wrong. The test requires exact decisions after the first frame.
    * - Deep fades on the 15-path channel (``top/chain_one_antenna_noiseless``)
      - On the noiseless 15-path channel at N 1,024, D 12, the float chain misses
        103 of 48,816 decisions and the design 37, with 164 soft bits zero, all in
@@ -228,56 +209,37 @@ the run.
        time constant is 2^k groups times N/256, 64 FFT lengths at every N with
        the reset value. At N 4,096 a DC
        step takes about 12.6 ms to settle to 1 %, 16 times longer than with the
-       earlier fixed shift. After a step in lock ``top/dc_offset_per_antenna`` and
-       ``top/dc_step_in_lock`` measure time constants of 16,463 and 16,487 groups
-       at N 256 against 16,383, and 1 % settling after 74,307 and 76,035 groups
-       against 75,449 (``make test-top``, both builds).
-   * - First demodulated frames at 1024-QAM (``top/throughput_decoder_stalls``, ``top/qam1024_two_path_backoff`` on the large build)
-     - At N 2,048, L 8, K 3, noiseless and without a carrier offset, 2 of
-       95,680 decisions are wrong, one on subcarrier -1 of symbol 2 and one
-       on subcarrier +1 of symbol 3 of the first demodulated frame, and the
-       float chain on the same windows misses 3 (``make test-top``, small
-       build). The large build at N 4,096 misses 4 of 191,360 in symbols 1
-       to 3 of that frame, on subcarriers +1 and +2. The gear in force there (gear 10, a time constant of four FFT
-       lengths) follows the signal's own content next to DC. A float model of
-       the removal, run outside the make targets, puts that content at -26 dB
-       of a subcarrier on subcarriers -1 and +1, the same with gear 10 held
-       from reset, so it is not the search gear's estimate carried into lock.
-       Starting the schedule at the preamble changes it by less than 1 dB.
-       Shorter dwells lower it without a carrier offset but raise it at 0.3
-       subcarrier, where subcarrier -1 already reads -17 dB with the present
-       schedule. No schedule was found that meets both. The noiseless
-       two-path test at N 4,096 on the large build misses 5 of 127,580
-       decisions in the first two demodulated frames, where the float chain
-       on the same windows misses 3 (``make test-top``). Before the
-       estimator's tracker changes it missed 4, on subcarriers -1 and +1 of
-       symbol 1; where the fifth lies was not read. Release 1.0 decided every one
-       of them right.
-   * - Decisions next to DC with a carrier offset (``top/dc_gear_up_carrier_offset``, ``top/dc_gear_up_offset_sweep``)
-     - At N 256, L 32, K 1, 16-QAM and a carrier offset of +0.9 and -0.9
-       subcarrier on a noiseless flat channel, 2 and 3 of 6,912 decisions
-       after the first demodulated frame are wrong on the small build and 1
-       and 3 on the large build (``make test-top``), where none is allowed.
-       With the offset, the subcarrier next to DC lies 0.1 spacing from DC
-       at the DC removal's input, and every gear's estimate holds part of it
-       and leaks it back after derotation. The gears below 13, in force for
-       32 FFT lengths after lock, cost 16-QAM decisions from an offset of
-       0.6 on, and at the programmed gear 14 a 64-QAM or larger
-       constellation has no margin there (input stage specification,
-       Carrier Offset). No gear schedule mends it, and even the mean of every
-       sample since reset leaves -5.5 dB of a point's power on that
-       subcarrier in the second demodulated frame at K 1 (``make
-       study-dc``). A DC measurement aligned to the FFT window, where the
-       derotated data subcarriers are orthogonal to bin 0, would separate
-       DC from that subcarrier. A float sketch of it left -41 dB at 0.9
-       subcarrier, with its noise reaching subcarrier -1 raised by 19 dB,
-       so it must average over symbols. It is not built. Over offsets of
-       ±0.6 and ±0.75 subcarrier at 16-QAM (K 1 on transmitter seeds 1 to 3,
-       K 6 on seeds 1 and 2) one decision of the second demodulated frame is
-       wrong at -0.6 on seed 1 and at -0.75 on seeds 1 and 3, on both builds,
-       and K 6 loses none. 64-QAM at K 1 and ±0.9 subcarrier loses 6 or 7 of
-       10,368 decisions spread over frames 3 to 11 of the run
-       (``top/dc_gear_up_offset_sweep``).
+       earlier fixed shift. After a step in lock the window removal gives
+       time constants of 15,888 and 15,890 groups at N 256 on the small build
+       and 15,885 and 15,925 on the large (``top/dc_offset_per_antenna``,
+       ``top/dc_step_in_lock``) against 16,383, and 1 % settling after 74,020
+       to 74,882 groups against 75,449 (``make test-top``). A step inside a
+       window is measured in part, which shortens the fit by about 3 %.
+   * - DC removal in lock at low SNR and after a change of N
+     - In lock the DC removal holds the search estimate until the first
+       window placed from the lock step, and at 5 dB with a carrier offset of
+       0.9 subcarrier it adds up to 3 dB over the channel noise on the
+       subcarrier next to DC in the first demodulated frame and up to 0 dB in
+       the second (``make study-dc``). Once settled it lies 6 to 8 dB under
+       the noise there, against 13 to 14 dB for the per-sample gear, because
+       above 0.625 subcarrier only preambles are measured. A change of N in
+       lock that leaves the offset at 4 subcarriers or more, or within 1/16
+       of a non-zero integer, gives windows that are not measured, so a
+       change of the input DC is then not followed until the lock ends. With
+       a residual CFO of 0.05 subcarrier at -0.9 the study loses up to 36
+       1024-QAM decisions next to DC at N 4,096. With DC_SHIFT below 12 the
+       removal keeps its per-sample gear-up in lock, which follows part of
+       the signal next to DC (input stage specification, Carrier Offset).
+   * - Preamble check on the silent tail (``top/throughput_output_drop`` on the large build)
+     - The test reads PRE_MISS after the end of its frames, when the schedule
+       has already checked the next preamble slot in the silent tail. The
+       window removal leaves exactly 0 on the silent input, so the check
+       fails there, which is right for a missing preamble, and the test
+       counts it as a preamble missed while locked. A per-sample estimate
+       leaves constants of a few LSB on that input (up to 5 LSB on the TD
+       bus), whose half-symbol correlation confirms the slot. Every symbol
+       and decision of the frames is right, and the small build gives no
+       miss.
    * - DC pulses while searching below the reset threshold (``top/dc_pulses_in_search_low_thresh`` on the small build)
      - The register description states the protection against a lock on a
        settling offset for ACQ_THRESH above 0.1353. The acquisition's DC
@@ -287,7 +249,7 @@ the run.
        and 17 of 814 at Ta 0.1353, 4 of them on noise alone (``make
        study-dc``). With the 13 pulses of ``top/dc_pulses_in_search`` at
        N 256 and ACQ_THRESH 0x2400 (Ta 0.1406) the small build locks once on
-       noise and delivers 4 symbols. ACQ_THRESH 0x3333, N 512 and the large
+       noise and delivers 6 symbols. ACQ_THRESH 0x3333, N 512 and the large
        build give no lock. A test that does not depend on Ta, such as the
        change of the search gear's estimate per antenna, was not built.
    * - DC protection needs Ta above 0.1353
@@ -344,6 +306,14 @@ the run.
      - Hold uses a smaller uncertainty than setup because jitter does not act
        on a hold check. With 50 ps the hold repair of ``vz_report`` ran out of
        buffers.
+   * - Input stage and window control not laid out after the DC window removal
+     - The window removal changed ``vz_input`` and ``vz_win``, and neither
+       was laid out, proved equal or run at gate level again, nor was the
+       whole build synthesized again. ``vz_input`` of the small build
+       synthesizes to 21,606 cells and 4,387 registers against 10,627 and
+       2,717 before, with the clock met by 30 ps in the layout estimate and
+       its latest path through the update multiplier (``make synth-unit
+       UNIT=vz_input BUILD=small``).
    * - Layout of the large build not run
      - ``make pnr`` takes the small build unit by unit. The large build is
        synthesized and timed whole (``make synth``) but not laid out.

@@ -104,21 +104,21 @@ the relative threshold mode with T² 0.94.
 | Delay spread at 30 dB on dispersive channels | never below the reference | none below (96 to 102 against 88 with an echo at 87; none below 37 on the 15-path channel) | `make test-top` (`delay_spread_high_snr`, `delay_spread_shares`) |
 | Combined-constellation EVM, noiseless static channel, N 256 | ≤ -42 dB | -56.8 dB small, -55.3 dB large | `make test-top` (`evm_n256`) |
 | Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.4 dB (large build, which alone takes N 4,096) | `make test-top` (`evm_n4096`) |
-| Noiseless 1024-QAM on a two-path channel | no wrong decision | none at N 256 on both builds and at N 4,096 on the small build's largest N; on the large build at N 4,096, 5 of 127,580 wrong in the first two demodulated frames while the DC removal steps up its gears (4, next to DC, before the estimator's tracker changes), float chain on the same windows 3 (missed, listed) | `make test-top` (`qam1024_two_path_backoff`) |
+| Noiseless 1024-QAM on a two-path channel | no wrong decision | none at N 256 on both builds and at N 4,096 on the large build (127,580 decisions) | `make test-top` (`qam1024_two_path_backoff`) |
 | Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel | `make test-top` (`reconfiguration_run`) |
-| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); no wrong decision at N 256, and 2 of 95,680 (N 2,048, small) and 4 of 191,360 (N 4,096, large) wrong next to DC in the first demodulated frame while the DC removal steps up its gears (listed) | `make test-top` (`throughput_decoder_stalls`) |
+| Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); no wrong decision at N 256, N 2,048 (small, 95,680 decisions) and N 4,096 (large, 191,360) | `make test-top` (`throughput_decoder_stalls`) |
 | Lock step, window spacing and preamble placement after lock | every frame windowed whole or counted as skipped, preambles ahead of their regions | passes at N 256 to 4,096, K 1 to 3, steps up to the acquisition bound, N changes at the next preamble | `make test-top` (parts `lockstep`, `newn`, `spacing`, `shortn`, `seed`) |
 | Acquisition at 5 dB, N 1,024, L 256 | every window in the ISI-free region | passes on both builds | `make test-top` (`acquisition_isi_free_5db`) |
 | Coarse CFO, noiseless, one path or every path delay below L, every N | ≤ 0.0005 subcarrier | at most 0.00003 on both builds | `make test-acq` (`coarse_cfo_noiseless`) |
 | Coarse CFO in AWGN, 5 to 30 dB, two or four streams | ≤ 0.05 subcarrier | at most 0.0144 (N 512) | `make test-acq` (`search_sweep`) |
 | Sampling-clock offset of 400 ppm at N 256 from lock | EVM after a schedule move within 3 dB of the median | -23.4 against -26.2 dB (large), -24.8 against -25.7 dB (small), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
-| 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | one wrong decision in each of frames 2 and 3, frame 1 within its bound (release 1.0: 2, 0 and 1; the float chain before the tracker changes 4, 1 and 1) (missed, listed) | `make test-top` (`drift_converged_from_lock`) |
-| DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 16,463 and 16,487 groups against 16,383; small build 18 and 24 wrong against 14 and 24 (before the step and after settling), large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
-| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | fourteen units laid out, the eight units changed since release 1.0 (vz_input, vz_acq, vz_sbc, vz_win, vz_chest, vz_mrc, vz_obuf, vz_report) again on the current RTL: worst setup +100.7 ps (vz_sbc), worst hold +5.5 ps (vz_sbc), no router violation, every unit proved equal to its RTL; paths between units are not covered (see below) | `make pnr` |
-| Full large build, synthesis estimate | no negative slack | +18 ps, 324,831 cells (the whole small build -6 ps on an unchanged correlator path, missed, `make synth-small`) | `make synth` |
+| 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | frame 2 exact, 2 wrong in frame 3 on subcarriers -1656 and -1603 at the band edge (float chain on the same windows 1), frame 1 within its bound, none next to DC (missed, listed) | `make test-top` (`drift_converged_from_lock`) |
+| DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 15,888 and 15,890 groups (small) and 15,885 and 15,925 (large) against 16,383; small build 15 and 31 wrong against the float chain's 15 and 26 (before the step and after settling) with offsets and 15 and 25 against 15 and 25 without, large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | fourteen units laid out, the eight units changed since release 1.0 (vz_input, vz_acq, vz_sbc, vz_win, vz_chest, vz_mrc, vz_obuf, vz_report) again on the RTL before the DC window removal: worst setup +100.7 ps (vz_sbc), worst hold +5.5 ps (vz_sbc), no router violation, every unit proved equal to its RTL; vz_input and vz_win changed since and are not laid out again (vz_input synthesizes to 21,606 cells against 10,627, met by 30 ps in the estimate); paths between units are not covered (see below) | `make pnr` |
+| Full large build, synthesis estimate | no negative slack | +18 ps, 324,831 cells on the RTL before the DC window removal (the whole small build -6 ps on an unchanged correlator path, missed, `make synth-small`) | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 90.8 % lines, 96.7 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
-| Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the current RTL | `make gate-top-reset` |
-| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the netlist of the current RTL; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged, and the current netlist was not run there | `make gate-top-frame`, `make gate-top-event` |
+| Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the RTL before the DC window removal | `make gate-top-reset` |
+| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the netlist of the RTL before the DC window removal; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged, and the later netlists were not run there | `make gate-top-frame`, `make gate-top-event` |
 
 The acquisition hold of the DC removal lasts 2N groups after reset. The
 table gives the delay it adds to the first preamble found from reset, measured
@@ -204,6 +204,14 @@ still reads 0x10.
   `dc_step_in_lock`). The change was reviewed (design review DG1 to DG7).
 - A clipped input sample gives no step to the DC estimate, so an overdriven
   burst leaves no residual that outlasts the signal.
+- In lock at DC_SHIFT 12 or more the DC removal measures the residual over
+  every FFT window placed from the lock step and corrects the estimate once
+  per window, so it no longer follows the signal next to DC. The decisions
+  next to DC with a carrier offset and the first-frame 1024-QAM losses of the
+  gear-up are gone (`make test-top`, `dc_gear_up_carrier_offset`,
+  `dc_gear_up_offset_sweep`, `throughput_decoder_stalls`,
+  `qam1024_two_path_backoff`, `k1_dispersive_every_n`), and the estimate is
+  read rounded in lock.
 - Acquisition reports no search run that holds the residual of a DC change,
   judged by the sample sum of its half windows (DC share), so a DC pulse,
   a ramp or two steps in a row while searching no longer lock the receiver
