@@ -69,11 +69,13 @@ $(addprefix test-,$(UNITS)): test-%:
 	  $(call cov_of,$*)
 
 # DC removal gears against acquisition and the signal's own content, and the
-# DC tests of search runs (model only)
+# DC tests of search runs and the removal measured over the FFT windows in
+# lock (model only)
 study-dc:
 	$(PYTHON) dv/unit/input/dc_gear_study.py
 	$(PYTHON) dv/unit/input/dc_pulse_study.py
 	$(PYTHON) dv/unit/input/dc_share_study.py
+	$(PYTHON) dv/unit/input/dc_window_study.py
 
 # Coarse CFO source level of the acquisition on held-out streams (model only)
 study-acq:
