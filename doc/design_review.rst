@@ -1398,7 +1398,7 @@ prefix end, a DC removal measured over the FFT windows in lock, a DC test of
 search runs that holds below the reset threshold, and noise weights for the
 acquisition and correlator sums over antennas. Each was reviewed by a reviewer
 who had no part in it, against the specifications, the proposal and its study,
-with float and bit-exact model runs of their own. The last two were not built.
+with float and bit-exact model runs of their own. The first two were built and the last two were not.
 
 The first table gives the findings on the window target without an
 ISI-free region, L + e - min(backoff, B/2) with e the prefix-end error of the
@@ -1449,7 +1449,103 @@ channel estimator and found it sufficient on both builds.
      - The DFT-domain specification states the held prefix end.
      - none
 
-The second table gives the findings on the DC test of search runs (a DC part of
+The second table gives the findings on the DC removal measured over the FFT
+windows in lock. The proposal summed every placed window on the TD bus, which
+is bin 0 of its FFT and orthogonal to every data subcarrier, turned the sum
+by the NCO angle at the window centre, scaled it by 1/h(ε) from a table and
+applied one update per window. The review reproduced the proposal's float
+figures within 1 dB and found the loop algebra, widths, table and event queue
+sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DW1
+     - Large build, 3 or 4 antennas, L 8 or 16. The next window starts
+       adding into an antenna's sum 32 to 76 cycles after the last one, before
+       the sequencer has read antennas 2 and 3.
+     - serious
+     - The sums move to a hold bank after each window, and a preamble's
+       first half at its half point. Bound checkers hold both deadlines.
+     - top ``throughput_decoder_stalls``, ``vz_input_sva``
+   * - DW2
+     - Front end 6 dB above the per-component rms, so every window holds a
+       clipped sample. An update skipped on any clip is never taken, and the
+       search estimate stays for the whole lock.
+     - serious
+     - Clipped samples stay in the sums, and an antenna's update is skipped
+       only above N/8 clipped samples in the window.
+     - input unit tests
+   * - DW3
+     - Offsets of 0.9 subcarrier with DC_SHIFT 12 or 13, or long frames. Data
+       windows, whose h² is 16 dB below a preamble half's, take the same gain
+       and put the estimate's noise at +1.4 to +3.4 dB of the channel noise on
+       subcarrier -1 at 5 dB for the whole lock.
+     - serious
+     - Above 0.625 subcarrier data windows are measured only before the first
+       preamble of a lock. The gain is h²/Wt with a weight sum that decays at
+       the per-sample time constant, and the spacing rule is removed.
+     - top ``dc_gear_up_offset_sweep``, ``dc_window_offsets_qam1024``
+   * - DW4
+     - 5 dB, 0.9 subcarrier. Frames 2 and 3 stay 2 to 4 dB noisier than the
+       channel next to DC.
+     - minor
+     - The h² weighting of DW3.
+     - ``make study-dc``
+   * - DW5
+     - K 1. An update applied one window late leaves the first demodulated
+       preamble on the search estimate.
+     - minor
+     - An update formed in time is applied in the head of the next prefix,
+       before its window.
+     - top ``dc_gear_up_carrier_offset``
+   * - DW6
+     - The apply point inside the next body paired prefix and body samples
+       across the change, so that symbol's prefix end could read early.
+     - minor
+     - Otherwise the update is applied at the prefix start of the symbol after
+       the next window.
+     - input unit tests
+   * - DW7
+     - An N change with data windows measured took the gain with the new N
+       code.
+     - remark
+     - Each window carries its own N code in its event.
+     - input unit tests
+   * - DW8
+     - The gating of an update on a clipped sample, a disabled antenna and a
+       loss of lock was not stated.
+     - remark
+     - An update is added whatever the clip of the sample read and dropped when
+       window mode ends, and the specification states the antenna gate.
+     - input unit tests
+   * - DW9
+     - Which changes of DC_SHIFT restart the window state was not stated.
+     - remark
+     - Only a lock or a start from cleared integrators restarts it. A change
+       between values of 12 or more changes the weights' decay alone.
+     - input unit tests
+   * - DW10
+     - A rounded estimate in every state would change the search-gear figures
+       that acquisition was measured through.
+     - remark
+     - The estimate is read rounded in lock only and floored in search.
+     - acq ``sweep_through_search_gear``
+   * - DW11
+     - The study had one antenna, no N 2,048 and a constant residual CFO, and
+       scored no preamble window.
+     - remark
+     - The study runs two antennas, N 2,048, a residual CFO sweep and preamble
+       windows (``make study-dc``).
+     - ``make study-dc``
+
+The third table gives the findings on the DC test of search runs (a DC part of
 the reference group and a memory of DC-carrying groups over N/2 before a run,
 study at ``make study-dc``). The rule was not built, so no fix was made in the
 RTL.
@@ -1531,7 +1627,7 @@ RTL.
        the known issue of coherent antennas gives them.
      - none
 
-The third table gives the findings on noise weights for the acquisition and
+The fourth table gives the findings on noise weights for the acquisition and
 correlator sums (shifts 2^-u from each antenna's noise E - |P| at lock, carried
 with the plateau reference into the correlator, study at ``make
 study-weights``). The rule was not built.
