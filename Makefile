@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track study-weights study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -96,6 +96,18 @@ study-chest:
 # Margins and edge band of the DFT interpolation on held-out realizations (model only)
 study-dft:
 	$(PYTHON) dv/unit/chest/dft_study.py
+
+# Antenna noise weights of acquisition and correlator in the closed loop (model only)
+study-weights:
+	$(PYTHON) dv/top/weight_study.py
+
+# The closed-loop model of study-weights against the RTL on the listed noisy-antenna case
+WEIGHT_BUILD ?= small
+study-weights-rtl:
+	$(MAKE) --no-print-directory test-top TB_MODULE=probe_combining TB_RUNS=$(WEIGHT_BUILD) \
+	  TB_PARTS_$(WEIGHT_BUILD)= TB_FILTER_$(WEIGHT_BUILD)=probe TOP_COVERAGE=0
+	$(PYTHON) dv/top/weight_study.py --part rtl --build $(WEIGHT_BUILD) \
+	  --probe build/test/top/verilator_$(WEIGHT_BUILD)/probe_combining.pkl
 
 # Acquisition at every N and SNR on both builds, outside the CI selection
 test-top-long:
