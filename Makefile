@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track study-weights study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -97,9 +97,15 @@ study-chest:
 study-dft:
 	$(PYTHON) dv/unit/chest/dft_study.py
 
-# Antenna noise weights of acquisition and correlator in the closed loop (model only)
+# Antenna weights of acquisition and correlator: listed case, selection and target runs (model only)
+WEIGHT_PARTS ?= case select target
+WEIGHT_ROUND ?= 2
 study-weights:
-	$(PYTHON) dv/top/weight_study.py
+	$(PYTHON) dv/top/weight_study.py --round $(WEIGHT_ROUND) $(addprefix --part ,$(WEIGHT_PARTS))
+
+# Release sums beside a weak best antenna: noisier, weak-channel and silent antennas (model only)
+study-weights-release:
+	$(PYTHON) dv/top/weight_study.py --part release
 
 # The closed-loop model of study-weights against the RTL on the listed noisy-antenna case
 WEIGHT_BUILD ?= small

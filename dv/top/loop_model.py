@@ -68,13 +68,14 @@ class Settings:
     backoff: int = 8
     hyst: int = 2
     tag: int = 1
-    # antenna weights: None, a rule name or fixed shifts (32 or more leaves
+    # antenna weights: None, a WeightRule or fixed shifts (32 or more leaves
     # the antenna out); the CFO sum may take other weights than the timing
     acq_weights: object = None
     sbc_weights: object = None
     sbc_cfo_weights: object = "same"
+    sbc_round: bool = False
+    dc_share: str = "total"
     chest_from: int = 0
-    weight_floor: int = 10
     weight_lag: int = 3
     # chest shifts from the model chain, for the rule "chest"
     chest_shifts: list = field(default_factory=list)
@@ -215,41 +216,89 @@ def magnitude(re, im):
     return big + (small >> 2) + (small >> 3)
 
 
-# An alternative weight S/(noise (2S + noise)) with |P| floored at E 2^-c,
-# studied beside the rule: c, or None for the rule 1/noise
-SNR_RULE = None
+@dataclass(frozen=True)
+class WeightRule:
+    """Weight shift rule of the per-antenna acquisition sums.
+
+    form "snr" weighs an antenna by |P|/(E² - |P|²), the ratio of the mean
+    to the variance of its correlation product, and "noise" by 1/(E - |P|).
+    floor is F: every inverse weight is floored at 2^-F of twice the largest
+    energy of the enabled antennas. energy "mean" takes E = (E_cur + E_half)/2,
+    "max" takes R. In the form "snr", p_floor c floors |P| at E·2^-c, and
+    debias subtracts E·2^-h from |P|, h = floor((log2 N - 1)/2), which is
+    the rms of |P| on noise alone over N/2 groups or up to 1.4 times it.
+    rest k floors the debiased |P| at E·2^-(h + k), so that antennas without
+    a visible signal keep weights in the ratio of their noise.
+    """
+    form: str = "snr"
+    floor: int = 10
+    nearest: bool = False
+    energy: str = "mean"
+    p_floor: object = None
+    debias: bool = False
+    rest: object = None
+
+    def label(self):
+        extra = "" if self.p_floor is None else f" |P|>=E/2^{self.p_floor}"
+        extra += " debiased" if self.debias else ""
+        extra += "" if self.rest is None else f" rest h+{self.rest}"
+        return (f"{self.form:5s} F {self.floor:2d} {'nearest' if self.nearest else 'down':7s} "
+                f"{self.energy:4s}{extra}")
 
 
-def noise_shifts_array(pr, pi, ec, eh, floor_shift, enabled):
+def weight_shifts(pr, pi, ec, eh, rule, enabled, n=256):
     """Weight shifts (num_ant, groups) from the per-antenna sums of each group.
 
-    The noise of an antenna is E - |P| = (E² - |P|²)/(E + |P|), with E the
-    mean of the two half energies, which is half the energy of the
-    difference of the two halves once P has turned one onto the other. It is
-    formed on mantissas with the antenna's own shift s and taken as a
-    difference of logarithms. Each level is floored at 2^-floor_shift of the
-    largest E of the enabled antennas, and u(a) counts whole factors of two
-    against the least noisy antenna, limited to 15. Antennas without energy
-    and disabled antennas keep u = 0.
+    The inverse weight of an antenna is formed on mantissas with its own
+    shift s and taken as a difference of logarithms: (E² - |P|²)/|P| for the
+    form "snr" and (E² - |P|²)/(E + |P|) = E - |P| for "noise". With E the
+    mean of the two half energies, E - |P| is half the energy of the
+    difference of the two halves once P has turned one onto the other, free
+    of signal terms. u(a) counts factors of two against the antenna of the
+    largest weight, limited to 15. Antennas without energy and disabled
+    antennas keep u = 0.
     """
-    e = (ec + eh) >> 1
+    e = (ec + eh) >> 1 if rule.energy == "mean" else np.maximum(ec, eh)
     s = np.maximum(0, am.bitlen(e) - am.NORM_W)
     em, prm, pim = e >> s, pr >> s, pi >> s
     v = np.maximum(0, em * em - (prm * prm + pim * pim))
-    level = log2_array(v) - log2_array(em + magnitude(prm, pim)) + 1024 * s
-    power = log2_array(em) + 1024 * s
-    if SNR_RULE is not None:
-        # inverse of S/(noise (2S + noise)) = (E² - |P|²)/|P|, |P| floored at E 2^-c
-        level = (log2_array(v) - log2_array(np.maximum(magnitude(prm, pim), em >> SNR_RULE))
-                 + 1024 * s)
-        power = power + 1024
+    mag = magnitude(prm, pim)
+    if rule.form == "snr":
+        if rule.p_floor is not None:
+            mag = np.maximum(mag, em >> rule.p_floor)
+        if rule.debias:
+            h = (int(n).bit_length() - 2) // 2
+            mag = np.maximum(0, mag - (em >> h))
+            if rule.rest is not None:
+                mag = np.maximum(mag, em >> (h + rule.rest))
+        level = log2_array(v) - log2_array(mag) + 1024 * s
+        # a zero |P| gives no weight: the level lies above every other one
+        level = np.where(mag > 0, level, 1 << 40)
+    else:
+        level = log2_array(v) - log2_array(em + mag) + 1024 * s
+    power = log2_array(em) + 1024 * (s + 1)
     live = (e > 0) & np.array(enabled, dtype=bool)[:, None]
     big = np.iinfo(np.int64).max // 4
-    floor = np.where(live, power, -big).max(axis=0) - 1024 * floor_shift
+    floor = np.where(live, power, -big).max(axis=0) - 1024 * rule.floor
     level = np.maximum(level, floor[None, :])
     least = np.where(live, level, big).min(axis=0)
-    u = np.minimum(15, (level - least[None, :]) >> 10)
+    step = level - least[None, :] + (512 if rule.nearest else 0)
+    u = np.minimum(15, step >> 10)
     return np.where(live, u, 0)
+
+
+def dc_flag_per_antenna(sums, n, enabled):
+    """DC share of each enabled antenna with energy from its own unweighted
+    sums; a group carries DC when any of them reaches 1/8."""
+    ec, eh = sums[2], sums[3]
+    flag = np.zeros(ec.shape[1], dtype=bool)
+    for a in range(ec.shape[0]):
+        if not enabled[a]:
+            continue
+        r = np.maximum(ec[a], eh[a])
+        own = am.dc_flag(r, [d[a] for d in sums[4:]], np.full(r.size, n))
+        flag |= own & (r > 0)
+    return flag
 
 
 def delayed(shifts, lag):
@@ -304,27 +353,29 @@ class Loop:
         elif isinstance(rule, (tuple, list)):
             shifts = np.repeat(np.array(rule, dtype=np.int64)[:, None], count, axis=1)
         else:
-            measured = noise_shifts_array(*sums[:4], self.s.weight_floor, self.enabled)
-            shifts = delayed(measured, self.s.weight_lag if rule == "measured" else 0)
+            measured = weight_shifts(*sums[:4], rule, self.enabled, self.n)
+            shifts = delayed(measured, self.s.weight_lag)
         comb = combine(sums, shifts, self.enabled)
-        return comb, [list(map(int, shifts[:, j])) for j in range(count)]
+        return comb, sums, [list(map(int, shifts[:, j])) for j in range(count)]
 
-    def metric_of(self, comb):
+    def metric_of(self, comb, sums):
         pr, pi, ec, eh = comb[:4]
         r = np.maximum(ec, eh)
         above, prm, pim = am.metric(pr, pi, r, self.s.acq_thresh)
         s = np.maximum(0, am.bitlen(r) - am.NORM_W)
         rm = r >> s
         dc = None
-        if self.s.dc_shift:
+        if self.s.dc_shift and self.s.dc_share == "antenna":
+            dc = dc_flag_per_antenna(sums, self.n, self.enabled)
+        elif self.s.dc_shift:
             dc = am.dc_flag(r, comb[4:], np.full(r.size, self.n))
         return above, prm, pim, rm, dc
 
     def search(self, td_i, td_q):
         start = 2 * self.n + RESTART_AFTER_HOLD + self.n // 2 - 1
         stop = self.groups
-        comb, used = self.weighted_sums(td_i, td_q, start, stop)
-        above, prm, pim, rm, dc = self.metric_of(comb)
+        comb, sums, used = self.weighted_sums(td_i, td_q, start, stop)
+        above, prm, pim, rm, dc = self.metric_of(comb, sums)
         times = np.arange(start, stop)
         valid = np.ones(times.size, dtype=bool)
         found, _ = am.run_logic(times, above, valid, prm, pim, rm, self.s.acq_plateau,
@@ -342,8 +393,8 @@ class Loop:
         lo = sched + self.n - 1 - self.n // 16
         hi = sched + self.n - 1 + self.l + self.n // 16
         start = lo - 2 * self.n
-        comb, used = self.weighted_sums(td_i, td_q, start, hi + 2)
-        above, prm, pim, rm, _ = self.metric_of(comb)
+        comb, sums, used = self.weighted_sums(td_i, td_q, start, hi + 2)
+        above, prm, pim, rm, _ = self.metric_of(comb, sums)
         times = np.arange(start, hi + 2)
         valid = np.ones(times.size, dtype=bool)
         _, results = am.run_logic(times, above, valid, prm, pim, rm, self.s.acq_plateau,
@@ -488,7 +539,8 @@ class Loop:
         if not any(shifts):
             return corr.region(stream, rgn, self.s.sbc_thresh, self.s.sbc_avg, self.s.ant_en,
                                mode=self.s.sbc_mode)
-        new, sums = weighted_averaged(corr, stream, rgn, self.s.sbc_avg, self.s.ant_en, shifts)
+        new, sums = weighted_averaged(corr, stream, rgn, self.s.sbc_avg, self.s.ant_en, shifts,
+                                      self.s.sbc_round)
         return corr.evaluate(rgn, new, sums, self.s.sbc_thresh, sbcm.clamp_avg(self.s.sbc_avg),
                              self.s.sbc_mode)
 
@@ -496,8 +548,9 @@ class Loop:
 # -----------------------------------------------------------------------------
 # Weighted correlator triples
 # -----------------------------------------------------------------------------
-def weighted_triples(corr, stream, rgn, ant_en, shifts):
-    """Triples with every per-sample term of antenna a shifted right by u(a)."""
+def weighted_triples(corr, stream, rgn, ant_en, shifts, rounded=False):
+    """Triples with every per-sample term of antenna a shifted right by u(a),
+    rounded to nearest (half up) when rounded is set."""
     i_arr, q_arr, t0 = stream
     half = rgn.b // 2
     length = sbcm.time_diff(rgn.end, rgn.start)
@@ -511,10 +564,11 @@ def weighted_triples(corr, stream, rgn, ant_en, shifts):
     xq = q_arr[idx] * mask
     yi = i_arr[idx + rgn.n] * mask
     yq = q_arr[idx + rgn.n] * mask
-    cr = ((xi * yi + xq * yq) >> u).sum(axis=1)
-    ci = ((xq * yi - xi * yq) >> u).sum(axis=1)
-    e1 = ((xi * xi + xq * xq) >> u).sum(axis=1)
-    e2 = ((yi * yi + yq * yq) >> u).sum(axis=1)
+    half_lsb = ((1 << u) >> 1) if rounded else np.zeros_like(u)
+    cr = ((xi * yi + xq * yq + half_lsb) >> u).sum(axis=1)
+    ci = ((xq * yi - xi * yq + half_lsb) >> u).sum(axis=1)
+    e1 = ((xi * xi + xq * xq + half_lsb) >> u).sum(axis=1)
+    e2 = ((yi * yi + yq * yq + half_lsb) >> u).sum(axis=1)
     hs = [np.add.reduceat(v, np.arange(0, halves * half, half)) for v in (cr, ci, e1, e2)]
     out = []
     for j in range(halves - 1):
@@ -524,10 +578,10 @@ def weighted_triples(corr, stream, rgn, ant_en, shifts):
     return out
 
 
-def weighted_averaged(corr, stream, rgn, avg, ant_en, shifts):
+def weighted_averaged(corr, stream, rgn, avg, ant_en, shifts, rounded=False):
     """Sbc.averaged with weighted triples; the history is kept across shifts."""
     avg = sbcm.clamp_avg(avg)
-    new = weighted_triples(corr, stream, rgn, ant_en, shifts)
+    new = weighted_triples(corr, stream, rgn, ant_en, shifts, rounded)
     offset0 = sbcm.time_diff(rgn.start, rgn.sched)
     length = sbcm.time_diff(rgn.end, rgn.start)
     if rgn.first or len(new) > corr.j_max:

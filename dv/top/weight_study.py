@@ -1,115 +1,81 @@
 # =============================================================================
-# weight_study.py : antenna noise weights of acquisition and correlator
+# weight_study.py : antenna weights of acquisition and correlator
 # =============================================================================
-"""Runs the closed-loop model (loop_model.py) and the acquisition model with
-and without the antenna weight shifts and prints one table per part.
+"""Antenna weight rules of acquisition and the correlator against the release
+sums, in the closed-loop model (loop_model.py) and the acquisition model.
 
-The noisy-antenna case is the stimulus of top/combining_noisy_antenna. Every
-other realization uses seeds from SEED_BASE on, which no test uses. Model
-only, no simulator.
+The constants of each round's rule were taken from its selection run alone,
+and the rule was then run once on that round's target set. Selection and
+target sets are drawn alike by weight_sets.py, and no test uses their seeds.
+Model only, no simulator.
 """
 
 import argparse
+import itertools
 import os
 import sys
 import time
+from multiprocessing import Pool
 
 import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
-sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
-import loop_model as lm  # noqa: E402  (puts the unit models on the path)
-import acq_model as am  # noqa: E402
-import scenario  # noqa: E402
-from test_top_tracking import (Config, add_noise, constellation_snr,  # noqa: E402
-                               frame_windows, sample_cycles, subcarrier_sigma, unit_gains)
-from vzmodel import channel, rx  # noqa: E402
-from vztop import HDL  # noqa: E402
+import weight_sets as ws  # noqa: E402
+from weight_sets import CLASSES, lm  # noqa: E402
+from test_top_tracking import Config, unit_gains  # noqa: E402
 
-SEED_BASE = 91000
-BUILDS = {"small": (2, 11), "large": (4, 12)}
-PROPOSED = dict(acq_weights="measured", sbc_weights="acq")
+SELECTION = range(91000, 91200)
+TARGETS = {1: range(97000, 97200), 2: range(97200, 97400)}
+RELEASE_BASE = 97500
 CASE = Config(n=256, l=32, b=8, d=12, bits=6, k=6)
-FRAMES = 3
+CASE_SEED = 1101
+
+CHOSEN = {1: lm.WeightRule(form="snr", floor=8, nearest=True, energy="mean", debias=True),
+          2: lm.WeightRule(form="snr", floor=8, nearest=True, energy="mean", debias=True,
+                           rest=1)}
+
+# Criteria counted in the ranking of each round. A4 came in with round 2.
+CRITERIA = {1: ("A1", "A2", "A3", "L1", "L2", "L3", "L4"),
+            2: ("A1", "A2", "A3", "A4", "L1", "L2", "L3", "L4")}
+
+
+def candidates(round_):
+    """Weight rules compared on the selection set in each round."""
+    rules = []
+    if round_ == 1:
+        for form, p_floor, debias in (("noise", None, False), ("snr", None, False),
+                                      ("snr", 4, False), ("snr", None, True)):
+            for floor, nearest, energy in itertools.product((8, 10, 12), (False, True),
+                                                            ("mean", "max")):
+                rules.append(lm.WeightRule(form=form, floor=floor, nearest=nearest,
+                                           energy=energy, p_floor=p_floor, debias=debias))
+    else:
+        rules.append(CHOSEN[1])
+        for rest, floor, nearest in itertools.product((0, 1), (8, 10), (False, True)):
+            rules.append(lm.WeightRule(form="snr", floor=floor, nearest=nearest, energy="mean",
+                                       debias=True, rest=rest))
+    return rules
+
+
+def fmt(value, spec=".2f"):
+    return "-" if value is None else format(value, spec)
 
 
 # -----------------------------------------------------------------------------
-# Stimulus and scoring
+# Listed case
 # -----------------------------------------------------------------------------
-def stimulus(cfg, num_ant, paths, snrs, seed):
-    """Frames through paths, one noise level per connected antenna in dB per
-    subcarrier, noise from the start of the lead-in, as the top-level tests
-    add it."""
-    connected = list(range(len(paths)))
-    stim = scenario.build([cfg] * FRAMES, num_ant, connected, paths=paths, seed=seed)
-    end = FRAMES * cfg.frame_len
-    for number, (antenna, snr) in enumerate(zip(connected, snrs)):
-        if snr is None:
-            continue
-        cycles = sample_cycles(stim, -stim.lead, end)
-        add_noise(stim, *cycles, subcarrier_sigma(cfg, snr), [antenna], seed + 7 * number)
-    return stim
-
-
-def group_samples(stim, num_ant):
-    """Samples of every antenna by group; antennas without strobes are zero."""
-    rows = []
-    for a in range(num_ant):
-        picked = np.flatnonzero(stim.strobes.valid[:, a])
-        rows.append((stim.strobes.i[picked, a], stim.strobes.q[picked, a]))
-    count = max(len(i) for i, _ in rows)
-    x_i = np.zeros((num_ant, count), dtype=np.int64)
-    x_q = np.zeros((num_ant, count), dtype=np.int64)
-    for a, (i, q) in enumerate(rows):
-        x_i[a, :len(i)], x_q[a, :len(q)] = i, q
-    return x_i, x_q
-
-
-class Delivered:
-    def __init__(self, symbol):
-        self.seq = symbol.seq
-        self.beats = symbol.beats
-        self.users = [dict(abort=0)]
-
-
-def run(stim, cfg, build, ant_en, **rules):
-    """Combined SNR of frames 1 and 2 after lock, with the loop trace."""
-    num_ant, log2_nmax = BUILDS[build]
-    x_i, x_q = group_samples(stim, num_ant)
-    loop = lm.Loop(x_i, x_q, cfg, lm.Settings(num_ant=num_ant, log2_nmax=log2_nmax,
-                                              ant_en=ant_en, **rules))
-    out = loop.run()
-    if out is None:
-        return dict(snr=None, wrong=None, loop=loop, out=None)
-    windows = lm.captured(out["windows"])
-    settings = rx.Settings(num_ant=num_ant, log2_nmax=log2_nmax, ant_en=ant_en,
-                           tf_shift=HDL["RV_CE_TF_SHIFT"], noise_floor=HDL["RV_CE_NOISE_FLOOR"],
-                           llr_scale=255, symbol_mode=1)
-    symbols = [Delivered(s) for s in rx.Chain(settings).run(windows) if s.is_data]
-    base = out["lock_frame"]
-    snr, wrong, _ = constellation_snr(stim, frame_windows(windows, base, {1, 2}), symbols, base)
-    return dict(snr=snr, wrong=wrong, loop=loop, out=out, windows=windows)
+def case_stimulus(num_ant):
+    paths = unit_gains(np.random.default_rng(CASE_SEED), 2)
+    return ws.stimulus(CASE, num_ant, paths, (24.0, 4.0), CASE_SEED)
 
 
 def increments(result, count=12):
     return [e.data["inc"] for e in result["loop"].events if e.kind == "bound"][:count]
 
 
-def fmt(value):
-    return "-" if value is None else f"{value:.2f}"
-
-
-# -----------------------------------------------------------------------------
-# Parts
-# -----------------------------------------------------------------------------
-def case_stimulus(num_ant):
-    paths = unit_gains(np.random.default_rng(1101), 2)
-    return stimulus(CASE, num_ant, paths, (24.0, 4.0), 1101)
-
-
-def part_case(builds):
+def part_case(rule):
     """The listed case on each build: release, attribution and proposed rule."""
     rows = [("strong antenna alone", 1, {}),
             ("both, release", 3, {}),
@@ -118,124 +84,284 @@ def part_case(builds):
              dict(sbc_weights=(0, 40), sbc_cfo_weights=None)),
             ("both, correlator on antenna 0 alone", 3, dict(sbc_weights=(0, 40))),
             ("both, acquisition on antenna 0 alone", 3, dict(acq_weights=(0, 40))),
-            ("both, correlator with the estimator's u from symbol 8", 3,
-             dict(sbc_weights="chest", chest_shifts=[0, 6], chest_from=8)),
-            ("both, proposed", 3, PROPOSED)]
-    print("Case: 24 dB and 4 dB antennas, N 256, L 32, 64-QAM (top/combining_noisy_antenna)")
-    print(f"  {'run':56s} {'build':6s} {'SNR':>6s} {'wrong':>5s}  acq u   NCO increments "
-          "at the first 12 symbol bounds")
-    for build in builds:
-        num_ant = BUILDS[build][0]
+            ("both, proposed", 3, ws.proposed(rule))]
+    print(f"Case: 24 dB and 4 dB antennas, N 256, L 32, 64-QAM (top/combining_noisy_antenna), "
+          f"rule {rule.label()}")
+    print(f"  {'run':40s} {'build':6s} {'SNR':>6s} {'wrong':>5s} {'NOISI':>5s} {'CFO':>4s}  "
+          "acq u   NCO increments at the first 8 symbol bounds")
+    for build in ("small", "large"):
+        num_ant = ws.BUILDS[build][0]
         stim = case_stimulus(num_ant)
         for label, ant_en, rules in rows:
-            rules = dict(rules)
-            if build == "large":
-                rules = {k: (tuple(v) + (0, 0) if isinstance(v, tuple) else
-                             list(v) + [0, 0] if isinstance(v, list) else v)
-                         for k, v in rules.items()}
-            res = run(stim, CASE, build, ant_en, **rules)
-            found = res["out"]["found"]
-            print(f"  {label:56s} {build:6s} {fmt(res['snr']):>6s} {res['wrong']:5d}  "
-                  f"{found['shifts'][:2]}  {increments(res)}")
+            rules = {k: (tuple(v) + (0,) * (num_ant - 2) if isinstance(v, tuple) else v)
+                     for k, v in rules.items()}
+            res = ws.run(stim, CASE, build, ant_en, **rules)
+            got = ws.summary(res)
+            print(f"  {label:40s} {build:6s} {fmt(res['snr']):>6s} {res['wrong']:5d} "
+                  f"{got['noisi']:5d} {got['taken']:4d}  {list(got['shifts'][:2])}  "
+                  f"{increments(res, 8)}")
 
 
-def part_heldout(count, build):
-    """Realizations of the case with other channel phases and noise."""
-    print(f"Held-out realizations of the case, {build} build, seeds {SEED_BASE} on: "
-          "combined SNR minus strong antenna alone (dB)")
-    num_ant = BUILDS[build][0]
-    diffs = {"release": [], "proposed": []}
-    for k in range(count):
-        seed = SEED_BASE + k
-        paths = unit_gains(np.random.default_rng(seed), 2)
-        stim = stimulus(CASE, num_ant, paths, (24.0, 4.0), seed)
-        alone = run(stim, CASE, build, 1)["snr"]
-        for name, rules in (("release", {}), ("proposed", PROPOSED)):
-            both = run(stim, CASE, build, 3, **rules)["snr"]
-            diffs[name].append(None if both is None or alone is None else both - alone)
-    for name, values in diffs.items():
-        got = [v for v in values if v is not None]
-        below = sum(v < 0 for v in got)
-        print(f"  {name:9s} runs {len(got):3d}  below the strong antenna {below:3d}  "
-              f"mean {np.mean(got):+.2f}  worst {min(got):+.2f}  best {max(got):+.2f}")
+# -----------------------------------------------------------------------------
+# Release figures
+# -----------------------------------------------------------------------------
+RELEASE_LOOP = [("noisier", 20.0), ("quiet", None), ("weak", 20.0), ("dead", None)]
 
 
-def part_weak(build, count):
-    """Second antenna from far noisier to as good as the first (24 dB). The
-    selection column takes every front-end estimate from antenna 0 alone with
-    both antennas enabled, which separates the front end from the chain."""
-    print(f"Second antenna beside 24 dB, {build} build, {count} realizations each from seed "
-          f"{SEED_BASE + 500}: combined SNR minus strong antenna alone (dB), mean and worst")
-    num_ant = BUILDS[build][0]
-    select = dict(acq_weights=(0, 40), sbc_weights=(0, 40))
-    print(f"  {'second':>7s} {'release':>14s} {'lost':>4s} {'proposed':>14s} {'below':>5s} "
-          f"{'selection':>14s} {'below':>5s}  u")
-    for weak in (-10.0, -4.0, 0.0, 4.0, 10.0, 17.0, 24.0):
-        diffs = {"release": [], "proposed": [], "selection": []}
-        lost = 0
-        shifts = set()
-        for k in range(count):
-            seed = SEED_BASE + 500 + k
-            paths = unit_gains(np.random.default_rng(seed), 2)
-            stim = stimulus(CASE, num_ant, paths, (24.0, weak), seed)
-            alone = run(stim, CASE, build, 1)["snr"]
-            for name, rules in (("release", {}), ("proposed", PROPOSED), ("selection", select)):
-                res = run(stim, CASE, build, 3, **rules)
-                if res["snr"] is None:
-                    lost += name == "release"
-                    continue
-                diffs[name].append(res["snr"] - alone)
-                if name == "proposed":
-                    shifts.add(res["out"]["found"]["shifts"][1])
-
-        def cell(values):
-            return (f"{np.mean(values):+6.2f} {min(values):+7.2f}" if values
-                    else f"{'-':>6s} {'-':>7s}")
-        print(f"  {weak:6.0f}  {cell(diffs['release'])} {lost:4d} {cell(diffs['proposed'])} "
-              f"{sum(v < 0 for v in diffs['proposed']):5d} {cell(diffs['selection'])} "
-              f"{sum(v < 0 for v in diffs['selection']):5d}  {sorted(shifts)}")
+def release_loop_job(args):
+    kind, offset, build, best, seed = args
+    others = 1 if build == "small" else 3
+    sc = ws.draw_loop(seed, kind=kind, build=build, best=best, others=others, offset=offset)
+    return (kind, build, best), ws.loop_eval(sc, {})
 
 
-def part_equal(build, count):
-    """Equal noise on both antennas: flat gains of 0.5 to 1.2 and the 15-path
-    channel of the correlator tests."""
-    print(f"Equal noise on two antennas, {build} build: runs whose windows differ "
-          "from the release rule, and SNR (dB)")
-    num_ant = BUILDS[build][0]
-    cfg = Config(n=256, l=64, b=8, d=12, bits=4, k=4)
-    for kind in ("flat gains", "15 paths"):
-        for snr in (5.0, 15.0, 30.0):
-            differ = 0
-            snrs = []
-            for k in range(count):
-                seed = SEED_BASE + 1000 + 37 * k + int(snr)
-                rng = np.random.default_rng(seed)
-                paths = (scenario.flat_gains(rng, 2) if kind == "flat gains" else
-                         scenario.test_paths(rng, 2, max_delay=48, trms=12.0))
-                stim = stimulus(cfg, num_ant, paths, (snr, snr), seed)
-                old = run(stim, cfg, build, 3)
-                new = run(stim, cfg, build, 3, **PROPOSED)
-                same = (len(old["windows"]) == len(new["windows"]) and all(
-                    a[0] == b[0] and np.array_equal(a[1], b[1])
-                    for a, b in zip(old["windows"], new["windows"])))
-                differ += not same
-                snrs.append((old["snr"], new["snr"]))
-            worst = min((b - a for a, b in snrs if a is not None and b is not None), default=0.0)
-            print(f"  {kind:10s} {snr:4.0f} dB  runs {count}  differ {differ}  "
-                  f"SNR release {np.mean([a for a, _ in snrs]):.2f} proposed "
-                  f"{np.mean([b for _, b in snrs]):.2f}  worst change {worst:+.2f}")
+def release_acq_job(args):
+    kind, ants, snr, thresh, n, l, seed = args
+    sc = ws.draw_acq(seed, kind=kind, ants=ants, snr=snr, thresh=thresh, n=n, l=l)
+    sc["multipath"] = False
+    return (kind, ants, snr, thresh), ws.acq_eval(sc, {})
 
 
+def part_release(jobs, reps):
+    """The release design on the cases of a weak best antenna: antenna 0 at
+    6, 8 and 10 dB per subcarrier with one (small build) or three (large
+    build) other antennas that are 20 dB noisier, silent with 20 dB less
+    noise, 20 dB weaker at equal noise or silent at equal noise, carrier
+    offset within ±0.9 subcarrier; and the acquisition model at 5 and 7 dB
+    in the time domain."""
+    tasks = []
+    seed = RELEASE_BASE
+    for (kind, offset), build, best in itertools.product(RELEASE_LOOP, ("small", "large"),
+                                                         (6.0, 8.0, 10.0)):
+        for _ in range(reps):
+            tasks.append((kind, offset, build, best, seed))
+            seed += 1
+    with Pool(jobs) as pool:
+        loop = pool.map(release_loop_job, tasks)
+    print(f"Release, closed loop, seeds {RELEASE_BASE} to {seed - 1}: N 256, L 32, K 6, QPSK, "
+          f"{reps} realizations per row; SNR minus antenna 0 alone (dB), locks, NOISI regions "
+          "and taken CFO estimates summed over the row")
+    print(f"  {'others':8s} {'build':6s} {'best':>4s} {'mean':>6s} {'worst':>6s} "
+          f"{'locks':>9s} {'NOISI':>11s} {'CFO taken':>11s}")
+    rows = {}
+    for key, res in loop:
+        rows.setdefault(key, []).append(res)
+    for (kind, build, best), results in rows.items():
+        diffs = [r["release"]["snr"] - r["alone"]["snr"] for r in results
+                 if r["release"]["snr"] is not None and r["alone"]["snr"] is not None]
+        locks = (sum(r["release"]["found"] for r in results),
+                 sum(r["alone"]["found"] for r in results))
+        noisi = (sum(r["release"]["noisi"] for r in results),
+                 sum(r["alone"]["noisi"] for r in results))
+        taken = (sum(r["release"]["taken"] for r in results),
+                 sum(r["alone"]["taken"] for r in results))
+        mean = np.mean(diffs) if diffs else None
+        worst = min(diffs) if diffs else None
+        print(f"  {kind:8s} {build:6s} {best:4.0f} {fmt(mean, '+6.2f'):>6s} "
+              f"{fmt(worst, '+6.2f'):>6s} {locks[0]:4d}/{locks[1]:<4d} "
+              f"{noisi[0]:5d}/{noisi[1]:<5d} {taken[0]:5d}/{taken[1]:<5d}")
+    print("  (release/alone in the last three columns)")
+
+    tasks = []
+    seed = RELEASE_BASE + 500
+    for kind, ants, snr, thresh in itertools.product(("noisier", "quiet", "weak", "dead"), (2, 4),
+                                                     (5.0, 7.0), (0.25, 0.5)):
+        for n, l in ((256, 8), (256, 64), (1024, 32)):
+            for _ in range(reps):
+                tasks.append((kind, ants, snr, thresh, n, l, seed))
+                seed += 1
+    with Pool(jobs) as pool:
+        acq = pool.map(release_acq_job, tasks)
+    print(f"Release, acquisition model, seeds {RELEASE_BASE + 500} to {seed - 1}: N 256 (L 8, "
+          f"64) and N 1,024 (L 32), {reps} streams of two preambles each, time-domain SNR; "
+          "preambles missed and found references below the correlator floor")
+    print(f"  {'others':8s} {'ants':>4s} {'SNR':>4s} {'Ta':>5s} {'missed':>13s} "
+          f"{'below floor':>13s}")
+    cells = {}
+    for key, res in acq:
+        cell = cells.setdefault(key, dict(runs=0, rel=0, alone=0, rel_low=0, alone_low=0))
+        cell["runs"] += res["release"]["runs"]
+        cell["rel"] += res["release"]["missed"]
+        cell["alone"] += res["alone"]["missed"]
+        cell["rel_low"] += res["release"]["low"]
+        cell["alone_low"] += res["alone"]["low"]
+    for (kind, ants, snr, thresh), cell in cells.items():
+        print(f"  {kind:8s} {ants:4d} {snr:4.0f} {thresh:5.2f} "
+              f"{cell['rel']:3d}/{cell['alone']:<3d} of {cell['runs']:3d} "
+              f"{cell['rel_low']:5d}/{cell['alone_low']:<5d}")
+    print("  (release/antenna 0 alone)")
+
+
+# -----------------------------------------------------------------------------
+# Selection and target
+# -----------------------------------------------------------------------------
+def set_job(args):
+    seed, rules = args
+    sc_loop = ws.draw_loop(seed)
+    sc_acq = ws.draw_acq(seed)
+    sc_noise = ws.draw_noise(seed)
+    return ((sc_loop, ws.loop_eval(sc_loop, rules)), (sc_acq, ws.acq_eval(sc_acq, rules)),
+            (sc_noise, ws.noise_eval(sc_noise, rules)))
+
+
+def run_set(seeds, rules, jobs):
+    with Pool(jobs) as pool:
+        triples = pool.map(set_job, [(seed, rules) for seed in seeds], chunksize=1)
+    return tuple([t[k] for t in triples] for k in range(3))
+
+
+def violations(sets, name):
+    loop, acq, noise = sets
+    bad_loop, diffs, after = ws.loop_violations(loop, name)
+    bad_acq, _ = ws.acq_violations(acq, name, noise)
+    return {**bad_loop, **bad_acq}, diffs, after
+
+
+def unequal_mean(diffs):
+    values = [v for kind in CLASSES if kind != "equal" for v in diffs[kind]]
+    return float(np.mean(values)) if values else float("-inf")
+
+
+def part_select(jobs, round_):
+    rules = {rule.label(): rule for rule in candidates(round_)}
+    start = time.time()
+    sets = run_set(SELECTION, rules, jobs)
+    loop, acq, noise = sets
+    counted = CRITERIA[round_]
+    print(f"Selection round {round_}, seeds {SELECTION.start} to {SELECTION.stop - 1}: "
+          f"violations of the criteria and SNR minus antenna 0 alone (dB) over the unequal "
+          f"classes ({time.time() - start:.0f} s)")
+    print_classes(loop, acq)
+    print(f"  {'rule':44s} " + " ".join(f"{k:>3s}" for k in counted) +
+          f" {'sum':>4s} {'mean':>6s} {'worst':>6s} {'L2 after FFT':>12s}")
+    ranked = []
+    for name in ["release", "front"] + list(rules):
+        if name == "front":
+            bad, diffs, after = violations((loop, [], []), name)
+        else:
+            bad, diffs, after = violations(sets, name)
+        values = [v for kind in CLASSES if kind != "equal" for v in diffs[kind]]
+        total = sum(bad.get(k, 0) for k in counted)
+        if name not in ("release", "front"):
+            ranked.append((total, -unequal_mean(diffs), name))
+        print(f"  {name:44s} " + " ".join(f"{bad.get(k, 0):3d}" for k in counted) +
+              f" {total:4d} {fmt(np.mean(values) if values else None, '+6.2f'):>6s} "
+              f"{fmt(min(values) if values else None, '+6.2f'):>6s} {after:12d}")
+    print("  front: acquisition and correlator on antenna 0 alone, every used antenna enabled")
+    if round_ > 1:
+        print(f"  noise-only streams: runs reported by the release "
+              f"{sum(r['release'] for _, r in noise)}")
+    ranked.sort()
+    print(f"  top: {ranked[0][2]}; then {', '.join(r[2].strip() for r in ranked[1:4])}")
+
+
+def print_classes(loop, acq):
+    counts = {kind: sum(sc["kind"] == kind for sc, _ in loop) for kind in CLASSES}
+    streams = {}
+    for sc, _ in acq:
+        streams[sc["kind"]] = streams.get(sc["kind"], 0) + 1
+    print("  realizations per class: " + ", ".join(f"{k} {v}" for k, v in counts.items()) +
+          "; streams per class: " + ", ".join(f"{k} {v}" for k, v in sorted(streams.items())))
+
+
+def part_target(jobs, round_):
+    rule = CHOSEN[round_]
+    seeds = TARGETS[round_]
+    start = time.time()
+    sets = run_set(seeds, dict(chosen=rule), jobs)
+    loop, acq, noise = sets
+    print(f"Target run {round_}, seeds {seeds.start} to {seeds.stop - 1}, rule {rule.label()} "
+          f"({time.time() - start:.0f} s)")
+    print_classes(loop, acq)
+    print("  Loop: SNR minus antenna 0 alone (dB), locks and counts summed per class")
+    print(f"  {'class':8s} {'runs':>4s} {'rule mean':>9s} {'worst':>6s} {'release mean':>12s} "
+          f"{'worst':>6s} {'locks r/rel/a':>13s} {'NOISI r/rel/a':>17s} "
+          f"{'CFO taken r/rel/a':>17s} {'u not 0':>7s}")
+    for kind in CLASSES:
+        rows = [res for sc, res in loop if sc["kind"] == kind]
+
+        def diffs(name):
+            return [r[name]["snr"] - r["alone"]["snr"] for r in rows
+                    if r[name]["snr"] is not None and r["alone"]["snr"] is not None]
+
+        def total(key):
+            return "/".join(str(sum(r[name][key] for r in rows))
+                            for name in ("chosen", "release", "alone"))
+        d_rule, d_rel = diffs("chosen"), diffs("release")
+        shifted = sum(bool(r["chosen"]["shifts"] and any(r["chosen"]["shifts"])) for r in rows)
+        print(f"  {kind:8s} {len(rows):4d} {fmt(np.mean(d_rule) if d_rule else None, '+9.2f')} "
+              f"{fmt(min(d_rule) if d_rule else None, '+6.2f')} "
+              f"{fmt(np.mean(d_rel) if d_rel else None, '+12.2f')} "
+              f"{fmt(min(d_rel) if d_rel else None, '+6.2f')} "
+              f"{total('found'):>13s} {total('noisi'):>17s} {total('taken'):>17s} {shifted:7d}")
+    print("  Acquisition model: preambles missed, extra runs and references below the floor")
+    print(f"  {'class':8s} {'streams':>7s} {'missed r/rel/a':>14s} {'extra r/rel/a':>13s} "
+          f"{'low r/rel/a':>11s} {'pos/bound':>9s} {'CFO':>6s}")
+    for kind in CLASSES + ("pulses", "coherent"):
+        rows = [(sc, res) for sc, res in acq if sc["kind"] == kind]
+        if not rows:
+            continue
+
+        def total(key):
+            return "/".join(str(sum(r[name][key] for _, r in rows))
+                            for name in ("chosen", "release", "alone"))
+        ratio = max(r["chosen"]["pos"] / (sc["n"] // 32 + 8) for sc, r in rows)
+        cfo = max(r["chosen"]["cfo"] for _, r in rows)
+        print(f"  {kind:8s} {len(rows):7d} {total('missed'):>14s} {total('extra'):>13s} "
+              f"{total('low'):>11s} {ratio:9.2f} {cfo:6.4f}")
+    for equal in (True, False):
+        rows = [r for sc, r in noise if sc["equal"] == equal]
+        print(f"  noise only, {'equal' if equal else 'unequal'} levels: {len(rows)} streams, "
+              f"runs reported by the rule {sum(r['chosen'] for r in rows)}, release "
+              f"{sum(r['release'] for r in rows)}")
+    bad, diffs, after = violations(sets, "chosen")
+    bad_rel, _, after_rel = violations(sets, "release")
+    print("  Criteria violated (rule; release): " +
+          ", ".join(f"{k} {bad[k]}; {bad_rel[k]}" for k in sorted(bad)) +
+          f"; L2 realizations also below with the front end on antenna 0 alone {after}; "
+          f"{after_rel}")
+    print("  Realizations that violate L2, L3 or L4: SNR (dB), NOISI regions and taken CFO "
+          "estimates of alone, release, front end on antenna 0 alone and rule")
+    for sc, res in loop:
+        got = ws.loop_flags(res, "chosen")
+        if not got:
+            continue
+        cells = " | ".join(f"{fmt(res[k]['snr'], '6.2f')} {res[k]['noisi']:2d} {res[k]['taken']:2d}"
+                           for k in ("alone", "release", "front", "chosen"))
+        print(f"    {'/'.join(got):8s} {sc['seed']} {sc['kind']:8s} {sc['build']:6s} "
+              f"best {sc['best']:5.1f} drift {sc['drift'] * 1e6:+4.0f} ppm | {cells} "
+              f"u {list(res['chosen']['shifts'] or [])}")
+    case_target(rule)
+
+
+def case_target(rule):
+    print(f"  Test stimulus (seed {CASE_SEED}): strong alone and both antennas with the rule")
+    for build in ("small", "large"):
+        stim = case_stimulus(ws.BUILDS[build][0])
+        alone = ws.summary(ws.run(stim, CASE, build, 1))
+        both = ws.summary(ws.run(stim, CASE, build, 3, **ws.proposed(rule)))
+        ok = (both["snr"] is not None and alone["snr"] is not None
+              and both["snr"] >= alone["snr"]
+              and both["noisi"] <= alone["noisi"] + ws.COUNT_MARGIN
+              and both["taken"] >= alone["taken"] - ws.COUNT_MARGIN)
+        print(f"  {build:6s} alone {fmt(alone['snr'])} dB NOISI {alone['noisi']} CFO "
+              f"{alone['taken']}; both {fmt(both['snr'])} dB NOISI {both['noisi']} CFO "
+              f"{both['taken']} u {list(both['shifts'][:2])}; T1 {'met' if ok else 'violated'}")
+
+
+# -----------------------------------------------------------------------------
+# RTL trace
+# -----------------------------------------------------------------------------
 def part_rtl(path, build):
     """The loop model with the release rules against a probe_combining trace:
     estimates, NCO increments and window samples of both runs."""
     import pickle
     with open(path, "rb") as f:
         trace = pickle.load(f)
-    stim = case_stimulus(BUILDS[build][0])
+    stim = case_stimulus(ws.BUILDS[build][0])
     print(f"Loop model against the RTL trace {path}, {build} build")
     for name, ant_en in (("strong", 1), ("both", 3)):
-        res = run(stim, CASE, build, ant_en)
+        res = ws.run(stim, CASE, build, ant_en)
         rtl_est = [e[2:9] for e in trace[name]["log"] if e[0] == "est"]
         model_est = [(d["seq"], d["max"], d["isi"], d["end"], int(d["noisi"]),
                       int(d["cfo_ok"]), d["cfo_inc"])
@@ -257,119 +383,37 @@ def part_rtl(path, build):
 
 
 # -----------------------------------------------------------------------------
-# Acquisition sweeps
-# -----------------------------------------------------------------------------
-def search(r_i, r_q, n, l, thresh, weighted, plateau=16):
-    """Found events of a search over a stream of groups (groups, antennas)."""
-    t_i, t_q = r_i.T.astype(np.int64), r_q.T.astype(np.int64)
-    ants, total = t_i.shape
-    sums = lm.antenna_sums(t_i, t_q, n, n, total)
-    enabled = [True] * ants
-    shifts = np.zeros((ants, total - n), dtype=np.int64)
-    if weighted:
-        measured = lm.noise_shifts_array(*sums[:4], 10, enabled)
-        shifts = lm.delayed(measured, lm.Settings.weight_lag)
-    pr, pi, ec, eh, *dc = lm.combine(sums, shifts, enabled)
-    r = np.maximum(ec, eh)
-    above, prm, pim = am.metric(pr, pi, r, thresh)
-    rm = r >> np.maximum(0, am.bitlen(r) - am.NORM_W)
-    flag = am.dc_flag(r, dc, np.full(r.size, n))
-    times = np.arange(n, total)
-    found, _ = am.run_logic(times, above, np.ones(times.size, bool), prm, pim, rm, plateau,
-                            np.full(times.size, n), l, np.ones(times.size, bool), [], dc=flag)
-    for f in found:
-        f["shifts"] = [int(v) for v in shifts[:, f["ref_group"]]]
-    return found
-
-
-def part_acq(kind, seed):
-    """Position and coarse CFO errors of the search, release and weighted,
-    on the conditions of the acquisition bounds."""
-    thresh = 0.25 if kind.endswith("Ta 0.25") else 0.5
-    print(f"Acquisition, {kind.split(',')[0]}, Ta {thresh}, seed {seed}: 5 to 30 dB, CFO within "
-          "0.9 subcarrier, two frames per stream")
-    rng = np.random.default_rng(seed)
-    stats = {}
-    for n, ants in ((256, 2), (256, 4), (512, 2), (1024, 2), (1024, 4), (2048, 2), (4096, 4)):
-        for l in (max(8, n // 32), n // 4):
-            for snr in (5, 10, 20, 30):
-                for _ in range(2):
-                    cfo = float(rng.uniform(-0.9, 0.9))
-                    lead = int(rng.integers(n, 2 * n))
-                    paths = None
-                    if kind.startswith("gains"):
-                        paths = [np.array([g * np.exp(2j * np.pi * rng.random())])
-                                 for g in rng.uniform(0.5, 1.2, ants)]
-                    if kind == "15 paths" and l >= 32:
-                        paths = [channel.exponential_pdp(rng, min(128, l), 12.0).impulse()
-                                 for _ in range(ants)]
-                    r_i, r_q, t0s = am.make_stream(n, l, 1, 2, lead, rng, snr, cfo, ants,
-                                                   tail=n, paths=paths)
-                    if kind == "noisier antennas":
-                        std = 3000.0 / np.sqrt(10 ** (snr / 10)) * np.sqrt(99.0)
-                        for a in range(1, ants):
-                            for part in (r_i, r_q):
-                                noisy = part[:, a] + rng.normal(0, std / np.sqrt(2), len(part))
-                                part[:, a] = np.clip(np.round(noisy), -32768, 32767)
-                    runs = [("release", r_i, r_q, False), ("weighted", r_i, r_q, True)]
-                    if kind == "noisier antennas":
-                        runs.append(("antenna 0", r_i[:, :1], r_q[:, :1], False))
-                    for name, s_i, s_q, weighted in runs:
-                        found = search(s_i, s_q, n, l, int(thresh * 65536), weighted)
-                        st = stats.setdefault((n, name), dict(runs=0, missed=0, extra=0, pos=0,
-                                                              cfo=0.0, over=0, shifted=0))
-                        st["extra"] += max(0, len(found) - len(t0s))
-                        for t0 in t0s:
-                            st["runs"] += 1
-                            near = [f for f in found if abs(lm.signed(f["pre"] - t0, 32)) <= n // 4]
-                            if not near:
-                                st["missed"] += 1
-                                continue
-                            f = min(near, key=lambda e: abs(lm.signed(e["pre"] - t0, 32)))
-                            pos = abs(lm.signed(f["pre"] - t0, 32))
-                            err = abs(lm.signed(f["inc"], 32) * n / 2 ** 32 - cfo)
-                            st["pos"] = max(st["pos"], pos)
-                            st["cfo"] = max(st["cfo"], err)
-                            st["over"] += pos > n // 32 + 8 or err > 0.05
-                            st["shifted"] += any(f["shifts"])
-    print(f"  {'N':>5s} {'rule':9s} {'runs':>4s} {'missed':>6s} {'extra':>5s} {'position':>8s} "
-          f"{'bound':>5s} {'CFO':>7s} {'over':>4s} {'u not 0':>7s}")
-    for (n, name), st in sorted(stats.items()):
-        print(f"  {n:5d} {name:9s} {st['runs']:4d} {st['missed']:6d} {st['extra']:5d} "
-              f"{st['pos']:8d} {n // 32 + 8:5d} {st['cfo']:7.4f} {st['over']:4d} "
-              f"{st['shifted']:7d}")
-
-
-# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--part", action="append",
-                        choices=["case", "heldout", "weak", "equal", "acq", "rtl"])
-    parser.add_argument("--runs", type=int, default=20)
+                        choices=["case", "release", "select", "target", "rtl"],
+                        help="case: top/combining_noisy_antenna with attribution rows; "
+                             "release: the release sums beside a weak best antenna; "
+                             "select: the round's candidates on the selection set; "
+                             "target: the round's rule on its target set and the case; "
+                             "rtl: the loop model against a probe_combining.py trace")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--round", type=int, default=2, choices=sorted(TARGETS),
+                        help="selection round, with its candidates, target set and rule")
+    parser.add_argument("--reps", type=int, default=3,
+                        help="realizations per row of the part release")
     parser.add_argument("--probe", help="trace of probe_combining.py for the part rtl")
-    parser.add_argument("--build", default="small", choices=sorted(BUILDS))
-    parser.add_argument("--snr-floor", type=int, default=None,
-                        help="c of the SNR-aware alternative weight instead of the rule")
+    parser.add_argument("--build", default="small", choices=sorted(ws.BUILDS))
     args = parser.parse_args()
-    lm.SNR_RULE = args.snr_floor
-    parts = args.part or ["case", "heldout", "weak", "equal", "acq"]
+    parts = args.part or ["case", "select", "target"]
     start = time.time()
     if "rtl" in parts:
         part_rtl(args.probe, args.build)
     if "case" in parts:
-        part_case(["small", "large"])
-    if "heldout" in parts:
-        part_heldout(args.runs, "small")
-    if "weak" in parts:
-        part_weak("small", max(1, args.runs // 2))
-    if "equal" in parts:
-        part_equal("small", max(1, args.runs // 5))
-    if "acq" in parts:
-        for k, kind in enumerate(("equal gains", "gains", "15 paths", "gains, Ta 0.25",
-                                  "noisier antennas")):
-            part_acq(kind, SEED_BASE + 2000 + k)
+        part_case(CHOSEN[args.round])
+    if "release" in parts:
+        part_release(args.jobs, args.reps)
+    if "select" in parts:
+        part_select(args.jobs, args.round)
+    if "target" in parts:
+        part_target(args.jobs, args.round)
     print(f"{time.time() - start:.0f} s")
 
 
