@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track study-win-drift test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track study-win-drift study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -106,6 +106,24 @@ study-win-drift:
 	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=win SIM=$(SIM) SEED=$(SEED) \
 	  TB_MODULE=noisi_drift_study TB_RUNS=small TB_PARTS_small= BUILD=$(ROOT)/build/study/win
 	cat build/study/win/$(SIM)_small/noisi_drift_study.txt
+
+# Antenna weights of acquisition and correlator: listed case, selection and target runs (model only)
+WEIGHT_PARTS ?= case select target
+WEIGHT_ROUND ?= 2
+study-weights:
+	$(PYTHON) dv/top/weight_study.py --round $(WEIGHT_ROUND) $(addprefix --part ,$(WEIGHT_PARTS))
+
+# Release sums beside a weak best antenna: noisier, weak-channel and silent antennas (model only)
+study-weights-release:
+	$(PYTHON) dv/top/weight_study.py --part release
+
+# The closed-loop model of study-weights against the RTL on the listed noisy-antenna case
+WEIGHT_BUILD ?= small
+study-weights-rtl:
+	$(MAKE) --no-print-directory test-top TB_MODULE=probe_combining TB_RUNS=$(WEIGHT_BUILD) \
+	  TB_PARTS_$(WEIGHT_BUILD)= TB_FILTER_$(WEIGHT_BUILD)=probe TOP_COVERAGE=0
+	$(PYTHON) dv/top/weight_study.py --part rtl --build $(WEIGHT_BUILD) \
+	  --probe build/test/top/verilator_$(WEIGHT_BUILD)/probe_combining.pkl
 
 # Acquisition at every N and SNR on both builds, outside the CI selection
 test-top-long:
