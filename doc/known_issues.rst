@@ -369,23 +369,30 @@ the run.
        From the next preamble on every symbol is right. Making the write
        undoable needs a second copy of a grid phase and its labels, which is
        not built.
-   * - Correlator and acquisition sums over antennas without noise weight
+   * - Correlator and acquisition sums over antennas without noise weight (``top/combining_noisy_antenna``)
      - The estimator weights its antenna sums by their noise (Channel
        Estimator, Antenna Weights), but the correlator of ``vz_sbc`` and the
        acquisition sum their timing and carrier-offset terms over the enabled
        antennas with equal weight, and these set the window and the NCO of
-       every antenna. On ``top/combining_noisy_antenna`` (24 dB and 4 dB
-       antennas, N 256, 64-QAM) the bit-exact model on the release windows
-       gives 22.25 dB with both antennas against 22.59 dB with the strong
-       one alone. On the same windows the model with antenna 0 alone gives
-       22.20 dB, so the loss comes with the windows and the NCO increment of
-       the both-antenna run (frame 1, symbols 3 to 5).
-   * - Channel estimator not laid out again after the tracker changes
-     - Synthesized alone (``make synth-unit UNIT=vz_chest BUILD=small``), the
-       unit meets the clock by +28 ps in the estimate of the layout, on the
-       path from the finisher step count to the SNR sum
-       (``u_track.u_noise.s_acc``). The 48-bit noise sums now add registered
-       terms. The unit has not been laid out with these changes.
+       every antenna. With a 24 dB and a 4 dB antenna (N 256, 64-QAM) the
+       combined SNR is 22.12 dB against 22.61 dB with the strong antenna
+       alone on both builds (``make test-top``). A closed-loop model of the
+       input stage, acquisition, correlator and window control, which matches
+       the RTL on this case estimate for estimate (``make study-weights-rtl``),
+       places the loss in the correlator's CFO sum, whose estimates spread
+       ten times wider with both antennas and swing the NCO in the first
+       demodulated frame. Beside a best antenna at 6 to 10 dB per subcarrier
+       the same model finds worse cases (``make study-weights-release``):
+       with antennas 20 dB noisier the receiver locks in none of 18
+       realizations where the best antenna alone locks in all, and with four
+       antennas at 5 dB, three of them on a channel 20 dB weaker or without
+       signal at equal noise, acquisition misses 16 to 18 of 18 preambles at
+       Ta 0.5 and the reference lies below the correlator's floor in 15 to 18
+       of 18 at Ta 0.25. Two weightings were studied (noise shifts at lock,
+       and shifts that follow each antenna's own SNR with the DC share formed
+       per antenna, ``make study-weights``). The first failed review (design
+       review AW1 to AW9), and the second misses its closed-loop criteria in
+       14 of 200 target realizations. Neither is built.
    * - DFT-domain interpolation of release 1.1 not complete
      - The specification (DFT-Domain Interpolation, Transform Engine), the
        transform engine with its testbench (``make test-chest_engine``), the

@@ -313,6 +313,9 @@ listed below.
 | `make study-dc` | search gear, gear-up schedule, hold and window removal of the DC removal, and the DC share of search runs (model only) |
 | `make study-dft` | reset values of the DFT interpolation's margins and edge band on held-out channels (model only) |
 | `make study-win-drift` | window drift at L = B and 400 ppm without an ISI-free region (window testbench, injected estimates) |
+| `make study-weights` | closed-loop model of the input stage, acquisition, correlator and window control with two antenna-weight rules on selection and target sets (model only) |
+| `make study-weights-release` | the same model with the release sums beside a weak best antenna (model only) |
+| `make study-weights-rtl` | the closed-loop model against the RTL on the noisy-antenna case (`WEIGHT_BUILD=small` or `large`) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test (`make -j` runs rows in parallel) |
 | `make coverage` | line and branch coverage under Verilator, cover points of the test plan |
