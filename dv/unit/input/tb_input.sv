@@ -32,7 +32,7 @@ module tb_input #(
   output wire [31:0] in_nco_inc
 );
 
-  localparam WORD_W = 288;
+  localparam WORD_W = 384;
 
   reg  [WORD_W-1:0] stim [0:DEPTH-1];
   reg  [31:0]       index;
@@ -42,7 +42,7 @@ module tb_input #(
   wire [WORD_W-1:0] drive;
 
   assign word  = playing ? stim[index] : {WORD_W{1'b0}};
-  assign drive = playing ? word : {drv_est_start, 21'd0, drv_adc_q, drv_adc_i,
+  assign drive = playing ? word : {96'd0, drv_est_start, 21'd0, drv_adc_q, drv_adc_i,
                                    drv_est_inc, drv_acq_cfo_inc, drv_ctrl[42:5],
                                    drv_adc_valid, drv_rst_n};
 
@@ -111,6 +111,11 @@ module tb_input #(
     .sbc_est_cfo_ok   (drive[10]),
     .sbc_est_cfo_inc  (drive[106:75]),
     .sbc_est_start    (drive[287:256]),
+    .win_dcw_valid    (drive[288]),
+    .win_dcw_sched    (drive[351:320]),
+    .win_dcw_start    (drive[383:352]),
+    .win_dcw_ncode    (drive[292:290]),
+    .win_dcw_pre      (drive[289]),
     .in_td_valid      (in_td_valid),
     .in_td_slot       (in_td_slot),
     .in_td_i          (in_td_i),

@@ -9,6 +9,9 @@ TB_RUNS           := small large
 TB_FILES          := rtl/common/vz_cordic.v \
                      rtl/input/vz_input_align.v \
                      rtl/input/vz_input_dc.v \
+                     rtl/input/vz_input_dcrom.v \
+                     rtl/input/vz_input_dcrot.v \
+                     rtl/input/vz_input_dcwin.v \
                      rtl/input/vz_input_power.v \
                      rtl/input/vz_input_derot.v \
                      rtl/input/vz_input.v \

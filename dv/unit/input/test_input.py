@@ -551,17 +551,17 @@ def geared_up(cycles, ants, rng, shift, ncode):
 @cocotb.test()
 async def dc_shift_scaled_with_n(dut):
     """The effective shift at the programmed gear is reg_dc_shift plus the N
-    code: at N 256 and the build's largest N and k 14 the DC removal turns
-    subcarrier +-1 by the same 0.14 degrees, and with k 8 a DC step settles
+    code: at N 256 and the build's largest N and k 11 the DC removal turns
+    subcarrier +-1 by the same 1.14 degrees, and with k 8 a DC step settles
     in 2^(k-8) FFT lengths."""
     await start(dut)
     ants = num_ant(dut)
     rng = np.random.default_rng(13)
-    expect = np.degrees(np.arctan(2.0 ** (8 - 14) / (2 * np.pi)))
+    expect = np.degrees(np.arctan(2.0 ** (8 - 11) / (2 * np.pi)))
     for n, ncode in ((256, 0), largest_n(dut)):
         # two tones at subcarriers +1 and -1, three periods, the last two measured
         periods = 3
-        stim, first, _ = geared_up(4 * periods * n + 200, ants, rng, 14, ncode)
+        stim, first, _ = geared_up(4 * periods * n + 200, ants, rng, 11, ncode)
         t = (np.arange(stim.n) - 8) // 4
         wave = 9000 * np.exp(2j * np.pi * t / n) + 6000 * np.exp(-2j * np.pi * t / n + 0.7j)
         stim.i[first:, :ants] = np.round(wave.real[first:])[:, None]
@@ -655,7 +655,7 @@ def add_steps(stim, ants, steps):
 async def dc_gear_schedule(dut):
     """A constant offset on every antenna out of lock, then lock with a DC
     step at the start of every gear, loss of lock and lock again, at N 256
-    with k 14, N 1,024 with k 10 and N 256 with k 5: bit-exact against the
+    with k 11, N 1,024 with k 10 and N 256 with k 5: bit-exact against the
     model, decay with 2^(min(k, 6) + n) out of lock, each gear g of the
     schedule for 2^(g+n) groups with that time constant, k reached after
     (2^k - 2^min(k, 6))·2^n groups, the search gear at once on loss of lock
@@ -663,7 +663,7 @@ async def dc_gear_schedule(dut):
     estimate at any change of gear."""
     await start(dut)
     ants = num_ant(dut)
-    for ncode, shift in ((0, 14), (2, 10), (0, 5)):
+    for ncode, shift in ((0, 11), (2, 10), (0, 5)):
         n = 256 << ncode
         low = im.search_gear(shift)
         search = 32 << ncode
@@ -723,15 +723,15 @@ async def dc_gear_schedule(dut):
 
 @cocotb.test()
 async def dc_gear_shift_change(dut):
-    """Changes of k while locked at N 512: k 14 lowered to 8 inside gear 9
-    takes gear 8 at once, raised to 12 continues from gear 8 for a whole
-    dwell, and 0 then 14 restarts the schedule at gear 6. Bit-exact against
+    """Changes of k while locked at N 512: k 11 lowered to 8 inside gear 9
+    takes gear 8 at once, raised to 10 continues from gear 8 for a whole
+    dwell, and 0 then 11 restarts the schedule at gear 6. Bit-exact against
     the model, with the decay of every gear and no step at any change."""
     await start(dut)
     ants = num_ant(dut)
     ncode = 1
     rng = np.random.default_rng(23)
-    # groups of each change: lock, k 8, k 12, k 0, k 14
+    # groups of each change: lock, k 8, k 10, k 0, k 11
     lock_at = 64
     lower = lock_at + im.schedule_groups(9, ncode) + 300
     raise_at = lower + 800
@@ -739,7 +739,7 @@ async def dc_gear_shift_change(dut):
     on = zero + 100
     total = on + (3 << (6 + ncode)) + 100
     cycles = 8 + 4 * total + 200
-    stim = base_stim(cycles, ants, rng, dc_shift=14, amp=0)
+    stim = base_stim(cycles, ants, rng, dc_shift=11, amp=0)
     stim.ncode[:] = ncode
     for a in range(ants):
         strobe(stim, a, 8, cycles, a % 4)
@@ -752,15 +752,15 @@ async def dc_gear_shift_change(dut):
         return groups[group]["cycle"] + im.DC_READ + 1
 
     stim.lock[cycle_of(lock_at):] = 1
-    for group, value in ((lower, 8), (raise_at, 12), (zero, 0), (on, 14)):
+    for group, value in ((lower, 8), (raise_at, 10), (zero, 0), (on, 11)):
         stim.dc_shift[cycle_of(group):] = value
     steps = [lower + 4, raise_at + 4]
     steps += [first + 4 for first in schedule_starts(
-        groups, 0, cycle_of(lock_at), 6, 14, ncode).values() if first < lower - 16]
+        groups, 0, cycle_of(lock_at), 6, 11, ncode).values() if first < lower - 16]
     steps += [first + 4 for gear, first in schedule_starts(
-        groups, 0, cycle_of(raise_at), 8, 12, ncode).items() if gear > 8 and first < zero - 16]
+        groups, 0, cycle_of(raise_at), 8, 10, ncode).items() if gear > 8 and first < zero - 16]
     steps += [first + 4 for gear, first in schedule_starts(
-        groups, 0, cycle_of(on), 6, 14, ncode).items() if gear <= 8]
+        groups, 0, cycle_of(on), 6, 11, ncode).items() if gear <= 8]
     add_steps(stim, ants, steps)
     exp, groups = im.model(stim, ants)
     rows = await play(dut, stim)
@@ -773,12 +773,12 @@ async def dc_gear_shift_change(dut):
 
         marks = [(0, 6, None)]
         marks += [(first, gear, "gear") for gear, first in schedule_starts(
-            groups, a, cycle_of(lock_at), 6, 14, ncode).items() if first < lower]
+            groups, a, cycle_of(lock_at), 6, 11, ncode).items() if first < lower]
         marks += [(first_read(cycle_of(lower)), 8, "k lowered"),
                   (first_read(cycle_of(raise_at)), 8, "k raised")]
         marks += [(first, gear, "gear") for gear, first in schedule_starts(
-            groups, a, cycle_of(raise_at), 8, 12, ncode).items() if gear > 8 and first < zero]
-        restart = schedule_starts(groups, a, cycle_of(on), 6, 14, ncode)
+            groups, a, cycle_of(raise_at), 8, 10, ncode).items() if gear > 8 and first < zero]
+        restart = schedule_starts(groups, a, cycle_of(on), 6, 11, ncode)
         marks += [(first, gear, "gear") for gear, first in restart.items() if gear <= 8]
         y = bus_values(rows, a)
         # the removal is off while k is 0, so the bus carries the input
@@ -932,3 +932,532 @@ async def dc_hold_events(dut):
     for cycle in quiet:
         dut._log.info(f"cycle {cycle}: hold {hold[cycle - 1]} before, {hold[cycle + 1]} after")
         assert hold[cycle - 1] == hold[cycle + 1], f"cycle {cycle}: the hold changes"
+
+
+# -----------------------------------------------------------------------------
+# Window removal
+# -----------------------------------------------------------------------------
+# A locked run holds OFDM symbols of N + L groups with a cyclic prefix, data
+# symbols on every used subcarrier and preambles on the even ones alone. The
+# carrier offset is eps subcarriers and the NCO removes it exactly once the
+# first boundary after lock has loaded the increment, so after derotation
+# every window of N groups inside a symbol, and each half of a preamble
+# window, sums the residual DC alone.
+
+SYMBOL_RMS = 2500.0
+WINDOW_DC = [(1300 - 400 * a, -700 + 350 * a) for a in range(4)]
+WINDOW_NOISE = 20.0
+
+
+class LockedRun:
+    """Stimulus of a search, a lock and frames with their window events."""
+
+    def __init__(self, ants, rng, ncode, eps, l, k, symbols, lead=None, shift=14,
+                 offsets=None, noise=WINDOW_NOISE, frames=None):
+        self.ants, self.rng = ants, rng
+        self.eps = eps
+        # frames as (N code, symbols) pairs; every frame starts with a preamble
+        self.layout = []
+        plan = frames or [(ncode, symbols)]
+        for code, count in plan:
+            for j in range(count):
+                self.layout.append((code, j % (k + 1) == 0))
+        self.l = l
+        n0 = 256 << plan[0][0]
+        self.lead = lead if lead is not None else 3 * n0
+        self.starts = []
+        time = self.lead
+        for code, _ in self.layout:
+            self.starts.append(time)
+            time += (256 << code) + l
+        self.total = time + 64
+        self.cycles = 8 + 4 * self.total + 200
+        stim = base_stim(self.cycles, ants, rng, dc_shift=shift, amp=0)
+        self.stim = stim
+        for a in range(ants):
+            strobe(stim, a, 8, self.cycles, a % 4)
+        self.offsets = [complex(*o) for o in (offsets or WINDOW_DC)[:ants]]
+        self.dc = np.array([np.full(self.total, o) for o in self.offsets])
+        self.noise = noise
+        self.inc = int(round(eps * 2 ** 32 / n0))
+        self.signal = self._signal()
+        self.lock_group = None
+        self.group_cycle = None
+
+    def _signal(self):
+        """Transmitted groups with the carrier offset, no DC."""
+        rng = self.rng
+        out = np.zeros((self.ants, self.total), dtype=complex)
+        t = np.arange(self.total)
+        phases = np.exp(2j * np.pi * rng.random(self.ants))
+        for (code, pre), start in zip(self.layout, self.starts):
+            n = 256 << code
+            used = 13 * n // 32
+            bins = np.array([b for b in range(-used, used + 1) if b and (not pre or b % 2 == 0)])
+            values = (rng.choice([-1.0, 1.0], bins.size) + 1j * rng.choice([-1.0, 1.0], bins.size))
+            spectrum = np.zeros(n, dtype=complex)
+            spectrum[bins % n] = values
+            body = np.fft.ifft(spectrum) * n
+            body *= SYMBOL_RMS / np.sqrt(np.mean(np.abs(body) ** 2) / 2)
+            symbol = np.concatenate([body[-self.l:], body])
+            out[:, start:start + symbol.size] = symbol[None, :] * phases[:, None]
+        # the offset of each frame's own N, in cycles per group
+        rate = np.zeros(self.total)
+        for (code, _), start in zip(self.layout, self.starts):
+            rate[start:] = self.inc / 2 ** 32
+        turn = np.exp(2j * np.pi * np.cumsum(np.concatenate([[0.0], rate[:-1]])))
+        return out * turn[None, :]
+
+    def place(self):
+        """Group release cycles from a dry run of the model."""
+        _, groups = im.model(self.stim, self.ants)
+        self.group_cycle = [g["cycle"] for g in groups]
+        return groups
+
+    def cycle_of(self, group, antenna=0):
+        return self.group_cycle[group] + im.DC_READ + antenna
+
+    def lock(self, group, until=None):
+        """Acquisition found a little before the group, lock from its read
+        cycle of slot 1, and the boundary that loads the increment."""
+        stim = self.stim
+        self.lock_group = group
+        stim.found[self.group_cycle[group - 16]] = 1
+        stim.acq_inc[self.group_cycle[group - 16]] = self.inc
+        stop = self.cycle_of(until, 1) if until is not None else self.cycles
+        stim.lock[self.cycle_of(group, 1):stop] = 1
+        stim.bound[self.group_cycle[group + 8] + 1] = 1
+
+    def events(self, first, offsets, last=None):
+        """One event per symbol from the given one, w from offsets(symbol)."""
+        placed = []
+        for index in range(first, len(self.layout) if last is None else last):
+            code, pre = self.layout[index]
+            sched = self.starts[index]
+            start = sched + offsets(index)
+            cycle = self.group_cycle[sched - im.ISSUE_LEAD] + 1
+            self.stim.event(cycle, sched, start, code, pre)
+            placed.append((index, sched, start))
+        return placed
+
+    def ncode_from(self, index):
+        """reg_act_ncode of each frame from the boundary after its preamble
+        prefix start, as an application point would set it."""
+        for j, ((code, pre), start) in enumerate(zip(self.layout, self.starts)):
+            if pre and j >= index:
+                self.stim.ncode[self.group_cycle[start - 80]:] = code
+
+    def finish(self):
+        """Samples of every antenna with DC, noise and the front-end limits."""
+        stim = self.stim
+        x = self.signal + self.dc
+        x = x + self.noise * (self.rng.standard_normal(x.shape)
+                              + 1j * self.rng.standard_normal(x.shape))
+        for a in range(self.ants):
+            cycles = 8 + 4 * np.arange(self.total) + a % 4
+            stim.i[cycles, a] = np.clip(np.round(x[a].real), -32768, 32767)
+            stim.q[cycles, a] = np.clip(np.round(x[a].imag), -32768, 32767)
+
+    def set_sample(self, group, antenna, i=None, q=None):
+        cycle = 8 + 4 * group + antenna % 4
+        if i is not None:
+            self.stim.i[cycle, antenna] = i
+        if q is not None:
+            self.stim.q[cycle, antenna] = q
+
+
+def measured_windows(exp):
+    return [w for w in exp["windows"] if w["measured"]]
+
+
+def window_table(dut, exp, label):
+    """One log line per event: kind, measured, gain, mu, apply point, updates."""
+    for w in exp["windows"]:
+        kind = "preamble" if w["pre"] else "data"
+        text = (f"{label} window {w['number']} {kind} W {w['start']} N {256 << w['ncode']}: "
+                f"measured {w['measured']}, gain {w['gain']}")
+        if w["measured"]:
+            text += (f", weight {w['weight']}, mu {w['mu']}, clipped {w['clips']}, "
+                     f"update {w['update']}, from group {w['point']} "
+                     f"({'early' if w['early'] else 'late'})")
+        dut._log.info(text)
+
+
+def estimate_error(run, exp, groups, group, antenna):
+    """Distance of the estimate read for a group from the DC of its input."""
+    d = exp["estimate"][group, antenna]
+    return abs(complex(d[0], d[1]) - run.dc[antenna, groups[group]["time"]])
+
+
+def dirichlet(eps, n):
+    """Gain h of a window of n groups on a residual at eps subcarriers."""
+    if abs(eps) < 1e-9:
+        return 1.0
+    return math.sin(math.pi * eps) / (n * math.sin(math.pi * eps / n))
+
+
+def noise_bound(run, window):
+    """Five standard deviations of the window noise in one measured window."""
+    n = 256 << window["ncode"]
+    eps = im.s32(run.inc) * n / 2 ** 32
+    h = dirichlet(eps / 2, n // 2) if window["pre"] else dirichlet(eps, n)
+    return 3.0 + 5.0 * run.noise / (math.sqrt(n) * abs(h))
+
+
+def check_replaced(run, exp, groups, label, first=None, stop=None):
+    """From the update of the first measured window on, and again from that
+    of the first preamble, the estimate of every antenna lies within the
+    noise of that window of the input DC."""
+    updates = [w for w in measured_windows(exp) if w["point"] is not None]
+    if first is not None:
+        updates = [w for w in updates if not im.before(w["point"], first)]
+    assert updates, f"{label}: no update applied"
+    preamble = next((w for w in updates if w["pre"]), None)
+    stop = min(len(groups), run.total) if stop is None else stop
+    worst = {}
+    for name, window in (("first window", updates[0]), ("first preamble", preamble)):
+        if window is None:
+            continue
+        bound = noise_bound(run, window)
+        largest = 0.0
+        for a in range(run.ants):
+            for g in range(window["point"], stop, 7):
+                largest = max(largest, estimate_error(run, exp, groups, g, a))
+        assert largest <= bound, (f"{label}: estimate {largest:.1f} LSB from the DC after the "
+                                  f"{name} (group {window['point']}), bound {bound:.1f}")
+        worst[name] = (round(float(largest), 2), round(bound, 1))
+    return worst
+
+
+@cocotb.test()
+async def dc_window_offsets(dut):
+    """Carrier offsets of +-0.3, +-0.6 and +-0.9 at N 256, L 32, K 2 and
+    k 14: data windows above 0.625 subcarrier are measured only until the
+    first preamble, the first update replaces the estimate, and the bus
+    matches the model bit-exact."""
+    await start(dut)
+    ants = num_ant(dut)
+    for number, eps in enumerate((0.3, -0.3, 0.6, -0.6, 0.9, -0.9)):
+        label = f"offset {eps:+.1f}"
+        rng = np.random.default_rng(40 + number)
+        run = LockedRun(ants, rng, 0, eps, l=32, k=2, symbols=12)
+        run.place()
+        run.lock(run.starts[0] + 320)
+        # window control reports from the second symbol after the lock frame
+        run.events(2, lambda index: 24)
+        run.finish()
+        exp, groups = im.model(run.stim, ants)
+        window_table(dut, exp, label)
+        wins = exp["windows"]
+        pre_seen = False
+        for w in wins:
+            if w["pre"]:
+                assert w["measured"], f"{label}: preamble window {w['number']} not measured"
+                pre_seen = True
+            elif abs(eps) < 0.625 or not pre_seen:
+                assert w["measured"], f"{label}: data window {w['number']} not measured"
+            else:
+                assert not w["measured"], f"{label}: data window {w['number']} measured"
+        assert wins and wins[0]["mu"] == im.MU_ONE, f"{label}: first window gain {wins[0]['mu']}"
+        worst = check_replaced(run, exp, groups, label)
+        dut._log.info(f"{label}: estimate from the DC and its bound, LSB: {worst}")
+        rows = await play(dut, run.stim)
+        compare(rows, exp, run.stim, ants, label)
+
+
+@cocotb.test()
+async def dc_window_preambles_large_n(dut):
+    """Offsets of +0.75 at the build's largest N and -0.75 at N 1,024, L N/16,
+    K 1: after the first preamble only preambles are measured, each summed
+    on its two halves, and the estimate holds the DC within 3 LSB."""
+    await start(dut)
+    ants = num_ant(dut)
+    _, top = largest_n(dut)
+    for number, (ncode, eps) in enumerate(((top, 0.75), (2, -0.75))):
+        n = 256 << ncode
+        label = f"N {n} offset {eps:+.2f}"
+        rng = np.random.default_rng(50 + number)
+        run = LockedRun(ants, rng, ncode, eps, l=n // 16, k=1, symbols=7, lead=2 * n)
+        run.place()
+        run.lock(run.starts[0] + n // 2)
+        run.events(1, lambda index: n // 16 - 8)
+        run.finish()
+        exp, groups = im.model(run.stim, ants)
+        window_table(dut, exp, label)
+        kinds = [(w["pre"], w["measured"]) for w in exp["windows"]]
+        assert kinds == [(False, True), (True, True), (False, False), (True, True),
+                         (False, False), (True, True)], f"{label}: (preamble, measured) {kinds}"
+        worst = check_replaced(run, exp, groups, label)
+        dut._log.info(f"{label}: estimate from the DC and its bound, LSB: {worst}")
+        rows = await play(dut, run.stim)
+        compare(rows, exp, run.stim, ants, label)
+
+
+@cocotb.test()
+async def dc_window_step_in_lock(dut):
+    """A DC step of 2,463 LSB on antenna 0 in lock at N 256, k 12, offset
+    0.45, three time constants after lock: the estimate settles with a time
+    constant within 10 % of 2^s groups, bit-exact against the model."""
+    await start(dut)
+    ants = num_ant(dut)
+    shift = 12
+    rng = np.random.default_rng(60)
+    # the step follows three time constants of window mode, once Wt has settled
+    settle = 3 * (1 << shift) // 288 + 1
+    run = LockedRun(ants, rng, 0, 0.45, l=32, k=3, symbols=settle + 48, shift=shift)
+    run.place()
+    run.lock(run.starts[0] + 40)
+    run.events(1, lambda index: 24)
+    step_at = run.starts[settle] + 144
+    step = 2463 * np.exp(0.6j)
+    run.dc[0, step_at:] += step
+    run.finish()
+    exp, groups = im.model(run.stim, ants)
+    window_table(dut, exp, "step")
+
+    # residual of the step at every window start after it
+    target = run.dc[0, -1]
+    tau = dc_tau(shift)
+    times, values = [], []
+    for w in exp["windows"]:
+        if w["start"] <= step_at:
+            continue
+        d = exp["estimate"][w["start"], 0]
+        times.append(w["start"] - step_at)
+        values.append(abs(complex(d[0], d[1]) - target) / abs(step))
+    times, values = np.array(times), np.array(values)
+    fit = (values < 0.6) & (values > 0.05)
+    assert fit.sum() >= 8, f"step: {fit.sum()} windows to fit"
+    measured = -1.0 / np.polyfit(times[fit], np.log(values[fit]), 1)[0]
+    settled = times[np.argmax(values < 0.01)] if (values < 0.01).any() else None
+    dut._log.info(f"step: time constant {measured:,.0f} groups over {fit.sum()} windows, "
+                  f"2^s gives {tau:,.0f}; 1 % after {settled} groups, "
+                  f"ln(100)·2^s {math.log(100) * tau:,.0f}")
+    assert abs(measured / tau - 1) <= 0.10, f"step: time constant {measured:,.0f}, 2^s {tau:,.0f}"
+    rows = await play(dut, run.stim)
+    compare(rows, exp, run.stim, ants, "step")
+
+
+@cocotb.test()
+async def dc_window_clip_limit(dut):
+    """Windows with N/8 - 1, N/8 and N/8 + 1 clipped samples per antenna,
+    and clipped samples in the prefix ahead of a window: an antenna's
+    update is dropped exactly when its window holds more than N/8."""
+    await start(dut)
+    ants = num_ant(dut)
+    n = 256
+    rng = np.random.default_rng(70)
+    run = LockedRun(ants, rng, 0, 0.3, l=32, k=2, symbols=10)
+    run.place()
+    run.lock(run.starts[0] + 40)
+    placed = run.events(1, lambda index: 24)
+    windows = {index: start for index, _, start in placed}
+    # clipped samples per (symbol, antenna), on alternating rails
+    plan = {(3, 0): 32, (3, 1): 33, (3, 2): 31, (4, 0): 33, (4, 1): 32, (4, 3): 40,
+            (6, 0): 33, (6, 1): 32, (7, 1): 0}
+    run.finish()
+    for (index, antenna), count in plan.items():
+        if antenna >= ants:
+            continue
+        spots = rng.choice(n, count, replace=False)
+        for number, spot in enumerate(spots):
+            if number % 2:
+                run.set_sample(windows[index] + int(spot), antenna, i=32767)
+            else:
+                run.set_sample(windows[index] + int(spot), antenna, q=-32768)
+    # prefix samples ahead of the window do not count
+    for spot in range(run.starts[7], windows[7]):
+        run.set_sample(spot, min(1, ants - 1), i=-32768)
+    exp, groups = im.model(run.stim, ants)
+    window_table(dut, exp, "clip")
+    by_start = {w["start"]: w for w in exp["windows"]}
+    for (index, antenna), count in plan.items():
+        if antenna >= ants:
+            continue
+        w = by_start[windows[index]]
+        assert w["measured"] and w["clips"][antenna] == count, (index, antenna, w["clips"])
+        dropped = w["update"][antenna] == (0, 0)
+        assert dropped == (count > n // 8), \
+            f"clip: symbol {index} antenna {antenna} with {count} clipped, update {w['update']}"
+    rows = await play(dut, run.stim)
+    compare(rows, exp, run.stim, ants, "clip")
+
+
+def add_bounds(run, placed):
+    """Symbol boundaries two cycles after the first group past each window."""
+    n = {index: 256 << run.layout[index][0] for index, _, _ in placed}
+    for index, _, start in placed:
+        group = start + n[index]
+        if group < len(run.group_cycle):
+            run.stim.bound[run.group_cycle[group] + im.TD_LATENCY + 2] = 1
+
+
+@cocotb.test()
+async def dc_window_lock_loss(dut):
+    """Loss of lock for two cycles inside a measured window, for two cycles
+    while an update waits for its late apply point, and for two symbols,
+    each followed by a new window period whose first window replaces the
+    estimate. The increment moves between windows by a residual estimate.
+    Bit-exact against the model."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(80)
+    run = LockedRun(ants, rng, 0, -0.6, l=32, k=2, symbols=27)
+    run.place()
+    run.lock(run.starts[0] + 40)
+    # every third window starts at the prefix start, so the window before it
+    # has a late apply point
+    placed = run.events(1, lambda index: 2 if index % 3 == 2 else 24)
+    add_bounds(run, placed)
+    stim = run.stim
+    # a residual estimate of 0.002 subcarrier, taken at the next boundary
+    early = run.group_cycle[run.starts[3]]
+    stim.est_valid[early] = stim.est_ok[early] = 1
+    stim.est_inc[early] = int(0.002 * 2 ** 32 / 256) << 3
+    stim.est_start[early] = run.starts[3]
+
+    # glitch inside window 5 after its first half
+    inside = run.cycle_of(run.starts[5] + 24 + 150, 1)
+    stim.lock[inside:inside + 2] = 0
+    # glitch once the late apply point of window 10 is known, before it
+    between = run.cycle_of(run.starts[12] - 20, 3)
+    stim.lock[between:between + 2] = 0
+    # two symbols unlocked, then acquisition and lock again
+    lost = run.cycle_of(run.starts[16] - 20, 0)
+    back = run.starts[18] + 40
+    stim.lock[lost:run.cycle_of(back, 1)] = 0
+    stim.found[run.group_cycle[back - 16]] = 1
+    stim.acq_inc[run.group_cycle[back - 16]] = 0
+    stim.bound[run.group_cycle[back + 8] + 1] = 1
+    run.finish()
+    exp, groups = im.model(run.stim, ants)
+    window_table(dut, exp, "lock loss")
+
+    wins = exp["windows"]
+    starts = {w["start"] for w in wins}
+    for index in (17, 18):
+        assert run.starts[index] + 24 not in starts, f"event of symbol {index} taken unlocked"
+    periods = [w for w in wins if w["mu"] == im.MU_ONE]
+    assert len(periods) == 4, f"lock loss: {len(periods)} windows restarted the weights"
+    late = [w for w in wins if w["measured"] and w["early"] is False]
+    assert late, "lock loss: no late apply point"
+    dropped = [w for w in wins if w["measured"] and w["point"] is not None
+               and len(w["applied"]) < ants]
+    assert dropped, "lock loss: no update dropped by a loss of lock"
+    for number, window in enumerate(periods[1:]):
+        assert window["point"] is not None, f"lock loss: period {number + 1} applied nothing"
+    rows = await play(dut, run.stim)
+    compare(rows, exp, run.stim, ants, "lock loss")
+
+
+@cocotb.test()
+async def dc_window_shift_changes(dut):
+    """k changed in lock at N 256 with an offset of 0.9: 14 to 11 resumes
+    the per-sample gears, 11 to 13 starts window mode with F clear so that
+    only preambles are measured, 13 to 12 changes the decay alone, and 12 to
+    0 and back to 14 restarts from cleared integrators with F set."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(90)
+    run = LockedRun(ants, rng, 0, 0.9, l=32, k=2, symbols=27)
+    run.place()
+    run.lock(run.starts[0] + 40)
+    run.events(1, lambda index: 24)
+    stim = run.stim
+
+    # each change in the prefix of a symbol, after the window before it
+    def change(index, value, hold=None):
+        cycle = run.cycle_of(run.starts[index] + 2, 2)
+        stim.dc_shift[cycle:] = value
+        if hold is not None:
+            stim.dc_shift[cycle + hold:] = 14
+
+    change(6, 11)
+    change(10, 13)
+    change(16, 12)
+    change(21, 0, hold=3)
+    run.finish()
+    exp, groups = im.model(run.stim, ants)
+    window_table(dut, exp, "shift")
+
+    def segment(first, last):
+        stop = run.starts[last] if last < len(run.starts) else run.total
+        return [w for w in exp["windows"] if run.starts[first] <= w["start"] < stop]
+
+    for first, last, data_measured in ((1, 3, True), (3, 6, False), (10, 21, False),
+                                       (22, 24, True), (24, 27, False)):
+        for w in segment(first, last):
+            want = w["pre"] or data_measured
+            assert w["measured"] == want, \
+                f"shift: window at {w['start']} (preamble {w['pre']}) measured {w['measured']}"
+    assert not any(w["measured"] for w in segment(6, 7)) and not segment(7, 10), \
+        "shift: events taken while k was 11"
+    restarts = [w["start"] for w in exp["windows"] if w["mu"] == im.MU_ONE]
+    firsts = [next(w["start"] for w in segment(a, b) if w["measured"]) for a, b in
+              ((1, 6), (10, 16), (21, 27))]
+    assert restarts == firsts, f"shift: weights restarted at {restarts}, expected {firsts}"
+    check_replaced(run, exp, groups, "shift", first=firsts[-1])
+    rows = await play(dut, run.stim)
+    compare(rows, exp, run.stim, ants, "shift")
+
+
+@cocotb.test()
+async def dc_window_n_change(dut):
+    """N 256 to 512 to 1,024 in lock at an increment of 0.6 subcarrier of
+    N 256: data windows at 1.2 and 2.4 are measured only while F is set,
+    preambles at 1.2 take a negative gain, and the weight decay follows the
+    N of the last measured window. Then offsets within 1/16 of 1 give no
+    gain and leave their windows unmeasured."""
+    await start(dut)
+    ants = num_ant(dut)
+    rng = np.random.default_rng(100)
+    run = LockedRun(ants, rng, 0, 0.6, l=32, k=2, symbols=0,
+                    frames=[(0, 6), (1, 6), (1, 6), (2, 3)])
+    run.place()
+    run.lock(run.starts[0] + 40)
+    placed = run.events(1, lambda index: 24 if run.layout[index][0] < 2 else 16)
+    run.ncode_from(0)
+    # lock lost and regained in the second N 512 part
+    stim = run.stim
+    lost = run.cycle_of(run.starts[12] - 20, 0)
+    back = run.starts[13] + 40
+    stim.lock[lost:run.cycle_of(back, 1)] = 0
+    stim.found[run.group_cycle[back - 16]] = 1
+    stim.bound[run.group_cycle[back + 8] + 1] = 1
+    run.finish()
+    exp, groups = im.model(run.stim, ants)
+    window_table(dut, exp, "N change")
+    by_start = {w["start"]: w for w in exp["windows"]}
+    seen = {}
+    for index, _, begin in placed:
+        if begin not in by_start:
+            continue
+        w = by_start[begin]
+        seen[index] = (w["measured"], None if w["gain"] is None else w["gain"] < 0)
+    # (measured, gain negative) per symbol
+    want = {1: (True, False), 2: (True, False), 3: (True, False), 4: (True, False),
+            6: (True, False), 7: (False, True), 9: (True, False), 10: (False, True),
+            14: (True, True), 15: (True, False), 16: (False, True), 17: (False, True),
+            18: (True, True), 19: (False, False), 20: (False, False)}
+    for index, value in want.items():
+        assert seen.get(index) == value, f"N change: symbol {index} (measured, negative) " \
+                                         f"{seen.get(index)}, expected {value}"
+    check_replaced(run, exp, groups, "N change", first=run.starts[14])
+    rows = await play(dut, run.stim)
+    compare(rows, exp, run.stim, ants, "N change")
+
+    # 1.06 subcarrier at N 512: data windows have no gain, preambles 0.53
+    rng = np.random.default_rng(101)
+    run = LockedRun(ants, rng, 1, 1.06, l=64, k=2, symbols=9)
+    run.place()
+    run.lock(run.starts[0] + 600)
+    run.events(1, lambda index: 40)
+    run.ncode_from(0)
+    run.finish()
+    exp, groups = im.model(run.stim, ants)
+    window_table(dut, exp, "near 1")
+    for w in exp["windows"]:
+        assert w["measured"] == w["pre"], f"near 1: window at {w['start']} measured {w['measured']}"
+    check_replaced(run, exp, groups, "near 1")
+    rows = await play(dut, run.stim)
+    compare(rows, exp, run.stim, ants, "near 1")
