@@ -361,13 +361,14 @@ def check_against_tx(report, stimulus, windows, delivered, bits_of, label="",
     return base
 
 
-def window_offsets(stimulus, windows, base):
+def window_offsets(stimulus, windows, base, cfo=0.0):
     """Window start minus body start of every demodulated window.
 
     Tracking-only windows are placed before the lock step and are left out.
     The search spans L + N/4 on either side of the body start, so a window
     placed from a wrong schedule is found where it lies and not at the
-    largest sidelobe near the prefix.
+    largest sidelobe near the prefix. The window is turned back by the
+    carrier offset cfo (cycles per sample) that the NCO removed from it.
     """
     row = stimulus.rows[0]
     antenna = stimulus.connected[0]
@@ -383,7 +384,7 @@ def window_offsets(stimulus, windows, base):
         start = max(0, body - span)
         segment = row[start: min(len(row), body + n + span)]
         window = samples[antenna]
-        window = window - window.mean()
+        window = (window - window.mean()) * np.exp(2j * np.pi * cfo * np.arange(window.size))
         corr = np.abs(np.correlate(segment, window, mode="valid"))
         offsets.append((desc, start + int(np.argmax(corr)) - body))
     return offsets

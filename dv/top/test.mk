@@ -32,14 +32,15 @@ TB_PARAMS_small := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
-TOP_PARTS                := dcstep frames decisions gearsweep reconfiguration acquisition dc \
-                           all one resets drift throughput lockstep newn spacing shortn seed \
-                           spread seedgap stepwait gear cutpre finecfo combiner lossissue pulse \
-                           srstlock withdrawsb withdrawrp withdrawlost tracking \
-                           latestep dcgear dcpulse lowthresh latestepmax
+TOP_PARTS                := dcwindow dcstep dcstepoffset frames decisions gearsweep \
+                           reconfiguration acquisition dc all one resets drift throughput \
+                           lockstep newn spacing shortn seed spread seedgap stepwait gear \
+                           cutpre finecfo combiner lossissue pulse srstlock withdrawsb \
+                           withdrawrp withdrawlost tracking latestep dcgear dcpulse lowthresh \
+                           latestepmax
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
-TOP_PART_dcstep          := dc_step_
+TOP_PART_dcstep          := dc_step_in_(search|lock)$$
 TOP_PART_decisions       := hard_decisions
 TOP_PART_reconfiguration := (reconfiguration_run|commit_race)
 TOP_PART_acquisition     := (acquisition_from_search|evm_n)
@@ -73,6 +74,8 @@ TOP_PART_dcgear          := dc_gear_up_carrier_offset
 TOP_PART_gearsweep       := dc_gear_up_offset_sweep
 TOP_PART_dcpulse         := dc_pulses_in_search$$
 TOP_PART_lowthresh       := dc_pulses_in_search_low_thresh
+TOP_PART_dcwindow        := dc_window_offsets_qam1024
+TOP_PART_dcstepoffset    := dc_step_in_lock_offset
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \

@@ -160,9 +160,9 @@ def check_stats(report, stats, lock_lost=0, frame_skip=1, lock_acq=1):
     report.check(lock == 1, "the receiver is not locked at the end of the frames")
 
 
-def check_windows_in_isi_free(report, stimulus, windows, base, max_delay):
+def check_windows_in_isi_free(report, stimulus, windows, base, max_delay, cfo=0.0):
     """Window start between the end of the ISI region and the body start."""
-    located = scenario.window_offsets(stimulus, windows, base)
+    located = scenario.window_offsets(stimulus, windows, base, cfo)
     if not report.check(bool(located), "no window located"):
         return
     offsets = [o for _, o in located]
@@ -1859,7 +1859,8 @@ def add_offsets(stimulus, offsets):
     return clean
 
 
-def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_search=False):
+def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_search=False,
+           spacings=0.3, k=16, step_after=None):
     """Frames after a lead-in of noise, one offset per antenna and one step.
 
     The first preamble (or a step in search) follows the acquisition hold or
@@ -1869,9 +1870,10 @@ def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_sear
     lock the removal steps up from the search gear to k in
     (2^k - 2^min(k, 6))·2^n groups, counted from the end of frame 0 where
     lock is declared, and symbols are judged from then on. A step in lock
-    comes DC_STEP_FRAME frames later.
+    comes DC_STEP_FRAME frames later, or in the middle of the first frame
+    that starts step_after groups or more after the end of frame 0.
     """
-    cfg = Config(n=256, l=32, b=16, d=12, bits=8, k=16)
+    cfg = Config(n=256, l=32, b=16, d=12, bits=8, k=k)
     effective = shift + cfg.n_code
     tau, settle = dc_settling(effective)
     search_effective = dc_search_shift(shift, cfg)
@@ -1886,11 +1888,13 @@ def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_sear
     else:
         lead = quiet
         step_frame = 1 + schedule_frames + DC_STEP_FRAME
+        if step_after is not None:
+            step_frame = 1 + -(-step_after // cfg.frame_len)
         frames = step_frame + 1 + settle_frames + DC_JUDGED_FRAMES
     # A carrier offset turns the residual DC into a tone between subcarriers
     # after the NCO, so a residual reaches the decisions next to DC instead
     # of staying in the unused DC bin.
-    cfo = 0.3 / cfg.n
+    cfo = spacings / cfg.n
     rng = np.random.default_rng(171)
     stimulus = scenario.build([cfg] * frames, num_ant, list(range(num_ant)),
                               paths=scenario.flat_gains(rng, num_ant), snr=30.0, cfo=cfo,
@@ -1904,6 +1908,13 @@ def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_sear
     return DcRun(cfg, frames, cfo, tau, settle, 2.0 ** -effective, search_tau, search_settle,
                  2.0 ** -search_effective, stimulus, clean, offsets, step_at,
                  abs(to_lsb(step_value) - before), lead + cfg.frame_len, schedule)
+
+
+def with_offset(run, samples):
+    """Window without its mean, turned back by the carrier offset that the
+    NCO removed, so that it matches the input at any offset."""
+    window = samples - samples.mean()
+    return window * np.exp(2j * np.pi * run.cfo * np.arange(window.size))
 
 
 def place_windows(run, windows):
@@ -1924,7 +1935,7 @@ def place_windows(run, windows):
     for desc, samples in windows:
         if not desc["sym"]:
             continue
-        window = samples[0] - samples[0].mean()
+        window = with_offset(run, samples[0])
         corr = np.abs(np.fft.ifft(spectrum * np.conj(np.fft.fft(window, size))))[: x.size - n]
         first = int(np.argmax(corr))
         norm = np.linalg.norm(window) * np.sqrt(energy[first + n] - energy[first])
@@ -1938,7 +1949,7 @@ def window_start(run, sym, samples):
     n, l = run.cfg.n, run.cfg.l
     first = run.stimulus.lead + sym.body_start - 2 * l - 16
     segment = run.clean[0][max(first, 0): first + n + 3 * l + 32]
-    window = samples[0] - samples[0].mean()
+    window = with_offset(run, samples[0])
     corr = np.abs(np.correlate(segment, window, mode="valid"))
     best = int(np.argmax(corr))
     norm = np.linalg.norm(window) * np.linalg.norm(segment[best: best + n])
@@ -2308,10 +2319,11 @@ def check_dc_windows(report, run, windows, delivered, ant_en):
                                       label=label, first_frame=first_frame,
                                       allow_errors=allow / total, check_zeros=False)
         check_windows_in_isi_free(report, run.stimulus,
-                                  [(d, x) for d, x in pairs if d["seq"] in judged], base, 0)
+                                  [(d, x) for d, x in pairs if d["seq"] in judged], base, 0,
+                                  run.cfo)
 
 
-async def dc_case(dut, initial, step_value, in_search=False):
+async def dc_case(dut, initial, step_value, in_search=False, **options):
     """Removal at the reset shift of one offset per antenna and a step on one."""
     harness = await start(dut)
     report = Report(dut._log)
@@ -2322,7 +2334,7 @@ async def dc_case(dut, initial, step_value, in_search=False):
     shift = await harness.read("DC_SHIFT")
     report.check(shift == HDL["RV_DC_SHIFT"],
                  f"DC_SHIFT reads {shift} after reset, reset value {HDL['RV_DC_SHIFT']}")
-    run = dc_run(num_ant, shift, initial, step_value, in_search)
+    run = dc_run(num_ant, shift, initial, step_value, in_search, **options)
     cfg = run.cfg
     report.note(f"DC removal k {shift}, N {cfg.n}, s {shift + cfg.n_code}: time constant "
                 f"{run.tau:,.0f} groups ({run.tau / cfg.n:.1f} FFT lengths), settled to "
@@ -2371,3 +2383,14 @@ async def dc_step_in_search(dut):
 async def dc_step_in_lock(dut):
     """A step of 5 % of full scale on one antenna while locked."""
     await dc_case(dut, (0j,) * 4, DC_STEP_FIVE)
+
+
+# The window removal gives the time constant 2^s once its weight sum has
+# settled, so the step comes three time constants after the end of frame 0.
+
+
+@cocotb.test()
+async def dc_step_in_lock_offset(dut):
+    """The step of dc_step_in_lock at a carrier offset of 0.9 subcarrier, K 6."""
+    await dc_case(dut, (0j,) * 4, DC_STEP_FIVE, spacings=0.9, k=6,
+                  step_after=3 << HDL["RV_DC_SHIFT"])

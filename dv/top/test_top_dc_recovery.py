@@ -354,13 +354,13 @@ SWEEP_CASES = (
 )
 
 
-async def gear_up_case(dut, bits, k, spacings, frames, seed, label):
-    """Failures of one gear-up run: nothing wrong or zero after the first frame."""
+async def offset_case(dut, cfg, spacings, frames, seed, label, judged_frames=2):
+    """Failures of one run with a carrier offset: nothing wrong or zero after
+    the first demodulated frame, of which judged_frames or more follow."""
     harness = await start(dut)
     report = Report(dut._log)
     num_ant = harness.num_ant
     ant_en = (1 << num_ant) - 1
-    cfg = Config(n=256, l=32, b=8, d=12, bits=bits, k=k)
     configs = [cfg] * frames
     stimulus = scenario.build(configs, num_ant, list(range(num_ant)), cfo=spacings / cfg.n,
                               seed=seed)
@@ -382,7 +382,7 @@ async def gear_up_case(dut, bits, k, spacings, frames, seed, label):
 
     demodulated = sorted({frame_of(d, base) for d, _ in scenario.demodulated(windows)
                           if frame_of(d, base) < frames})
-    if not report.check(bool(demodulated) and demodulated[0] < frames - 2,
+    if not report.check(bool(demodulated) and demodulated[0] < frames - judged_frames,
                         f"{label}demodulated frames {demodulated}"):
         return report.failures
     judged = set(range(demodulated[0] + 1, frames))
@@ -396,13 +396,19 @@ async def gear_up_case(dut, bits, k, spacings, frames, seed, label):
     report.note(f"{label}wrong decisions by frame {by_frame}")
 
     wrong, zeros, total = decision_errors(stimulus, windows, delivered, base, judged)
-    bits_sent = len(judged) * sum(tx.data_count(cfg, j) * cfg.bits for j in range(1, k + 1))
+    bits_sent = len(judged) * sum(tx.data_count(cfg, j) * cfg.bits for j in range(1, cfg.k + 1))
     report.check(total == bits_sent, f"{label}{total} of {bits_sent} soft bits delivered "
                                      "after the first demodulated frame")
     report.check(wrong == 0 and zeros == 0,
                  f"{label}{wrong} of {total} decisions wrong and {zeros} zero after the "
                  "first demodulated frame")
     return report.failures
+
+
+async def gear_up_case(dut, bits, k, spacings, frames, seed, label):
+    """Failures of one gear-up run: nothing wrong or zero after the first frame."""
+    cfg = Config(n=256, l=32, b=8, d=12, bits=bits, k=k)
+    return await offset_case(dut, cfg, spacings, frames, seed, label)
 
 
 @cocotb.test()
@@ -412,4 +418,37 @@ async def dc_gear_up_offset_sweep(dut):
     for bits, k, spacings, frames, seed in SWEEP_CASES:
         label = f"{1 << bits}-QAM K{k} {spacings:+} subcarrier seed {seed}: "
         failures += await gear_up_case(dut, bits, k, spacings, frames, seed, label)
+    scenario.finish(failures)
+
+
+# -----------------------------------------------------------------------------
+# DC window removal with a carrier offset, 1024-QAM
+# -----------------------------------------------------------------------------
+# Every offset runs at K 1 and K 6, at N 256 on the small build with three
+# frames judged after the first demodulated frame, and at the build's
+# largest N (2,048 and 4,096) with one frame judged, which holds each build
+# to about five minutes.
+
+WINDOW_OFFSETS = (0.9, -0.9, 0.6, -0.3)
+
+
+def window_cases(log2_nmax):
+    """(N, K, offset, judged frames) of every run on the build."""
+    cases = []
+    if log2_nmax < 12:
+        cases += [(256, k, spacings, 3) for k in (1, 6) for spacings in WINDOW_OFFSETS]
+    cases += [(1 << log2_nmax, k, spacings, 1) for k in (1, 6) for spacings in WINDOW_OFFSETS]
+    return cases
+
+
+@cocotb.test()
+async def dc_window_offsets_qam1024(dut):
+    """1024-QAM, noiseless, offsets of +0.9, -0.9, +0.6 and -0.3: no wrong or
+    zero soft bit after the first demodulated frame."""
+    failures = []
+    for n, k, spacings, judged in window_cases(int(dut.LOG2_NMAX.value)):
+        label = f"N{n} K{k} {spacings:+} subcarrier: "
+        cfg = Config(n=n, l=n // 8, b=8, d=12, bits=10, k=k)
+        frames = (3 if k == 1 else 2) + judged
+        failures += await offset_case(dut, cfg, spacings, frames, 1, label, judged)
     scenario.finish(failures)
