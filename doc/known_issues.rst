@@ -243,16 +243,6 @@ the run.
        1024-QAM decisions next to DC at N 4,096. With DC_SHIFT below 12 the
        removal keeps its per-sample gear-up in lock, which follows part of
        the signal next to DC (input stage specification, Carrier Offset).
-   * - Preamble check on the silent tail (``top/throughput_output_drop`` on the large build)
-     - The test reads PRE_MISS after the end of its frames, when the schedule
-       has already checked the next preamble slot in the silent tail. The
-       window removal leaves exactly 0 on the silent input, so the check
-       fails there, which is right for a missing preamble, and the test
-       counts it as a preamble missed while locked. A per-sample estimate
-       leaves constants of a few LSB on that input (up to 5 LSB on the TD
-       bus), whose half-symbol correlation confirms the slot. Every symbol
-       and decision of the frames is right, and the small build gives no
-       miss.
    * - DC pulses while searching below the reset threshold (``top/dc_pulses_in_search_low_thresh`` on the small build)
      - The register description states the protection against a lock on a
        settling offset for ACQ_THRESH above 0.1353. The acquisition's DC

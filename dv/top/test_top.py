@@ -1170,6 +1170,20 @@ def buffer_words(nmax):
     return -(-(largest + 512) // 2) + 8
 
 
+async def statistics_at_end(harness, end):
+    """Statistics read within 64 cycles of the end of the frames.
+
+    The stall outlasts the frames, so the schedule would otherwise have checked
+    the next preamble slot in the silent tail before the read."""
+    dut = harness.dut
+    while int(dut.player_position.value) < end and int(dut.player_busy.value):
+        await ClockCycles(dut.clk, 64)
+    stats = {e: await harness.statistic(e) for e in ("OVF", "OB_DROP", "LOCK_ACQ", "LOCK_LOST",
+                                                     "FRAME_SKIP", "PRE_MISS", "RP_DROP")}
+    stats["STATUS"] = await harness.read("STATUS")
+    return stats
+
+
 async def stall_after_symbol(harness, limit):
     """Holds TREADY low from the cycle after the first symbol's TLAST is taken."""
     dut = harness.dut
@@ -1216,6 +1230,7 @@ async def throughput_output_drop(dut):
     harness.new_epoch()
     dut.capture_windows.value = 1
     await harness.play(cycles)
+    at_end = cocotb.start_soon(statistics_at_end(harness, frames_end(stimulus)))
     assert await stall_after_symbol(harness, 400000), "no symbol reached the soft-bit port"
     await ClockCycles(dut.clk, stall)
     await FallingEdge(dut.clk)
@@ -1223,12 +1238,7 @@ async def throughput_output_drop(dut):
     report.note(f"TREADY held low for {stall} cycles, buffer of {capacity} words, "
                 f"{words} words a symbol")
 
-    end = frames_end(stimulus)
-    while int(dut.player_position.value) < end and int(dut.player_busy.value):
-        await ClockCycles(dut.clk, 2048)
-    stats = {e: await harness.statistic(e) for e in ("OVF", "OB_DROP", "LOCK_ACQ", "LOCK_LOST",
-                                                     "FRAME_SKIP", "PRE_MISS", "RP_DROP")}
-    stats["STATUS"] = await harness.read("STATUS")
+    stats = await at_end
     report.note(f"statistics at the end of the frames: {stats}")
     report.check(stats["OVF"] == 0, f"{stats['OVF']} input overflows")
     report.check(stats["LOCK_ACQ"] == 1 and stats["LOCK_LOST"] == 0,
