@@ -243,6 +243,17 @@ the run.
        1024-QAM decisions next to DC at N 4,096. With DC_SHIFT below 12 the
        removal keeps its per-sample gear-up in lock, which follows part of
        the signal next to DC (input stage specification, Carrier Offset).
+   * - Preamble check confirmed by a DC constant on a silent input
+     - A constant on the TD bus has a half-symbol correlation of 1, and the
+       preamble check in lock has no level below which it refuses a run. With
+       DC_SHIFT below 12 in lock the per-sample estimate leaves a constant of a
+       few LSB on a silent input (up to 5 LSB on the TD bus), and such a check
+       was seen to confirm a preamble slot after the signal had ended in
+       ``top/throughput_output_drop`` (large build) before the window removal
+       was built. With DC_SHIFT 12 or more the window removal leaves 0 there
+       and the check fails, as it must. The case with DC_SHIFT below 12 was not
+       run again, and loss of power (LOP) then remains the only exit from a
+       lock on a silent input.
    * - DC pulses while searching below the reset threshold (``top/dc_pulses_in_search_low_thresh`` on the small build)
      - The register description states the protection against a lock on a
        settling offset for ACQ_THRESH above 0.1353. The acquisition's DC
