@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -76,6 +76,10 @@ study-dc:
 # Coarse CFO source level of the acquisition on held-out streams (model only)
 study-acq:
 	$(PYTHON) dv/unit/acq/cfo_rule_study.py
+
+# Lost-schedule rule of the preamble check on held-out locks (model only)
+study-check:
+	$(PYTHON) dv/unit/acq/check_position_study.py
 
 # ISI-end rules of the correlator on 100 channel realizations (model only)
 study-sbc:
