@@ -1392,13 +1392,14 @@ case of the DC removal.
 Second Review of the Release 1.0 Fault Mends
 ============================================
 
-Four further changes were proposed for the faults that the first mends left
+Five further changes were proposed for the faults that the first mends left
 open: a window target without an ISI-free region taken from the measured
 prefix end, a DC removal measured over the FFT windows in lock, a DC test of
-search runs that holds below the reset threshold, and noise weights for the
-acquisition and correlator sums over antennas. Each was reviewed by a reviewer
+search runs that holds below the reset threshold, noise weights for the
+acquisition and correlator sums over antennas, and a loss of lock on a
+schedule far from the prefix. Each was reviewed by a reviewer
 who had no part in it, against the specifications, the proposal and its study,
-with float and bit-exact model runs of their own. The first two were built and the last two were not.
+with float and bit-exact model runs of their own. The first two were built and the last three were not.
 
 The first table gives the findings on the window target without an
 ISI-free region, L + e - min(backoff, B/2) with e the prefix-end error of the
@@ -1703,4 +1704,73 @@ study-weights``). The rule was not built.
        9·10^-5 subcarrier.
      - remark
      - As AW1.
+     - none
+
+The fifth table gives the findings on a loss of lock when acquisition's
+preamble check, timed at the run's peak (largest a/b), shows the schedule far
+from the prefix, on one clean check (a/b of 3/4 or more beyond L/2 + B/2 + 24)
+or on the mean of 16 checks (beyond L/2 + B/2 + 8), study at ``make
+study-check``. The rule was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LS1
+     - N 4,096, L 128, B 8, paths at 0 and 112 with the first path 7.5 dB
+       below the echo, 16 dB. The run's peak follows the echo, 5 of 196 clean
+       checks lie beyond the bound, and both legal locks are dropped. At
+       N 1,024, L 64, echo at 56, 13 dB, 11 of 990 clean checks do.
+     - critical
+     - None, the rule was not built. A single-check rule must be timed from
+       the run's rising side, or left out.
+     - none
+   * - LS2
+     - N 256, L 8, B 8. Schedules 9 to 17 samples early or 9 to 14 late give
+       block means inside the bound while every window lies 1 to 9 samples
+       outside the prefix, so these lost schedules are never dropped.
+     - serious
+     - As LS1. The known issue of a schedule far from the prefix stays.
+     - none
+   * - LS3
+     - Frame-by-frame changes of L clear the block of 16, so below about 13 dB,
+       where no check is clean, a lost schedule is never dropped.
+     - serious
+     - As LS1.
+     - none
+   * - LS4
+     - L 8, B 8, 400 ppm. Windows leave the prefix at the sixth preamble, the
+       drop comes at preamble 18 to 33, and the cycle repeats after each
+       relock. The study never moved the schedule by drift.
+     - minor
+     - As LS1. The drift case is listed (Sample-clock drift without an
+       ISI-free region).
+     - none
+   * - LS5
+     - Ta 0.1353, K 1, N 256. About 10 % of drops lose one more frame than
+       stated.
+     - minor
+     - As LS1.
+     - none
+   * - LS6
+     - The false-drop bounds treated the checks of one lock as independent,
+       and 1.9·10^-4 per check would still allow about 35 drops a second at
+       N 256, K 1.
+     - minor
+     - As LS1.
+     - none
+   * - LS7
+     - The study ran Ta 0.25 only.
+     - remark
+     - As LS1.
+     - none
+   * - LS8
+     - The proposal did not list the N 4,096 case of the late lock step.
+     - remark
+     - As LS1. That case is listed with ``top/late_lock_step_recovered_n4096``.
      - none

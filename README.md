@@ -309,6 +309,7 @@ listed below.
 | `make elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test-<unit>` | one unit (`SIM=verilator` for Verilator) |
 | `make test-top-long` | acquisition from search at every N of both builds, L 8 and N/4, 5, 15 and 30 dB |
+| `make study-check` | loss of lock on a schedule far from the prefix from acquisition's preamble-check position, on held-out locks (model only) |
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
 | `make study-dc` | search gear, gear-up schedule, hold and window removal of the DC removal, and the DC share of search runs (model only) |
 | `make study-dft` | reset values of the DFT interpolation's margins and edge band on held-out channels (model only) |
