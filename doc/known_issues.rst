@@ -112,9 +112,16 @@ the run.
        in the preamble check must be sized on the check's own threshold
        (reset 0.25, where the run middle is noisier than in the acquisition
        bound table) and must not time a run that a DC residual in lock holds
-       past 2N groups. An average of the check position against the schedule
-       over 16 demodulated preambles would reach the 56-sample case at 5 dB
-       but was not calibrated.
+       past 2N groups. A loss of lock on the check position timed at the run's
+       peak, on one clean check or on the mean of 16, drops 95 to 97 % of
+       lost schedules within 22 preambles at 5 to 10 dB and no legal lock of
+       the study set (``make study-check``), but a strong echo late in the
+       prefix moves the peak far enough to drop legal locks on one check,
+       and at L = B schedules 9 to 17 samples off keep block means inside
+       the bound (design review LS1 to LS8). It is not built. At N 4,096,
+       L 8, B 8 and 1024-QAM the same jump gives a lock step of 208 against
+       the bound 136, and 37,231 of 191,370 decisions are wrong
+       (``top/late_lock_step_recovered_n4096``).
    * - Sample-clock drift without an ISI-free region
      - At L = B a channel with any echo leaves every estimate without an
        ISI-free region, so no decision moves the schedule, and the no-ISI
