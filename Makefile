@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-sbc study-chest study-dc study-dft study-seed study-track study-commit test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -88,6 +88,10 @@ study-seed:
 # Usable-symbol gate of the channel estimator's trackers on held-out realizations (model only)
 study-track:
 	$(PYTHON) dv/unit/chest/track_gate_study.py
+
+# Pilot commit test of the channel estimator on held-out realizations (model only)
+study-commit:
+	$(PYTHON) dv/unit/chest/pilot_commit_study.py
 
 # Linear and cubic frequency interpolation on the two-path test channel (model only)
 study-chest:
