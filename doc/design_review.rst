@@ -1774,3 +1774,83 @@ study-check``. The rule was not built.
      - remark
      - As LS1. That case is listed with ``top/late_lock_step_recovered_n4096``.
      - none
+
+The sixth table gives the findings on a committed pilot write in the channel
+estimator: two slots of the estimate RAM with a pointer per grid phase, a data
+symbol's pilots written to the spare slot and committed only when their noise
+lies at most Q_DROP above a reference taken at the last preamble, with the
+smoothed noise and the gain exponent held on a refusal (study at ``make
+study-commit``). The slot scheme was found free of read-write hazards and the
+memory figures right. The rule was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PC1
+     - Two antennas at 35 dB, K 6, noise of 5 dB on antenna 1 from data
+       symbol 3 on. The held noise keeps that antenna's weight, so the test
+       fails on every later symbol and holds the noise again. Symbols 5 and 6
+       lose 1,010 to 1,597 decisions at N 1,024, 64-QAM, against 0 to 70 in
+       the release.
+     - critical
+     - None, the rule was not built. The smoothed noise must follow every
+       symbol that updates.
+     - none
+   * - PC2
+     - The reference was summed with the preamble's antenna weights and the
+       test with the data symbol's, so the first frame after a reset or an
+       enable change loses the protection.
+     - serious
+     - As PC1.
+     - none
+   * - PC3
+     - A drift not yet learned by the trackers counts as noise, so every data
+       symbol of the first frame is refused at 100 ppm (N 256) and more
+       decisions are lost there than in the release.
+     - serious
+     - As PC1.
+     - none
+   * - PC4
+     - Refused symbols still train the rates, so rate errors grow and survive
+       the next preamble (64 against 0 wrong decisions in the next frame at
+       64-QAM).
+     - serious
+     - As PC1.
+     - none
+   * - PC5
+     - 64-QAM symbols after refused noisy symbols still lose 4 to 32
+       decisions, not only 1024-QAM ones, while the proposal removed the known
+       issue.
+     - serious
+     - The known issue stays.
+     - top ``noisy_data_symbols_same_frame`` (listed)
+   * - PC6
+     - The rule was chosen with figures computed on the check set only, on
+       cells without the causes of PC2 and PC3.
+     - serious
+     - As PC1.
+     - none
+   * - PC7
+     - The refusal of a DFT snapshot already in its inverse pass was not
+       specified.
+     - minor
+     - As PC1.
+     - none
+   * - PC8
+     - The gain exponent would be formed from the old noise unless its step
+       reads the new temporaries.
+     - minor
+     - As PC1.
+     - none
+   * - PC9
+     - The rule text let any data symbol commit, the proposed assertion fails
+       at a reset, and the low-SNR test's pass depended on the seed.
+     - remark
+     - As PC1.
+     - none

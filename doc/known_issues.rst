@@ -374,9 +374,13 @@ the run.
        9,000 LSB rms added to data symbols 3 and 4 of a frame (N 256, D 12,
        16-QAM, K 6), two grid phases hold about half that noise, and symbols 5
        and 6 of the same frame are decided wrong (release 301 and 281 of 768).
-       From the next preamble on every symbol is right. Making the write
-       undoable needs a second copy of a grid phase and its labels, which is
-       not built.
+       From the next preamble on every symbol is right. A two-slot estimate RAM
+       whose data-symbol write is committed only when the pilots' noise lies
+       within a level of the last preamble's (``make study-commit``) was
+       reviewed and not built, because its test shut itself on a rise of one
+       antenna's noise, refused every symbol under a drift not yet learned,
+       and left the trackers' rates to learn from refused symbols (design
+       review PC1 to PC9).
    * - Correlator and acquisition sums over antennas without noise weight (``top/combining_noisy_antenna``)
      - The estimator weights its antenna sums by their noise (Channel
        Estimator, Antenna Weights), but the correlator of ``vz_sbc`` and the

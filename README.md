@@ -312,6 +312,7 @@ listed below.
 | `make study-check` | loss of lock on a schedule far from the prefix from acquisition's preamble-check position, on held-out locks (model only) |
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
 | `make study-dc` | search gear, gear-up schedule, hold and window removal of the DC removal, and the DC share of search runs (model only) |
+| `make study-commit` | a committed pilot write of the channel estimator on held-out realizations (model only) |
 | `make study-dft` | reset values of the DFT interpolation's margins and edge band on held-out channels (model only) |
 | `make study-win-drift` | window drift at L = B and 400 ppm without an ISI-free region (window testbench, injected estimates) |
 | `make study-weights` | closed-loop model of the input stage, acquisition, correlator and window control with two antenna-weight rules on selection and target sets (model only) |
