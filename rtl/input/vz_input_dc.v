@@ -235,7 +235,7 @@ module vz_input_dc #(
       s2_step_valid <= 1'b0;
     end else begin
       s2_valid      <= s1_valid;
-      s2_step_valid <= s1_apply | (s1_valid & s1_en & s1_on & dc_on & ~s1_clip & ~s1_win);
+      s2_step_valid <= dc_on & (s1_apply | (s1_valid & s1_en & s1_on & ~s1_clip & ~s1_win));
     end
   end
 
@@ -268,8 +268,9 @@ module vz_input_dc #(
   // The step is added at the end of S2, a cycle after the shift, to keep the
   // shift and the 37-bit add in separate stages. An antenna's next sample
   // reads its integrator four cycles after its last one and sees the sum.
-  // A zero shift clears every integrator and drops the steps in flight, so
-  // after it each integrator holds only steps of samples read later.
+  // A zero shift clears every integrator and drops the steps and window
+  // updates in flight, so after it each integrator holds only steps of
+  // samples read later.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (a = 0; a < NUM_ANT; a = a + 1) begin
