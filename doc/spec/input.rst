@@ -381,13 +381,14 @@ late for a correction before the next window.
 
 **Mode.** Window mode holds in every cycle with ``seq_lock`` high and
 k >= 12. In every cycle out of window mode the state of this section is
-cleared: windows, sums, weights and updates not yet applied. A loss of lock
-therefore drops them, and the search gear reads from the first cycle with
-``seq_lock`` low. In the first cycle of window mode the flag F is set when
-``seq_lock`` was low or k was 0 in the cycle before (a lock, or a restart
-from cleared integrators), and cleared otherwise (k raised from 1 to 11 in
-lock). A change of k between values of 12 or more only changes the decay of
-the weights.
+cleared: windows, sums, weights and updates not yet taken by a read (Apply
+point below). A loss of lock therefore drops them, and the search gear reads
+from the first cycle with ``seq_lock`` low. In the first cycle of window mode
+the flag F is set when ``seq_lock`` was low or k was 0 in the cycle before (a
+lock, or a restart from cleared integrators), and cleared otherwise (k raised
+from 1 to 11 in lock). A reset counts as a cycle with ``seq_lock`` low and
+k = 0, so F is also set when window mode starts right after a reset. A change
+of k between values of 12 or more only changes the decay of the weights.
 
 **Events.** Window control reports every windowed symbol that is placed from
 the complete lock step with one event (window control specification, DC
@@ -395,6 +396,18 @@ Windows): its scheduled prefix start S, its window start W, its N code n and
 whether it is a preamble. The stage takes events in window mode only, in
 order, and holds two. Event m stands for window m, and N in this section is
 256·2^n of the window in question.
+
+Two events are enough, because event m + 2 comes only after window m has
+left them. The spacing rule of window control starts window m + 1 at least
+N(m) + 7 groups after W(m), and window m leaves in the second cycle after
+its last sample leaves the TD bus, before the first sample of window m + 1
+(Timing below). The lock step is complete at the issue of the symbol of event
+m + 1, so the symbol of event m + 2 takes no step part and its schedule
+moves by at most one group. S(m+2) is therefore at least
+S(m+1) + N(m+1) + L(m+1) - 1. Event m + 2 comes when the time base reaches
+S(m+2) - 72 (ISSUE_LEAD), and W(m+1) is at most S(m+1) + L(m+1), so it
+arrives at least N(m+1) - 73 groups (183 or more) after W(m+1). A bound
+checker checks that no event arrives while two are held.
 
 **Measured windows.** Window m is measured when both of the following hold
 at its group C1 (table below):
@@ -482,15 +495,19 @@ the following steps.
    window's mean residual, with 8 fraction bits.
 2. b = floor(r0·G / 32), saturated to 34 bits (15 fraction bits).
 3. q = floor((A'_a - d_a·2^19) / 16), with A'_a the integrator once the
-   update of every earlier window has been added.
+   update of every earlier window has been added, each sum limited as it
+   was written (section DC Removal).
 4. x = b - q, saturated to 34 bits.
-5. U_a = floor(x·μ / 65,536) (34 bits), or 0 when antenna a is disabled or
-   c_a > N/8.
+5. U_a = floor(x·μ / 65,536) (34 bits), or 0 when c_a > N/8 or antenna a
+   is disabled (``in_ant_en``) in the cycle in which the window's sums move
+   to the hold bank.
 
 Because q takes A' against the d of the window itself, the loop stays exact
-whatever the delay of an update and the rounding of d. The clip limit N/8
-was chosen on calibration seeds, where an input 6 dB under full scale
-skips 1 of 1,024 antenna windows, and N/16 skips 876.
+whatever the delay of an update and the rounding of d. The enables change
+only at ``seq_search_start``, which the sequencer never asserts with
+``seq_lock`` high, so in the receiver they are constant through window
+mode. The clip limit N/8 was chosen on calibration seeds, where an input
+6 dB under full scale skips 1 of 1,024 antenna windows, and N/16 skips 876.
 
 **Apply point.** The update of window m takes effect from group P. It is
 added like a per-sample step of the read of slot a of group P - 1, in cycle
@@ -506,9 +523,31 @@ and m + 2, with maxima taken on the time base modulo 2^32.
 The early point lies in the head of the prefix of symbol m + 1, before its
 window, and the other point is the prefix start of the symbol after window
 m + 1. Both lie between windows, and the second pairs no prefix sample of
-the correlator across the change. The update is added whatever the clip of
-the sample read, and it is dropped when window mode has ended by cycle r.
-An integrator is written by no other step in window mode.
+the correlator across the change. Every point lies after the event that
+fixes it, because it is not before S of that event's symbol. The update
+waits for that event however late it comes, and it is dropped when window
+mode ends first.
+
+The update is added whatever the clip of the sample read. It is dropped when
+window mode has ended by cycle r. Once taken in cycle r it is added even when
+window mode ends in cycle r + 1 or r + 2, except that a k of 0 in either
+cycle drops it like any step (section DC Removal). An integrator is written
+by no other step in window mode.
+
+Once an update is late, every later update of the lock is late as well
+until a window is not measured. With every data window measured (\|ε\|
+below 0.625) the chain therefore lasts until the lock ends. This is
+intended. Each antenna has one update register, so the update of window m
+is formed only after that of m - 1 has been applied. A late point of m - 1
+lies at S(m+1) or later, at most 4·NUM_ANT + 12 groups before E(m), and
+the formation of m would have to fit between the two. A late update takes
+effect one window later, N + L groups, which is 1.8 % of the time constant
+2^s at k = 14 and L = N/8. Because q takes A' against the window's own d,
+μ and the time constant are unchanged, and the estimate follows the same
+course one window later. The chain begins at the first update whose early
+point misses the next window. In the study (below) every window lies 8
+groups before the end of a prefix of N/8, where every point is early, so
+its figures do not include this delay.
 
 **Timing.** The sums of a window move to a hold bank in the second cycle
 after its last sample leaves the TD bus, before the first sample of the next
