@@ -1474,7 +1474,8 @@ sound.
      - serious
      - The sums move to a hold bank after each window, and a preamble's
        first half at its half point. Bound checkers hold both deadlines.
-     - top ``throughput_decoder_stalls``, ``vz_input_sva``
+     - top ``throughput_decoder_stalls``, checkers ``a_dcw_hold_free`` and
+       ``a_dcw_half_done``
    * - DW2
      - Front end 6 dB above the per-component rms, so every window holds a
        clipped sample. An update skipped on any clip is never taken, and the
@@ -1482,7 +1483,7 @@ sound.
      - serious
      - Clipped samples stay in the sums, and an antenna's update is skipped
        only above N/8 clipped samples in the window.
-     - input unit tests
+     - input ``dc_window_clip_limit``
    * - DW3
      - Offsets of 0.9 subcarrier with DC_SHIFT 12 or 13, or long frames. Data
        windows, whose h² is 16 dB below a preamble half's, take the same gain
@@ -1492,7 +1493,8 @@ sound.
      - Above 0.625 subcarrier data windows are measured only before the first
        preamble of a lock. The gain is h²/Wt with a weight sum that decays at
        the per-sample time constant, and the spacing rule is removed.
-     - top ``dc_gear_up_offset_sweep``, ``dc_window_offsets_qam1024``
+     - top ``dc_gear_up_offset_sweep``, ``dc_window_offsets_qam1024``,
+       input ``dc_window_offsets``
    * - DW4
      - 5 dB, 0.9 subcarrier. Frames 2 and 3 stay 2 to 4 dB noisier than the
        channel next to DC.
@@ -1512,26 +1514,26 @@ sound.
      - minor
      - Otherwise the update is applied at the prefix start of the symbol after
        the next window.
-     - input unit tests
+     - checker ``a_dcw_apply_gap``, input ``dc_window_offsets``
    * - DW7
      - An N change with data windows measured took the gain with the new N
        code.
      - remark
      - Each window carries its own N code in its event.
-     - input unit tests
+     - input ``dc_window_n_change``
    * - DW8
      - The gating of an update on a clipped sample, a disabled antenna and a
        loss of lock was not stated.
      - remark
      - An update is added whatever the clip of the sample read and dropped when
        window mode ends, and the specification states the antenna gate.
-     - input unit tests
+     - input ``dc_window_lock_loss``, ``dc_window_clip_limit``
    * - DW9
      - Which changes of DC_SHIFT restart the window state was not stated.
      - remark
      - Only a lock or a start from cleared integrators restarts it. A change
        between values of 12 or more changes the weights' decay alone.
-     - input unit tests
+     - input ``dc_window_shift_changes``
    * - DW10
      - A rounded estimate in every state would change the search-gear figures
        that acquisition was measured through.
