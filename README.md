@@ -245,6 +245,14 @@ still reads 0x10.
   instead of clearing them (design review TK1 to TK6).
 - The combiner carries each symbol's output shift, data flag and descriptor
   with its items.
+- Without an ISI-free region the window is placed from the held prefix end
+  L + E at L + E - min(backoff, B/2), with the symbol's own L and B, so a
+  change of L or B no longer leaves it at the new prefix end
+  (`noisi_prefix_change`). E takes a later best-subblock end at once and an
+  earlier one by one sample per estimate (design review WE1 to WE4).
+- The channel estimator's grid-word queue holds 16 words on the large build,
+  enough for the lead of a D 6 symbol that starts while a D 24 symbol still
+  drains, where 8 words let the interpolation read an overwritten word.
 - Three bound checkers that fired on right behaviour were mended (tap delay
   after a short reset, region order across a soft reset, DC gear dwell at
   g + n = 16).
@@ -279,13 +287,22 @@ before using the block:
 - A schedule left more than about 2B from the prefix by the lock step is
   never moved back, and the lock is kept (`top/late_lock_step_recovered`,
   `top/late_lock_step_recovered_n4096`).
+- Where an echo leaves an ISI-free run of only B/2 in the prefix, a window
+  without an ISI-free region can start one sample or more into the echo's ISI
+  (`top/noisi_echo_new_n`, 3, 3 and 1 of 33,280 256-QAM decisions wrong after
+  an N change on the small build).
 - At L = B with any echo no decision moves the schedule, so a sample-clock
   offset of 400 ppm at N 256 puts the windows before the true prefix after
   about 90 symbols (`make study-win-drift`).
 - Two data symbols swamped by noise spoil the later symbols of their own
-  frame through the time filter, and a much noisier antenna still lowers the
-  combined SNR slightly, because the correlator and acquisition sums carry
-  no noise weight.
+  frame through the time filter.
+- The correlator and acquisition sums carry no noise weight, so a much
+  noisier antenna lowers the combined SNR slightly, and beside a best
+  antenna at 6 to 10 dB per subcarrier, antennas 20 dB noisier, weaker or
+  without signal can keep the receiver from locking (`make
+  study-weights-release`). Enable only the antennas that carry signal.
+- A transmitter carrier 9 dB below the signal on a common phase of four
+  antennas makes the DC share reject most preambles (`make study-dc`).
 - The large build is synthesized and timed whole but not laid out.
 
 ## Use
