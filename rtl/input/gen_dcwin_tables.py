@@ -79,8 +79,23 @@ def gain_mu(v, total):
 # -----------------------------------------------------------------------------
 # Verilog
 # -----------------------------------------------------------------------------
+def packed(name, width, values, per_line=8):
+    """A localparam holding entry a at bits a*width +: width, last entry first."""
+    count = len(values)
+    lines = [f"  localparam [{count}*{width}-1:0] {name} = {{"]
+    words = [f"{width}'d{v}" for v in reversed(values)]
+    for start in range(0, count, per_line):
+        chunk = ", ".join(words[start:start + per_line])
+        tail = "," if start + per_line < count else ""
+        lines.append(f"    {chunk}{tail}")
+    lines.append("  };")
+    return lines
+
+
 def main():
     rule = "// " + "=" * 77
+    gain_full = [0] * GAIN_FIRST + list(GAIN)
+    assert len(gain_full) == 256
     lines = [
         rule,
         "// vz_input_dcrom.v : window DC removal tables (written by gen_dcwin_tables.py)",
@@ -90,40 +105,23 @@ def main():
         "  input  wire [7:0]  gain_addr,",
         "  input  wire [5:0]  weight_addr,",
         "  input  wire [5:0]  recip_addr,",
-        "  output reg  [15:0] gain_value,",
-        "  output reg  [22:0] weight_value,",
-        "  output reg  [16:0] recip_value",
+        "  output wire [15:0] gain_value,",
+        "  output wire [22:0] weight_value,",
+        "  output wire [16:0] recip_value",
         ");",
         "",
-        "  always @(*) begin",
-        "    case (gain_addr)",
+        f"  // Gain entries below {GAIN_FIRST} are 0",
     ]
-    for i, value in enumerate(GAIN):
-        lines.append(f"      8'd{i + GAIN_FIRST:<4d}: gain_value = 16'd{value};")
+    lines += packed("GAIN_TABLE", 16, gain_full)
+    lines += [""]
+    lines += packed("WEIGHT_TABLE", 23, list(WEIGHT))
+    lines += [""]
+    lines += packed("RECIP_TABLE", 17, list(RECIP))
     lines += [
-        "      default:  gain_value = 16'd0;",
-        "    endcase",
-        "  end",
         "",
-        "  always @(*) begin",
-        "    case (weight_addr)",
-    ]
-    for j, value in enumerate(WEIGHT):
-        lines.append(f"      6'd{j:<3d}: weight_value = 23'd{value};")
-    lines += [
-        "      default: weight_value = 23'd0;",
-        "    endcase",
-        "  end",
-        "",
-        "  always @(*) begin",
-        "    case (recip_addr)",
-    ]
-    for j, value in enumerate(RECIP):
-        lines.append(f"      6'd{j:<3d}: recip_value = 17'd{value};")
-    lines += [
-        "      default: recip_value = 17'd0;",
-        "    endcase",
-        "  end",
+        "  assign gain_value   = GAIN_TABLE[gain_addr*16 +: 16];",
+        "  assign weight_value = WEIGHT_TABLE[weight_addr*23 +: 23];",
+        "  assign recip_value  = RECIP_TABLE[recip_addr*17 +: 17];",
         "",
         "endmodule",
         "",

@@ -6,379 +6,71 @@ module vz_input_dcrom (
   input  wire [7:0]  gain_addr,
   input  wire [5:0]  weight_addr,
   input  wire [5:0]  recip_addr,
-  output reg  [15:0] gain_value,
-  output reg  [22:0] weight_value,
-  output reg  [16:0] recip_value
+  output wire [15:0] gain_value,
+  output wire [22:0] weight_value,
+  output wire [16:0] recip_value
 );
 
-  always @(*) begin
-    case (gain_addr)
-      8'd32  : gain_value = 16'd39446;
-      8'd33  : gain_value = 16'd38284;
-      8'd34  : gain_value = 16'd37190;
-      8'd35  : gain_value = 16'd36159;
-      8'd36  : gain_value = 16'd35184;
-      8'd37  : gain_value = 16'd34262;
-      8'd38  : gain_value = 16'd33388;
-      8'd39  : gain_value = 16'd32558;
-      8'd40  : gain_value = 16'd31770;
-      8'd41  : gain_value = 16'd31021;
-      8'd42  : gain_value = 16'd30307;
-      8'd43  : gain_value = 16'd29626;
-      8'd44  : gain_value = 16'd28977;
-      8'd45  : gain_value = 16'd28356;
-      8'd46  : gain_value = 16'd27762;
-      8'd47  : gain_value = 16'd27194;
-      8'd48  : gain_value = 16'd26649;
-      8'd49  : gain_value = 16'd26127;
-      8'd50  : gain_value = 16'd25626;
-      8'd51  : gain_value = 16'd25145;
-      8'd52  : gain_value = 16'd24682;
-      8'd53  : gain_value = 16'd24237;
-      8'd54  : gain_value = 16'd23808;
-      8'd55  : gain_value = 16'd23396;
-      8'd56  : gain_value = 16'd22998;
-      8'd57  : gain_value = 16'd22614;
-      8'd58  : gain_value = 16'd22244;
-      8'd59  : gain_value = 16'd21886;
-      8'd60  : gain_value = 16'd21541;
-      8'd61  : gain_value = 16'd21207;
-      8'd62  : gain_value = 16'd20884;
-      8'd63  : gain_value = 16'd20572;
-      8'd64  : gain_value = 16'd20269;
-      8'd65  : gain_value = 16'd19976;
-      8'd66  : gain_value = 16'd19692;
-      8'd67  : gain_value = 16'd19417;
-      8'd68  : gain_value = 16'd19150;
-      8'd69  : gain_value = 16'd18891;
-      8'd70  : gain_value = 16'd18640;
-      8'd71  : gain_value = 16'd18396;
-      8'd72  : gain_value = 16'd18159;
-      8'd73  : gain_value = 16'd17928;
-      8'd74  : gain_value = 16'd17704;
-      8'd75  : gain_value = 16'd17486;
-      8'd76  : gain_value = 16'd17274;
-      8'd77  : gain_value = 16'd17068;
-      8'd78  : gain_value = 16'd16868;
-      8'd79  : gain_value = 16'd16672;
-      8'd80  : gain_value = 16'd16482;
-      8'd81  : gain_value = 16'd16297;
-      8'd82  : gain_value = 16'd16116;
-      8'd83  : gain_value = 16'd15940;
-      8'd84  : gain_value = 16'd15768;
-      8'd85  : gain_value = 16'd15601;
-      8'd86  : gain_value = 16'd15437;
-      8'd87  : gain_value = 16'd15278;
-      8'd88  : gain_value = 16'd15122;
-      8'd89  : gain_value = 16'd14970;
-      8'd90  : gain_value = 16'd14822;
-      8'd91  : gain_value = 16'd14677;
-      8'd92  : gain_value = 16'd14536;
-      8'd93  : gain_value = 16'd14397;
-      8'd94  : gain_value = 16'd14262;
-      8'd95  : gain_value = 16'd14130;
-      8'd96  : gain_value = 16'd14001;
-      8'd97  : gain_value = 16'd13874;
-      8'd98  : gain_value = 16'd13751;
-      8'd99  : gain_value = 16'd13630;
-      8'd100 : gain_value = 16'd13512;
-      8'd101 : gain_value = 16'd13396;
-      8'd102 : gain_value = 16'd13283;
-      8'd103 : gain_value = 16'd13172;
-      8'd104 : gain_value = 16'd13064;
-      8'd105 : gain_value = 16'd12957;
-      8'd106 : gain_value = 16'd12853;
-      8'd107 : gain_value = 16'd12751;
-      8'd108 : gain_value = 16'd12651;
-      8'd109 : gain_value = 16'd12554;
-      8'd110 : gain_value = 16'd12458;
-      8'd111 : gain_value = 16'd12364;
-      8'd112 : gain_value = 16'd12272;
-      8'd113 : gain_value = 16'd12181;
-      8'd114 : gain_value = 16'd12093;
-      8'd115 : gain_value = 16'd12006;
-      8'd116 : gain_value = 16'd11921;
-      8'd117 : gain_value = 16'd11838;
-      8'd118 : gain_value = 16'd11756;
-      8'd119 : gain_value = 16'd11675;
-      8'd120 : gain_value = 16'd11597;
-      8'd121 : gain_value = 16'd11519;
-      8'd122 : gain_value = 16'd11443;
-      8'd123 : gain_value = 16'd11369;
-      8'd124 : gain_value = 16'd11296;
-      8'd125 : gain_value = 16'd11224;
-      8'd126 : gain_value = 16'd11154;
-      8'd127 : gain_value = 16'd11085;
-      8'd128 : gain_value = 16'd11017;
-      8'd129 : gain_value = 16'd10950;
-      8'd130 : gain_value = 16'd10885;
-      8'd131 : gain_value = 16'd10821;
-      8'd132 : gain_value = 16'd10758;
-      8'd133 : gain_value = 16'd10696;
-      8'd134 : gain_value = 16'd10635;
-      8'd135 : gain_value = 16'd10576;
-      8'd136 : gain_value = 16'd10517;
-      8'd137 : gain_value = 16'd10459;
-      8'd138 : gain_value = 16'd10403;
-      8'd139 : gain_value = 16'd10347;
-      8'd140 : gain_value = 16'd10292;
-      8'd141 : gain_value = 16'd10239;
-      8'd142 : gain_value = 16'd10186;
-      8'd143 : gain_value = 16'd10134;
-      8'd144 : gain_value = 16'd10083;
-      8'd145 : gain_value = 16'd10033;
-      8'd146 : gain_value = 16'd9984;
-      8'd147 : gain_value = 16'd9936;
-      8'd148 : gain_value = 16'd9888;
-      8'd149 : gain_value = 16'd9842;
-      8'd150 : gain_value = 16'd9796;
-      8'd151 : gain_value = 16'd9751;
-      8'd152 : gain_value = 16'd9707;
-      8'd153 : gain_value = 16'd9663;
-      8'd154 : gain_value = 16'd9620;
-      8'd155 : gain_value = 16'd9578;
-      8'd156 : gain_value = 16'd9537;
-      8'd157 : gain_value = 16'd9496;
-      8'd158 : gain_value = 16'd9457;
-      8'd159 : gain_value = 16'd9417;
-      8'd160 : gain_value = 16'd9379;
-      8'd161 : gain_value = 16'd9341;
-      8'd162 : gain_value = 16'd9304;
-      8'd163 : gain_value = 16'd9267;
-      8'd164 : gain_value = 16'd9231;
-      8'd165 : gain_value = 16'd9196;
-      8'd166 : gain_value = 16'd9161;
-      8'd167 : gain_value = 16'd9127;
-      8'd168 : gain_value = 16'd9094;
-      8'd169 : gain_value = 16'd9061;
-      8'd170 : gain_value = 16'd9028;
-      8'd171 : gain_value = 16'd8997;
-      8'd172 : gain_value = 16'd8965;
-      8'd173 : gain_value = 16'd8935;
-      8'd174 : gain_value = 16'd8905;
-      8'd175 : gain_value = 16'd8875;
-      8'd176 : gain_value = 16'd8846;
-      8'd177 : gain_value = 16'd8817;
-      8'd178 : gain_value = 16'd8789;
-      8'd179 : gain_value = 16'd8762;
-      8'd180 : gain_value = 16'd8735;
-      8'd181 : gain_value = 16'd8708;
-      8'd182 : gain_value = 16'd8682;
-      8'd183 : gain_value = 16'd8657;
-      8'd184 : gain_value = 16'd8632;
-      8'd185 : gain_value = 16'd8607;
-      8'd186 : gain_value = 16'd8583;
-      8'd187 : gain_value = 16'd8559;
-      8'd188 : gain_value = 16'd8536;
-      8'd189 : gain_value = 16'd8513;
-      8'd190 : gain_value = 16'd8491;
-      8'd191 : gain_value = 16'd8469;
-      8'd192 : gain_value = 16'd8447;
-      8'd193 : gain_value = 16'd8426;
-      8'd194 : gain_value = 16'd8406;
-      8'd195 : gain_value = 16'd8385;
-      8'd196 : gain_value = 16'd8365;
-      8'd197 : gain_value = 16'd8346;
-      8'd198 : gain_value = 16'd8327;
-      8'd199 : gain_value = 16'd8308;
-      8'd200 : gain_value = 16'd8290;
-      8'd201 : gain_value = 16'd8272;
-      8'd202 : gain_value = 16'd8255;
-      8'd203 : gain_value = 16'd8238;
-      8'd204 : gain_value = 16'd8221;
-      8'd205 : gain_value = 16'd8205;
-      8'd206 : gain_value = 16'd8189;
-      8'd207 : gain_value = 16'd8173;
-      8'd208 : gain_value = 16'd8158;
-      8'd209 : gain_value = 16'd8143;
-      8'd210 : gain_value = 16'd8129;
-      8'd211 : gain_value = 16'd8115;
-      8'd212 : gain_value = 16'd8101;
-      8'd213 : gain_value = 16'd8088;
-      8'd214 : gain_value = 16'd8074;
-      8'd215 : gain_value = 16'd8062;
-      8'd216 : gain_value = 16'd8049;
-      8'd217 : gain_value = 16'd8037;
-      8'd218 : gain_value = 16'd8026;
-      8'd219 : gain_value = 16'd8014;
-      8'd220 : gain_value = 16'd8003;
-      8'd221 : gain_value = 16'd7993;
-      8'd222 : gain_value = 16'd7982;
-      8'd223 : gain_value = 16'd7972;
-      8'd224 : gain_value = 16'd7962;
-      8'd225 : gain_value = 16'd7953;
-      8'd226 : gain_value = 16'd7944;
-      8'd227 : gain_value = 16'd7935;
-      8'd228 : gain_value = 16'd7927;
-      8'd229 : gain_value = 16'd7919;
-      8'd230 : gain_value = 16'd7911;
-      8'd231 : gain_value = 16'd7903;
-      8'd232 : gain_value = 16'd7896;
-      8'd233 : gain_value = 16'd7889;
-      8'd234 : gain_value = 16'd7883;
-      8'd235 : gain_value = 16'd7876;
-      8'd236 : gain_value = 16'd7870;
-      8'd237 : gain_value = 16'd7865;
-      8'd238 : gain_value = 16'd7859;
-      8'd239 : gain_value = 16'd7854;
-      8'd240 : gain_value = 16'd7850;
-      8'd241 : gain_value = 16'd7845;
-      8'd242 : gain_value = 16'd7841;
-      8'd243 : gain_value = 16'd7837;
-      8'd244 : gain_value = 16'd7834;
-      8'd245 : gain_value = 16'd7830;
-      8'd246 : gain_value = 16'd7827;
-      8'd247 : gain_value = 16'd7825;
-      8'd248 : gain_value = 16'd7822;
-      8'd249 : gain_value = 16'd7820;
-      8'd250 : gain_value = 16'd7819;
-      8'd251 : gain_value = 16'd7817;
-      8'd252 : gain_value = 16'd7816;
-      8'd253 : gain_value = 16'd7815;
-      8'd254 : gain_value = 16'd7814;
-      8'd255 : gain_value = 16'd7814;
-      default:  gain_value = 16'd0;
-    endcase
-  end
+  // Gain entries below 32 are 0
+  localparam [256*16-1:0] GAIN_TABLE = {
+    16'd7814, 16'd7814, 16'd7815, 16'd7816, 16'd7817, 16'd7819, 16'd7820, 16'd7822,
+    16'd7825, 16'd7827, 16'd7830, 16'd7834, 16'd7837, 16'd7841, 16'd7845, 16'd7850,
+    16'd7854, 16'd7859, 16'd7865, 16'd7870, 16'd7876, 16'd7883, 16'd7889, 16'd7896,
+    16'd7903, 16'd7911, 16'd7919, 16'd7927, 16'd7935, 16'd7944, 16'd7953, 16'd7962,
+    16'd7972, 16'd7982, 16'd7993, 16'd8003, 16'd8014, 16'd8026, 16'd8037, 16'd8049,
+    16'd8062, 16'd8074, 16'd8088, 16'd8101, 16'd8115, 16'd8129, 16'd8143, 16'd8158,
+    16'd8173, 16'd8189, 16'd8205, 16'd8221, 16'd8238, 16'd8255, 16'd8272, 16'd8290,
+    16'd8308, 16'd8327, 16'd8346, 16'd8365, 16'd8385, 16'd8406, 16'd8426, 16'd8447,
+    16'd8469, 16'd8491, 16'd8513, 16'd8536, 16'd8559, 16'd8583, 16'd8607, 16'd8632,
+    16'd8657, 16'd8682, 16'd8708, 16'd8735, 16'd8762, 16'd8789, 16'd8817, 16'd8846,
+    16'd8875, 16'd8905, 16'd8935, 16'd8965, 16'd8997, 16'd9028, 16'd9061, 16'd9094,
+    16'd9127, 16'd9161, 16'd9196, 16'd9231, 16'd9267, 16'd9304, 16'd9341, 16'd9379,
+    16'd9417, 16'd9457, 16'd9496, 16'd9537, 16'd9578, 16'd9620, 16'd9663, 16'd9707,
+    16'd9751, 16'd9796, 16'd9842, 16'd9888, 16'd9936, 16'd9984, 16'd10033, 16'd10083,
+    16'd10134, 16'd10186, 16'd10239, 16'd10292, 16'd10347, 16'd10403, 16'd10459, 16'd10517,
+    16'd10576, 16'd10635, 16'd10696, 16'd10758, 16'd10821, 16'd10885, 16'd10950, 16'd11017,
+    16'd11085, 16'd11154, 16'd11224, 16'd11296, 16'd11369, 16'd11443, 16'd11519, 16'd11597,
+    16'd11675, 16'd11756, 16'd11838, 16'd11921, 16'd12006, 16'd12093, 16'd12181, 16'd12272,
+    16'd12364, 16'd12458, 16'd12554, 16'd12651, 16'd12751, 16'd12853, 16'd12957, 16'd13064,
+    16'd13172, 16'd13283, 16'd13396, 16'd13512, 16'd13630, 16'd13751, 16'd13874, 16'd14001,
+    16'd14130, 16'd14262, 16'd14397, 16'd14536, 16'd14677, 16'd14822, 16'd14970, 16'd15122,
+    16'd15278, 16'd15437, 16'd15601, 16'd15768, 16'd15940, 16'd16116, 16'd16297, 16'd16482,
+    16'd16672, 16'd16868, 16'd17068, 16'd17274, 16'd17486, 16'd17704, 16'd17928, 16'd18159,
+    16'd18396, 16'd18640, 16'd18891, 16'd19150, 16'd19417, 16'd19692, 16'd19976, 16'd20269,
+    16'd20572, 16'd20884, 16'd21207, 16'd21541, 16'd21886, 16'd22244, 16'd22614, 16'd22998,
+    16'd23396, 16'd23808, 16'd24237, 16'd24682, 16'd25145, 16'd25626, 16'd26127, 16'd26649,
+    16'd27194, 16'd27762, 16'd28356, 16'd28977, 16'd29626, 16'd30307, 16'd31021, 16'd31770,
+    16'd32558, 16'd33388, 16'd34262, 16'd35184, 16'd36159, 16'd37190, 16'd38284, 16'd39446,
+    16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0,
+    16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0,
+    16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0,
+    16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0, 16'd0
+  };
 
-  always @(*) begin
-    case (weight_addr)
-      6'd0  : weight_value = 23'd4129528;
-      6'd1  : weight_value = 23'd4004398;
-      6'd2  : weight_value = 23'd3884871;
-      6'd3  : weight_value = 23'd3770616;
-      6'd4  : weight_value = 23'd3661329;
-      6'd5  : weight_value = 23'd3556725;
-      6'd6  : weight_value = 23'd3456540;
-      6'd7  : weight_value = 23'd3360530;
-      6'd8  : weight_value = 23'd3268465;
-      6'd9  : weight_value = 23'd3180132;
-      6'd10 : weight_value = 23'd3095332;
-      6'd11 : weight_value = 23'd3013880;
-      6'd12 : weight_value = 23'd2935601;
-      6'd13 : weight_value = 23'd2860332;
-      6'd14 : weight_value = 23'd2787921;
-      6'd15 : weight_value = 23'd2718226;
-      6'd16 : weight_value = 23'd2651112;
-      6'd17 : weight_value = 23'd2586453;
-      6'd18 : weight_value = 23'd2524131;
-      6'd19 : weight_value = 23'd2464035;
-      6'd20 : weight_value = 23'd2406060;
-      6'd21 : weight_value = 23'd2350107;
-      6'd22 : weight_value = 23'd2296083;
-      6'd23 : weight_value = 23'd2243901;
-      6'd24 : weight_value = 23'd2193478;
-      6'd25 : weight_value = 23'd2144736;
-      6'd26 : weight_value = 23'd2097600;
-      6'd27 : weight_value = 23'd2052001;
-      6'd28 : weight_value = 23'd2007874;
-      6'd29 : weight_value = 23'd1965154;
-      6'd30 : weight_value = 23'd1923784;
-      6'd31 : weight_value = 23'd1883706;
-      6'd32 : weight_value = 23'd1844868;
-      6'd33 : weight_value = 23'd1807218;
-      6'd34 : weight_value = 23'd1770710;
-      6'd35 : weight_value = 23'd1735297;
-      6'd36 : weight_value = 23'd1700935;
-      6'd37 : weight_value = 23'd1667584;
-      6'd38 : weight_value = 23'd1635205;
-      6'd39 : weight_value = 23'd1603759;
-      6'd40 : weight_value = 23'd1573212;
-      6'd41 : weight_value = 23'd1543529;
-      6'd42 : weight_value = 23'd1514679;
-      6'd43 : weight_value = 23'd1486630;
-      6'd44 : weight_value = 23'd1459353;
-      6'd45 : weight_value = 23'd1432820;
-      6'd46 : weight_value = 23'd1407004;
-      6'd47 : weight_value = 23'd1381879;
-      6'd48 : weight_value = 23'd1357422;
-      6'd49 : weight_value = 23'd1333608;
-      6'd50 : weight_value = 23'd1310415;
-      6'd51 : weight_value = 23'd1287822;
-      6'd52 : weight_value = 23'd1265808;
-      6'd53 : weight_value = 23'd1244354;
-      6'd54 : weight_value = 23'd1223441;
-      6'd55 : weight_value = 23'd1203051;
-      6'd56 : weight_value = 23'd1183166;
-      6'd57 : weight_value = 23'd1163770;
-      6'd58 : weight_value = 23'd1144848;
-      6'd59 : weight_value = 23'd1126383;
-      6'd60 : weight_value = 23'd1108361;
-      6'd61 : weight_value = 23'd1090768;
-      6'd62 : weight_value = 23'd1073591;
-      6'd63 : weight_value = 23'd1056816;
-      default: weight_value = 23'd0;
-    endcase
-  end
+  localparam [64*23-1:0] WEIGHT_TABLE = {
+    23'd1056816, 23'd1073591, 23'd1090768, 23'd1108361, 23'd1126383, 23'd1144848, 23'd1163770, 23'd1183166,
+    23'd1203051, 23'd1223441, 23'd1244354, 23'd1265808, 23'd1287822, 23'd1310415, 23'd1333608, 23'd1357422,
+    23'd1381879, 23'd1407004, 23'd1432820, 23'd1459353, 23'd1486630, 23'd1514679, 23'd1543529, 23'd1573212,
+    23'd1603759, 23'd1635205, 23'd1667584, 23'd1700935, 23'd1735297, 23'd1770710, 23'd1807218, 23'd1844868,
+    23'd1883706, 23'd1923784, 23'd1965154, 23'd2007874, 23'd2052001, 23'd2097600, 23'd2144736, 23'd2193478,
+    23'd2243901, 23'd2296083, 23'd2350107, 23'd2406060, 23'd2464035, 23'd2524131, 23'd2586453, 23'd2651112,
+    23'd2718226, 23'd2787921, 23'd2860332, 23'd2935601, 23'd3013880, 23'd3095332, 23'd3180132, 23'd3268465,
+    23'd3360530, 23'd3456540, 23'd3556725, 23'd3661329, 23'd3770616, 23'd3884871, 23'd4004398, 23'd4129528
+  };
 
-  always @(*) begin
-    case (recip_addr)
-      6'd0  : recip_value = 17'd65028;
-      6'd1  : recip_value = 17'd64035;
-      6'd2  : recip_value = 17'd63072;
-      6'd3  : recip_value = 17'd62138;
-      6'd4  : recip_value = 17'd61231;
-      6'd5  : recip_value = 17'd60350;
-      6'd6  : recip_value = 17'd59494;
-      6'd7  : recip_value = 17'd58662;
-      6'd8  : recip_value = 17'd57852;
-      6'd9  : recip_value = 17'd57065;
-      6'd10 : recip_value = 17'd56299;
-      6'd11 : recip_value = 17'd55554;
-      6'd12 : recip_value = 17'd54828;
-      6'd13 : recip_value = 17'd54120;
-      6'd14 : recip_value = 17'd53431;
-      6'd15 : recip_value = 17'd52759;
-      6'd16 : recip_value = 17'd52103;
-      6'd17 : recip_value = 17'd51464;
-      6'd18 : recip_value = 17'd50840;
-      6'd19 : recip_value = 17'd50231;
-      6'd20 : recip_value = 17'd49637;
-      6'd21 : recip_value = 17'd49056;
-      6'd22 : recip_value = 17'd48489;
-      6'd23 : recip_value = 17'd47935;
-      6'd24 : recip_value = 17'd47393;
-      6'd25 : recip_value = 17'd46864;
-      6'd26 : recip_value = 17'd46346;
-      6'd27 : recip_value = 17'd45839;
-      6'd28 : recip_value = 17'd45344;
-      6'd29 : recip_value = 17'd44859;
-      6'd30 : recip_value = 17'd44384;
-      6'd31 : recip_value = 17'd43919;
-      6'd32 : recip_value = 17'd43464;
-      6'd33 : recip_value = 17'd43019;
-      6'd34 : recip_value = 17'd42582;
-      6'd35 : recip_value = 17'd42154;
-      6'd36 : recip_value = 17'd41734;
-      6'd37 : recip_value = 17'd41323;
-      6'd38 : recip_value = 17'd40920;
-      6'd39 : recip_value = 17'd40525;
-      6'd40 : recip_value = 17'd40137;
-      6'd41 : recip_value = 17'd39756;
-      6'd42 : recip_value = 17'd39383;
-      6'd43 : recip_value = 17'd39017;
-      6'd44 : recip_value = 17'd38657;
-      6'd45 : recip_value = 17'd38304;
-      6'd46 : recip_value = 17'd37958;
-      6'd47 : recip_value = 17'd37617;
-      6'd48 : recip_value = 17'd37283;
-      6'd49 : recip_value = 17'd36954;
-      6'd50 : recip_value = 17'd36631;
-      6'd51 : recip_value = 17'd36314;
-      6'd52 : recip_value = 17'd36003;
-      6'd53 : recip_value = 17'd35696;
-      6'd54 : recip_value = 17'd35395;
-      6'd55 : recip_value = 17'd35099;
-      6'd56 : recip_value = 17'd34808;
-      6'd57 : recip_value = 17'd34521;
-      6'd58 : recip_value = 17'd34239;
-      6'd59 : recip_value = 17'd33962;
-      6'd60 : recip_value = 17'd33689;
-      6'd61 : recip_value = 17'd33421;
-      6'd62 : recip_value = 17'd33157;
-      6'd63 : recip_value = 17'd32897;
-      default: recip_value = 17'd0;
-    endcase
-  end
+  localparam [64*17-1:0] RECIP_TABLE = {
+    17'd32897, 17'd33157, 17'd33421, 17'd33689, 17'd33962, 17'd34239, 17'd34521, 17'd34808,
+    17'd35099, 17'd35395, 17'd35696, 17'd36003, 17'd36314, 17'd36631, 17'd36954, 17'd37283,
+    17'd37617, 17'd37958, 17'd38304, 17'd38657, 17'd39017, 17'd39383, 17'd39756, 17'd40137,
+    17'd40525, 17'd40920, 17'd41323, 17'd41734, 17'd42154, 17'd42582, 17'd43019, 17'd43464,
+    17'd43919, 17'd44384, 17'd44859, 17'd45344, 17'd45839, 17'd46346, 17'd46864, 17'd47393,
+    17'd47935, 17'd48489, 17'd49056, 17'd49637, 17'd50231, 17'd50840, 17'd51464, 17'd52103,
+    17'd52759, 17'd53431, 17'd54120, 17'd54828, 17'd55554, 17'd56299, 17'd57065, 17'd57852,
+    17'd58662, 17'd59494, 17'd60350, 17'd61231, 17'd62138, 17'd63072, 17'd64035, 17'd65028
+  };
+
+  assign gain_value   = GAIN_TABLE[gain_addr*16 +: 16];
+  assign weight_value = WEIGHT_TABLE[weight_addr*23 +: 23];
+  assign recip_value  = RECIP_TABLE[recip_addr*17 +: 17];
 
 endmodule
