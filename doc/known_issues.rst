@@ -333,14 +333,6 @@ the run.
      - Hold uses a smaller uncertainty than setup because jitter does not act
        on a hold check. With 50 ps the hold repair of ``vz_report`` ran out of
        buffers.
-   * - Input stage and window control not laid out after the DC window removal
-     - The window removal changed ``vz_input`` and ``vz_win``, and neither
-       was laid out, proved equal or run at gate level again, nor was the
-       whole build synthesized again. ``vz_input`` of the small build
-       synthesizes to 21,606 cells and 4,387 registers against 10,627 and
-       2,717 before, with the clock met by 30 ps in the layout estimate and
-       its latest path through the update multiplier (``make synth-unit
-       UNIT=vz_input BUILD=small``).
    * - Layout of the large build not run
      - ``make pnr`` takes the small build unit by unit. The large build is
        synthesized and timed whole (``make synth``) but not laid out.
@@ -433,13 +425,6 @@ the run.
        without counting them in OB_DROP or RP_DROP. A decoder sees the loss
        only as a gap in the sequence numbers. A drop flag on the first symbol
        after such a loss was not built.
-   * - Whole small build 6 ps short in the synthesis estimate
-     - ``make synth-small`` estimates the small build at -6 ps on a path of
-       the correlator's subblock bank (b3_clear to acc_ci[38]) that no mend
-       changed, and ``make synth`` the large build at +18 ps. vz_sbc laid out
-       alone meets setup with +100.7 ps. The estimate moves by tens of
-       picoseconds from run to run on unchanged paths, so its margin is thin
-       and this miss was not mended.
    * - Gate-level one-frame run on the event simulator not finished
      - The one-frame test passes on the synthesized small build of the release
        under Verilator (``make gate-top-frame``), which is two-state and reads

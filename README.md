@@ -114,10 +114,10 @@ the relative threshold mode with T² 0.94.
 | Sampling-clock offset of 400 ppm at N 256 from lock | EVM after a schedule move within 3 dB of the median | -23.4 against -26.2 dB (large), -24.8 against -25.7 dB (small), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
 | 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | frame 2 exact, 2 wrong in frame 3 on subcarriers -1656 and -1603 at the band edge (float chain on the same windows 1), frame 1 within its bound, none next to DC (missed, listed) | `make test-top` (`drift_converged_from_lock`) |
 | DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 15,888 and 15,890 groups (small) and 15,885 and 15,925 (large) against 16,383; small build 15 and 31 wrong against the float chain's 15 and 26 (before the step and after settling) with offsets and 15 and 25 against 15 and 25 without, large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
-| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | fourteen units laid out, the eight units changed since release 1.0 (vz_input, vz_acq, vz_sbc, vz_win, vz_chest, vz_mrc, vz_obuf, vz_report) again on the RTL before the DC window removal: worst setup +100.7 ps (vz_sbc), worst hold +5.5 ps (vz_sbc), no router violation, every unit proved equal to its RTL; vz_input and vz_win changed since and are not laid out again (vz_input synthesizes to 21,606 cells against 10,627, met by 30 ps in the estimate); paths between units are not covered (see below) | `make pnr` |
-| Full large build, synthesis estimate | no negative slack | +18 ps, 324,831 cells on the RTL before the DC window removal (the whole small build -6 ps on an unchanged correlator path, missed, `make synth-small`) | `make synth` |
+| Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out on the current RTL: worst setup +76.6 ps (vz_input), worst hold +5.5 ps (vz_sbc), no router violation, every unit proved equal to its RTL; paths between units are not covered (see below) | `make pnr` |
+| Full large build, synthesis estimate | no negative slack | +19 ps, 347,073 cells (the whole small build +29 ps, 341,168 cells, `make synth-small`) | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 90.8 % lines, 96.7 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
-| Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the RTL before the DC window removal | `make gate-top-reset` |
+| Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the current RTL | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the netlist of the RTL before the DC window removal; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged, and the later netlists were not run there | `make gate-top-frame`, `make gate-top-event` |
 
 The acquisition hold of the DC removal lasts 2N groups after reset. The
