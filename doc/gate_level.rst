@@ -71,8 +71,8 @@ Clock relaxed                     no
 ================================  ==============================================
 
 The reset run and the one-frame run under Verilator were repeated on the
-netlist of the current RTL, after the mends of the release faults (327,280
-cells, estimate -6 ps, ``syn/results.rst`` section 4). Both passed, with the
+netlist of the current RTL, with the DC removal measured over the FFT windows
+(341,168 cells, estimate +29 ps, ``syn/results.rst`` section 4). Both passed, with the
 results given below for them. The one-frame run on the event simulator was
 not repeated.
 

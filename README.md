@@ -118,7 +118,7 @@ the relative threshold mode with T² 0.94.
 | Full large build, synthesis estimate | no negative slack | +19 ps, 347,073 cells (the whole small build +29 ps, 341,168 cells, `make synth-small`) | `make synth` |
 | Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 90.8 % lines, 96.7 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the current RTL | `make gate-top-reset` |
-| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the netlist of the RTL before the DC window removal; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged, and the later netlists were not run there | `make gate-top-frame`, `make gate-top-event` |
+| Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the netlist of the current RTL; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged, and the later netlists were not run there | `make gate-top-frame`, `make gate-top-event` |
 
 The acquisition hold of the DC removal lasts 2N groups after reset. The
 table gives the delay it adds to the first preamble found from reset, measured
@@ -381,22 +381,24 @@ longest first:
   longest tests start first (`MUTANT_FIRST`).
 
 The last `.ci/run` on a fresh clone with an empty HOME ran every step in
-3,086 s on eight cores, with layout and synthesis runs sharing the machine
-for most of it, and passed. The run before it failed on two tests of the
-large build and on the coverage report's exclusion row of window control,
-whose line had moved. The two tests failed under a window placement rule
-that was then withdrawn, and the row was moved to its line. The table gives the steps of the passing
-run, with the times of the long steps from the start of the job pool.
+1,531 s on eight cores, with layout and gate-level runs sharing the machine
+for part of it, and passed. The run before it failed on the coverage report
+alone: each entry of the window DC removal's tables was a line of its own in
+every instance, which took the line figure to 86.6 %, and the exclusion row
+of the window schedule's state default had lost its line. The tables became
+packed constants checked entry by entry (`make test-dcrom`), and the row was
+moved to its line. The table gives the steps of the passing run, with the
+times of the long steps from the start of the job pool.
 
 | Step | Make target | Result | Time |
 |---|---|---|---|
-| lint | `make lint` | passed | 15 s |
-| elab | `make elab` | passed | 3 s |
-| test | `make test` | passed, 757 passed, 0 failed, 22 failed runs of tests as listed in `dv/known_failures.txt` | 3,042 s |
-| mutants | `make mutants` | passed, 26 killed, 3 proved equivalent, 1 waived | 2,437 s |
-| coverage | `make coverage` | passed | 2,233 s |
-| formal | `make formal` | passed, 17 proofs | 751 s |
-| coverage report | `make coverage-report` | passed, 90.8 % of lines, 96.7 % of branches, 39 of 39 cover points | 11 s |
+| lint | `make lint` | passed | 7 s |
+| elab | `make elab` | passed | 1 s |
+| test | `make test` | passed, 796 passed, 0 failed, 20 failed runs of tests as listed in `dv/known_failures.txt` | 1,510 s |
+| mutants | `make mutants` | passed, 26 killed, 3 proved equivalent, 1 waived | 1,051 s |
+| coverage | `make coverage` | passed | 883 s |
+| formal | `make formal` | passed, 17 proofs | 322 s |
+| coverage report | `make coverage-report` | passed, 91.0 % of lines, 96.5 % of branches, 39 of 39 cover points | 6 s |
 
 The longest single jobs set the shortest possible run. Measured earlier one
 at a time, the proof of mutant row 8 took 325 to 581 s of processor time,
