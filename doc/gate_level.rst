@@ -101,9 +101,10 @@ Verilator             frame, no overflow or drop, the 8 data symbols of the
 (``gate-top-frame``)  frame delivered once with matching reports, and 3,056
                       soft bits with no wrong sign and none at zero, as on
                       the RTL. The test ends at 154,865 ns (59,472 cycles).
-                      The target took 2,507 s with flattening, of which the
-                      test run took 499 s, on a machine shared with other
-                      runs. The release netlist passed the same way.
+                      The target took about 1,860 s with flattening, of
+                      which the test run took 395 s, on a machine shared
+                      with the CI run. The release netlist passed the same
+                      way.
 ====================  ======================================================
 
 The wall times of the one-frame run under Verilator are listed in the table
