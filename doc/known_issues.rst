@@ -397,6 +397,15 @@ the run.
        per antenna, ``make study-weights``). The first failed review (design
        review AW1 to AW9), and the second misses its closed-loop criteria in
        14 of 200 target realizations. Neither is built.
+   * - First demodulated frame with a much weaker second antenna
+     - In runs of the closed-loop model of the input stage, acquisition,
+       correlator and window control with the bit-exact chain behind it, a
+       second antenna whose channel is 10 dB weaker than the first failed the
+       first demodulated frame (worst -20.65 dB), also with every front-end
+       estimate taken from the strong antenna alone. The FFT's block exponent
+       is shared over the antennas and rose from 1 or 2 to 4 there, which may
+       be the cause. The runs were made outside the make targets, and the
+       case was neither traced nor run at the top level.
    * - DFT-domain interpolation of release 1.1 not complete
      - The specification (DFT-Domain Interpolation, Transform Engine), the
        transform engine with its testbench (``make test-chest_engine``), the
