@@ -1631,7 +1631,7 @@ RTL.
      - none
 
 The fourth table gives the findings on noise weights for the acquisition and
-correlator sums (shifts 2^-u from each antenna's noise E - |P| at lock, carried
+correlator sums (shifts 2^-u from each antenna's noise E - \|P\| at lock, carried
 with the plateau reference into the correlator, study at ``make
 study-weights``). The rule was not built.
 
