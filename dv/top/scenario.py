@@ -361,6 +361,13 @@ def check_against_tx(report, stimulus, windows, delivered, bits_of, label="",
     return base
 
 
+def turned_back(samples, cfo):
+    """Window without its mean, turned back by the carrier offset cfo (cycles
+    per sample) that the NCO removed, so that it matches the input."""
+    window = samples - samples.mean()
+    return window * np.exp(2j * np.pi * cfo * np.arange(window.size))
+
+
 def window_offsets(stimulus, windows, base, cfo=0.0):
     """Window start minus body start of every demodulated window.
 
@@ -368,7 +375,7 @@ def window_offsets(stimulus, windows, base, cfo=0.0):
     The search spans L + N/4 on either side of the body start, so a window
     placed from a wrong schedule is found where it lies and not at the
     largest sidelobe near the prefix. The window is turned back by the
-    carrier offset cfo (cycles per sample) that the NCO removed from it.
+    carrier offset cfo.
     """
     row = stimulus.rows[0]
     antenna = stimulus.connected[0]
@@ -383,8 +390,7 @@ def window_offsets(stimulus, windows, base, cfo=0.0):
         span = l + n // 4
         start = max(0, body - span)
         segment = row[start: min(len(row), body + n + span)]
-        window = samples[antenna]
-        window = (window - window.mean()) * np.exp(2j * np.pi * cfo * np.arange(window.size))
+        window = turned_back(samples[antenna], cfo)
         corr = np.abs(np.correlate(segment, window, mode="valid"))
         offsets.append((desc, start + int(np.argmax(corr)) - body))
     return offsets

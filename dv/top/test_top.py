@@ -1920,13 +1920,6 @@ def dc_run(num_ant, shift, initial=DC_OFFSETS, step_value=DC_STEP_VALUE, in_sear
                  abs(to_lsb(step_value) - before), lead + cfg.frame_len, schedule)
 
 
-def with_offset(run, samples):
-    """Window without its mean, turned back by the carrier offset that the
-    NCO removed, so that it matches the input at any offset."""
-    window = samples - samples.mean()
-    return window * np.exp(2j * np.pi * run.cfo * np.arange(window.size))
-
-
 def place_windows(run, windows):
     """Transmitted symbol of every data window found in the input.
 
@@ -1945,7 +1938,7 @@ def place_windows(run, windows):
     for desc, samples in windows:
         if not desc["sym"]:
             continue
-        window = with_offset(run, samples[0])
+        window = scenario.turned_back(samples[0], run.cfo)
         corr = np.abs(np.fft.ifft(spectrum * np.conj(np.fft.fft(window, size))))[: x.size - n]
         first = int(np.argmax(corr))
         norm = np.linalg.norm(window) * np.sqrt(energy[first + n] - energy[first])
@@ -1959,7 +1952,7 @@ def window_start(run, sym, samples):
     n, l = run.cfg.n, run.cfg.l
     first = run.stimulus.lead + sym.body_start - 2 * l - 16
     segment = run.clean[0][max(first, 0): first + n + 3 * l + 32]
-    window = with_offset(run, samples[0])
+    window = scenario.turned_back(samples[0], run.cfo)
     corr = np.abs(np.correlate(segment, window, mode="valid"))
     best = int(np.argmax(corr))
     norm = np.linalg.norm(window) * np.linalg.norm(segment[best: best + n])

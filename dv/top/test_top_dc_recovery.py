@@ -286,56 +286,7 @@ async def dc_gear_up_carrier_offset(dut):
     failures = []
     for k, spacings, frames, seed in GEAR_CASES:
         label = f"K{k} {spacings:+} subcarrier seed {seed}: "
-        harness = await start(dut)
-        report = Report(dut._log)
-        num_ant = harness.num_ant
-        ant_en = (1 << num_ant) - 1
-        cfg = Config(n=256, l=32, b=8, d=12, bits=4, k=k)
-        configs = [cfg] * frames
-        stimulus = scenario.build(configs, num_ant, list(range(num_ant)), cfo=spacings / cfg.n,
-                                  seed=seed)
-        settings = await setup(harness, cfg, ant_en)
-        stats = await play(harness, stimulus)
-        windows, delivered, tail = collect(harness, report)
-        report.note(f"{label}statistics at the end of the frames: {stats}")
-        report.check(stats["OVF"] == 0 and stats["OB_DROP"] == 0,
-                     f"{label}{stats['OVF']} input overflows, {stats['OB_DROP']} drops")
-        report.check(stats["LOCK_ACQ"] == 1 and stats["LOCK_LOST"] == 0,
-                     f"{label}lock acquired {stats['LOCK_ACQ']} times, lost "
-                     f"{stats['LOCK_LOST']} times")
-        scenario.compare_chain(report, windows, delivered, settings, label)
-        decoded = scenario.check_reports(report, harness.reports(), windows, label)
-        await check_counts(report, harness, windows, delivered)
-        base, _ = lock_base(report, decoded, label)
-        if base is None:
-            failures += report.failures
-            continue
-        demodulated = sorted({frame_of(d, base) for d, _ in scenario.demodulated(windows)
-                              if frame_of(d, base) < frames})
-        if not report.check(bool(demodulated) and demodulated[0] < frames - 2,
-                            f"{label}demodulated frames {demodulated}"):
-            failures += report.failures
-            continue
-        judged = set(range(demodulated[0] + 1, frames))
-        report.check(set(demodulated) >= judged, f"{label}frames {sorted(judged)} not all "
-                                                 f"demodulated: {demodulated}")
-        first = {demodulated[0]}
-        wrong, zeros, total = decision_errors(stimulus, windows, delivered, base, first)
-        report.note(f"{label}first demodulated frame {demodulated[0]}: {wrong} of {total} "
-                    f"decisions wrong, {zeros} zero")
-        by_frame = {f: int(decision_errors(stimulus, windows, delivered, base, {f})[0])
-                    for f in sorted(judged)}
-        report.note(f"{label}wrong decisions by frame {by_frame}")
-        wrong, zeros, total = decision_errors(stimulus, windows, delivered, base, judged)
-        bits = len(judged) * sum(tx.data_count(cfg, j) * cfg.bits for j in range(1, k + 1))
-        report.note(f"{label}frames {sorted(judged)}: {wrong} of {total} decisions wrong, "
-                    f"{zeros} zero")
-        report.check(total == bits, f"{label}{total} of {bits} soft bits delivered after the "
-                                    "first demodulated frame")
-        report.check(wrong == 0 and zeros == 0,
-                     f"{label}{wrong} of {total} decisions wrong and {zeros} zero after the "
-                     "first demodulated frame")
-        failures += report.failures
+        failures += await gear_up_case(dut, 4, k, spacings, frames, seed, label)
     scenario.finish(failures)
 
 
