@@ -390,8 +390,9 @@ not track, the removal uses min(k, 6) in place of k, a time constant of
 can lock on it. From 12 on the removal takes no per-sample step in lock. It
 measures the residual over every FFT window placed after the lock step and
 corrects the estimate once per window, the first window whole and later
-ones with the same time constant, so the signal next to DC no longer enters
-the estimate (input stage specification, Window Removal). With 1 to 11 it
+ones as a running mean that reaches this time constant once its weight sum
+has settled (input stage specification, Window removal). The signal next to
+DC therefore no longer enters the estimate. With 1 to 11 it
 steps up after lock one shift at a time, each held for its own time
 constant, and reaches k after (2^k - 2^min(k, 6))/256 FFT lengths. The protection against a lock on a settling
 offset is required for ACQ_THRESH above the search ceiling e^-2 = 0.1353 (0x22A6

@@ -118,10 +118,7 @@ the run.
        the study set (``make study-check``), but a strong echo late in the
        prefix moves the peak far enough to drop legal locks on one check,
        and at L = B schedules 9 to 17 samples off keep block means inside
-       the bound (design review LS1 to LS8). It is not built. At N 4,096,
-       L 8, B 8 and 1024-QAM the same jump gives a lock step of 208 against
-       the bound 136, and 37,231 of 191,370 decisions are wrong
-       (``top/late_lock_step_recovered_n4096``).
+       the bound (design review LS1 to LS8). It is not built.
    * - Sample-clock drift without an ISI-free region
      - At L = B a channel with any echo leaves every estimate without an
        ISI-free region, so no decision moves the schedule, and the no-ISI

@@ -119,7 +119,7 @@ group the stage computes the following.
    overflow).
 2. With k from 1 to 15 and the effective shift s = g + n (1 to 19), A becomes
    A + floor(y·2^19 / 2^s) at the end of cycle r + 2. In window mode
-   (``seq_lock`` high and k of 12 or more, section Window Removal) no sample
+   (``seq_lock`` high and k of 12 or more, section Window removal) no sample
    gives this step.
 3. The bus sample is y saturated to 16 bits.
 
