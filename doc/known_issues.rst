@@ -270,8 +270,9 @@ the run.
        and 17 of 814 at Ta 0.1353, 4 of them on noise alone (``make
        study-dc``). With the 13 pulses of ``top/dc_pulses_in_search`` at
        N 256 and ACQ_THRESH 0x2400 (Ta 0.1406) the small build locks once on
-       noise and delivers 6 symbols. ACQ_THRESH 0x3333, N 512 and the large
-       build give no lock. A test that does not depend on Ta, such as the
+       noise and delivers 6 symbols, and so does the same pulse run at
+       0x22A6 (Ta 0.1353), the lowest value with the protection.
+       ACQ_THRESH 0x3333, N 512 and the large build give no lock. A test that does not depend on Ta, such as the
        change of the search gear's estimate per antenna, was not built.
    * - DC protection needs Ta above 0.1353
      - With ACQ_THRESH below the search gear's ceiling e^-2 = 0.1353 a

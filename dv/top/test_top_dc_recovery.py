@@ -171,7 +171,7 @@ async def late_lock_step_recovered_n4096(dut):
 # DC pulses on one antenna while searching
 # -----------------------------------------------------------------------------
 # Noise only, with the offset of antenna DC_STEP_ANTENNA raised to 5 % of full
-# scale and lowered again after N/2 - 3N/16 to N/2 + 3N/16 groups. Rise and
+# scale and lowered again after N/2 + jN/32 groups, j = -6 to 6. Rise and
 # fall lie about N/2 apart, so both half windows of the lag N/2 metric see the
 # same settling.
 
@@ -188,8 +188,7 @@ def pulse_stimulus(cfg, num_ant, seed):
     sigma = PULSE_NOISE_RMS / np.sqrt(2)
     rows = sigma * (rng.normal(size=(num_ant, groups)) + 1j * rng.normal(size=(num_ant, groups)))
     strobes = channel.strobe(rows, num_ant, skew=[a % 4 for a in range(num_ant)], seed=seed)
-    widths = np.rint(np.linspace(n // 2 - 3 * n // 16, n // 2 + 3 * n // 16,
-                                 PULSE_COUNT)).astype(int)
+    widths = [n // 2 + j * n // 32 for j in range(-(PULSE_COUNT // 2), PULSE_COUNT // 2 + 1)]
     pulses = [(first + p * PULSE_SPACING_FFTS * n, int(w)) for p, w in enumerate(widths)]
     offsets = [np.zeros(groups, complex) for _ in range(num_ant)]
     for rise, width in pulses:
@@ -229,14 +228,15 @@ async def dc_pulses_in_search(dut):
 
 
 # ACQ_THRESH between the search ceiling e^-2 (0x22A6) and its reset value,
-# where the register description still requires the protection.
+# where the register description still requires the protection. 0x22A6 is
+# the lowest value covered.
 
-LOW_THRESHOLDS = (0x3333, 0x2400)
+LOW_THRESHOLDS = (0x3333, 0x2400, 0x22A6)
 
 
 @cocotb.test()
 async def dc_pulses_in_search_low_thresh(dut):
-    """The pulses of dc_pulses_in_search at ACQ_THRESH 0x3333 and 0x2400: no lock."""
+    """The pulses of dc_pulses_in_search at ACQ_THRESH 0x3333, 0x2400 and 0x22A6: no lock."""
     failures = []
     for n in (256, 512):
         for threshold in LOW_THRESHOLDS:
