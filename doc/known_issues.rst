@@ -428,13 +428,21 @@ the run.
        FFT's stage module, because a one-group delay of two antennas is
        shorter than that module's three-cycle feedback. Every other stage,
        the twiddles and the delays are the FFT's own modules.
-   * - Symbols discarded by a withdrawn soft reset carry no drop flag
+   * - Symbols discarded by a withdrawn soft reset carry no drop flag (``top/srst_withdrawn_*``)
      - When a soft-reset request is withdrawn, the output buffer and the
        report assembler discard every symbol and report they hold or receive
        during the request, without the drop flag on the next symbol and
        without counting them in OB_DROP or RP_DROP. A decoder sees the loss
        only as a gap in the sequence numbers. A drop flag on the first symbol
-       after such a loss was not built.
+       after such a loss was not built. The early-half FIFO holds the report
+       halves of every symbol between window control and the channel
+       estimator, so 14 reports are lost on the small build and 28 on the
+       large one (15 after a loss of lock) while their symbols are delivered.
+       With soft-bit TREADY low for three symbol periods before symbol 6,
+       symbols 7 and 8, held whole in the buffer, are lost and symbol 10
+       follows without the drop flag. The rule that the tests check is that
+       a withdrawn request loses only the rest of the cut packet, and that
+       any other loss is flagged and counted.
    * - Gate-level one-frame run on the event simulator not finished
      - The one-frame test passes on the synthesized small build of the release
        under Verilator (``make gate-top-frame``), which is two-state and reads

@@ -36,7 +36,8 @@ TOP_PARTS                := dcwindow dcstep dcstepoffset frames decisions gearsw
                            reconfiguration acquisition dc all one resets drift throughput \
                            lockstep newn spacing shortn seed spread seedgap stepwait gear \
                            cutpre finecfo combiner lossissue pulse srstlock withdrawsb \
-                           withdrawrp withdrawlost tracking latestep dcgear dcpulse lowthresh \
+                           withdrawrp withdrawlost withdrawopen withdrawheld tracking latestep \
+                           dcgear dcpulse lowthresh \
                            latestepmax noisiecho
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
@@ -68,6 +69,8 @@ TOP_PART_srstlock        := srst_after_lock_read
 TOP_PART_withdrawsb      := srst_withdrawn_decoder
 TOP_PART_withdrawrp      := srst_withdrawn_report
 TOP_PART_withdrawlost    := srst_withdrawn_lock_lost
+TOP_PART_withdrawopen    := srst_withdrawn_open_symbol
+TOP_PART_withdrawheld    := srst_withdrawn_held_symbols
 TOP_PART_latestep        := late_lock_step_recovered$$
 TOP_PART_latestepmax     := late_lock_step_recovered_n4096
 TOP_PART_dcgear          := dc_gear_up_carrier_offset

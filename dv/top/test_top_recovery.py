@@ -5,16 +5,16 @@
 import numpy as np
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from vzmodel.tx import Config
 
 import scenario
-from scenario import Report
+from scenario import Report, decode_report
 from test_top import (DC_SHIFT_STRICT, check_after_reset, check_stats,
                       finish_and_collect, frames_end, hold_to_float, reset_stimulus,
                       setup, split_runs, start, wait_mid_packet)
-from vztop import HDL, Harness, split_symbols
+from vztop import HDL, Harness, decode_sb_user, field_of, split_symbols
 
 ENABLE = 1 << HDL["RF_CTRL_RX_ENABLE_LSB"]
 SOFT_RESET = 1 << HDL["RF_CTRL_SOFT_RESET_LSB"]
@@ -120,6 +120,209 @@ async def wait_lock_lost(harness, limit, step=256):
     return False
 
 
+def later(seq, other):
+    return 0 < ((seq - other) & 0xFFFF) < 0x8000
+
+
+async def taken_beat(harness, limit):
+    """(seq, last) of the next soft-bit beat taken, or None."""
+    dut = harness.dut
+    for _ in range(limit):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.sb_tvalid.value) and int(dut.sb_tready.value):
+            user = decode_sb_user(int(dut.sb_tuser.value))
+            return user["seq"], int(dut.sb_tlast.value)
+    return None
+
+
+async def stall_inside(harness, seq, limit):
+    """Holds soft-bit TREADY low once two beats of symbol seq have been taken."""
+    dut = harness.dut
+    beats = 0
+    for _ in range(limit):
+        taken = await taken_beat(harness, limit)
+        if taken is None or later(taken[0], seq):
+            return False
+        beats = beats + 1 if taken == (seq, 0) else 0
+        if beats >= 2:
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            dut.sb_ready_low.value = 1
+            return True
+    return False
+
+
+async def stall_before(harness, seq, limit):
+    """Holds soft-bit TREADY low from the TLAST of the symbol delivered before
+    seq, so that the first beat of seq is presented and waits.
+
+    The order of data symbols is not known before lock, so TREADY falls after
+    every TLAST of an earlier symbol and rises again when the beat presented
+    next belongs to another symbol.
+    """
+    dut = harness.dut
+    for _ in range(limit):
+        taken = await taken_beat(harness, limit)
+        if taken is None:
+            return False
+        previous, last = taken
+        if not later(seq, previous):
+            return False
+        if not last:
+            continue
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.sb_ready_low.value = 1
+        for _ in range(limit):
+            await ReadOnly()
+            if int(dut.sb_tvalid.value):
+                break
+            await FallingEdge(dut.clk)
+        else:
+            return False
+        presented = decode_sb_user(int(dut.sb_tuser.value))["seq"]
+        if presented == seq:
+            return True
+        if later(presented, seq):
+            return False
+        await FallingEdge(dut.clk)
+        dut.sb_ready_low.value = 0
+    return False
+
+
+async def request_and_withdraw(harness, report):
+    """CTRL = ENABLE | SOFT_RESET, then ENABLE five cycles later; returns the
+    ACCESS cycle of the request."""
+    dut = harness.dut
+    (_, _, _, request), = await harness.apb_sequence([(HDL["RA_CTRL"], ENABLE | SOFT_RESET)])
+    (_, _, _, withdraw), (status, _, _, _) = await harness.apb_sequence(
+        [(HDL["RA_CTRL"], ENABLE), (HDL["RA_STATUS"], None)],
+        start_when=lambda c: c == request + 4)
+    report.check(withdraw == request + 5,
+                 f"withdrawal {withdraw - request} cycles after the request")
+    report.note(f"request in cycle {request}, player group "
+                f"{int(dut.player_position.value) // 4}")
+    report.check(Harness.field(status, "STATUS", "SRST_DONE") == 0,
+                 "the receive path went into reset with a port stalled")
+    return request
+
+
+async def release_ports(harness):
+    dut = harness.dut
+    await ClockCycles(dut.clk, 200)
+    await FallingEdge(dut.clk)
+    dut.sb_ready_low.value = 0
+    dut.rp_ready_low.value = 0
+
+
+def check_locked_run(report, stats):
+    report.note(f"statistics at the end of the frames: {stats}")
+    report.check(stats["OVF"] == 0, f"{stats['OVF']} input overflows")
+    report.check(stats["LOCK_ACQ"] == 1 and stats["LOCK_LOST"] == 0,
+                 f"lock acquired {stats['LOCK_ACQ']} and lost {stats['LOCK_LOST']} times")
+    report.check(stats["FRAME_SKIP"] == 1, f"{stats['FRAME_SKIP']} frames skipped")
+    report.check(Harness.field(stats["STATUS"], "STATUS", "LOCK") == 1,
+                 "the receiver is not locked at the end of the frames")
+
+
+def report_packets(beats):
+    """Whole reports decoded, and the seqs of reports closed by the abort beat."""
+    packets, _ = split_symbols(beats)
+    whole, cut = [], []
+    for packet in packets:
+        if any(b.user & 1 for b in packet.beats):
+            if len(packet.beats) > 1:
+                cut.append(field_of(packet.beats[0].data, 0, 16))
+        elif len(packet.beats) == 3:
+            whole.append((decode_report(packet.beats), packet.beats[0].cycle))
+    return whole, cut
+
+
+def missing_runs(order, present):
+    """Runs of consecutive positions of order whose seq is not in present."""
+    runs, current = [], []
+    for position, seq in enumerate(order):
+        if seq in present:
+            if current:
+                runs.append(current)
+            current = []
+        else:
+            current.append(position)
+    if current:
+        runs.append(current)
+    return runs
+
+
+async def check_withdrawal(report, harness, stimulus, settings, request, symbol_len, cut_open):
+    """Both streams after a withdrawn request, from the model of every window.
+
+    Every data symbol comes out whole, or is the one symbol cut by the
+    close-out beat, or is missing with the drop flag on the next one delivered
+    and counted in OB_DROP. Every issued symbol's report comes out, or is the
+    one report cut, or is counted in RP_DROP. A data symbol whose report was
+    taken a symbol period or more before the request was held whole in the
+    output buffer, because its last beat left the demapper by then, so it
+    must come out.
+    """
+    windows, delivered, tail = await finish_and_collect(harness, stimulus, report)
+    report.check(not tail.beats, f"{len(tail.beats)} beats after the last TLAST")
+    ob_drop = await harness.statistic("OB_DROP")
+    rp_drop = await harness.statistic("RP_DROP")
+    sym_out = await harness.statistic("SYM_OUT")
+    status = await harness.read("STATUS")
+    report.check(Harness.field(status, "STATUS", "SRST_DONE") == 0, "SRST_DONE set")
+
+    # Soft bits
+    cut = [out.seq for out in delivered if any(u["abort"] for u in out.users)]
+    whole = {out.seq: out for out in delivered if out.seq not in cut}
+    report.check(len(cut) == 1 if cut_open else len(cut) <= 1,
+                 f"{len(cut)} symbols closed with the abort flag, seqs {cut}")
+    expected = scenario.compare_chain(report, windows, delivered, settings, complete=False)
+    order = [e.seq for e in expected]
+    runs = missing_runs(order, set(whole) | set(cut))
+    missing = [order[p] for run in runs for p in run]
+    report.note(f"{len(order)} data symbols windowed, cut {cut}, {len(whole)} whole out, "
+                f"missing {missing}, OB_DROP {ob_drop}")
+    report.check(len(missing) == ob_drop,
+                 f"{len(missing)} data symbols neither delivered nor cut, first seqs "
+                 f"{missing[:4]}, for OB_DROP {ob_drop}")
+    unannounced = [order[run[0]] for run in runs if run[-1] + 1 >= len(order)]
+    report.check(not unannounced,
+                 f"symbols from seq {unannounced[:1]} missing at the end of the run, with no "
+                 "later symbol to carry the drop flag")
+    after_gap = {order[run[-1] + 1] for run in runs if run[-1] + 1 < len(order)}
+    spurious = [seq for seq, out in whole.items()
+                if out.users[0]["drop"] and seq not in after_gap]
+    report.check(not spurious, f"drop flag without a missing symbol before seqs {spurious[:3]}")
+    report.check(sym_out == len(whole), f"SYM_OUT {sym_out} for {len(whole)} whole symbols out")
+
+    # Reports
+    beats = harness.reports()
+    scenario.check_reports(report, beats, windows, complete=False)
+    reports, cut_reports = report_packets(beats)
+    report.check(len(cut_reports) <= 1,
+                 f"{len(cut_reports)} reports closed with the abort flag, seqs {cut_reports}")
+    taken = {r["seq"]: cycle for r, cycle in reports}
+    seqs = sorted(set(taken) | set(cut_reports) | {d["seq"] for d, _ in windows})
+    lost = [s for s in range(seqs[0], seqs[-1] + 1)
+            if s not in taken and s not in cut_reports] if seqs else []
+    report.note(f"reports of seqs {seqs[:1]} to {seqs[-1:]}, cut {cut_reports}, missing "
+                f"{lost}, RP_DROP {rp_drop}")
+    report.check(len(lost) == rp_drop,
+                 f"{len(lost)} reports neither delivered nor cut, first seqs {lost[:4]}, "
+                 f"for RP_DROP {rp_drop}")
+
+    # Symbols held whole at the request
+    held = [seq for seq in order if seq in taken and seq not in cut
+            and taken[seq] <= request - 4 * symbol_len]
+    dropped = [seq for seq in held if seq not in whole]
+    report.note(f"data symbols held or delivered at the request {held}")
+    report.check(not dropped, f"{len(dropped)} of {len(held)} data symbols reported a symbol "
+                              f"period before the request never delivered, seqs {dropped[:4]}")
+    return windows, delivered
+
+
 async def withdrawn_request(dut, stalled, after_loss=False):
     """A soft reset requested while one port is stalled and withdrawn five
     cycles later: no reset, and both ports carry on after the cut packet.
@@ -144,27 +347,8 @@ async def withdrawn_request(dut, stalled, after_loss=False):
     else:
         assert await wait_report_open(harness, 40000), "no report reached the report port"
         dut.rp_ready_low.value = 1
-
-    # request, then withdrawal five cycles later
-    (_, _, _, request), = await harness.apb_sequence([(HDL["RA_CTRL"], ENABLE | SOFT_RESET)])
-    (_, _, _, withdraw), (status, _, _, _) = await harness.apb_sequence(
-        [(HDL["RA_CTRL"], ENABLE), (HDL["RA_STATUS"], None)],
-        start_when=lambda c: c == request + 4)
-    report.check(withdraw == request + 5,
-                 f"withdrawal {withdraw - request} cycles after the request")
-    report.note(f"request in cycle {request}, player group "
-                f"{int(dut.player_position.value) // 4}")
-    report.check(Harness.field(status, "STATUS", "SRST_DONE") == 0,
-                 "the receive path went into reset with a port stalled")
-    await ClockCycles(dut.clk, 200)
-    await FallingEdge(dut.clk)
-    dut.sb_ready_low.value = 0
-    dut.rp_ready_low.value = 0
-
-    # Each port ends its close-out once the stalled beat is taken and then
-    # discards what it holds, so only windows pushed after that must come out.
-    await ClockCycles(dut.clk, 200)
-    windows_in = await harness.statistic("SYM_IN")
+    request = await request_and_withdraw(harness, report)
+    await release_ports(harness)
 
     stats = await end_of_frames(harness, stimulus)
     if after_loss:
@@ -172,39 +356,9 @@ async def withdrawn_request(dut, stalled, after_loss=False):
         report.check(stats["LOCK_ACQ"] == 1 and stats["LOCK_LOST"] == 1,
                      f"lock acquired {stats['LOCK_ACQ']} and lost {stats['LOCK_LOST']} times")
     else:
-        check_stats(report, stats)
-    report.check(stats["RP_DROP"] == 0, f"{stats['RP_DROP']} reports dropped")
-    status = await harness.read("STATUS")
-    report.check(Harness.field(status, "STATUS", "SRST_DONE") == 0, "SRST_DONE set")
-    windows, delivered, tail = await finish_and_collect(harness, stimulus, report)
-    report.check(not tail.beats, f"{len(tail.beats)} beats after the last TLAST")
-
-    # Soft bits: at most the open packet cut, every later symbol whole
-    cut = [out for out in delivered if any(u["abort"] for u in out.users)]
-    report.note(f"{windows_in} windows before the flush, cut symbols "
-                f"{[out.seq for out in cut]}, {len(delivered)} symbols out")
-    report.check(len(cut) <= 1, f"{len(cut)} symbols closed with the abort flag")
-    scenario.compare_chain(report, windows, delivered, settings,
-                           flushed_after={out.seq for out in cut})
-    sym_out = await harness.statistic("SYM_OUT")
-    report.check(sym_out == len(delivered) - len(cut),
-                 f"SYM_OUT {sym_out} for {len(delivered) - len(cut)} whole symbols out")
-    later = [d for d, _ in windows[windows_in + 1:] if d["sym"]]
-    whole = {out.seq for out in delivered if out not in cut}
-    missing = [d["seq"] for d in later if d["seq"] not in whole
-               and not (d["flags"] >> HDL["FLAG_TRAIN"]) & 1]
-    report.check((bool(later) or after_loss) and not missing,
-                 f"{len(missing)} of {len(later)} data symbols windowed after the flush "
-                 f"never delivered, first seqs {missing[:3]}")
-
-    # Reports: every window after the flush reported. A symbol's report half
-    # is issued before its window is pushed, so one more window is left out.
-    decoded = scenario.check_reports(report, harness.reports(), windows, complete=False)
-    reported = {r["seq"] for r in decoded}
-    unreported = [d["seq"] for d, _ in windows[windows_in + 2:] if d["seq"] not in reported]
-    report.check(not unreported,
-                 f"{len(unreported)} windows after the flush without a report, first "
-                 f"seqs {unreported[:3]}")
+        check_locked_run(report, stats)
+    windows, delivered = await check_withdrawal(report, harness, stimulus, settings, request,
+                                                cfg.symbol_len, cut_open=stalled == "sb")
     hold_to_float(report, stimulus, windows, delivered, ant_en, noiseless=True)
     report.done()
 
@@ -226,6 +380,58 @@ async def srst_withdrawn_lock_lost(dut):
     """Soft reset withdrawn with the report port stalled inside a report,
     after the loss of lock, while symbols still drain."""
     await withdrawn_request(dut, "rp", after_loss=True)
+
+
+# Symbol whose packet the request cuts, and the stall before the request of
+# the held-symbol case in symbol periods, which leaves two whole symbols
+# behind the presented one in the output buffer
+WITHDRAW_SEQ = 6
+WITHDRAW_HELD_PERIODS = 3
+
+
+async def withdrawn_at_symbol(dut, held):
+    """Soft-bit TREADY low inside the packet of WITHDRAW_SEQ, or with held
+    from the TLAST before it for three symbol periods, then the request and
+    its withdrawal five cycles later, then TREADY high."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    connected, ant_en = all_antennas(harness)
+    cfg = Config(n=256, l=32, b=8, d=12, bits=4, k=4)
+    frames = 5 + (2 << harness.log2_nmax) // cfg.frame_len
+    stimulus = scenario.build([cfg] * frames, harness.num_ant, connected, seed=61)
+    settings = await setup(harness, cfg, ant_en, dc_shift=DC_SHIFT_STRICT)
+    await start_play(harness, stimulus)
+    if held:
+        stalled = await stall_before(harness, WITHDRAW_SEQ, 400000)
+        assert stalled, f"no symbol delivered before seq {WITHDRAW_SEQ}"
+        await ClockCycles(dut.clk, 4 * cfg.symbol_len * WITHDRAW_HELD_PERIODS)
+    else:
+        stalled = await stall_inside(harness, WITHDRAW_SEQ, 400000)
+        assert stalled, f"symbol {WITHDRAW_SEQ} never reached the soft-bit port"
+    request = await request_and_withdraw(harness, report)
+    await release_ports(harness)
+
+    check_locked_run(report, await end_of_frames(harness, stimulus))
+    windows, delivered = await check_withdrawal(report, harness, stimulus, settings, request,
+                                                cfg.symbol_len, cut_open=True)
+    cut = [out.seq for out in delivered if any(u["abort"] for u in out.users)]
+    report.check(cut == [WITHDRAW_SEQ], f"symbols {cut} cut, where seq {WITHDRAW_SEQ} was open")
+    hold_to_float(report, stimulus, windows, delivered, ant_en, noiseless=True)
+    report.done()
+
+
+@cocotb.test()
+async def srst_withdrawn_open_symbol(dut):
+    """Soft reset withdrawn with soft-bit TREADY low inside symbol 6: only its
+    rest lost, every report delivered."""
+    await withdrawn_at_symbol(dut, held=False)
+
+
+@cocotb.test()
+async def srst_withdrawn_held_symbols(dut):
+    """Soft reset withdrawn after soft-bit TREADY was low for three symbol
+    periods before symbol 6: the symbols held whole delivered after it."""
+    await withdrawn_at_symbol(dut, held=True)
 
 
 # -----------------------------------------------------------------------------
