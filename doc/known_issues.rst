@@ -267,8 +267,9 @@ the run.
        and 17 of 814 at Ta 0.1353, 4 of them on noise alone (``make
        study-dc``). With the 13 pulses of ``top/dc_pulses_in_search`` at
        N 256 and ACQ_THRESH 0x2400 (Ta 0.1406) the small build locks once on
-       noise and delivers 6 symbols. ACQ_THRESH 0x3333, N 512 and the large
-       build give no lock. A test that does not depend on Ta, such as the
+       noise and delivers 6 symbols, and so does the same pulse run at
+       0x22A6 (Ta 0.1353), the lowest value with the protection.
+       ACQ_THRESH 0x3333, N 512 and the large build give no lock. A test that does not depend on Ta, such as the
        change of the search gear's estimate per antenna, was not built.
    * - DC protection needs Ta above 0.1353
      - With ACQ_THRESH below the search gear's ceiling e^-2 = 0.1353 a
@@ -424,13 +425,21 @@ the run.
        FFT's stage module, because a one-group delay of two antennas is
        shorter than that module's three-cycle feedback. Every other stage,
        the twiddles and the delays are the FFT's own modules.
-   * - Symbols discarded by a withdrawn soft reset carry no drop flag
+   * - Symbols discarded by a withdrawn soft reset carry no drop flag (``top/srst_withdrawn_*``)
      - When a soft-reset request is withdrawn, the output buffer and the
        report assembler discard every symbol and report they hold or receive
        during the request, without the drop flag on the next symbol and
        without counting them in OB_DROP or RP_DROP. A decoder sees the loss
        only as a gap in the sequence numbers. A drop flag on the first symbol
-       after such a loss was not built.
+       after such a loss was not built. The early-half FIFO holds the report
+       halves of every symbol between window control and the channel
+       estimator, so 14 reports are lost on the small build and 28 on the
+       large one (15 after a loss of lock) while their symbols are delivered.
+       With soft-bit TREADY low for three symbol periods before symbol 6,
+       symbols 7 and 8, held whole in the buffer, are lost and symbol 10
+       follows without the drop flag. The rule that the tests check is that
+       a withdrawn request loses only the rest of the cut packet, and that
+       any other loss is flagged and counted.
    * - Gate-level one-frame run on the event simulator not finished
      - The one-frame test passes on the synthesized small build of the release
        under Verilator (``make gate-top-frame``), which is two-state and reads
