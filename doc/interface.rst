@@ -484,11 +484,16 @@ touching the control state. Software runs it as follows.
    write's ACCESS cycle, and the receive path leaves reset (``rx_rst_n`` rises)
    at the second edge after it. SRST_DONE reads 0 from then on.
 
+The receive path keeps running while the request is out, and both streams go
+on buffering symbols and reports under their normal rules. Only the ports stop.
+
 Clearing SOFT_RESET before SRST_DONE reads 1 withdraws the request. The receive
 path is then not reset, but a stream may already have closed its current
-packet with the abort flag. Each stream completes its close-out, discards the
-symbols or reports it holds, and resumes with the first symbol or report that
-reaches it afterwards, so no fragment of a cut symbol is delivered.
+packet with the abort flag. Each stream completes its close-out and resumes
+with the next symbol or report it holds. The rest of a cut symbol or report
+is never delivered, and every other symbol and report is delivered in order.
+A symbol or report dropped for lack of room while the request was out is
+flagged and counted as in normal operation (section "Statistics").
 
 While the receive path is in reset the register map stays fully accessible,
 counters and status bits hold (the receive path raises no events), and a

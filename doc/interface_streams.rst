@@ -92,8 +92,15 @@ completes the beat it presents. If its packet is then still open, one more
 beat follows with TLAST and the abort flag (TUSER bit 42 on the soft-bit
 stream, bit 0 on the report stream) and zero TDATA. The soft-bit close-out
 beat keeps the sequence number and tag of the cut symbol. The port then holds
-TVALID low, reports quiet, and takes nothing until the receive path leaves
-reset. A symbol cut this way is neither counted as delivered nor as dropped.
-Its remaining beats, and every symbol and report not yet delivered, are
-lost. Symbols that arrive while a soft reset is requested are discarded and
-are not counted in OB_DROP.
+TVALID low and reports quiet while the request stays high, and the reset of
+the receive path that follows empties both streams. A symbol or report cut
+this way is neither counted as delivered nor as dropped, and its remaining
+beats are never delivered.
+
+Symbols and reports that arrive while the request is high are buffered
+under the normal rules. When the request is withdrawn, each port resumes
+with the next whole symbol or report it holds, so only the rest of the cut
+packet is lost. A symbol refused for room meanwhile is announced by the drop
+flag on the next symbol delivered and counted in OB_DROP, and a report
+refused meanwhile is counted in RP_DROP. When the cut symbol carried the
+drop flag, the next symbol delivered carries it.

@@ -98,8 +98,8 @@ not exceed the capacity and the header FIFO has room. The words in the
 buffer are those written and not yet read into the port queue. Otherwise
 every beat of the symbol is discarded, ``ob_drop`` pulses once, and the next
 admitted symbol carries the drop flag on all its beats. Beats of an admitted
-symbol beyond its count are discarded (an assertion flags them). Nothing is
-admitted while a soft reset is requested.
+symbol beyond its count are discarded (an assertion flags them). Admission
+does not depend on the soft reset request.
 
 With input at one beat per four cycles and the port stalled for 2,048
 cycles, 512 beats arrive, so a stall of that length never causes a drop as
@@ -117,42 +117,46 @@ does not count.
 Soft reset close-out
 --------------------
 
-When ``reg_srst_req`` is seen, the unit stops taking input beats and stops
-loading the port. A beat that is being presented stays on the port until
-TREADY takes it. If a packet is then open (a beat without TLAST has been
-taken since the last TLAST), the unit presents one close-out beat with TLAST,
-the abort flag, zero TDATA, and the sequence number and tag of the open
-symbol. When that beat is taken, or at once if no packet is open, ``ob_quiet``
-is raised and TVALID stays low while the request stays high. ``rst_n`` then
-empties the buffer. If ``reg_srst_req`` is still high when ``rst_n`` is
-released, the unit goes quiet again at once without presenting a beat.
+The soft reset request acts on the port alone. Input beats are admitted and
+stored under the rules above whether or not a request is out, and only the
+loading of the port stops. When ``reg_srst_req`` is seen, a beat that is
+being presented stays on the port until TREADY takes it. If a packet is then
+open (a beat without TLAST has been taken since the last TLAST), the unit
+presents one close-out beat with TLAST, the abort flag, zero TDATA, and the
+sequence number and tag of the open symbol. When that beat is taken, or at
+once if no packet is open, ``ob_quiet`` is raised and TVALID stays low while
+the request stays high. ``rst_n`` then empties the buffer. If
+``reg_srst_req`` is still high when ``rst_n`` is released, the unit goes
+quiet again at once without presenting a beat.
 
-A request that falls before ``rst_n`` is withdrawn. The close-out still runs
-to its end, because the rest of the cut symbol is discarded, but ``ob_quiet``
-is not raised once the request is low and falls in the cycle after the
-request falls. The unit then flushes: it empties the buffer RAM, the header
-FIFO and the port queue, clears a pending drop flag and discards the rest of
-a symbol that was entering. The flush takes one cycle per header held plus
-one, at most 24 cycles in the large build and 15 in the small one, and no
-input beat is taken during it. The first symbol whose SOS arrives after the
-flush is admitted normally, so the port resumes with whole symbols. Symbols
-that were held whole in the buffer when the flush started are not delivered,
-and ``ob_drop`` does not count them.
+A request that falls before ``rst_n`` is withdrawn. A close-out that has
+begun still runs to its end, because the open packet is already cut, but
+``ob_quiet`` is not raised once the request is low and falls in the cycle
+after the request falls. The unit then pops the rest of the cut symbol from
+the port queue, one beat per cycle and without presenting it, up to and
+including its last beat. Beats of the cut symbol that have not yet arrived
+are popped as they come, so the port resumes only after the last beat of
+the cut symbol has entered the buffer. The port then delivers the symbols
+held, in order. These include every symbol admitted while the request was
+high. A symbol refused for room while the request was high is dropped and
+flagged as at any other time. The cut symbol counts neither as delivered
+nor as dropped. If it carried the drop flag, the flag is carried on every
+beat of the next symbol delivered, because the beats that showed it were
+not delivered as a symbol.
 
-The table lists the close-out states.
+The table lists the close-out states. Input beats are taken in every state.
 
-======  ======================  ========  =========  =============================
-State   Entered                 ob_quiet  Input      Left
-======  ======================  ========  =========  =============================
-RUN     reset, end of flush     0         taken      request high
-DRAIN   request high in RUN     0         discarded  presented beat taken
-CLOSE   open packet after       0         discarded  close-out beat taken
-        DRAIN
-QUIET   request still high      1         discarded  request low
-        after DRAIN or CLOSE
-FLUSH   request low after       0         discarded  header FIFO empty
+======  ============================  ========  ==============================
+State   Entered                       ob_quiet  Left
+======  ============================  ========  ==============================
+RUN     reset, request low after      0         request high
         DRAIN, CLOSE or QUIET
-======  ======================  ========  =========  =============================
+DRAIN   request high in RUN           0         presented beat taken, or none
+                                                presented
+CLOSE   open packet after DRAIN       0         close-out beat taken
+QUIET   request still high after      1         request low
+        DRAIN or CLOSE
+======  ============================  ========  ==============================
 
 Reset
 -----
@@ -168,6 +172,8 @@ Bound checks
 and TLAST stable until taken), no TVALID in reset or while quiet, quiet
 entered only on request, held while the request is high and left in the
 cycle after it falls, no symbol beat started while the request is high, the
-close-out beat form, the buffer and queue bounds, one RAM access per cycle,
-beats within the admitted count, and an SOS only after the previous symbol
-ended.
+close-out beat form, no beat presented while the rest of a cut symbol is
+popped, the buffer and queue bounds, one RAM access per cycle, beats within
+the admitted count, and an SOS only after the previous symbol ended.
+``vz_obuf_formal_sva`` keeps a copy of every admitted symbol and compares
+each delivered beat and header with it, through withdrawn requests as well.

@@ -47,7 +47,7 @@ Its depth is ceil((2·2^LOG2_NMAX + 64) / 263) + 1, which is 33 in the large
 build and 17 in the small one. Each ``fft_sos`` pushes its sequence number
 and saturation flag into an eight-entry FIFO, except that of a tracking-only
 symbol, which is never demodulated, and one that arrives while the early-half
-FIFO is empty, whose half has then already been reported or discarded. An SNR is held in one register
+FIFO is empty, whose half has then already been reported. An SNR is held in one register
 until its symbol reaches the head of the early-half FIFO. All sequence
 comparisons take the difference modulo 2^16 as a signed number.
 
@@ -79,24 +79,25 @@ reported with FLAG_FFT_SAT taken from the FFT.
 Soft reset close-out
 --------------------
 
-The close-out follows the output buffer. When ``reg_srst_req`` is seen, no
-new half, saturation flag or SNR is taken and no new beat is loaded. The
+The close-out follows the output buffer. The request stops only the loading
+of the port. Halves, saturation flags and SNRs are taken and joined, and
+reports enter the output FIFO, under the rules above whether or not a
+request is out. When ``reg_srst_req`` is seen, no new beat is loaded and the
 presented beat stays until taken. If a report is then open (its first or
 second beat was taken), one close-out beat follows with TLAST, TUSER abort
-set and zero TDATA. Then ``rp_quiet`` is raised and TVALID stays low while
-the request stays high, until ``rst_n``.
+set and zero TDATA, and the cut report leaves the output FIFO as that beat
+is loaded. Then ``rp_quiet`` is raised and TVALID stays low while the
+request stays high, until ``rst_n``.
 
-A request that falls before ``rst_n`` is withdrawn. The close-out still runs
-to its end, ``rp_quiet`` is not raised once the request is low and falls in
-the cycle after the request falls, and the unit flushes: it empties the
-three FIFOs and clears the held SNR and the beat counter. The flush ends when
-all three FIFOs are empty, at most 35 cycles in the large build and 19 in the
-small one, and nothing is taken during it. Reports held when the flush
-started are not delivered, and ``rp_drop`` does not count them. Halves,
-saturation flags and SNRs that arrive after the flush are joined normally,
-and an SNR or saturation flag of a discarded half is dropped by the sequence
-comparisons of the join or, while no half is held, not taken. The close-out
-states are those of the output buffer.
+A request that falls before ``rst_n`` is withdrawn. A close-out that has
+begun still runs to its end, ``rp_quiet`` is not raised once the request is
+low and falls in the cycle after the request falls, and the port resumes
+with the next report in the output FIFO. Every report held in the three
+FIFOs or joined while the request was high is delivered in order. Only the
+remaining beats of the cut report are lost, and the cut report counts as
+neither delivered nor dropped. A report refused by a full output or
+early-half FIFO while the request was high is counted by ``rp_drop`` as at
+any other time. The close-out states are those of the output buffer.
 
 Reset
 -----
