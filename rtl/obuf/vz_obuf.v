@@ -75,18 +75,13 @@ module vz_obuf #(
   localparam BT_LAST   = BT_FIRST + 1;
 
   // close-out states
-  localparam [2:0] ST_RUN   = 3'd0;
-  localparam [2:0] ST_DRAIN = 3'd1;
-  localparam [2:0] ST_CLOSE = 3'd2;
-  localparam [2:0] ST_QUIET = 3'd3;
-  localparam [2:0] ST_FLUSH = 3'd4;
+  localparam [1:0] ST_RUN   = 2'd0;
+  localparam [1:0] ST_DRAIN = 2'd1;
+  localparam [1:0] ST_CLOSE = 2'd2;
+  localparam [1:0] ST_QUIET = 2'd3;
 
-  reg  [2:0] state;
-  wire       running;
-  wire       flush;
+  reg  [1:0] state;
 
-  assign running  = (state == ST_RUN) & ~reg_srst_req;
-  assign flush    = (state == ST_FLUSH);
   assign ob_quiet = (state == ST_QUIET);
 
   // ===========================================================================
@@ -117,9 +112,9 @@ module vz_obuf #(
       in_seq_a     <= {SEQ_W{1'b0}};
       in_tag_a     <= {TAG_W{1'b0}};
     end else begin
-      in_valid_a <= dm_valid & running;
-      in_sos_a   <= dm_valid & dm_sos & running;
-      in_eos_a   <= dm_valid & dm_eos & running;
+      in_valid_a <= dm_valid;
+      in_sos_a   <= dm_valid & dm_sos;
+      in_eos_a   <= dm_valid & dm_eos;
       if (dm_valid & dm_sos) begin
         need_beats_a <= sym_beats;
         in_seq_a     <= dm_desc[DESC_SEQ_LSB +: SEQ_W];
@@ -158,11 +153,11 @@ module vz_obuf #(
   assign need_words = (need_beats_a + 12'd1) >> 1;
   assign fits       = ({{(12-WCOUNT_W){1'b0}}, used_words} + need_words
                        <= WORDS[11:0]) & ~hdr_full;
-  assign admit      = in_sos_a & running & fits;
-  assign refuse     = in_sos_a & running & ~fits;
+  assign admit      = in_sos_a & fits;
+  assign refuse     = in_sos_a & ~fits;
 
   // beats of an admitted symbol within its reserved count
-  assign take       = in_valid_a & running & (in_sos_a ? fits : keep)
+  assign take       = in_valid_a & (in_sos_a ? fits : keep)
                     & (in_sos_a | (beat_cnt < beat_limit));
 
   assign wr_en      = take & (half_full | in_eos_a);
@@ -177,20 +172,13 @@ module vz_obuf #(
       beat_limit <= 12'd0;
       half_full  <= 1'b0;
       ob_drop    <= 1'b0;
-    end else if (flush) begin
-      keep       <= 1'b0;
-      drop_pend  <= 1'b0;
-      beat_cnt   <= 12'd0;
-      beat_limit <= 12'd0;
-      half_full  <= 1'b0;
-      ob_drop    <= 1'b0;
     end else begin
       ob_drop <= refuse;
-      if (in_sos_a & running) begin
+      if (in_sos_a) begin
         keep       <= fits;
         beat_limit <= need_beats_a;
       end
-      if (in_sos_a & running)
+      if (in_sos_a)
         drop_pend <= ~fits;
       if (take) begin
         beat_cnt  <= in_sos_a ? 12'd1 : beat_cnt + 12'd1;
@@ -210,9 +198,9 @@ module vz_obuf #(
   // Symbol headers
   // ===========================================================================
   wire [HDR_W-1:0]  hdr_head;
-  wire              hdr_empty;
-  // Count kept for the bound checker
+  // Empty flag and count kept for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  wire              hdr_empty;
   wire [HDR_AW:0]   hdr_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire              hdr_pop;
@@ -226,7 +214,7 @@ module vz_obuf #(
     .wr_en   (admit),
     .wr_data ({drop_pend, in_tag_a, in_seq_a}),
     .full    (hdr_full),
-    .rd_en   (hdr_pop | (flush & ~hdr_empty)),
+    .rd_en   (hdr_pop),
     .rd_data (hdr_head),
     .empty   (hdr_empty),
     .count   (hdr_count)
@@ -252,10 +240,6 @@ module vz_obuf #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr     <= {WADDR_W{1'b0}};
-      rd_ptr     <= {WADDR_W{1'b0}};
-      used_words <= {WCOUNT_W{1'b0}};
-    end else if (flush) begin
       wr_ptr     <= {WADDR_W{1'b0}};
       rd_ptr     <= {WADDR_W{1'b0}};
       used_words <= {WCOUNT_W{1'b0}};
@@ -288,16 +272,11 @@ module vz_obuf #(
 
   // A word gives two beats unless its low beat ends the symbol
   assign q_push  = ~rd_flight ? 2'd0 : (rd_low[BT_LAST] ? 2'd1 : 2'd2);
-  assign rd_en   = ~wr_en & (used_words != {WCOUNT_W{1'b0}}) & (state == ST_RUN)
+  assign rd_en   = ~wr_en & (used_words != {WCOUNT_W{1'b0}})
                  & (({1'b0, q_count} + (rd_flight ? 4'd2 : 4'd0)) <= Q_DEPTH - 2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_wr      <= 2'd0;
-      q_rd      <= 2'd0;
-      q_count   <= 3'd0;
-      rd_flight <= 1'b0;
-    end else if (flush) begin
       q_wr      <= 2'd0;
       q_rd      <= 2'd0;
       q_count   <= 3'd0;
@@ -324,16 +303,20 @@ module vz_obuf #(
   wire              xfer;
   wire              load;
   wire              close;
+  wire              skip_pop;
   reg               pkt_open;
+  reg               skip;
+  reg               drop_carry;
   reg [SEQ_W-1:0]   last_seq;
   reg [TAG_W-1:0]   last_tag;
 
   assign xfer     = sb_tvalid & sb_tready;
   assign out_free = ~sb_tvalid | sb_tready;
-  assign load     = out_free & (q_count != 3'd0) & (state == ST_RUN) & ~reg_srst_req;
+  assign load     = out_free & (q_count != 3'd0) & (state == ST_RUN) & ~reg_srst_req & ~skip;
   assign close    = (state == ST_DRAIN) & ~sb_tvalid & pkt_open;
-  assign q_pop    = load;
-  assign hdr_pop  = load & q_head[BT_LAST];
+  assign skip_pop = skip & (q_count != 3'd0);
+  assign q_pop    = load | skip_pop;
+  assign hdr_pop  = q_pop & q_head[BT_LAST];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,14 +324,15 @@ module vz_obuf #(
       sb_tvalid  <= 1'b0;
       sb_tlast   <= 1'b0;
       pkt_open   <= 1'b0;
+      skip       <= 1'b0;
+      drop_carry <= 1'b0;
       ob_sym_out <= 1'b0;
     end else begin
       ob_sym_out <= xfer & sb_tlast & ~sb_tuser[SBU_ABORT_BIT];
       if (xfer)
         pkt_open <= ~sb_tlast;
 
-      // A request withdrawn during the close-out still completes it, because
-      // the rest of the cut symbol is discarded by the flush that follows.
+      // A request withdrawn during the close-out still completes it
       case (state)
         ST_RUN: begin
           if (reg_srst_req)
@@ -356,21 +340,30 @@ module vz_obuf #(
         end
         ST_DRAIN: begin
           if (~sb_tvalid)
-            state <= pkt_open ? ST_CLOSE : (reg_srst_req ? ST_QUIET : ST_FLUSH);
+            state <= pkt_open ? ST_CLOSE : (reg_srst_req ? ST_QUIET : ST_RUN);
         end
         ST_CLOSE: begin
           if (xfer)
-            state <= reg_srst_req ? ST_QUIET : ST_FLUSH;
-        end
-        ST_QUIET: begin
-          if (~reg_srst_req)
-            state <= ST_FLUSH;
+            state <= reg_srst_req ? ST_QUIET : ST_RUN;
         end
         default: begin
-          if (hdr_empty)
+          if (~reg_srst_req)
             state <= ST_RUN;
         end
       endcase
+
+      // The rest of the cut symbol is popped from the queue without being
+      // presented, up to its last beat. A drop flag that the cut symbol
+      // carried moves on to the next symbol delivered.
+      if (close)
+        skip <= 1'b1;
+      else if (skip_pop & q_head[BT_LAST])
+        skip <= 1'b0;
+
+      if (close)
+        drop_carry <= drop_carry | hdr_head[HDR_W-1];
+      else if (load & q_head[BT_LAST])
+        drop_carry <= 1'b0;
 
       if (load | close) begin
         sb_tvalid <= 1'b1;
@@ -389,7 +382,7 @@ module vz_obuf #(
       sb_tuser[SBU_TAG_LSB +: TAG_W]   <= close ? last_tag : hdr_head[SEQ_W +: TAG_W];
       sb_tuser[SBU_SC_LSB +: SC_W]     <= close ? {SC_W{1'b0}} : q_head[BT_SC +: SC_W];
       sb_tuser[SBU_CSI_LSB +: CSI_W]   <= close ? {CSI_W{1'b0}} : q_head[BT_CSI +: CSI_W];
-      sb_tuser[SBU_DROP_BIT]           <= ~close & hdr_head[HDR_W-1];
+      sb_tuser[SBU_DROP_BIT]           <= ~close & (hdr_head[HDR_W-1] | drop_carry);
       sb_tuser[SBU_SYMMODE_BIT]        <= ~close & q_head[BT_DATA + SBD_MODE_BIT];
       sb_tuser[SBU_FIRST_BIT]          <= ~close & q_head[BT_FIRST];
       sb_tuser[SBU_ABORT_BIT]          <= close;

@@ -67,18 +67,13 @@ module vz_report #(
   localparam SAT_W       = SEQ_W + 1;
 
   // close-out states
-  localparam [2:0] ST_RUN   = 3'd0;
-  localparam [2:0] ST_DRAIN = 3'd1;
-  localparam [2:0] ST_CLOSE = 3'd2;
-  localparam [2:0] ST_QUIET = 3'd3;
-  localparam [2:0] ST_FLUSH = 3'd4;
+  localparam [1:0] ST_RUN   = 2'd0;
+  localparam [1:0] ST_DRAIN = 2'd1;
+  localparam [1:0] ST_CLOSE = 2'd2;
+  localparam [1:0] ST_QUIET = 2'd3;
 
-  reg  [2:0] state;
-  wire       running;
-  wire       flush;
+  reg  [1:0] state;
 
-  assign running  = (state == ST_RUN) & ~reg_srst_req;
-  assign flush    = (state == ST_FLUSH);
   assign rp_quiet = (state == ST_QUIET);
 
   // ===========================================================================
@@ -92,8 +87,8 @@ module vz_report #(
   wire              early_lost;
   wire [$clog2(EARLY_DEPTH):0] early_count;
 
-  assign early_push = win_rpt_valid & running & ~early_full;
-  assign early_lost = win_rpt_valid & running & early_full;
+  assign early_push = win_rpt_valid & ~early_full;
+  assign early_lost = win_rpt_valid & early_full;
 
   vz_fifo #(
     .DEPTH   (EARLY_DEPTH),
@@ -104,7 +99,7 @@ module vz_report #(
     .wr_en   (early_push),
     .wr_data ({win_rpt_demod, in_nco_inc, win_rpt_spread, win_rpt_timing, win_rpt_desc}),
     .full    (early_full),
-    .rd_en   (early_pop | (flush & ~early_empty)),
+    .rd_en   (early_pop),
     .rd_data (early_head),
     .empty   (early_empty),
     .count   (early_count)
@@ -118,13 +113,14 @@ module vz_report #(
   wire [SAT_W-1:0]  sat_head;
   wire              sat_push;
   wire              sat_pop;
+  // Count kept for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(SAT_DEPTH):0] sat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A flag that arrives while no half is held belongs to a half that has
-  // already been reported or was discarded by a flush, so it is not kept.
-  // After a flush the FFT still delivers the flags of every discarded symbol
-  // in flight, more than the FIFO holds.
-  assign sat_push = fft_valid & fft_sos & running & ~sat_full
+  // already been reported, so it is not kept.
+  assign sat_push = fft_valid & fft_sos & ~sat_full
                   & ~fft_desc[DESC_FLAG_LSB + FLAG_TRAIN]
                   & (early_count != {($clog2(EARLY_DEPTH)+1){1'b0}});
 
@@ -137,7 +133,7 @@ module vz_report #(
     .wr_en   (sat_push),
     .wr_data ({fft_desc[DESC_FLAG_LSB + FLAG_FFT_SAT], fft_desc[DESC_SEQ_LSB +: SEQ_W]}),
     .full    (sat_full),
-    .rd_en   (sat_pop | (flush & ~sat_empty)),
+    .rd_en   (sat_pop),
     .rd_data (sat_head),
     .empty   (sat_empty),
     .count   (sat_count)
@@ -169,7 +165,10 @@ module vz_report #(
   wire              out_empty;
   wire [RR_W-1:0]   out_head;
   wire              out_pop;
+  // Count kept for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(OUT_DEPTH):0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign head_seq   = early_head[EH_DESC + DESC_SEQ_LSB +: SEQ_W];
   assign head_demod = early_head[EH_DEMOD];
@@ -184,11 +183,11 @@ module vz_report #(
   assign sat_match  = ~sat_empty & (sat_ahead == {SEQ_W{1'b0}});
 
   // A demodulated symbol waits for its SNR; a newer SNR means its own was lost
-  assign emit       = running & ~early_empty & ~sat_stale
+  assign emit       = ~early_empty & ~sat_stale
                     & (~head_demod | snr_match | snr_newer);
   assign emit_snr   = head_demod & snr_match;
   assign early_pop  = emit;
-  assign sat_pop    = running & (sat_stale | (emit & head_demod & sat_match));
+  assign sat_pop    = sat_stale | (emit & head_demod & sat_match);
 
   assign report = {head_demod & sat_match & sat_head[SEQ_W], emit_snr,
                    emit_snr ? snr_q : {SNR_W{1'b0}}, early_head};
@@ -199,15 +198,12 @@ module vz_report #(
       snr_seq_q <= {SEQ_W{1'b0}};
       snr_q     <= {SNR_W{1'b0}};
       rp_drop   <= 1'b0;
-    end else if (flush) begin
-      snr_pend  <= 1'b0;
-      rp_drop   <= 1'b0;
     end else begin
-      if (ce_snr_valid & running) begin
+      if (ce_snr_valid) begin
         snr_pend  <= 1'b1;
         snr_seq_q <= ce_snr_seq;
         snr_q     <= ce_snr;
-      end else if ((emit & emit_snr) | (running & snr_stale)) begin
+      end else if ((emit & emit_snr) | snr_stale) begin
         snr_pend  <= 1'b0;
       end
       rp_drop <= (emit & out_full) | early_lost;
@@ -223,7 +219,7 @@ module vz_report #(
     .wr_en   (emit & ~out_full),
     .wr_data (report),
     .full    (out_full),
-    .rd_en   (out_pop | (flush & ~out_empty)),
+    .rd_en   (out_pop),
     .rd_data (out_head),
     .empty   (out_empty),
     .count   (out_count)
@@ -279,19 +275,16 @@ module vz_report #(
   wire xfer;
   wire load;
   wire close;
-  wire drained;
+  wire last_load;
   reg  pkt_open;
 
-  assign xfer    = rp_tvalid & rp_tready;
-  assign load    = (~rp_tvalid | rp_tready) & ~out_empty & (state == ST_RUN) & ~reg_srst_req;
-  assign close   = (state == ST_DRAIN) & ~rp_tvalid & pkt_open;
-  assign out_pop = load & (beat == RP_BEATS[1:0] - 2'd1);
-
-  // The early-half FIFO can show empty while a read is in flight, so the
-  // flush ends on the counts.
-  assign drained = (early_count == {($clog2(EARLY_DEPTH)+1){1'b0}})
-                 & (sat_count == {($clog2(SAT_DEPTH)+1){1'b0}})
-                 & (out_count == {($clog2(OUT_DEPTH)+1){1'b0}});
+  // The cut report is still at the head of the output FIFO when its
+  // close-out beat is loaded, so that beat pops it.
+  assign xfer      = rp_tvalid & rp_tready;
+  assign load      = (~rp_tvalid | rp_tready) & ~out_empty & (state == ST_RUN) & ~reg_srst_req;
+  assign close     = (state == ST_DRAIN) & ~rp_tvalid & pkt_open;
+  assign last_load = load & (beat == RP_BEATS[1:0] - 2'd1);
+  assign out_pop   = last_load | close;
 
   // TUSER of the close-out beat
   localparam [RP_USER_W-1:0] USER_ABORT = 1 << RPU_ABORT_BIT;
@@ -308,8 +301,7 @@ module vz_report #(
       if (xfer)
         pkt_open <= ~rp_tlast;
 
-      // A request withdrawn during the close-out still completes it, because
-      // the rest of the cut report is discarded by the flush that follows.
+      // A request withdrawn during the close-out still completes it
       case (state)
         ST_RUN: begin
           if (reg_srst_req)
@@ -317,31 +309,27 @@ module vz_report #(
         end
         ST_DRAIN: begin
           if (~rp_tvalid)
-            state <= pkt_open ? ST_CLOSE : (reg_srst_req ? ST_QUIET : ST_FLUSH);
+            state <= pkt_open ? ST_CLOSE : (reg_srst_req ? ST_QUIET : ST_RUN);
         end
         ST_CLOSE: begin
           if (xfer)
-            state <= reg_srst_req ? ST_QUIET : ST_FLUSH;
-        end
-        ST_QUIET: begin
-          if (~reg_srst_req)
-            state <= ST_FLUSH;
+            state <= reg_srst_req ? ST_QUIET : ST_RUN;
         end
         default: begin
-          if (drained)
+          if (~reg_srst_req)
             state <= ST_RUN;
         end
       endcase
 
-      if (flush)
+      if (close)
         beat <= 2'd0;
       else if (load)
-        beat <= out_pop ? 2'd0 : beat + 2'd1;
+        beat <= last_load ? 2'd0 : beat + 2'd1;
 
       // load and close never meet, so one select serves every field
       if (load | close) begin
         rp_tvalid <= 1'b1;
-        rp_tlast  <= close | out_pop;
+        rp_tlast  <= close | last_load;
         rp_tuser  <= close ? USER_ABORT : {RP_USER_W{1'b0}};
       end else if (xfer) begin
         rp_tvalid <= 1'b0;
