@@ -53,17 +53,19 @@ obuf_srst         LOG2_NMAX 8       unbounded    with the soft reset request fre
                                                  falls, no symbol beat started on request, the
                                                  close-out beat form
 obuf_srst_beats   LOG2_NMAX 8,      24           the beat claims with the request free, no
-                  3 words,                       beat of a symbol after its close-out beat or
-                  2 to 4 beats                   a later flush, no stored beat without its
-                                                 header (covers of a whole symbol after a
-                                                 flush at cycle 16, after a cut packet and a
-                                                 flush at cycle 27)
+                  3 words,                       beat of a symbol after its close-out beat,
+                  2 to 4 beats                   no later symbol before an earlier one is
+                                                 complete, dropped or cut, no stored beat
+                                                 without its header (covers of a symbol held
+                                                 across a withdrawn request delivered whole
+                                                 at cycle 13, behind a cut packet at cycle
+                                                 21)
 report_order      LOG2_NMAX 8       unbounded    reports leave in the order of their window
                                                  halves, each once, three beats with TLAST
-                                                 on the third, a lost report signalled, a
-                                                 half discarded by a flush never shown
-                                                 again, quiet and no-start rules as for the
-                                                 buffer
+                                                 on the third, a lost report signalled, no
+                                                 report lost across a withdrawn request but
+                                                 the one cut, quiet and no-start rules as
+                                                 for the buffer
 report_fields     LOG2_NMAX 8       unbounded    as report_order, and each report carries its
                                                  own seq, tag, flags and demodulated flag,
                                                  and the latest SNR given for its seq
@@ -101,7 +103,6 @@ whole symbols leaving the same harness.
 The same properties run as concurrent assertions in every unit test of the
 buffer, the report assembler and the FFT, on the event simulator and on
 Verilator, where they compare every symbol, report and descriptor with a
-copy kept by the checker. The soft reset proofs of the buffer do not reach
-a whole symbol after a cut packet and a flush (cycle 27) within their bound.
+copy kept by the checker.
 FFT sizes of 256 points and up, a change of N between windows and a time
 bound from a complete symbol to its TLAST are not covered formally.

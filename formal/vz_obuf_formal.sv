@@ -341,20 +341,16 @@ module vz_obuf_formal #(
 
 `ifdef VZ_FORMAL_SRST
   // ---------------------------------------------------------------------------
-  // Soft reset close-out and flush
+  // Soft reset close-out and withdrawal
   // ---------------------------------------------------------------------------
-  // The watched symbol is cut when its close-out beat is taken and gone once
-  // a flush starts after its SOS. Neither may show a beat afterwards.
+  // The watched symbol is cut when its close-out beat is taken, and it may
+  // show no beat afterwards.
   reg req_q;
   reg quiet_q;
   reg valid_q;
   reg take_q;
   reg took_whole;
   reg w_cut;
-  reg w_gone;
-  reg flushed;
-
-  wire dut_flush = u_dut.flush;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,8 +360,6 @@ module vz_obuf_formal #(
       take_q     <= 1'b0;
       took_whole <= 1'b0;
       w_cut      <= 1'b0;
-      w_gone     <= 1'b0;
-      flushed    <= 1'b0;
     end else begin
       req_q      <= reg_srst_req;
       quiet_q    <= ob_quiet;
@@ -374,39 +368,40 @@ module vz_obuf_formal #(
       took_whole <= out_take && sb_tlast && !out_abort;
       if (out_take && out_watched && out_abort)
         w_cut <= 1'b1;
-      if (dut_flush && (w_chosen || w_sos))
-        w_gone <= 1'b1;
-      if (dut_flush)
-        flushed <= 1'b1;
     end
   end
 
-  // a symbol chosen after a flush, and after a packet cut by a close-out
-  // beat, is delivered whole
+  // A symbol whose SOS came before a request was withdrawn is delivered
+  // whole afterwards, also behind a packet cut by a close-out beat.
+  reg withdrawn;
   reg cut_seen;
-  reg w_after_flush;
-  reg w_after_cut;
+  reg w_held;
+  reg w_held_cut;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cut_seen      <= 1'b0;
-      w_after_flush <= 1'b0;
-      w_after_cut   <= 1'b0;
+      withdrawn  <= 1'b0;
+      cut_seen   <= 1'b0;
+      w_held     <= 1'b0;
+      w_held_cut <= 1'b0;
     end else begin
-      if (out_take && out_abort)
+      if (req_q && !reg_srst_req)
+        withdrawn <= 1'b1;
+      if (out_take && out_abort && !out_watched)
         cut_seen <= 1'b1;
-      if (w_sos) begin
-        w_after_flush <= flushed && !dut_flush;
-        w_after_cut   <= cut_seen && flushed && !dut_flush;
+      if (req_q && !reg_srst_req && w_chosen && !w_shown) begin
+        w_held     <= 1'b1;
+        w_held_cut <= cut_seen || (out_take && out_abort && !out_watched);
       end
     end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      c_flush: cover (flushed);
-      c_resume_whole: cover (w_after_flush && w_out == w_total && w_total != 12'd0);
-      c_cut_resume_whole: cover (w_after_cut && w_out == w_total && w_total != 12'd0);
+      c_withdrawn: cover (withdrawn);
+      c_cut: cover (cut_seen);
+      c_held_whole: cover (w_held && w_out == w_total && w_total != 12'd0);
+      c_cut_held_whole: cover (w_held_cut && w_out == w_total && w_total != 12'd0);
     end
   end
 `endif
@@ -551,7 +546,7 @@ module vz_obuf_formal #(
   // admission stage of the buffer, for the invariants
   wire             adm_sos   = u_dut.in_sos_a;
   wire             adm_drop  = u_dut.drop_pend;
-  wire [2:0]       adm_state = u_dut.state;
+  wire [1:0]       adm_state = u_dut.state;
   wire [1:0]       adm_seq   = u_dut.in_seq_a[1:0];
   wire [TAG_W-1:0] adm_tag   = u_dut.in_tag_a;
   wire             adm_keep  = u_dut.keep;
@@ -626,9 +621,9 @@ module vz_obuf_formal #(
 
 
 `ifdef VZ_FORMAL_BEATS
-      // nothing of a cut or flushed symbol after its close-out
+      // nothing of a cut symbol after its close-out beat
       if (sb_tvalid && out_watched) begin
-        a_w_cut: assert (!w_cut && !w_gone);
+        a_w_cut: assert (!w_cut);
       end
 
       // Every stored or queued beat belongs to a symbol whose header is held.
@@ -667,7 +662,7 @@ module vz_obuf_formal #(
       // Invariants that make the header claims inductive. The SOS reaches the
       // admission stage one cycle after the input and its drop pulse one
       // cycle later, both inside the four-cycle beat gap.
-      i_hdr_run: assert (adm_state == 3'd0);
+      i_hdr_run: assert (adm_state == 2'd0);
       i_hdr_fate: assert (fate_open == (adm_sos || ob_drop));
       if (adm_sos) begin
         i_hdr_sos_gap: assert (in_gap == 2'd0 && sos_seen && !ob_drop);
@@ -750,7 +745,7 @@ module vz_obuf_formal #(
       end
 `ifdef VZ_FORMAL_SRST
       if (sb_tvalid && out_colour == COLOUR_AFTER && !out_abort) begin
-        a_after: assert (w_dropped || w_out == w_total || w_gone);
+        a_after: assert (w_dropped || w_out == w_total || w_cut);
       end
 `else
       if (sb_tvalid && out_colour == COLOUR_AFTER) begin

@@ -101,13 +101,12 @@ module vz_report_formal #(
   // The watched half is the first one taken with pick high, and in the field
   // proof also with the watched sequence number. Halves before it carry
   // colour 0, later ones colour 2.
-  wire                   running     = u_dut.running;
   wire                   early_full  = u_dut.early_full;
   wire                   emit        = u_dut.emit;
   wire                   out_full    = u_dut.out_full;
   wire [1:0]             head_colour = u_dut.early_head[DESC_FRAME_LSB +: 2];
 
-  wire                   in_take     = win_rpt_valid && running;
+  wire                   in_take     = win_rpt_valid;
   wire [SEQ_W-1:0]       in_seq      = win_rpt_desc[DESC_SEQ_LSB +: SEQ_W];
   wire [1:0]             in_colour   = win_rpt_desc[DESC_FRAME_LSB +: 2];
   wire [TAG_W-1:0]       in_tag      = win_rpt_desc[DESC_TAG_LSB +: TAG_W];
@@ -196,7 +195,7 @@ module vz_report_formal #(
         w_snr      <= snr_last;
       end
 
-      if (ce_snr_valid && running && ce_snr_seq == w_key) begin
+      if (ce_snr_valid && ce_snr_seq == w_key) begin
         snr_seen <= 1'b1;
         snr_last <= ce_snr;
       end
@@ -260,22 +259,16 @@ module vz_report_formal #(
 
   wire [RR_W-1:0] head_word = out_word[0];
 
-  // watched report taken from the head of the output FIFO, or discarded
-  // from the head of either FIFO by the flush after a withdrawn request
+  // watched report taken from the head of the output FIFO, after its last
+  // beat or with the close-out beat that cuts it
   reg  w_popped;
-  reg  w_flushed;
-  wire flushing = u_dut.flush;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_popped  <= 1'b0;
-      w_flushed <= 1'b0;
     end else begin
       if (u_dut.out_pop && !u_dut.out_empty && out_colour_q[0] == COLOUR_WATCHED)
         w_popped <= 1'b1;
-      if (flushing && ((early_count != 0 && early_colour[0] == COLOUR_WATCHED) ||
-                       (out_count != 0 && out_colour_q[0] == COLOUR_WATCHED)))
-        w_flushed <= 1'b1;
     end
   end
 
@@ -347,7 +340,7 @@ module vz_report_formal #(
 `endif
 
   wire [1:0] dut_beat   = u_dut.beat;
-  wire [2:0] dut_state  = u_dut.state;
+  wire [1:0] dut_state  = u_dut.state;
   wire       pkt_open   = u_dut.pkt_open;
   wire       out_empty  = u_dut.out_empty;
   wire       early_none = u_dut.early_empty;
@@ -364,14 +357,9 @@ module vz_report_formal #(
 
       // colours held
       i_sorted: assert (held_sorted);
-      i_watched_held: assert (held_watched == (w_chosen && !w_dropped && !w_popped &&
-                                               !w_flushed));
+      i_watched_held: assert (held_watched == (w_chosen && !w_dropped && !w_popped));
       if (!w_chosen) begin
-        i_none_after: assert (!held_after && !w_shown && !w_dropped && !w_popped &&
-                              !w_flushed);
-      end
-      if (w_flushed) begin
-        i_flushed_once: assert (!w_popped && !w_dropped);
+        i_none_after: assert (!held_after && !w_shown && !w_dropped && !w_popped);
       end
       if (w_shown) begin
         i_none_before: assert (!held_before);
@@ -387,23 +375,21 @@ module vz_report_formal #(
         i_last_colour: assert (colour_last != 2'd3 &&
                                (colour_last != COLOUR_BEFORE || !w_shown) &&
                                (colour_last != COLOUR_WATCHED || w_shown) &&
-                               (colour_last != COLOUR_AFTER || w_shown || w_dropped ||
-                                w_flushed));
+                               (colour_last != COLOUR_AFTER || w_shown || w_dropped));
       end else begin
         i_unseen: assert (!w_shown && colour_last == COLOUR_BEFORE && out_beat == 2'd0);
       end
 
       // port and packet state
-      i_state: assert (dut_state <= 3'd4);
-      i_close: assert ((dut_state == 3'd2) == (rp_tvalid && abort_beat));
-      if (dut_state == 3'd3) begin
+      i_close: assert ((dut_state == 2'd2) == (rp_tvalid && abort_beat));
+      if (dut_state == 2'd3) begin
         i_quiet: assert (!rp_tvalid && out_beat == 2'd0);
       end
-      if (dut_state == 3'd4) begin
-        i_flush: assert (!rp_tvalid && out_beat == 2'd0);
+      if (dut_state == 2'd2 || dut_state == 2'd3) begin
+        i_beat_idle: assert (dut_beat == 2'd0);
       end
       i_pkt_open: assert (pkt_open == (out_beat != 2'd0));
-      if ((dut_state == 3'd0 || dut_state == 3'd1) && !(rp_tvalid && abort_beat)) begin
+      if ((dut_state == 2'd0 || dut_state == 2'd1) && !(rp_tvalid && abort_beat)) begin
         i_beat: assert (dut_beat == (rp_tvalid ? ((out_beat == 2'd2) ? 2'd0 : out_beat + 2'd1)
                                                : out_beat));
         if (rp_tvalid && out_beat != 2'd2) begin
@@ -442,15 +428,16 @@ module vz_report_formal #(
       if (u_dut.snr_pend && u_dut.snr_seq_q == w_key) begin
         i_snr_held: assert (snr_seen && u_dut.snr_q == snr_last);
       end
-      if (w_shown && !w_popped && !w_flushed && pkt_snr_ok) begin
+      if (w_shown && !w_popped && pkt_snr_ok) begin
         i_pkt_snr: assert (w_demod && w_snr_seen);
       end
 `endif
-      if (w_shown && !w_popped && !w_flushed) begin
+      if (w_shown && !w_popped) begin
         i_watched_head: assert (!out_empty && out_colour_q[0] == COLOUR_WATCHED);
       end
-      if (w_shown && !w_popped && !w_flushed && (dut_state == 3'd0 || dut_state == 3'd1)) begin
-        i_watched_open: assert (out_beat != 2'd0 && pkt_colour == COLOUR_WATCHED &&
+      if (w_shown && !w_popped) begin
+        i_watched_open: assert ((dut_state == 2'd0 || dut_state == 2'd1) &&
+                                out_beat != 2'd0 && pkt_colour == COLOUR_WATCHED &&
                                 !(rp_tvalid && out_beat == 2'd2));
       end
       i_pkt_last: assert (pkt_colour == colour_last);
@@ -521,10 +508,10 @@ module vz_report_formal #(
           a_before: assert (!w_shown);
         end
         if (out_colour == COLOUR_AFTER) begin
-          a_no_skip: assert (w_shown || w_dropped || w_flushed);
+          a_no_skip: assert (w_shown || w_dropped);
         end
         if (out_colour == COLOUR_WATCHED) begin
-          a_w_once: assert (w_chosen && !w_shown && !w_dropped && !w_flushed);
+          a_w_once: assert (w_chosen && !w_shown && !w_dropped);
         end
 `ifdef VZ_FORMAL_FIELDS
         if (out_colour == COLOUR_WATCHED) begin

@@ -3,17 +3,14 @@
 // =============================================================================
 
 // The checker keeps its own copy of every admitted symbol and beat, so each
-// delivered beat is compared with the one that entered. Checking stops at a
-// soft reset request, because the close-out loses symbols on purpose, and
-// starts again from an empty copy at rst_n or at the flush that follows a
-// withdrawn request.
+// delivered beat is compared with the one that entered. A close-out beat
+// retires the symbol it cuts, and checking goes on through a withdrawn
+// request.
 module vz_obuf_formal_sva #(
   parameter LOG2_NMAX = 12
 ) (
   input wire         clk,
   input wire         rst_n,
-  input wire         reg_srst_req,
-  input wire         flush,
   input wire         dm_valid,
   input wire         dm_sos,
   input wire         dm_eos,
@@ -33,6 +30,7 @@ module vz_obuf_formal_sva #(
   input wire         ob_sym_out,
   input wire         hdr_push,
   input wire         hdr_pop,
+  input wire         skip,
   input wire         hdr_full,
   input wire [20:0]  hdr_in,
   input wire [20:0]  hdr_head
@@ -112,21 +110,7 @@ module vz_obuf_formal_sva #(
   wire                in_legal  = {29'd0, in_ncode} <= LOG2_NMAX - LOG2_NMIN &&
                                   in_dcode <= DCODE_24 && in_symidx != 8'd0;
 
-  // ---------------------------------------------------------------------------
-  // Checking window
-  // ---------------------------------------------------------------------------
-  reg srst_seen;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      srst_seen <= 1'b0;
-    else if (reg_srst_req)
-      srst_seen <= 1'b1;
-    else if (flush)
-      srst_seen <= 1'b0;
-  end
-
-  wire off = !rst_n || srst_seen || reg_srst_req || flush;
+  wire off = !rst_n;
 
   // ---------------------------------------------------------------------------
   // Admitted symbols and beats
@@ -159,6 +143,7 @@ module vz_obuf_formal_sva #(
   reg [SEQ_W-1:0]  sos_seq;
   reg [TAG_W-1:0]  sos_tag;
   reg              sos_drop;
+  reg              carry_drop;
 
   wire [SYM_A-1:0] cur_slot  = sym_wr[SYM_A-1:0] - 1'b1;
   wire [SYM_A-1:0] head      = sym_rd[SYM_A-1:0];
@@ -172,8 +157,10 @@ module vz_obuf_formal_sva #(
   wire [SYM_A:0]   sym_base  = drop_now ? sym_wr - 1'b1 : sym_wr;
   wire [BEAT_A:0]  beat_base = drop_now ? cur_first : beat_wr;
   wire             take      = sb_tvalid && sb_tready;
+  wire             load_pop  = hdr_pop && !skip;
   wire [20:0]      hdr_shown = (hdr_owed != 2'd0) ? hdr_popped : hdr_head;
   wire             abort     = sb_tuser[SBU_ABORT_BIT];
+  wire             cut       = take && abort;
   wire [BEAT_W-1:0] out_beat = {sb_tdata, sb_tuser[SBU_SC_LSB +: SC_W],
                                 sb_tuser[SBU_CSI_LSB +: CSI_W]};
 
@@ -198,34 +185,15 @@ module vz_obuf_formal_sva #(
       sos_seq      <= {SEQ_W{1'b0}};
       sos_tag      <= {TAG_W{1'b0}};
       sos_drop     <= 1'b0;
-    end else if (flush) begin
-      sym_wr       <= {(SYM_A+1){1'b0}};
-      sym_rd       <= {(SYM_A+1){1'b0}};
-      beat_wr      <= {(BEAT_A+1){1'b0}};
-      beat_rd      <= {(BEAT_A+1){1'b0}};
-      cur_first    <= {(BEAT_A+1){1'b0}};
-      cur_in       <= {CNT_W{1'b0}};
-      cur_open     <= 1'b0;
-      cur_dropped  <= 1'b1;
-      cur_shown    <= 1'b0;
-      sos_seen     <= 1'b0;
-      out_index    <= {CNT_W{1'b0}};
-      out_open     <= 1'b0;
-      took_last    <= 1'b0;
-      fate_open    <= 1'b0;
-      hdr_owed     <= 2'd0;
-      hdr_popped   <= 21'd0;
-      sos_seq      <= {SEQ_W{1'b0}};
-      sos_tag      <= {TAG_W{1'b0}};
-      sos_drop     <= 1'b0;
+      carry_drop   <= 1'b0;
     end else begin
       took_last <= take && sb_tlast && !abort;
       if (dm_sos)
         fate_open <= 1'b1;
       else if (hdr_push || ob_drop)
         fate_open <= 1'b0;
-      hdr_owed <= hdr_owed + {1'b0, hdr_pop} - {1'b0, take && sb_tlast};
-      if (hdr_pop)
+      hdr_owed <= hdr_owed + {1'b0, load_pop} - {1'b0, take && sb_tlast && !abort};
+      if (load_pop)
         hdr_popped <= hdr_head;
       if (dm_sos) begin
         sos_seq  <= dm_desc[DESC_SEQ_LSB +: SEQ_W];
@@ -264,13 +232,22 @@ module vz_obuf_formal_sva #(
           sym_sized[dm_sos ? sym_base[SYM_A-1:0] : cur_slot] <= 1'b0;
       end
 
-      // output side
-      if (take) begin
+      // output side, where a cut symbol leaves with its close-out beat and
+      // its drop flag passes to the next symbol delivered
+      if (cut) begin
+        beat_rd    <= beat_rd + sym_count[head] - out_index;
+        out_open   <= 1'b0;
+        out_index  <= {CNT_W{1'b0}};
+        sym_rd     <= sym_rd + 1'b1;
+        carry_drop <= carry_drop || sym_drop[head];
+      end else if (take) begin
         beat_rd   <= beat_rd + 1'b1;
         out_open  <= !sb_tlast;
         out_index <= sb_tlast ? {CNT_W{1'b0}} : out_index + 1'b1;
-        if (sb_tlast)
-          sym_rd <= sym_rd + 1'b1;
+        if (sb_tlast) begin
+          sym_rd     <= sym_rd + 1'b1;
+          carry_drop <= 1'b0;
+        end
         if (head_cur)
           cur_shown <= 1'b1;
       end
@@ -314,21 +291,22 @@ module vz_obuf_formal_sva #(
   a_f_hdr_overflow: assert property (@(posedge clk) disable iff (off)
     !(hdr_push && hdr_full));
   a_f_hdr_owed: assert property (@(posedge clk) disable iff (off)
-    hdr_owed == {1'b0, sb_tvalid && sb_tlast});
+    hdr_owed == {1'b0, sb_tvalid && sb_tlast && !abort});
   a_f_hdr_in: assert property (@(posedge clk) disable iff (off)
     hdr_push |-> (hdr_in[SEQ_W-1:0] == sos_seq &&
                   hdr_in[HDR_TAG_LSB +: TAG_W] == sos_tag &&
                   hdr_in[HDR_DROP_BIT] == sos_drop));
   a_f_hdr_out: assert property (@(posedge clk) disable iff (off)
-    sb_tvalid |-> (sb_tuser[SBU_SEQ_LSB +: SEQ_W] == hdr_shown[SEQ_W-1:0] &&
-                   sb_tuser[SBU_TAG_LSB +: TAG_W] == hdr_shown[HDR_TAG_LSB +: TAG_W] &&
-                   sb_tuser[SBU_DROP_BIT] == hdr_shown[HDR_DROP_BIT]));
+    (sb_tvalid && !abort) |->
+      (sb_tuser[SBU_SEQ_LSB +: SEQ_W] == hdr_shown[SEQ_W-1:0] &&
+       sb_tuser[SBU_TAG_LSB +: TAG_W] == hdr_shown[HDR_TAG_LSB +: TAG_W] &&
+       sb_tuser[SBU_DROP_BIT] == (hdr_shown[HDR_DROP_BIT] || carry_drop)));
 
   // ---------------------------------------------------------------------------
   // Delivered symbols against admitted ones
   // ---------------------------------------------------------------------------
-  a_f_no_abort: assert property (@(posedge clk) disable iff (off)
-    sb_tvalid |-> !abort);
+  a_f_abort_open: assert property (@(posedge clk) disable iff (off)
+    (sb_tvalid && abort) |-> (out_open && sb_tlast && !sb_tuser[SBU_DROP_BIT]));
   a_f_known: assert property (@(posedge clk) disable iff (off)
     sb_tvalid |-> !q_empty);
   a_f_seq: assert property (@(posedge clk) disable iff (off)
@@ -336,14 +314,14 @@ module vz_obuf_formal_sva #(
   a_f_tag: assert property (@(posedge clk) disable iff (off)
     sb_tvalid |-> sb_tuser[SBU_TAG_LSB +: TAG_W] == sym_tag[head]);
   a_f_drop_flag: assert property (@(posedge clk) disable iff (off)
-    sb_tvalid |-> sb_tuser[SBU_DROP_BIT] == sym_drop[head]);
+    (sb_tvalid && !abort) |-> sb_tuser[SBU_DROP_BIT] == (sym_drop[head] || carry_drop));
   a_f_causal: assert property (@(posedge clk) disable iff (off)
-    sb_tvalid |-> out_index < head_in);
+    (sb_tvalid && !abort) |-> out_index < head_in);
   a_f_last: assert property (@(posedge clk) disable iff (off)
-    (sb_tvalid && sym_sized[head]) |->
+    (sb_tvalid && !abort && sym_sized[head]) |->
       sb_tlast == (out_index == sym_count[head] - 1'b1));
   a_f_beat: assert property (@(posedge clk) disable iff (off)
-    sb_tvalid |-> out_beat == beat_mem[beat_rd[BEAT_A-1:0]]);
+    (sb_tvalid && !abort) |-> out_beat == beat_mem[beat_rd[BEAT_A-1:0]]);
   a_f_sym_out: assert property (@(posedge clk) disable iff (off)
     ob_sym_out == took_last);
 
@@ -354,8 +332,6 @@ bind vz_obuf vz_obuf_formal_sva #(
 ) u_vz_obuf_formal_sva (
   .clk          (clk),
   .rst_n        (rst_n),
-  .reg_srst_req (reg_srst_req),
-  .flush        (flush),
   .dm_valid     (dm_valid),
   .dm_sos       (dm_sos),
   .dm_eos       (dm_eos),
@@ -372,6 +348,7 @@ bind vz_obuf vz_obuf_formal_sva #(
   .ob_sym_out   (ob_sym_out),
   .hdr_push     (u_hdr.wr_en),
   .hdr_pop      (u_hdr.rd_en),
+  .skip         (skip),
   .hdr_full     (u_hdr.full),
   .hdr_in       (u_hdr.wr_data),
   .hdr_head     (u_hdr.rd_data)

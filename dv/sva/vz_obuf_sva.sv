@@ -18,6 +18,7 @@ module vz_obuf_sva #(
   input wire                ob_quiet,
   input wire                ob_drop,
   input wire                reg_srst_req,
+  input wire                skip,
   input wire [WCOUNT_W-1:0] used_words,
   input wire [2:0]          q_count,
   input wire                hdr_empty,
@@ -58,6 +59,10 @@ module vz_obuf_sva #(
   // the close-out beat ends its packet
   a_abort_last: assert property (@(posedge clk) disable iff (!rst_n)
     (sb_tvalid && sb_tuser[ABORT]) |-> (sb_tlast && sb_tdata == 64'd0));
+
+  // the rest of a cut symbol is never presented
+  a_skip_silent: assert property (@(posedge clk) disable iff (!rst_n)
+    skip |-> (!sb_tvalid || sb_tuser[ABORT]));
 
   // buffer and queue bounds
   a_used_range: assert property (@(posedge clk) disable iff (!rst_n)
@@ -110,6 +115,7 @@ bind vz_obuf vz_obuf_sva #(
   .ob_quiet     (ob_quiet),
   .ob_drop      (ob_drop),
   .reg_srst_req (reg_srst_req),
+  .skip         (skip),
   .used_words   (used_words),
   .q_count      (q_count),
   .hdr_empty    (hdr_empty),

@@ -16,7 +16,6 @@ module vz_report_sva (
   input wire        early_full,
   input wire        fft_start,
   input wire        sat_full,
-  input wire        running,
   input wire [1:0]  beat
 );
 
@@ -52,9 +51,9 @@ module vz_report_sva (
 
   // the early-half FIFO is sized for every symbol in flight
   a_early_room: assert property (@(posedge clk) disable iff (!rst_n)
-    (win_rpt_valid && running) |-> !early_full);
+    win_rpt_valid |-> !early_full);
   a_sat_room: assert property (@(posedge clk) disable iff (!rst_n)
-    (fft_start && running) |-> !sat_full);
+    fft_start |-> !sat_full);
 
 endmodule
 
@@ -72,7 +71,6 @@ bind vz_report vz_report_sva u_vz_report_sva (
   .early_full    (early_full),
   .fft_start     (fft_valid & fft_sos & ~fft_desc[DESC_FLAG_LSB + FLAG_TRAIN]),
   .sat_full      (sat_full),
-  .running       (running),
   .beat          (beat)
 );
 
@@ -82,15 +80,11 @@ bind vz_report vz_report_sva u_vz_report_sva (
 
 // The checker queues every half taken and every report sent, so each emitted
 // half is compared with the oldest one taken and each packet with the oldest
-// report kept. Checking stops at a soft reset request, because the close-out
-// discards reports on purpose, and starts again from empty queues at rst_n or
-// at the flush that follows a withdrawn request.
+// report kept. A close-out beat retires the report it cuts, and checking goes
+// on through a withdrawn request.
 module vz_report_order_sva (
   input wire        clk,
   input wire        rst_n,
-  input wire        reg_srst_req,
-  input wire        flush,
-  input wire        running,
   input wire        early_push,
   input wire        early_lost,
   input wire [91:0] win_rpt_desc,
@@ -127,21 +121,7 @@ module vz_report_order_sva (
                 desc[DESC_FLAG_LSB +: DESC_FLAG_W] & FLAG_MASK, demod};
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Checking window
-  // ---------------------------------------------------------------------------
-  reg srst_seen;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n)
-      srst_seen <= 1'b0;
-    else if (reg_srst_req)
-      srst_seen <= 1'b1;
-    else if (flush)
-      srst_seen <= 1'b0;
-  end
-
-  wire off = !rst_n || srst_seen || reg_srst_req || flush;
+  wire off = !rst_n;
 
   // ---------------------------------------------------------------------------
   // Halves taken, reports kept and SNRs given
@@ -172,6 +152,7 @@ module vz_report_order_sva (
                                  rp_tdata[RPD_FLAG_LSB +: DESC_FLAG_W] & FLAG_MASK,
                                  rp_tdata[RPD_DEMOD_BIT]};
   wire             take       = rp_tvalid && rp_tready && !rp_abort;
+  wire             cut        = rp_tvalid && rp_tready && rp_abort;
   wire             half_empty = half_wr == half_rd;
   wire             rpt_empty  = rpt_wr == rpt_rd;
 
@@ -192,14 +173,6 @@ module vz_report_order_sva (
       drop_due <= 1'b0;
       for (n = 0; n < 256; n = n + 1)
         snr_known[n] <= 1'b0;
-    end else if (flush) begin
-      half_rd  <= half_wr;
-      rpt_rd   <= rpt_wr;
-      beat     <= 2'd0;
-      pkt_ok   <= 1'b0;
-      drop_due <= 1'b0;
-      for (n = 0; n < 256; n = n + 1)
-        snr_known[n] <= 1'b0;
     end else begin
       drop_due <= (emit && out_full) || early_lost;
       if (early_push) begin
@@ -214,7 +187,7 @@ module vz_report_order_sva (
         rpt_snr_q[rpt_wr[Q_A-1:0]] <= snr_value[head_index];
         rpt_wr <= rpt_wr + 1'b1;
       end
-      if (ce_snr_valid && running) begin
+      if (ce_snr_valid) begin
         snr_known[ce_snr_seq[7:0]] <= 1'b1;
         snr_seq[ce_snr_seq[7:0]]   <= ce_snr_seq;
         snr_value[ce_snr_seq[7:0]] <= ce_snr;
@@ -224,6 +197,11 @@ module vz_report_order_sva (
         if (beat == 2'd0)
           pkt_ok <= head_ok;
         if (rp_tlast && !rpt_empty)
+          rpt_rd <= rpt_rd + 1'b1;
+      end
+      if (cut) begin
+        beat <= 2'd0;
+        if (!rpt_empty)
           rpt_rd <= rpt_rd + 1'b1;
       end
     end
@@ -256,6 +234,10 @@ module vz_report_order_sva (
       rp_tdata[RPD_SNR_LSB +: SNR_W] ==
       (pkt_ok ? rpt_snr_q[rpt_rd[Q_A-1:0]] : {SNR_W{1'b0}}));
 
+  // a close-out beat only cuts an open packet
+  a_cut_open: assert property (@(posedge clk) disable iff (off)
+    (rp_tvalid && rp_abort) |-> (beat != 2'd0 && !rpt_empty));
+
   // every report lost is signalled
   a_drop_signalled: assert property (@(posedge clk) disable iff (off)
     drop_due |-> rp_drop);
@@ -265,9 +247,6 @@ endmodule
 bind vz_report vz_report_order_sva u_vz_report_order_sva (
   .clk           (clk),
   .rst_n         (rst_n),
-  .reg_srst_req  (reg_srst_req),
-  .flush         (flush),
-  .running       (running),
   .early_push    (early_push),
   .early_lost    (early_lost),
   .win_rpt_desc  (win_rpt_desc),
