@@ -383,9 +383,15 @@ def withdrawn_case(rng, case, seq):
             player.ready[i] = 0
         srst = stop + 100
     elif case == "idle_open":
-        for i in range(start + 4 * 80, end):
-            player.stim[i] = 0
-        srst = start + 4 * 80 + 200
+        # the input pauses after 80 beats and the rest of the symbol arrives
+        # after the withdrawal
+        pause = start + 4 * 80
+        srst = pause + 200
+        rest = player.stim[pause:end]
+        player.stim[pause:end] = [0] * len(rest)
+        resume = srst + width + 100
+        player.stim[resume:resume + len(rest)] = rest
+        end = resume + len(rest)
     elif case == "quiet_long":
         srst = start + 4 * 100
         width = 300
@@ -405,8 +411,8 @@ def withdrawn_case(rng, case, seq):
 @cocotb.test()
 async def soft_reset_withdrawn(dut):
     """A request withdrawn before the receive path is reset: the cut symbol
-    ends with its close-out beat, the unit leaves quiet when the request
-    falls, and the symbols that arrive afterwards are delivered whole."""
+    ends with its close-out beat, the rest of it is never delivered, the unit
+    leaves quiet when the request falls, and later symbols are whole."""
     await start(dut)
     rng = random.Random(19)
     for n, case in enumerate(("stalled_mid", "idle_open", "quiet_long", "last_stalled")):
@@ -508,3 +514,119 @@ async def beat_count_table(dut):
     expect = [data_count(Config(n=n, d=d, l=n // 4), sym) for n, d, sym in cases]
     assert seen == expect
     assert len(capture.beats) == len(cases)
+
+
+class Delivered:
+    """The packets of a capture without the one cut by a close-out beat."""
+
+    def __init__(self, capture, packets):
+        self.drops, self.syms = capture.drops, capture.syms
+        self._packets = packets
+
+    def packets(self):
+        return self._packets, []
+
+
+def split_cut(capture, cut, drop_flag=0):
+    """Checks the one cut packet and returns the other packets."""
+    packets, partial = capture.packets()
+    assert not partial, "beats after the last TLAST"
+    aborted = [i for i, p in enumerate(packets) if field(p[-1][2], ABORT, 1)]
+    assert len(aborted) == 1, f"{len(aborted)} packets closed by an abort beat"
+    packet = packets[aborted[0]]
+    body, closing = packet[:-1], packet[-1]
+    assert closing[1] == 0 and closing[3] == 1
+    assert field(closing[2], SEQ_LSB, 16) == cut.seq
+    assert field(closing[2], TAG_LSB, 4) == cut.tag
+    assert field(closing[2], DROP, 1) == 0 and field(closing[2], FIRST, 1) == 0
+    assert 0 < len(body) < len(cut), f"cut after {len(body)} of {len(cut)} beats"
+    assert [b[1] for b in body] == cut.data[:len(body)]
+    assert all(field(b[2], SEQ_LSB, 16) == cut.seq for b in body)
+    assert all(field(b[2], DROP, 1) == drop_flag for b in body)
+    return Delivered(capture, packets[:aborted[0]] + packets[aborted[0] + 1:])
+
+
+def hold_case(rng, case, nmax, seq):
+    """Symbols, player, request window and the cut symbol of one case."""
+    big = [Symbol(rng, nmax, 24, 1 + i, seq + 10 + i) for i in range(2)]
+    small = [Symbol(rng, 256, d, 2 + i, seq + i) for i, d in enumerate((12, 6, 24, 12))]
+    length = 4 * (2 * len(big[0]) + sum(len(s) for s in small)) + 12000
+    player = Player(length)
+    reset_head(player)
+    start = 20
+    width = 5
+    if case == "carry":
+        # big[0] is held while big[1] is refused, so small[0] carries the drop
+        # flag and is cut
+        for i in range(length):
+            player.ready[i] = 0
+        end = player.place(big[0], start, dense=True)
+        refused = end + 20
+        end = player.place(big[1], refused, dense=True)
+        for i in range(refused + 20, length):
+            player.ready[i] = 1
+        cut_sos = end + 20
+        end = player.place(small[0], cut_sos, dense=True)
+        for i in range(cut_sos + 40, cut_sos + 400):
+            player.ready[i] = 0
+        srst = cut_sos + 100
+        player.place(small[1], end + 20, dense=True)
+        symbols = [big[0], big[1], small[0], small[1]]
+        return symbols, small[0], player, srst, srst + width
+
+    cut = small[0]
+    end = player.place(cut, start, dense=True)
+    stall = start + 40
+    if case == "held":
+        # two whole symbols wait behind the stalled cut symbol
+        end = player.place(small[1], end + 20, dense=True)
+        end = player.place(small[2], end + 20, dense=True)
+        srst = end + 50
+        release = srst + width + 200
+        later = [small[1], small[2], small[3]]
+    elif case == "during":
+        # one symbol arrives inside the request, one across its end
+        srst = start + 200
+        width = 2500
+        player.place(small[1], end + 20, dense=True)
+        end = player.place(small[2], srst + width - 300, dense=True)
+        release = srst + width + 100
+        later = [small[1], small[2], small[3]]
+    else:
+        # big[0] is held, and big[1] arrives inside the request without room
+        end = player.place(big[0], end + 20, dense=True)
+        srst = end + 20
+        width = 200
+        end = player.place(big[1], srst + 50, dense=True)
+        release = srst + width + 100
+        later = [big[0], big[1], small[3]]
+    for i in range(stall, release):
+        player.ready[i] = 0
+    player.place(small[3], max(end, release) + 100, dense=True)
+    return [cut] + later, cut, player, srst, srst + width
+
+
+@cocotb.test()
+async def soft_reset_withdrawn_keeps_held(dut):
+    """A withdrawn request loses only the rest of the cut symbol. Symbols held
+    whole and those that arrive during the request are delivered, a symbol
+    refused for room is flagged and counted, and a drop flag of the cut
+    symbol passes to the next symbol delivered."""
+    await start(dut)
+    log2 = int(dut.LOG2_NMAX.value)
+    rng = random.Random(23)
+    for n, case in enumerate(("held", "during", "refused", "carry")):
+        symbols, cut, player, srst, withdrawn = hold_case(rng, case, 1 << log2, 900 + 20 * n)
+        for i in range(srst, withdrawn):
+            player.srst[i] = 1
+        capture = await run(dut, player)
+        flag = int(case == "carry")
+        rest = split_cut(capture, cut, drop_flag=flag)
+        kept = [s for s in symbols if s is not cut]
+        admitted = scoreboard(rest, kept)
+        expect = {"held": [True] * 3, "during": [True] * 3,
+                  "refused": [True, False, True], "carry": [True, False, True]}[case]
+        assert admitted == expect, f"{case}: admitted {admitted}, expected {expect}"
+        assert all(srst < q <= withdrawn + 1 for q in capture.quiet), (
+            f"{case}: quiet outside the request")
+        assert not set(capture.quiet) & capture.valid

@@ -291,7 +291,7 @@ async def soft_reset_without_open_packet(dut):
         bench.srst[c] = 1
     for c in range(110, 116):
         bench.rst[c] = 0
-    # an early half arriving while the request is pending is not taken
+    # an early half arriving while the request is pending is lost with the reset
     bench.half(70, Half(rng, 51, demod=False))
     await bench.run(160)
     packets, partial = bench.packets()
@@ -303,18 +303,22 @@ async def soft_reset_without_open_packet(dut):
 @cocotb.test()
 async def soft_reset_withdrawn(dut):
     """A request withdrawn before the receive path is reset: the open report
-    is closed by its abort beat, every report held is discarded, the port
-    leaves quiet when the request falls, and later reports are whole."""
+    is closed by its abort beat and never delivered, the port leaves quiet
+    when the request falls, and every report held or joined meanwhile
+    follows, except those refused by a full output FIFO, which are counted."""
     bench = await start(dut)
     rng = random.Random(16)
     seq = 300
-    for case in ("stalled_mid", "held_reports", "quiet_long", "snr_after", "late_flags"):
+    cases = ("stalled_mid", "held_reports", "quiet_long", "snr_after", "late_flags",
+             "out_full")
+    for case in cases:
         bench.beats, bench.quiet, bench.valid, bench.drops = [], [], [], []
         bench.actions, bench.ready, bench.srst = {}, {}, {}
         base = 10
         cut = Half(rng, seq, demod=False)
         bench.half(base, cut)
         held = []
+        refused = 0
         srst, width = base + 30, 5
         if case == "stalled_mid":
             for c in range(base + 4, base + 110):
@@ -329,19 +333,20 @@ async def soft_reset_withdrawn(dut):
             for c in range(base + 4, base + 60):
                 bench.ready[c] = 0
             width = 200
-            bench.half(srst + 50, Half(rng, seq + 9, demod=False))
+            held = [Half(rng, seq + 9, demod=False)]
+            bench.half(srst + 50, held[0])
         elif case == "snr_after":
-            # a demodulated half held for its SNR, which arrives after the flush
+            # a demodulated half waits for its SNR, which arrives after the
+            # withdrawal
             held = [Half(rng, seq + 1)]
             bench.half(base + 8, held[0])
             bench.fft(base + 20, held[0])
             for c in range(base + 4, base + 60):
                 bench.ready[c] = 0
             bench.snr(srst + width + 150, held[0])
-        else:
-            # Twelve demodulated halves are discarded while their FFT starts
-            # are still in flight. The flags arrive after the flush, before
-            # any new half, and must not crowd out those of later symbols.
+        elif case == "late_flags":
+            # twelve demodulated halves whose FFT starts and SNRs arrive after
+            # the withdrawal, each SNR shortly after its FFT start
             held = [Half(rng, seq + 1 + i, sat=True) for i in range(12)]
             for i, half in enumerate(held):
                 bench.half(base + 2 + i, half)
@@ -349,7 +354,18 @@ async def soft_reset_withdrawn(dut):
                 bench.ready[c] = 0
             for i, half in enumerate(held):
                 bench.fft(srst + width + 60 + 8 * i, half)
-                bench.snr(srst + width + 170 + i, half)
+                bench.snr(srst + width + 64 + 8 * i, half)
+        else:
+            # the cut report and seven more fill the output FIFO while the
+            # port is stalled through the request
+            extra = [Half(rng, seq + 1 + i, demod=False) for i in range(12)]
+            width = 60
+            for i, half in enumerate(extra):
+                bench.half(srst + 2 + 3 * i, half)
+            for c in range(base + 4, srst + width + 40):
+                bench.ready[c] = 0
+            held = extra[:OUT_DEPTH - 1]
+            refused = len(extra) - len(held)
         for c in range(srst, srst + width):
             bench.srst[c] = 1
         later = [Half(rng, seq + 20, demod=False), Half(rng, seq + 21, sat=True),
@@ -366,8 +382,9 @@ async def soft_reset_withdrawn(dut):
         assert 0 < len(packets[0]) - 1 < 3
         assert closing[1] == 0 and closing[2] == 1 and closing[3] == 1, (
             f"{case}: open report not closed by an abort beat")
-        check_reports_from(packets[1:], later, case)
-        assert not bench.drops
+        check_reports_from(packets[1:], held + later, case)
+        assert len(bench.drops) == refused, (
+            f"{case}: {len(bench.drops)} drop pulses, expected {refused}")
         assert all(srst < q <= srst + width + 1 for q in bench.quiet), (
             f"{case}: quiet outside the request")
         if case == "quiet_long":
