@@ -76,7 +76,11 @@ checkout at commit ``b80f1b8``, with the working-tree change of
 Rows 6, 11, 13 and 24 had moved in that run and rows 28 to 30 were not drawn
 yet. Their results come from a second run (``python3 dv/mutants/run.py
 --units sbc,win,chest,common``), in which ``run.py`` finds a line that edits
-above it have moved by its exact text within 40 lines. File paths
+above it have moved by its exact text within 40 lines. Rows 18, 19, 20 and
+31 come from a third run on the output buffer and report assembler without
+the soft-reset flush (``make mutant-simulate-<id>`` and
+``make mutant-prove-18``), where row 20 holds the new text of its line and
+each row gave the result it had before. File paths
 are relative to ``rtl``, and a killed row names the tests that failed or the
 assertion that stopped the simulator.
 
@@ -283,9 +287,9 @@ each proof 30 minutes.
    * - 20
      - report
      - control
-     - report/vz_report.v:201
-     - ``end else if ((emit & emit_snr) | (running & snr_stale)) begin``
-     - ``end else if ((emit | emit_snr) | (running & snr_stale)) begin``
+     - report/vz_report.v:206
+     - ``end else if ((emit & emit_snr) | snr_stale) begin``
+     - ``end else if ((emit | emit_snr) | snr_stale) begin``
      - ``test-report TB_RUNS=small``: reports_without_snr
      - killed
    * - 22
