@@ -427,13 +427,6 @@ the run.
        FFT's stage module, because a one-group delay of two antennas is
        shorter than that module's three-cycle feedback. Every other stage,
        the twiddles and the delays are the FFT's own modules.
-   * - Symbols discarded by a withdrawn soft reset carry no drop flag
-     - When a soft-reset request is withdrawn, the output buffer and the
-       report assembler discard every symbol and report they hold or receive
-       during the request, without the drop flag on the next symbol and
-       without counting them in OB_DROP or RP_DROP. A decoder sees the loss
-       only as a gap in the sequence numbers. A drop flag on the first symbol
-       after such a loss was not built.
    * - Gate-level one-frame run on the event simulator not finished
      - The one-frame test passes on the synthesized small build of the release
        under Verilator (``make gate-top-frame``), which is two-state and reads

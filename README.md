@@ -227,10 +227,11 @@ still reads 0x10.
   the known issues).
 - The long acquisition selection passes 17 of 24 cases on the small build.
 - A soft reset withdrawn before SRST_DONE reads 1 no longer leaves the
-  streams quiet. The output buffer and the report assembler finish the
-  close-out, discard what they hold and resume with the next whole symbol
-  and report. Discarded symbols carry no drop flag and are not counted, so
-  the gap shows only in the sequence numbers.
+  streams quiet, and it loses only the rest of the packet cut by the
+  close-out. The output buffer and the report assembler keep taking input
+  during the request, and afterwards they deliver every symbol and report
+  they hold. A symbol or report dropped for room meanwhile is flagged and
+  counted as in normal operation (`make test-obuf`, `make test-report`).
 - At a loss of lock in the cycle of a symbol issue, window control reports
   that symbol after the older open ones, so reports stay in sequence order.
 - The fine CFO loop takes only estimates whose region was derotated under
