@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -114,6 +114,10 @@ study-win-drift:
 	$(MAKE) --no-print-directory -f dv/unit.mk ROOT=$(ROOT) UNIT=win SIM=$(SIM) SEED=$(SEED) \
 	  TB_MODULE=noisi_drift_study TB_RUNS=small TB_PARTS_small= BUILD=$(ROOT)/build/study/win
 	cat build/study/win/$(SIM)_small/noisi_drift_study.txt
+
+# Schedule moves, refined lock step and loss of lock without an ISI-free region (model only)
+study-noisi-schedule:
+	$(PYTHON) dv/unit/win/noisi_schedule_study.py
 
 # Antenna weights of acquisition and correlator: listed case, selection and target runs (model only)
 WEIGHT_PARTS ?= case select target
