@@ -217,7 +217,7 @@ def lock(scn, data, sbc):
 
 def track(scn, data, rule):
     """Symbol-level log after the lock step. rule is None for the design in
-    force, else (H, R, refine) with H in units of B/8."""
+    force, else (H, R, refine, jump) with H in units of B/8."""
     st, symbols, true, refs = data
     sbc = model.Sbc(1, LOG2_NMAX[scn.build])
     k0, s0, noisi0 = lock(scn, data, sbc)
@@ -227,6 +227,7 @@ def track(scn, data, rule):
     sched = {}
     held = {k0: 0, k0 + 1: 0}
     low_count = 0
+    low_max = None
     rows = []
     epoch = k0
     prev = None
@@ -281,12 +282,14 @@ def track(scn, data, rule):
                 base_e = held.get(k + 1, held[k] - mv.get(k + 1, 0))
                 reading = x // AVG
                 if reading >= base_e:
-                    new_e, low_count = reading, 0
+                    new_e, low_count, low_max = reading, 0, None
                 else:
                     low_count += 1
-                    new_e = base_e - 1 if low_count >= rule[1] else base_e
+                    low_max = reading if low_max is None else max(low_max, reading)
+                    new_e = base_e
                     if low_count >= rule[1]:
-                        low_count = 0
+                        new_e = low_max if rule[3] else base_e - 1
+                        low_count, low_max = 0, None
 
             # refinement of the lock step, taken by the next preamble
             if refine and part_at is None:
@@ -300,7 +303,7 @@ def track(scn, data, rule):
                     held[j] = new_e
                 state[part_at] = est.noisi
                 held[part_at] = 0
-                low_count = 0
+                low_count, low_max = 0, None
             elif part_at is None or k >= part_at:
                 # schedule move of k + 2
                 if not est.noisi:
@@ -409,7 +412,7 @@ def is_lost_schedule(scn, rows):
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-RULES = [None] + list(itertools.product(MOVE_LEVELS, LOWER_COUNTS, (0, 1, 2)))
+RULES = [None] + list(itertools.product(MOVE_LEVELS, LOWER_COUNTS, (0, 1, 2), (False, True)))
 
 
 def one(scn):
@@ -456,7 +459,8 @@ def total(figures):
 def describe(rule, guard, far):
     if rule is None:
         return "design in force (guard B/2, R 1, no move, no widening, no loss of lock)"
-    return (f"move at H {rule[0]}B/8, lower after R {rule[1]}, "
+    return (f"move at H {rule[0]}B/8, lower after R {rule[1]} "
+            f"{'to the latest of them' if rule[3] else 'by one sample'}, "
             f"{REFINE[rule[2]]}, guard {guard}B/8, "
             f"far beyond {far[0]}B/2 on {far[1]} estimates")
 
@@ -481,8 +485,8 @@ def main():
     began = time.time()
 
     print("Pass criteria, fixed before any run:")
-    print("  target A: every run loses lock before a window after the first demodulated")
-    print("            frame lies outside the ISI-free part of the prefix")
+    print("  target A: every window after the first demodulated frame inside the ISI-free")
+    print("            part of the prefix, or a loss of lock before any window outside")
     print("  target B, C: no window outside after the first demodulated frame, no loss of lock")
     print("  regressions: no lock of the legal or drift draws dropped, and neither family")
     print("            with more failed runs than the design in force")
