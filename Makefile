@@ -118,6 +118,7 @@ study-win-drift:
 # Schedule moves, refined lock step and loss of lock without an ISI-free region (model only)
 study-noisi-schedule:
 	$(PYTHON) dv/unit/win/noisi_schedule_study.py
+	$(PYTHON) dv/unit/win/noisi_schedule_cases.py
 
 # Antenna weights of acquisition and correlator: listed case, selection and target runs (model only)
 WEIGHT_PARTS ?= case select target

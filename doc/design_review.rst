@@ -1856,3 +1856,105 @@ memory figures right. The rule was not built.
      - remark
      - As PC1.
      - none
+
+Third Review of the Release 1.0 Fault Mends
+===========================================
+
+Four more changes were proposed for faults that the earlier mends left open:
+schedule moves and a loss of lock in window control's no-ISI state, a DC
+test of search runs that does not depend on Ta, noise weights for the
+antenna sums of acquisition and correlator, and a new seed gate of the
+channel estimator. Each was reviewed before its RTL by a reviewer who had no
+part in it, against the specifications, the proposal and its study, with
+model runs of their own.
+
+The first table gives the findings on the no-ISI schedule rule: regions
+widened by min(N/16, the correlator's history) in the no-ISI state, a held
+prefix end lowered only after two early readings in a row, schedule moves of
+one sample once the held end reaches B/4, a refined lock step from the first
+used estimate, and a loss of lock on one reading beyond the widened region's
+reach (study at ``make study-noisi-schedule``). In that study the refined
+step mended case A of its target set in 12 of 12 draws, the ISI-free run of
+B/2 across an N change in 4 of 12 and the drift at L = B in 4 of 12. The
+rule was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - N 256, B 8, K 2, L alternating 8 and 16 every frame. No epoch holds M
+       symbols, so no estimate is used, the lock step never completes and
+       none of 33 symbols is demodulated in 6 of 6 draws while the lock is
+       kept.
+     - critical
+     - None, the rule was not built. The hold for the refined step must be
+       bounded by the epoch length.
+     - ``make study-noisi-schedule``
+   * - W2
+     - N 1,024, L 64, B 8, paths at 0 and 56 with the first 7.5 dB below the
+       echo, 13 dB. Subblocks up to the echo delay past the prefix end score
+       alike, the widened regions read 24 to 44 samples late against the
+       limit B/2, and legal locks are dropped in 5 of 14 draws. Legal locks
+       with an ISI-free run of B/2 are dropped in 4 of 12.
+     - critical
+     - As W1. A loss-of-lock reading must be one that an echo up to L cannot
+       move.
+     - ``make study-noisi-schedule``
+   * - W3
+     - N 1,024, L = B = 16, paths at 0 and 12 with the first 6 dB below,
+       noiseless. The refined step follows the echo and moves a schedule that
+       lay on the prefix 8 samples late, so 35 of 35 windows lie outside in
+       4 of 4 draws.
+     - serious
+     - As W1. Refinement and moves need the earliest subblock within a
+       margin of the best one.
+     - ``make study-noisi-schedule``
+   * - W4
+     - The ISI-free run of B/2 across an N change (4 of 12 pass) and the
+       drift at L = B (4 of 12 pass) are not mended. The B/2 grid of the
+       correlator's positions cannot place a window in a run of B/2.
+     - critical
+     - As W1. A finer measurement (positions on a B/4 grid in no-ISI
+       regions) is needed.
+     - top ``noisi_echo_new_n`` (listed) and the drift tests of
+       ``test_top_drift`` (listed)
+   * - W5
+     - An N fall at a frame boundary in the no-ISI state, such as N 4,096,
+       L 8, B 8 to N 256 on the large build, needs N' >= 2B + 2B' + V + V'
+       for the correlation order, so the new frame's preamble is skipped and
+       its frame is not demodulated.
+     - serious
+     - As W1.
+     - none
+   * - W6
+     - The selection key was changed after target figures had been printed,
+       drops of the short family were outside it, and the loss-of-lock rule
+       was scored after the run and not inside the loop.
+     - serious
+     - As W1. A new calibration must fix its key first and draw new seeds.
+     - none
+   * - W7
+     - Refinement parts below -128 or above STEP_MAX, which defer or split
+       the step, were not modelled, so the figures of later demodulation are
+       understated.
+     - minor
+     - As W1.
+     - none
+   * - W8
+     - The draft specification left the tracking-only symbols, the DC
+       windows and the region strobe lead wrong for a two-stage lock step.
+     - minor
+     - As W1.
+     - none
+   * - W9
+     - Every lock would start demodulation 1 to 1.6 frames later at M 4 and
+       about 8 frames later at M 16 and K 1.
+     - remark
+     - As W1.
+     - none
