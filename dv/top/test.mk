@@ -3,7 +3,7 @@
 # =============================================================================
 
 TB_TOP          := tb_top
-TB_MODULE       := test_top,test_top_sched,test_top_recovery,test_top_tracking,test_top_dc_recovery
+TB_MODULE       := test_top,test_top_sched,test_top_recovery,test_top_tracking,test_top_dc_recovery,test_top_drift
 TB_DUT          := vz_ofdmrx
 TB_RTL          := $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/macros/*.v) \
                      $(filter-out $(ROOT)/rtl/top/%,$(wildcard $(ROOT)/rtl/*/vz_*.v)))) \
@@ -32,12 +32,12 @@ TB_PARAMS_small := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
-TOP_PARTS                := dcwindow dcstep dcstepoffset frames decisions gearsweep \
-                           reconfiguration acquisition dc all one resets drift throughput \
-                           lockstep newn spacing shortn seed spread seedgap stepwait gear \
-                           cutpre finecfo combiner lossissue pulse srstlock withdrawsb \
-                           withdrawrp withdrawlost tracking latestep dcgear dcpulse lowthresh \
-                           latestepmax noisiecho
+TOP_PARTS                := dcwindow dcstep dcstepoffset frames decisions gearsweep group0 \
+                           scheddrift combiningcfo combining reconfiguration acquisition dc \
+                           all one resets drift throughput schedecho lockstep newn spacing \
+                           shortn seed spread seedgap stepwait gear cutpre finecfo combiner \
+                           lossissue pulse srstlock withdrawsb withdrawrp withdrawlost tracking \
+                           slopeseed latestep dcgear dcpulse lowthresh latestepmax noisiecho
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
 TOP_PART_dcstep          := dc_step_in_(search|lock)$$
@@ -49,7 +49,7 @@ TOP_PART_one             := chain_one_antenna
 TOP_PART_resets          := (reset_mid|enabled_antennas)
 TOP_PART_drift           := (drift_|signal_loss)
 TOP_PART_throughput      := throughput
-TOP_PART_tracking        := (outage_noise|noisy_data|new_n_sampling|noisi_prefix|combining_noisy)
+TOP_PART_tracking        := (outage_noise|noisy_data|new_n_sampling|noisi_prefix)
 TOP_PART_lockstep        := (lock_step_back|lock_step_part|first_windows_|k1_dispersive)
 TOP_PART_newn            := lock_step_early_new_n
 TOP_PART_spread          := (delay_spread_shares|acquisition_isi_free)
@@ -77,6 +77,12 @@ TOP_PART_lowthresh       := dc_pulses_in_search_low_thresh
 TOP_PART_noisiecho       := noisi_echo_
 TOP_PART_dcwindow        := dc_window_offsets_qam1024
 TOP_PART_dcstepoffset    := dc_step_in_lock_offset
+TOP_PART_combining       := combining_noisy_antenna
+TOP_PART_combiningcfo    := combining_cfo_noisy_antenna
+TOP_PART_group0          := noisi_lock_step_group0
+TOP_PART_schedecho       := noisi_schedule_echo
+TOP_PART_scheddrift      := noisi_schedule_drift
+TOP_PART_slopeseed       := slope_seed_offsets
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \

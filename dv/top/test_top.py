@@ -160,15 +160,17 @@ def check_stats(report, stats, lock_lost=0, frame_skip=1, lock_acq=1):
     report.check(lock == 1, "the receiver is not locked at the end of the frames")
 
 
-def check_windows_in_isi_free(report, stimulus, windows, base, max_delay, cfo=0.0):
+def check_windows_in_isi_free(report, stimulus, windows, base, max_delay, cfo=0.0, label=""):
     """Window start between the end of the ISI region and the body start."""
     located = scenario.window_offsets(stimulus, windows, base, cfo)
-    if not report.check(bool(located), "no window located"):
+    if not report.check(bool(located), f"{label}no window located"):
         return
     offsets = [o for _, o in located]
     bad = [(d["seq"], o) for d, o in located if not -(8 * d["l_code"] - max_delay) <= o <= 0]
-    report.note(f"window start offsets from the body: min {min(offsets)} max {max(offsets)}")
-    report.check(not bad, f"{len(bad)} windows outside the ISI-free region, first {bad[:1]}")
+    report.note(f"{label}window start offsets from the body: min {min(offsets)} "
+                f"max {max(offsets)}")
+    report.check(not bad, f"{label}{len(bad)} windows outside the ISI-free region, "
+                          f"first {bad[:1]}")
 
 
 def real_windows(stimulus, windows, base):
@@ -1398,30 +1400,30 @@ async def commit_race(dut):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
-async def drift_schedule_moves(dut):
-    """Sampling drift moves the schedule; symbols after a move keep their EVM."""
+async def drift_moves_case(dut, seed, drift, label):
+    """Failures of one 400 ppm realization: the EVM target and the decisions."""
     harness = await start(dut)
     report = Report(dut._log)
-    rng = np.random.default_rng(81)
-    cfg = Config(n=256, l=32, b=16, d=6, bits=4, k=16)
+    rng = np.random.default_rng(seed)
+    cfg = Config(n=256, l=64, b=8, d=12, bits=2, k=16)
     num_ant = harness.num_ant
     paths = [channel.exponential_pdp(rng, 16, 3.0) for _ in range(num_ant)]
-    drift = 400e-6
     stimulus = scenario.build([cfg] * 4, num_ant, list(range(num_ant)), paths=paths,
-                              drift=drift, seed=81)
+                              drift=drift, seed=seed)
     settings = await setup(harness, cfg, (1 << num_ant) - 1, mode=1)
     stats = await play(harness, stimulus)
     windows, delivered, _ = collect(harness, report)
+    report.note(f"{label}statistics at the end of the frames: {stats}")
     check_stats(report, stats)
-    scenario.compare_chain(report, windows, delivered, settings)
-    scenario.check_reports(report, harness.reports(), windows)
-    if not report.check(bool(scenario.demodulated(windows)), "no window"):
-        report.done()
+    scenario.compare_chain(report, windows, delivered, settings, label)
+    scenario.check_reports(report, harness.reports(), windows, label)
+    if not report.check(bool(scenario.demodulated(windows)), f"{label}no window"):
+        return report.failures
     base = scenario.demodulated(windows)[0][0]["frame"] - 1
-    check_windows_in_isi_free(report, stimulus, windows, base, max(p.max_delay for p in paths))
+    check_windows_in_isi_free(report, stimulus, windows, base, max(p.max_delay for p in paths),
+                              label=label)
     moves = {d["seq"]: d["move"] for d, _ in windows}
-    report.check(any(moves.values()), "no schedule move under sampling drift")
+    report.check(any(moves.values()), f"{label}no schedule move under sampling drift")
     tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
     desc_by_seq = {d["seq"]: d for d, _ in windows}
     weights = {m.seq: m.weights for m in report.model_symbols}
@@ -1447,19 +1449,40 @@ async def drift_schedule_moves(dut):
     # Sliced symbol-mode values are the decisions here, held to the float
     # chain's own count as in hold_to_float.
     allow = 0 if float_wrong == 0 else float_wrong + FLOAT_MARGIN * total
-    report.note(f"sliced values off their transmitted points: {wrong} of {total}, "
+    report.note(f"{label}sliced values off their transmitted points: {wrong} of {total}, "
                 f"float chain {float_wrong}")
     report.check(total > 0 and wrong <= allow,
-                 f"{wrong} of {total} sliced symbol-mode values differ from the transmitted "
-                 f"points, float chain {float_wrong}")
+                 f"{label}{wrong} of {total} sliced symbol-mode values differ from the "
+                 f"transmitted points, float chain {float_wrong}")
     moved = [evms[s] for s in evms if moves.get(s)]
     still = [evms[s] for s in evms if not moves.get(s)]
-    if report.check(bool(moved) and bool(still), "no symbols on both sides of a move"):
-        report.note(f"EVM against the transmitted points: median {np.median(still):.1f} dB, "
-                    f"worst after a move {max(moved):.1f} dB")
-        report.check(max(moved) <= np.median(still) + 3.0,
-                     f"EVM after a move {max(moved):.1f} dB, median {np.median(still):.1f} dB")
-    report.done()
+    if report.check(bool(moved) and bool(still), f"{label}no symbols on both sides of a move"):
+        worst = max(moved)
+        frame_of_worst = next((desc_by_seq[s]["frame"] - base) & 0xFFFF for s in evms
+                              if moves.get(s) and evms[s] == worst)
+        report.note(f"{label}EVM against the transmitted points: median "
+                    f"{np.median(still):.1f} dB, worst after a move {worst:.1f} dB in frame "
+                    f"{frame_of_worst}, {len(moved)} symbols after a move")
+        report.check(worst <= np.median(still) + 3.0,
+                     f"{label}EVM after a move {worst:.1f} dB, median {np.median(still):.1f} dB")
+    return report.failures
+
+
+# Four realizations per build, each sign of the offset on two channel and
+# data seeds, and other seeds on each build.
+
+DRIFT_MOVE_CASES = {2: ((81, 400e-6), (82, -400e-6), (83, -400e-6), (84, 400e-6)),
+                    4: ((85, 400e-6), (86, -400e-6), (87, -400e-6), (88, 400e-6))}
+
+
+@cocotb.test()
+async def drift_schedule_moves(dut):
+    """400 ppm either way at N 256, QPSK, K 16: EVM after a move within 3 dB of the median."""
+    failures = []
+    for seed, drift in DRIFT_MOVE_CASES[int(dut.NUM_ANT.value)]:
+        failures += await drift_moves_case(dut, seed, drift,
+                                           f"seed {seed} {drift * 1e6:+.0f} ppm: ")
+    scenario.finish(failures)
 
 
 async def drift_case(dut, cfg, frames, drift, label):

@@ -139,7 +139,8 @@ def constellation_snr(stimulus, windows, delivered, base):
 # -----------------------------------------------------------------------------
 
 
-async def noisy_run(dut, configs, paths, connected, ant_en, noise, label, mode=0, seed=1):
+async def noisy_run(dut, configs, paths, connected, ant_en, noise, label, mode=0, seed=1,
+                    cfo=0.0):
     """One run from rst_n with noise added to or replacing the signal.
 
     noise holds (first sample, last sample, sigma, antennas, replace) in
@@ -147,7 +148,8 @@ async def noisy_run(dut, configs, paths, connected, ant_en, noise, label, mode=0
     """
     harness = await start(dut)
     report = Report(dut._log)
-    stimulus = scenario.build(configs, harness.num_ant, connected, paths=paths, seed=seed)
+    stimulus = scenario.build(configs, harness.num_ant, connected, paths=paths, cfo=cfo,
+                              seed=seed)
     for number, (first, last, sigma, antennas, replace) in enumerate(noise):
         cycles = sample_cycles(stimulus, -stimulus.lead if first is None else first, last)
         add_noise(stimulus, *cycles, sigma, antennas, seed + 7 * number, replace)
@@ -429,13 +431,20 @@ async def noisi_echo_new_n(dut):
 # -----------------------------------------------------------------------------
 
 
-@cocotb.test()
-async def combining_noisy_antenna(dut):
-    """24 dB and 4 dB antennas: combined SNR at least that of the strong antenna alone."""
+def nco_error(run, spacings, cfg, frames):
+    """RMS of the reported NCO increment against the carrier offset, in subcarriers."""
+    base = run["base"]
+    errors = [r["cfo"] / 2.0 ** 32 * cfg.n - spacings for r in run["decoded"]
+              if r["demod"] and ((r["frame"] - base) & 0xFFFF) in frames]
+    return round(float(np.sqrt(np.mean(np.square(errors)))), 4) if errors else None
+
+
+async def combining_case(dut, seed, spacings, label):
+    """Failures of one realization: the strong antenna alone, then both."""
     cfg = Config(n=256, l=32, b=8, d=12, bits=6, k=6)
     frames = 3
     strong, weak = 0, 1
-    paths = unit_gains(np.random.default_rng(1101), 2)
+    paths = unit_gains(np.random.default_rng(seed), 2)
     configs = [cfg] * frames
     end = frames * cfg.frame_len
     noise = [(None, end, subcarrier_sigma(cfg, 24.0), [strong], False),
@@ -443,27 +452,42 @@ async def combining_noisy_antenna(dut):
     results = {}
     failures = []
     for name, ant_en in (("strong antenna", 1 << strong), ("both", (1 << strong) | (1 << weak))):
-        label = f"{name}: "
-        run = await noisy_run(dut, configs, paths, [strong, weak], ant_en, noise, label,
-                              mode=1, seed=1101)
+        run_label = f"{label}{name}: "
+        run = await noisy_run(dut, configs, paths, [strong, weak], ant_en, noise, run_label,
+                              mode=1, seed=seed, cfo=spacings / cfg.n)
         report = run["report"]
         check_stats(report, run["stats"])
         if run["base"] is not None:
             judged = frame_windows(run["windows"], run["base"], set(range(1, frames)))
             snr, wrong, total = constellation_snr(run["stimulus"], judged, run["delivered"],
                                                   run["base"])
-            report.note(f"{label}combined SNR {snr} dB, {wrong} of {total} points sliced "
-                        "wrong")
+            error = nco_error(run, spacings, cfg, set(range(1, frames)))
+            report.note(f"{run_label}combined SNR {snr} dB, {wrong} of {total} points sliced "
+                        f"wrong, NCO error {error} subcarrier rms")
             report.check(total > 0 and snr is not None,
-                         f"{label}no symbol-mode value judged, or none off its point")
+                         f"{run_label}no symbol-mode value judged, or none off its point")
             results[name] = snr
         failures += report.failures
     if len(results) == 2 and None not in results.values():
-        dut._log.info(f"combined SNR {results['both']:.2f} dB against "
+        dut._log.info(f"{label}combined SNR {results['both']:.2f} dB against "
                       f"{results['strong antenna']:.2f} dB with the strong antenna alone")
         if results["both"] < results["strong antenna"]:
-            failures.append(f"combined SNR {results['both']:.2f} dB below the strong antenna "
-                            f"alone at {results['strong antenna']:.2f} dB")
+            failures.append(f"{label}combined SNR {results['both']:.2f} dB below the strong "
+                            f"antenna alone at {results['strong antenna']:.2f} dB")
     else:
-        failures.append(f"SNR not measured in both runs: {results}")
+        failures.append(f"{label}SNR not measured in both runs: {results}")
+    return failures
+
+
+# Each seed draws the channel phases, data and noise of one realization.
+
+COMBINING_SEEDS = (1101, 1102, 1103, 1104, 1105, 1106)
+
+
+@cocotb.test()
+async def combining_noisy_antenna(dut):
+    """24 dB and 4 dB antennas, six realizations: combined SNR at least the strong antenna's."""
+    failures = []
+    for seed in COMBINING_SEEDS:
+        failures += await combining_case(dut, seed, 0.0, f"seed {seed}: ")
     scenario.finish(failures)
