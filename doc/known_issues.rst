@@ -55,6 +55,13 @@ the run.
        windows misses 1 (``make test-top``). Frame 2 is exact, and the first
        frame misses 2 as its float chain does. No decision next to DC is
        wrong. The test requires exact decisions after the first frame.
+   * - EVM after a schedule move at 400 ppm (``top/drift_schedule_moves``)
+     - At N 256, L 64, B 8, QPSK, K 16 and 400 ppm either way, two of the four
+       small-build realizations miss the target of an EVM after a schedule
+       move within 3 dB of the median, with -22.3 against -26.0 dB and -20.3
+       against -25.9 dB, both in the first demodulated frame. The four
+       large-build realizations meet it (worst -23.8 against -26.4 dB), and no
+       sliced value is wrong in any of the eight (``make test-top``).
    * - Deep fades on the 15-path channel (``top/chain_one_antenna_noiseless``)
      - On the noiseless 15-path channel at N 1,024, D 12, the float chain misses
        103 of 48,816 decisions and the design 37, with 164 soft bits zero, all in
@@ -122,7 +129,7 @@ the run.
        L 8, B 8 and 1024-QAM the same jump gives a lock step of 208 against
        the bound 136, and 37,231 of 191,370 decisions are wrong
        (``top/late_lock_step_recovered_n4096``).
-   * - Sample-clock drift without an ISI-free region
+   * - Sample-clock drift without an ISI-free region (``top/noisi_schedule_drift``)
      - At L = B a channel with any echo leaves every estimate without an
        ISI-free region, so no decision moves the schedule, and the no-ISI
        target never lies past the scheduled prefix end L. A sample-clock
@@ -130,11 +137,14 @@ the run.
        L 8, B 8, K 16 and 400 ppm (0.11 samples per symbol), every window
        from symbol 5 of frame 5 on, counting the lock frame as frame 0 (90
        symbols in), starts 1 to 4 samples before the true prefix start, 30 of
-       117 windows by frame 7. This is outside the 400 ppm range of the receiver
-       specification. The figures were measured on the window testbench with
-       injected estimates whose best subblock is the one on the B/2 grid that
-       ends nearest the true prefix end, and not with the correlator
-       (``make study-win-drift``). A schedule move in the no-ISI state once
+       117 windows by frame 7. These figures were measured on the window
+       testbench with injected estimates whose best subblock is the one on the
+       B/2 grid that ends nearest the true prefix end, and not with the
+       correlator (``make study-win-drift``). At the top level with paths at 0
+       and 3, the second 8 dB down, and 16-QAM, the windows drift to +8 or -18
+       samples from the body by frame 8, and 63 to 1,129 of 85,456 decisions
+       after the first demodulated frame are wrong in all twelve realizations,
+       with the lock kept (``make test-top``). A schedule move in the no-ISI state once
        the averaged prefix-end error passes B/2 was not designed.
    * - Window one sample into an echo's ISI without an ISI-free region (``top/noisi_echo_new_n``, ``win/noisi_early_subblock_at_change``)
      - When an echo leaves an ISI-free run of only B/2 (L 32, B 8, echo at 28),
@@ -150,7 +160,12 @@ the run.
        change to N 512 start 5 to 7 samples before the body, and 3, 3 and 1
        of 33,280 decisions of frames 3 to 5 are wrong (``make test-top``).
        On the large build the schedule is exact, and two windows start one
-       sample into the ISI with no wrong decision.
+       sample into the ISI with no wrong decision. At N 512, D 6 and K 3 with
+       the echo 6 dB down and a change to N 1,024 at frame 3, 10 to 16 of the
+       16 windows from the second demodulated frame start up to 13 samples
+       before the body in every small-build realization and up to 22 in five
+       of six large-build ones, and 5 to 1,566 of 58,240 decisions are wrong
+       in seven of the twelve (``top/noisi_schedule_echo``).
    * - No ISI-end estimate below about 0 dB
      - In the relative mode a preamble coefficient below 1/4 marks every region
        as without an ISI-free position, and the schedule then keeps the error of
@@ -212,6 +227,12 @@ the run.
        its own, which takes 79,679 of the 356,400 seeds of its check set, 20 of
        them bad. Three of its cells (N 256, D 24, one antenna, d 1, exponential
        channel) have 2 of 100 seeds taken with an error above the criterion.
+       At N 512, 16-QAM and D 24 with carrier, clock and DC offsets the slope
+       seed is dropped in two of three large-build realizations (four antennas
+       at 20 dB, -282 ppm) and one of three small-build ones (two antennas at
+       29 dB, +205 ppm). From zero rates 60 to 198 decisions after the first
+       demodulated frame are wrong, where the realizations whose seed is taken
+       have none wrong (``top/slope_seed_offsets``).
    * - 5 ppm seed at N 256 on the small build (``chest/seed_precision_small_drift``)
      - With two antennas at 40 dB the precision term is 19,662 against Q_ABS
        20,013 (a predicted band-edge error of 0.0113 against 0.0099 rad per
@@ -373,14 +394,17 @@ the run.
        antenna's noise, refused every symbol under a drift not yet learned,
        and left the trackers' rates to learn from refused symbols (design
        review PC1 to PC9).
-   * - Correlator and acquisition sums over antennas without noise weight (``top/combining_noisy_antenna``)
+   * - Correlator and acquisition sums over antennas without noise weight (``top/combining_noisy_antenna``, ``top/combining_cfo_noisy_antenna``)
      - The estimator weights its antenna sums by their noise (Channel
        Estimator, Antenna Weights), but the correlator of ``vz_sbc`` and the
        acquisition sum their timing and carrier-offset terms over the enabled
        antennas with equal weight, and these set the window and the NCO of
        every antenna. With a 24 dB and a 4 dB antenna (N 256, 64-QAM) the
-       combined SNR is 22.12 dB against 22.61 dB with the strong antenna
-       alone on both builds (``make test-top``). A closed-loop model of the
+       combined SNR is 15.11 to 22.09 dB against 21.98 to 22.64 dB with the
+       strong antenna alone in all six realizations on both builds, and the
+       NCO error is 0.0023 to 0.0169 subcarrier rms against 0.0002 to 0.0024.
+       At a carrier offset of 0.2 subcarrier six further realizations give
+       15.94 to 22.32 dB against 21.56 to 22.47 dB (``make test-top``). A closed-loop model of the
        input stage, acquisition, correlator and window control, which matches
        the RTL on this case estimate for estimate (``make study-weights-rtl``),
        places the loss in the correlator's CFO sum, whose estimates spread

@@ -111,7 +111,7 @@ the relative threshold mode with T² 0.94.
 | Acquisition at 5 dB, N 1,024, L 256 | every window in the ISI-free region | passes on both builds | `make test-top` (`acquisition_isi_free_5db`) |
 | Coarse CFO, noiseless, one path or every path delay below L, every N | ≤ 0.0005 subcarrier | at most 0.00003 on both builds | `make test-acq` (`coarse_cfo_noiseless`) |
 | Coarse CFO in AWGN, 5 to 30 dB, two or four streams | ≤ 0.05 subcarrier | at most 0.0144 (N 512) | `make test-acq` (`search_sweep`) |
-| Sampling-clock offset of 400 ppm at N 256 from lock | EVM after a schedule move within 3 dB of the median | -23.4 against -26.2 dB (large), -24.8 against -25.7 dB (small), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
+| Sampling-clock offset of 400 ppm at N 256 from lock (L 64, B 8, QPSK, K 16, four realizations per build) | EVM after a schedule move within 3 dB of the median | missed on 2 of 8: -22.3 against -26.0 dB and -20.3 against -25.9 dB (small), the other six within it (worst -23.8 against -26.4 dB, large), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
 | 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | frame 2 exact, 2 wrong in frame 3 on subcarriers -1656 and -1603 at the band edge (float chain on the same windows 1), frame 1 within its bound, none next to DC (missed, listed) | `make test-top` (`drift_converged_from_lock`) |
 | DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 15,888 and 15,890 groups (small) and 15,885 and 15,925 (large) against 16,383; small build 15 and 31 wrong against the float chain's 15 and 26 (before the step and after settling) with offsets and 15 and 25 against 15 and 25 without, large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out on the current RTL: worst setup +76.6 ps (vz_input), worst hold +5.5 ps (vz_sbc), no router violation, every unit proved equal to its RTL; paths between units are not covered (see below) | `make pnr` |
