@@ -125,7 +125,14 @@ the run.
        the study set (``make study-check``), but a strong echo late in the
        prefix moves the peak far enough to drop legal locks on one check,
        and at L = B schedules 9 to 17 samples off keep block means inside
-       the bound (design review LS1 to LS8). It is not built.
+       the bound (design review LS1 to LS8). It is not built. A refined lock
+       step from the first used estimate and a loss of lock on regions
+       widened by N/16 brought every lost schedule of the window model back
+       (``make study-noisi-schedule``), but the refined step follows a
+       dominant late echo at L = B, the loss of lock drops legal locks behind
+       a strong echo at 56 of L 64, and demodulation never starts when every
+       frame changes the configuration at K 2 (design review W1 to W3). It
+       is not built.
    * - Sample-clock drift without an ISI-free region (``top/noisi_schedule_drift``)
      - At L = B a channel with any echo leaves every estimate without an
        ISI-free region, so no decision moves the schedule, and the no-ISI
@@ -141,8 +148,10 @@ the run.
        and 3, the second 8 dB down, and 16-QAM, the windows drift to +8 or -18
        samples from the body by frame 8, and 63 to 1,129 of 85,456 decisions
        after the first demodulated frame are wrong in all twelve realizations,
-       with the lock kept (``make test-top``). A schedule move in the no-ISI state once
-       the averaged prefix-end error passes B/2 was not designed.
+       with the lock kept (``make test-top``). Schedule moves of one sample
+       once the held prefix end reaches B/4 kept 1 to 8 of 102 windows
+       outside the prefix in 8 of 12 such draws of the window model and were
+       not built (``make study-noisi-schedule``, design review W1 to W9).
    * - Window one sample into an echo's ISI without an ISI-free region (``top/noisi_echo_new_n``, ``win/noisi_early_subblock_at_change``)
      - When an echo leaves an ISI-free run of only B/2 (L 32, B 8, echo at 28),
        the no-ISI target L + E - B/2 lies at the end of the echo's ISI with no
@@ -162,7 +171,10 @@ the run.
        16 windows from the second demodulated frame start up to 13 samples
        before the body in every small-build realization and up to 22 in five
        of six large-build ones, and 5 to 1,566 of 58,240 decisions are wrong
-       in seven of the twelve (``top/noisi_schedule_echo``).
+       in seven of the twelve (``top/noisi_schedule_echo``). The B/2 grid of
+       the correlator's positions cannot place a window inside an ISI-free
+       run of B/2, so a mend needs finer positions in no-ISI regions (design
+       review W4).
    * - No ISI-end estimate below about 0 dB
      - In the relative mode a preamble coefficient below 1/4 marks every region
        as without an ISI-free position, and the schedule then keeps the error of
