@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-weights study-weights-release study-weights-rtl study-wts test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -132,6 +132,11 @@ study-weights-rtl:
 	  TB_PARTS_$(WEIGHT_BUILD)= TB_FILTER_$(WEIGHT_BUILD)=probe TOP_COVERAGE=0
 	$(PYTHON) dv/top/weight_study.py --part rtl --build $(WEIGHT_BUILD) \
 	  --probe build/test/top/verilator_$(WEIGHT_BUILD)/probe_combining.pkl
+
+# SNR-aware antenna weights: causes of the earlier rule, selection draws, then target draws (model only)
+WTS_PARTS ?= causes select target
+study-wts:
+	$(PYTHON) dv/top/wts_study.py $(addprefix --part ,$(WTS_PARTS))
 
 # Acquisition at every N and SNR on both builds, outside the CI selection
 test-top-long:

@@ -228,7 +228,10 @@ class WeightRule:
     debias subtracts E·2^-h from |P|, h = floor((log2 N - 1)/2), which is
     the rms of |P| on noise alone over N/2 groups or up to 1.4 times it.
     rest k floors the debiased |P| at E·2^-(h + k), so that antennas without
-    a visible signal keep weights in the ratio of their noise.
+    a visible signal keep weights in the ratio of their noise. relative r
+    instead places every antenna without a visible signal r steps below the
+    antenna of largest weight among those with one, and weighs by 1/E alone
+    when no antenna shows a signal.
     """
     form: str = "snr"
     floor: int = 10
@@ -237,11 +240,19 @@ class WeightRule:
     p_floor: object = None
     debias: bool = False
     rest: object = None
+    relative: object = None
+    hold: bool = False
+    lag: object = None
+    out: object = None
 
     def label(self):
         extra = "" if self.p_floor is None else f" |P|>=E/2^{self.p_floor}"
         extra += " debiased" if self.debias else ""
         extra += "" if self.rest is None else f" rest h+{self.rest}"
+        extra += "" if self.relative is None else f" relative {self.relative}"
+        extra += " held" if self.hold else ""
+        extra += "" if self.lag is None else f" lag {self.lag}"
+        extra += "" if self.out is None else f" out {self.out}"
         return (f"{self.form:5s} F {self.floor:2d} {'nearest' if self.nearest else 'down':7s} "
                 f"{self.energy:4s}{extra}")
 
@@ -274,6 +285,13 @@ def weight_shifts(pr, pi, ec, eh, rule, enabled, n=256):
         level = log2_array(v) - log2_array(mag) + 1024 * s
         # a zero |P| gives no weight: the level lies above every other one
         level = np.where(mag > 0, level, 1 << 40)
+        if rule.relative is not None:
+            seen = (mag > 0) & (e > 0) & np.array(enabled, dtype=bool)[:, None]
+            best = np.where(seen, level, 1 << 40).min(axis=0)
+            noise_level = log2_array(em) + 1024 * s
+            level = np.where(seen, level,
+                             np.where(seen.any(axis=0)[None, :],
+                                      best[None, :] + 1024 * rule.relative, noise_level))
     else:
         level = log2_array(v) - log2_array(em + mag) + 1024 * s
     power = log2_array(em) + 1024 * (s + 1)
@@ -284,6 +302,8 @@ def weight_shifts(pr, pi, ec, eh, rule, enabled, n=256):
     least = np.where(live, level, big).min(axis=0)
     step = level - least[None, :] + (512 if rule.nearest else 0)
     u = np.minimum(15, step >> 10)
+    if rule.out is not None:
+        u = np.where(u >= rule.out, 40, u)
     return np.where(live, u, 0)
 
 
@@ -299,6 +319,40 @@ def dc_flag_per_antenna(sums, n, enabled):
         own = am.dc_flag(r, [d[a] for d in sums[4:]], np.full(r.size, n))
         flag |= own & (r > 0)
     return flag
+
+
+def unweighted_dc(sums, enabled):
+    """Sample sums D over the enabled antennas without their weights."""
+    keep = np.array(enabled, dtype=bool)[:, None]
+    return [np.where(keep, d, 0).sum(axis=0) for d in sums[4:]]
+
+
+def held(measured, sums, enabled, thresh, lag):
+    """Shifts applied group by group: those measured lag groups before, while
+    the group lag before was below the threshold or not yet summed, and the
+    shifts of the previous group otherwise, so that a run keeps the weights
+    of its start."""
+    num_ant, count = measured.shape
+    keep = [a for a in range(num_ant) if enabled[a]]
+    pr, pi, ec, eh = (arr.tolist() for arr in sums[:4])
+    out = np.zeros_like(measured)
+    above = [False] * count
+    current = [0] * num_ant
+    for j in range(count):
+        if j >= lag and not above[j - lag]:
+            current = [int(v) for v in measured[:, j - lag]]
+        out[:, j] = current
+        c_re = sum(pr[a][j] >> current[a] for a in keep)
+        c_im = sum(pi[a][j] >> current[a] for a in keep)
+        r = max(sum(ec[a][j] >> current[a] for a in keep),
+                sum(eh[a][j] >> current[a] for a in keep))
+        if r == 0:
+            continue
+        sh = max(0, r.bit_length() - am.NORM_W)
+        rm, prm, pim = r >> sh, c_re >> sh, c_im >> sh
+        x = -((-thresh * rm) >> 16)
+        above[j] = prm * prm + pim * pim >= x * x
+    return out
 
 
 def delayed(shifts, lag):
@@ -354,7 +408,11 @@ class Loop:
             shifts = np.repeat(np.array(rule, dtype=np.int64)[:, None], count, axis=1)
         else:
             measured = weight_shifts(*sums[:4], rule, self.enabled, self.n)
-            shifts = delayed(measured, self.s.weight_lag)
+            lag = self.s.weight_lag if rule.lag is None else rule.lag
+            if rule.hold:
+                shifts = held(measured, sums, self.enabled, self.s.acq_thresh, lag)
+            else:
+                shifts = delayed(measured, lag)
         comb = combine(sums, shifts, self.enabled)
         return comb, sums, [list(map(int, shifts[:, j])) for j in range(count)]
 
@@ -367,6 +425,11 @@ class Loop:
         dc = None
         if self.s.dc_shift and self.s.dc_share == "antenna":
             dc = dc_flag_per_antenna(sums, self.n, self.enabled)
+        elif self.s.dc_shift and self.s.dc_share == "both":
+            dc = dc_flag_per_antenna(sums, self.n, self.enabled) | \
+                am.dc_flag(r, comb[4:], np.full(r.size, self.n))
+        elif self.s.dc_shift and self.s.dc_share == "unweighted":
+            dc = am.dc_flag(r, unweighted_dc(sums, self.enabled), np.full(r.size, self.n))
         elif self.s.dc_shift:
             dc = am.dc_flag(r, comb[4:], np.full(r.size, self.n))
         return above, prm, pim, rm, dc

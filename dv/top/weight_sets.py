@@ -199,7 +199,12 @@ def search(r_i, r_q, n, l, thresh, rule=None, dc=True, dc_share="total"):
     enabled = [True] * ants
     shifts = np.zeros((ants, total - n), dtype=np.int64)
     if rule is not None:
-        shifts = lm.delayed(lm.weight_shifts(*sums[:4], rule, enabled, n), lm.Settings.weight_lag)
+        measured = lm.weight_shifts(*sums[:4], rule, enabled, n)
+        lag = lm.Settings.weight_lag if rule.lag is None else rule.lag
+        if rule.hold:
+            shifts = lm.held(measured, sums, enabled, thresh, lag)
+        else:
+            shifts = lm.delayed(measured, lag)
     pr, pi, ec, eh, *dc_sums = lm.combine(sums, shifts, enabled)
     r = np.maximum(ec, eh)
     above, prm, pim = am.metric(pr, pi, r, thresh)
@@ -207,6 +212,11 @@ def search(r_i, r_q, n, l, thresh, rule=None, dc=True, dc_share="total"):
     flag = None
     if dc and dc_share == "antenna":
         flag = lm.dc_flag_per_antenna(sums, n, enabled)
+    elif dc and dc_share == "both":
+        flag = lm.dc_flag_per_antenna(sums, n, enabled) | \
+            am.dc_flag(r, dc_sums, np.full(r.size, n))
+    elif dc and dc_share == "unweighted":
+        flag = am.dc_flag(r, lm.unweighted_dc(sums, enabled), np.full(r.size, n))
     elif dc:
         flag = am.dc_flag(r, dc_sums, np.full(r.size, n))
     times = np.arange(n, total)
