@@ -1958,3 +1958,78 @@ rule was not built.
      - remark
      - As W1.
      - none
+
+The second table gives the findings on SNR-aware antenna weights for the
+acquisition's sums: a shift per antenna from |P|/(E² - |P|²) formed on
+each group's own sums, antennas without signal placed 8 steps below the best
+live one, the shifts carried with the plateau reference to the correlator's
+CFO sum, and a per-antenna DC share (study at ``make study-wts``). On its
+target draws the listed case of a 24 dB and a 4 dB antenna still missed the
+strong antenna alone in 3 of 12 draws on each build, and those losses lay in
+the front end. The rule was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SW1
+     - Noise alone, N 256, four antennas. The antenna whose noise passes the
+       debias level takes every weight, so the metric becomes that antenna's
+       own, and 85 runs are reported at ACQ_THRESH 0x2400, 92 at 0x22A6 and
+       7 at 0x3333 in four streams, against none for the release sums. With
+       two antennas there are 74 against 2 at 0x22A6.
+     - critical
+     - None, the rule was not built. The search decision must keep the
+       release sums.
+     - ``make study-wts``
+   * - SW2
+     - N 512 and 2,048, one live antenna and three silent ones with 20 dB less
+       noise. The debias level is one noise rms there, so a silent antenna
+       shows a signal in about 37 % of groups and takes the weight. The
+       position error grows from 4 to 36 groups at N 2,048 and 15 dB.
+     - serious
+     - As SW1.
+     - ``make study-wts``
+   * - SW3
+     - Four equal antennas at N 256 and 5 dB. The shifts differ from group to
+       group, so every stream differs from the release (position 10 against
+       12).
+     - serious
+     - As SW1. Equal antennas must give the release arithmetic.
+     - ``make study-wts``
+   * - SW4
+     - The listed case misses in 3 of 12 target draws, as the earlier
+       SNR-aware rule did. With acquisition and the correlator fed by the
+       strong antenna alone the same draws meet the rule.
+     - critical
+     - As SW1.
+     - top ``combining_noisy_antenna`` (listed)
+   * - SW5
+     - The count of losses after the FFT included a draw whose loss lay two
+       thirds in the front end.
+     - minor
+     - As SW1.
+     - none
+   * - SW6
+     - The weights would move ``acq_found`` from 36 to about 50 cycles and
+       the check result from 14 to about 28, which the study did not model.
+     - minor
+     - As SW1.
+     - none
+   * - SW7
+     - Two constants came from a selection run whose candidates are not in
+       the study.
+     - minor
+     - As SW1.
+     - none
+   * - SW8
+     - On the large build the weights take 13 cycles, more than three groups,
+       so two copies of the sums may not suffice.
+     - remark
+     - As SW1.
+     - none
