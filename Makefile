@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-combining-loss test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -125,6 +125,12 @@ WEIGHT_PARTS ?= case select target
 WEIGHT_ROUND ?= 2
 study-weights:
 	$(PYTHON) dv/top/weight_study.py --round $(WEIGHT_ROUND) $(addprefix --part ,$(WEIGHT_PARTS))
+
+# Combining loss after the FFT with estimates set to their ideals: listed case and loop draws (model only)
+COMBINING_DRAWS ?= 98000 98200
+study-combining-loss:
+	$(PYTHON) dv/top/combining_loss_study.py
+	$(PYTHON) dv/top/combining_loss_study.py --draws $(COMBINING_DRAWS)
 
 # Release sums beside a weak best antenna: noisier, weak-channel and silent antennas (model only)
 study-weights-release:
