@@ -30,16 +30,18 @@ TRACKER_STATE = ("r_post", "p_post", "r_rate", "p_rate", "lab_r", "lab_p")
 # -----------------------------------------------------------------------------
 # Ideals
 # -----------------------------------------------------------------------------
-# fft        antenna 0 at its own block exponent, antenna 1 a constant factor
-#            power of two below it
+# fft        antenna 0 at its own block exponent, the others a fixed power of
+#            two below it
 # trackers   common phase, slope, rates and seeds of antenna 0 alone
 # gate       usable-symbol decision of the trackers from antenna 0 alone
+# snr        tracker sums weighted by rho/(sigma^2 (1 + rho)) in place of 1/sigma^2
 # weights    every other antenna weighted by its true noise against antenna 0
 # gain       combined gain exponent of antenna 0 alone
 IDEALS = ("fft", "trackers", "gate", "weights", "gain")
+CANDIDATES = (("snr",),)
 VARIANTS = ((), ("fft",), ("trackers",), ("gate",), ("weights",), ("gain",),
             ("fft", "trackers"), ("trackers", "weights"), ("fft", "trackers", "weights"),
-            IDEALS)
+            IDEALS) + CANDIDATES
 
 
 def fft_at(samples, log2n, bexp):
@@ -71,7 +73,20 @@ class StudyChain(rx.Chain):
         self.ideals = set(ideals)
         self.offset = offset
         self.ratios = ratios
+        self.penalty = None
         self.strong = chest.Chest(settings.num_ant, settings.log2_nmax)
+
+    def snr_penalty(self, estimate):
+        """Q.10 levels L2(1 + 1/rho) that turn the noise weight 1/sigma^2 of each
+        antenna into rho/(sigma^2 (1 + rho)), rho from the pilots of the symbol."""
+        floor = chest.log2_q10(self.settings.noise_floor)
+        ln = chest.log2_q10(estimate["n_stat"])
+        out = []
+        for a, energy in enumerate(estimate["a_sum"]):
+            t = chest.log2_q10(energy) - ln - max(self.estimator.lam[a], floor)
+            rho = max(2.0 ** (t / 1024) - 1, 2.0 ** -chest.U_MAX)
+            out.append(int(round(1024 * np.log2(1 + 1 / rho))))
+        return out
 
     def spectrum(self, desc, samples):
         log2n = 8 + desc["n_code"]
@@ -101,15 +116,21 @@ class StudyChain(rx.Chain):
         alone = received.copy()
         alone[:, 1:, :] = 0
         strong = self.strong.symbol(dict(ce_desc), alone, 1, s.tf_shift, s.noise_floor)
-        usable_term = chest.usable_term
+        usable_term, weight_shifts = chest.usable_term, chest.weight_shifts
         if "gate" in self.ideals and "usable" in strong:
             forced = chest.Q_USE if strong["usable"] else chest.Q_USE - 1
             chest.usable_term = lambda *terms: forced
+        if "snr" in self.ideals and self.penalty is not None:
+            penalty = self.penalty
+            chest.weight_shifts = lambda lam, floor, enabled: weight_shifts(
+                [max(v, floor) + q for v, q in zip(lam, penalty)], floor, enabled)
         try:
             estimate = self.estimator.symbol(ce_desc, received, s.ant_en, s.tf_shift,
                                              s.noise_floor)
         finally:
-            chest.usable_term = usable_term
+            chest.usable_term, chest.weight_shifts = usable_term, weight_shifts
+        if "a_sum" in estimate:
+            self.penalty = self.snr_penalty(estimate)
         out = rx.Symbol(ce_desc, bexp, sat, estimate["snr"])
         if estimate.get("train") or desc["sym"] == 0:
             return out
