@@ -437,9 +437,26 @@ the run.
        second antenna whose channel is 10 dB weaker than the first failed the
        first demodulated frame (worst -20.65 dB), also with every front-end
        estimate taken from the strong antenna alone. The FFT's block exponent
-       is shared over the antennas and rose from 1 or 2 to 4 there, which may
-       be the cause. The runs were made outside the make targets, and the
-       case was neither traced nor run at the top level.
+       is shared over the antennas and rose from 1 or 2 to 4 there. The runs
+       were made outside the make targets, and the case was neither
+       reproduced nor run at the top level. In the draws of ``make
+       study-combining-loss`` an exponent per antenna changed the combined
+       SNR by at most 0.7 dB, and the losses after the FFT came from the
+       trackers (next item).
+   * - Tracker sums over antennas weighted by noise alone
+     - The estimator's tracker sums weight each antenna by 1/σ², so a dead
+       or much noisier antenna adds noise to the common-phase sum without
+       adding signal. The usable-symbol gate then refuses data symbols that
+       the strong antenna alone would take (8 of 13, and 12 of 12 in one
+       draw), the trackers lag, and the combined SNR falls 0.3 to 0.9 dB
+       below the strong antenna alone in 6 of 200 loop-model draws with
+       dead, silent or 20 dB noisier antennas, with acquisition and the
+       correlator fed by the strong antenna alone (``make
+       study-combining-loss``). Silent antennas with 20 dB less noise also
+       become the weight reference there. Tracker sums weighted by
+       ρ/(σ²(1 + ρ)) with ρ from each symbol's own pilots recovered four of
+       the six draws in the model and were not built. These draws were used
+       to find the cause, so the figures are not held-out measurements.
    * - DFT-domain interpolation of release 1.1 not complete
      - The specification (DFT-Domain Interpolation, Transform Engine), the
        transform engine with its testbench (``make test-chest_engine``), the
