@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-seed-class study-track study-commit study-win-drift study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -92,6 +92,10 @@ study-sbc:
 # Rate-seed gate constants of the channel estimator on held-out realizations (model only)
 study-seed:
 	$(PYTHON) dv/unit/chest/seed_gate_study.py
+
+# Slope-seed gate constants by antenna count and the first-frame gear of the slope loop (model only)
+study-seed-class:
+	$(PYTHON) dv/unit/chest/seed_class_study.py
 
 # Usable-symbol gate of the channel estimator's trackers on held-out realizations (model only)
 study-track:

@@ -78,9 +78,22 @@ def response(path, n):
     return np.fft.fftshift(np.fft.fft(impulse))
 
 
+def short_paths(rng):
+    """One to four Rayleigh paths of equal mean power within 8 samples."""
+    count = int(rng.integers(1, 5))
+    delays = np.concatenate([[0], np.sort(rng.choice(np.arange(1, 8), count - 1, replace=False))])
+    taps = rng.normal(size=count) + 1j * rng.normal(size=count)
+    return channel.Multipath(delays.astype(np.int64), taps / np.sqrt(np.sum(np.abs(taps) ** 2)))
+
+
 def channel_response(rng, kind, num_ant, n, prefix):
     if kind == "flat":
         return np.stack([np.full(n, np.exp(2j * np.pi * rng.uniform())) for _ in range(num_ant)])
+    if kind == "short":
+        return np.stack([response(short_paths(rng), n) for _ in range(num_ant)])
+    if kind == "exp16":
+        return np.stack([response(channel.exponential_pdp(rng, 16, 3.0), n)
+                         for _ in range(num_ant)])
     if kind == "two-path":
         paths = channel.two_path(rng, num_ant)
     else:
@@ -114,7 +127,8 @@ def prefixes(n, band):
             if band[1] == 0 or min(400e-6, 0.5 / (n + p)) > band[0] * 1e-6]
 
 
-def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide):
+def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide, prefix_fixed=None,
+         spread=0.0):
     """Record pilots and preamble of a batch of seeds, with their true drift.
 
     The drift within a symbol turns subcarrier k by up to pi*k*eps either side
@@ -126,6 +140,9 @@ def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide):
     Only the pilots of the data symbol are drawn. Its block exponent follows
     from the largest component a corner point can reach plus four standard
     deviations of the noise, in place of the peak of the whole symbol.
+
+    With spread, half of the seeds have one antenna whose noise lies up to
+    spread dB above that of the others. A fixed prefix replaces the drawn one.
     """
     gsp = dsp // 3
     ku = 13 * n // 32
@@ -133,7 +150,7 @@ def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide):
     used = (np.abs(k) >= 1) & (np.abs(k) <= ku)
     even = used & (k % 2 == 0)
     ref = reference(n).astype(float)
-    allowed = prefixes(n, band)
+    allowed = prefixes(n, band) if prefix_fixed is None else [prefix_fixed]
     prefix = np.array([allowed[i] for i in rng.integers(0, len(allowed), trials)])
     if band[1] == 0:
         eps = np.zeros(trials)
@@ -154,6 +171,12 @@ def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide):
     h = np.stack([channel_response(rng, kind, num_ant, n, int(p)) for p in prefix])
     power = np.abs(h) ** 2
     noise = 0.0 if snr is None else 10.0 ** (-snr / 10.0)
+    if spread and snr is not None and num_ant > 1:
+        boost = np.ones((trials, num_ant))
+        pick = np.nonzero(rng.random(trials) < 0.5)[0]
+        worse = rng.integers(0, num_ant, pick.size)
+        boost[pick, worse] = 10.0 ** (rng.uniform(0, spread, pick.size) / 10)
+        noise = noise * boost[:, :, None]
     turn = (np.pi * k[None, :] * eps[:, None]) ** 2 * used[None, :]
 
     # pilots of the tracking-only data symbol
@@ -169,7 +192,8 @@ def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide):
         hk = h[np.ix_(rows, np.arange(num_ant), cols)]
         kk = k[cols]
         rot = np.exp(-2j * np.pi * kk[None, :] * delay[rows, None] / n + 1j * phase[rows, None])
-        var = noise + np.abs(hk) ** 2 * (turn[np.ix_(rows, cols)] / 3.0)[:, None, :]
+        floor = noise[rows] if np.ndim(noise) else noise
+        var = floor + np.abs(hk) ** 2 * (turn[np.ix_(rows, cols)] / 3.0)[:, None, :]
         y = hk * (ref[cols][None, :] * rot)[:, None, :]
         y = y + np.sqrt(var / 2) * (rng.normal(size=y.shape) + 1j * rng.normal(size=y.shape))
         m = np.round(y / (2.0 ** b_rec[rows])[:, None, None])
@@ -205,7 +229,7 @@ def seed_grid(n, dsp, stagger):
     return gk, np.nonzero(ok)[0], prev[ok]
 
 
-def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide=False):
+def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide=False, **options):
     """Gate terms and errors of a batch of seeds of one cell."""
     log2n = n.bit_length() - 1
     ku = 13 * n // 32
@@ -217,7 +241,7 @@ def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide=False):
     shift = dist.bit_length() - 1
     bound = 1 << min(22, 32 - log2n)
     (ri, rq, b_rec), (pi_, pq, b_pre), stagger, drift, phase_step = draw(
-        rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide)
+        rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide, **options)
     grids = [seed_grid(n, dsp, s) for s in range(3)]
 
     # preamble S/N over the enabled antennas
@@ -232,7 +256,7 @@ def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide=False):
            for key in ("s", "sig", "prec", "pairs", "sig_p", "prec_p")}
     for key in ("valid", "in_bound", "in_range"):
         out[key] = np.zeros(trials, bool)
-    for key in ("err", "edge", "err_p", "edge_p"):
+    for key in ("err", "dev", "edge", "err_p", "edge_p"):
         out[key] = np.zeros(trials)
     for t in range(trials):
         gk, up, lo = grids[stagger[t]]
@@ -265,6 +289,7 @@ def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide=False):
         rho_true = -drift[t] * 2.0 ** 32 / n
         out["err"][t] = abs(rho - rho_true) * 2 * np.pi * ku / 2.0 ** 32
         out["edge"][t] = abs(rho_true) * 2 * np.pi * ku / 2.0 ** 32
+        out["dev"][t] = (rho - rho_true) * np.sign(rho_true) * 2 * np.pi * ku / 2.0 ** 32
 
         # common-phase seed with the measured slope removed
         z0_re, z0_im = int(zi.sum()), int(zq.sum())
