@@ -53,6 +53,7 @@ TARGET_SET = 7373
 # With the calibration at P_BAD the check set had cells beyond P_BAD, so a
 # second calibration at half of P_BAD is run on a new pair of sets.
 MARGIN_SETS = (7381, 7382)
+GEAR_SET = 7391
 
 CAL_ANTENNAS = (1, 2, 4)
 CHECK_ANTENNAS = (1, 2, 3, 4)
@@ -292,6 +293,67 @@ def report_targets(table):
     return verdict
 
 
+def gear_noise(rng, noise, gear, draws=200, symbols=5):
+    """Rms rate error after a first frame at zero drift, in band-edge rad per symbol."""
+    slope_gain, rate_gain = gear
+    rates = []
+    for _ in range(draws):
+        post = rate = 0.0
+        for _ in range(symbols):
+            measured = -(post + rate) + noise * rng.standard_normal()
+            post = post + rate + slope_gain * measured
+            rate += rate_gain * measured
+        rates.append(rate)
+    return float(np.sqrt(np.mean(np.square(rates))))
+
+
+def choose_gear_floor():
+    """Least preamble S/N per class at which the gear leaves at most E_FLOOR of rate noise.
+
+    Chosen on its own draws (GEAR_SET) at zero drift. The measurement noise of
+    a symbol stands in as the d 1 seed error of the cell over the square root
+    of 2. Every cell from the floor up must pass.
+    """
+    print(f"\ngear floor S_GEAR by class, draws {GEAR_SET}: least SNR from which every cell "
+          f"(N, D, exponential channel, zero drift) keeps the rate noise of the gear within "
+          f"E_FLOOR")
+    floors = {}
+    for cls in CLASSES:
+        fails = []
+        for cell_id, (n, dsp, snr) in enumerate(itertools.product(
+                (256, 512, 1024, 4096), (6, 24), range(5, 41))):
+            rng = np.random.default_rng([GEAR_SET, cls, cell_id])
+            out = st.cell_seeds(rng, n, dsp, cls, snr, 1, (0, 0), "exponential", 100,
+                                prefix_fixed=n // 8)
+            noise = np.sqrt(np.mean(out["err"] ** 2) / 2)
+            if gear_noise(rng, noise, GEAR_FIRST) > st.E_FLOOR:
+                fails.append((snr, float(np.median(out["s"]))))
+        worst = max(fails) if fails else (4, 0.0)
+        floors[cls] = int(math.ceil(worst[1] + 1024 * math.log2(10) / 10))
+        print(f"class {cls}: last failing SNR {worst[0]} dB (median s {worst[1]:.0f}), "
+              f"S_GEAR {floors[cls]} ({floors[cls] * 10 / 1024 / math.log2(10):.1f} dB)")
+    return floors
+
+
+def report_gear_floor(floors):
+    """The item 5 targets with the gear only from S_GEAR of their class up."""
+    for index, (name, case) in enumerate(TARGETS[:2]):
+        out = target_seeds(case, 1, [TARGET_SET, index, 1])
+        out["ant"] = np.full(out["s"].size, case["num_ant"])
+        pick = taken(out, RELEASE)
+        ok = 0
+        on = out["s"] >= floors[CLASS_OF[case["num_ant"]]]
+        for t in range(out["s"].size):
+            start = out["edge"][t] + out["dev"][t] if pick[t] else 0.0
+            gear = GEAR_FIRST if on[t] else GEAR_RELEASE
+            errors = loop_errors(out["edge"][t], start, case["k"], gear)
+            ok += max(abs(e) for frame in errors[1:] for e in frame) < E_EDGE
+        print(f"{name}: gear on in {on.mean():.3f} of the draws (median s "
+              f"{np.median(out['s']):.0f}), release gate, later frames within E_EDGE in "
+              f"{ok / out['s'].size:.3f}")
+    return ok
+
+
 def report_regression():
     """Rate error entering the second frame at zero drift, gear against release gains."""
     print("\nzero drift, rate error entering the second frame (band-edge rad per symbol, rms "
@@ -322,9 +384,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--trials", type=int, default=st.TRIALS)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--gear", action="store_true",
+                        help="gear floor S_GEAR only, with the release gate")
     parser.add_argument("--margin", action="store_true",
                         help="calibrate at half of P_BAD, on the second pair of sets")
     args = parser.parse_args()
+    if args.gear:
+        report_gear_floor(choose_gear_floor())
+        return
     sets = MARGIN_SETS if args.margin else (CAL_SET, CHECK_SET)
     share = st.P_BAD / 2 if args.margin else st.P_BAD
 
