@@ -96,6 +96,8 @@ study-seed:
 # Slope-seed gate constants by antenna count and the first-frame gear of the slope loop (model only)
 study-seed-class:
 	$(PYTHON) dv/unit/chest/seed_class_study.py
+	$(PYTHON) dv/unit/chest/seed_class_study.py --margin
+	$(PYTHON) dv/unit/chest/seed_class_study.py --gear
 
 # Usable-symbol gate of the channel estimator's trackers on held-out realizations (model only)
 study-track:
