@@ -2033,3 +2033,71 @@ the front end. The rule was not built.
      - remark
      - As SW1.
      - none
+
+The third table gives the findings on a first-frame gear of the estimator's
+slope loop: gains of 1/2 and 1/4 in place of 1/4 and 1/16 during the frame
+after a rate restart, above a preamble S/N floor of 31, 25 and 19 dB for
+one, two or three, and four antennas (study at ``make study-seed-class``).
+Its study found that the seed gate's noise prediction overstates the true
+noise of the dropped seeds 2 to 2.7 times and that gate constants per
+antenna count overfit their calibration set. The gear was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The floor is taken on the preamble S/N, which counts the drift's own
+       interference as noise, and its weakest cell sets it for every N. At
+       N 512, four antennas, -282 ppm and 20 dB the S/N is 18.9 dB against
+       the floor of 19.0 dB, and with one antenna at 282 ppm on a noiseless
+       channel 25.6 dB against 31 dB, so the gear is off where the drift is
+       largest.
+     - critical
+     - None, the gear was not built.
+     - top ``slope_seed_offsets`` (listed)
+   * - G2
+     - The floors were chosen on one draw set and not checked on another.
+       On a second set the four-antenna floor misses its own limit (N 256,
+       D 24, 19 dB: 0.0196 against 0.016 rad per symbol).
+     - serious
+     - As G1.
+     - ``make study-seed-class``
+   * - G3
+     - Without the floor: one antenna, N 512, D 24, 5 dB, no drift, K 1. Each
+       frame takes one slow update, so the added rate noise decays by 15/16
+       per frame, the band-edge error of frames 2 to 4 is 0.218 against
+       0.073 rad rms, and 6.6 % of symbols pass the QPSK half margin against
+       none.
+     - critical
+     - As G1.
+     - ``make study-seed-class``
+   * - G4
+     - The pass criterion of 99 % of draws within tolerance is met only by
+       the noiseless loop. With measurement noise the large-build case
+       reaches 63 % with the gear and no floor.
+     - serious
+     - As G1.
+     - ``make study-seed-class``
+   * - G5
+     - At K 1 and K 2, 282 ppm and N 512 neither variant helps (3.5 % and
+       2.0 % of draws within tolerance).
+     - minor
+     - As G1.
+     - none
+   * - G6
+     - The 400 ppm target at N 256 holds in 87.5 % of draws with the gear and
+       67.5 % without, so its miss must be stated.
+     - remark
+     - The README results and the known issues state the miss.
+     - top ``drift_schedule_moves`` (listed)
+   * - G7
+     - A noise burst inside the gear frame was not studied.
+     - remark
+     - As G1.
+     - none
