@@ -98,6 +98,7 @@ study-seed-class:
 	$(PYTHON) dv/unit/chest/seed_class_study.py
 	$(PYTHON) dv/unit/chest/seed_class_study.py --margin
 	$(PYTHON) dv/unit/chest/seed_class_study.py --gear
+	$(PYTHON) dv/unit/chest/seed_gear_check.py
 
 # Usable-symbol gate of the channel estimator's trackers on held-out realizations (model only)
 study-track:
