@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dc-ratio study-dft study-seed study-track study-commit study-win-drift study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -76,6 +76,11 @@ study-dc:
 	$(PYTHON) dv/unit/input/dc_pulse_study.py
 	$(PYTHON) dv/unit/input/dc_share_study.py
 	$(PYTHON) dv/unit/input/dc_window_study.py
+
+# Run test of the largest half-window sample sum against the largest
+# correlation, chosen and measured on separate draws (model only)
+study-dc-ratio:
+	$(PYTHON) dv/unit/acq/dc_ratio_study.py
 
 # Coarse CFO source level of the acquisition on held-out streams (model only)
 study-acq:
