@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dc-ratio study-dft study-seed study-track study-commit study-win-drift study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dc-ratio study-dc-ratio-cases study-dft study-seed study-track study-commit study-win-drift study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -81,6 +81,11 @@ study-dc:
 # correlation, chosen and measured on separate draws (model only)
 study-dc-ratio:
 	$(PYTHON) dv/unit/acq/dc_ratio_study.py
+
+# Failing cases of the run test on fresh draws: weak pulses, lengthened noise
+# runs, noise-alone rates and runs the share keeps (model only)
+study-dc-ratio-cases:
+	$(PYTHON) dv/unit/acq/dc_ratio_review.py
 
 # Coarse CFO source level of the acquisition on held-out streams (model only)
 study-acq:
