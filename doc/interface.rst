@@ -398,8 +398,10 @@ constant, and reaches k after (2^k - 2^min(k, 6))/256 FFT lengths. The protectio
 offset is required for ACQ_THRESH above the search ceiling e^-2 = 0.1353 (0x22A6
 or more). A single step is held below the threshold by the search gear, and
 a pulse, a finite rise, a ramp or two steps in a row are rejected by the
-acquisition's DC share, which is not formed while DC_SHIFT is 0. Below the
-reset value 0.25 the share still misses a few pulse runs (known issues).
+acquisition's DC run test, which is not formed while DC_SHIFT is 0. A pulse
+near the noise level on one or two antennas can still pass it at ACQ_THRESH
+up to 0x2666 (known issues). Noise alone can exceed the threshold at N 256
+with one or two antennas below 0x3333, which no DC test prevents.
 Writing 0 clears the
 DC estimate of every antenna, and the removal starts again from zero when a
 non-zero value is written. After a change of DC_SHIFT or of the active N,

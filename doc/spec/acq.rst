@@ -23,7 +23,7 @@ seq_search_start    1           in    receiver enters search
 reg_act_cfg         CFG_W       in    active configuration (N and L used)
 reg_acq_thresh      16          in    threshold Ta, Q0.16
 reg_acq_plateau     12          in    plateau length in groups, 0 counts as 1
-reg_dc_shift        4           in    DC removal shift k, 0 turns the DC share off
+reg_dc_shift        4           in    DC removal shift k, 0 turns the DC run test off
 in_dc_hold          1           in    DC estimate still settling, no preamble
 win_rgn_valid       1           in    region descriptor strobe
 win_rgn_sched       32          in    scheduled prefix start
@@ -54,13 +54,14 @@ submodules listed in the table.
 Module              Function
 ==================  ==============================================================
 ``vz_acq_sums``     tap products and the eight exact running sums (A0 to A5)
-``vz_acq_metric``   threshold test, DC share and reference pair of each group
+``vz_acq_metric``   threshold test, DC terms and reference pair of each group
                     (M1 to M7)
 ``vz_acq_plateau``  run length, run bounds and P sum of the plateau
 ``vz_acq_check``    preamble check while tracking
 ``vz_acq_cfo``      preamble time and coarse CFO of a finished run (E1 to E3)
 ``vz_acq_ref``      reference of a reported run or a confirmed check (R1, R2),
                     P of the run's reference group
+``vz_acq_dcrun``    DC run test of a search run (D1 to D3)
 ==================  ==============================================================
 
 Running sums
@@ -210,144 +211,208 @@ restart point. An N change in search always starts the DC hold, so it is
 covered. The restart of a preamble check while tracking does not reset the
 condition.
 
-DC share
---------
+DC run test
+-----------
 
 The input stage's search gear leaves a residual after every change of the
 input DC, and two residuals of opposite sign N/2 groups apart, as a DC pulse
 of about N/2 groups leaves them, hold the coefficient near 1 (input stage
-specification, Search Gear). Such a residual is a low-frequency waveform, so
-the sum of the samples of a half window is large. The preamble has no DC
-subcarrier and only even subcarriers, so on the plateau that sum holds only
-the leakage of a carrier offset, and a window of data or noise has a sum of
-about (N/2)^(-1/2) of its rms. The DC share of a group is therefore
+specification, Search Gear). The residual is a low-frequency waveform, so the
+sum of the samples of a half window holds most of its energy, and because the
+same residual fills P, the ratio of that sum to the correlation depends on the
+residual's shape and not on the noise or on Ta. The preamble has no DC
+subcarrier, so on its plateau the sample sums hold only noise and the leakage
+of a carrier offset, while the correlation is close to R.
 
-    max(\|D_cur\|², \|D_half\|²) / ((N/2)·R)
+In search, a run is no preamble when, while ``reg_dc_shift`` is not 0,
 
-which is at most the number of antennas. While ``reg_dc_shift`` is not 0, a
-group carries DC when its share reaches 1/8, computed without a divider on the normalized sums as follows,
-with s and Rm from step 1 of the threshold test and u = log2 N - 1 for the N
-in force.
+    max over the run of max(\|D_cur\|², \|D_half\|²)/(N/2)  >=  (3/16)·max over the run of \|P\|
 
-1. t = ceil((s + u)/2) and p = 2t - s - u (0 or 1).
-2. Dm = D >> t (arithmetic, per component, 12 bits signed), for D_cur and
-   D_half.
-3. The group carries DC when Dm_re² + Dm_im² >= Rm >> (3 + p) for D_cur or
-   for D_half.
+Both maxima are taken over the groups of the run alone, from its first group
+to the last one above the threshold, so nothing is carried from one run to
+the next or from groups before a run. The metric forms two values for every
+group without a divider, X = xm·2^ex (about \|D\|²/(N/2)) and Y = ym·2^ey
+(about \|P\|²), with s and Rm from step 1 of the threshold test and
+u = log2 N - 1 for the N in force.
 
-In search, a run with at least one group that carries DC is not a preamble.
-The run is counted and ends like any other, but gives no ``acq_found`` and
-no reference. The groups that carry DC stay above the threshold, so the run's
-bounds are those of the threshold test alone. The preamble check while
-tracking ignores the DC share, because after a DC change while locked the
+1. t = ceil((s + u)/2), and Dm = D >> t (arithmetic, per component, 12 bits
+   signed) for D_cur and D_half.
+2. dq is the larger of Dm_re² + Dm_im² for D_cur and for D_half (24 bits).
+   dq is 0 for a group formed while ``reg_dc_shift`` is 0.
+3. For dq of k significant bits, xm = floor(dq·2^(12-k)) and
+   ex = 2t - u + k - 12, so xm has its leading one at bit 11. A zero dq gives
+   xm = 0 and ex = 0.
+4. ym and ey are the mantissa and exponent of the numerator
+   a = Pm_re² + Pm_im² of the reference pair (section Plateau Reference), with
+   ey = x_a + 2s.
+
+The run logic keeps Xmax and Ymax. The first group of a run loads both, and
+every later group of the run replaces each by its own value when that is
+larger. The comparison is exact: a nonzero value is larger than zero, and of
+two nonzero values the one with the larger exponent is larger, or at equal
+exponents the one with the larger mantissa. The run carries DC when Xmax and
+Ymax are both nonzero and 256·Xmax² >= 9·Ymax. With
+d = 2·ex_max + 8 - ey_max, computed exactly in 10 bits signed, this is decided
+as given in the table, because both mantissas have their leading ones.
+
+==============  =================================================
+d               Run carries DC
+==============  =================================================
+-2 or more      yes
+-5 to -3        when xm_max² >= 9·ym_max·2^(-d)
+-6 or less      no
+==============  =================================================
+
+A zero Ymax leaves the run free of DC, so a run on an input whose P is exactly
+zero (reachable only with ACQ_THRESH 0) is never rejected by the test. A
+search start, an N change in search and every cycle of the DC hold in search
+clear Xmax and Ymax. The decision of a run is settled three cycles after the
+metric result of its last group, at least two cycles before the CFO stage
+reads it with the end of the run.
+
+A run that carries DC is counted and ends like any other, but gives no
+``acq_found`` and no reference. Its groups stay above the threshold, so the
+run's bounds are those of the threshold test alone. The preamble check while
+tracking ignores the test, because after a DC change while locked the
 programmed gear leaves a residual for many FFT lengths, and the scheduled
-preambles must still be confirmed through it.
+preambles must still be confirmed through it. The test is not formed while
+``DC_SHIFT`` is 0, because no settling residual exists then and an offset
+common to the antennas would read as DC.
 
-The level 1/8 was chosen on runs that no test uses (``make study-dc``, float
-model of the search gear and of the search). The table gives the largest DC
-share of each run, its lowest value over the runs of DC changes and its
-highest value over preamble runs.
+A run is caused by a DC change when it overlaps no run of reportable length
+of the same noise played without the change. A run of the noise alone that
+exceeds the threshold by itself is a false alarm of the threshold test, which
+no DC test can reject. At the top level a lock is caused by a DC change when
+the same noise without the change gives no lock whose reported preamble time
+lies within N/32 + 8 groups of it. A noise burst that the residual lengthens
+to a reportable run counts as caused by the change.
 
-=========================================================  =======  ===========
-Runs without the test                                      Runs     Share
-=========================================================  =======  ===========
-DC pulses of 2 to 30 % of full scale, widths N/2 ± 3N/16,  637      0.201 lowest
-N 256 to 1,024, 2 and 4 antennas, noise 150 to 600 LSB
-rms per component, Ta 0.25
-Finite rises, ramps and two steps in a row, N 256 and      89       0.300 lowest
-1,024, Ta 0.25
-Preambles, N 256 to 4,096, L 8 to N/4, 5 to 30 dB, CFO     1,082    0.054 highest
--0.9 to 0.9, 1 to 4 antennas, multipath with L >= 32,
-a settled offset of 4 %
-=========================================================  =======  ===========
+Calibration and reach
+~~~~~~~~~~~~~~~~~~~~~
 
-With the level every run of the first two rows is rejected and no preamble
-run is. The preamble row gives each antenna its own channel phase. On the
-held-out case of 13 DC pulses of 5 % of full scale on one antenna in noise
-of 300 LSB rms per component, at N 256 and 512, the search reported 12 (two
-antennas) and 8 (four antennas) runs without the test and none with it.
-Below Ta 0.25 a residual can pass the threshold with a smaller share, and
-the study kept 3 of 689 pulse runs at Ta 0.20 and 17 of 814 at Ta 0.1353
-(4 on noise alone).
+The constant 3/16 was chosen on draws that no test uses and then measured on
+separate draws (``make study-dc-ratio``, float model of the search gear
+rounded to integer samples, threshold and run tests bit-exact on the integer
+sums). The choosing draws gave the lowest run ratio
+X_max/√Y_max of 0.142 over 10,542 runs of DC changes and the highest of 0.232
+over 8,100 preamble runs on their own or a common channel, so the two ranges
+overlap and 3/16 is the grid value nearest their geometric mean. Two runs of
+the choosing draws are kept, one 18-group run of a 2 % pulse in 600 LSB rms
+on one antenna at N 256 counted at 0x2400 and 0x2666.
+
+The table gives the measuring draws of the target case, 13 pulses of 5 % of
+full scale on one antenna, N/2 + j·N/32 groups wide for j = -6 to 6 and 3N
+apart, in 300 LSB rms per antenna at ACQ_THRESH 0x2400, 20 draws per row.
+
+=====================  ========  ==============  =====================
+Case                   DC runs   Kept by test    Runs on noise alone
+=====================  ========  ==============  =====================
+N 256, 2 antennas      253       0               13
+N 512, 2 antennas      260       0               0
+N 256, 4 antennas      259       0               0
+N 512, 4 antennas      260       0               0
+=====================  ========  ==============  =====================
+
+The table gives the runs of DC changes (pulses, single steps, finite rises,
+ramps and two steps in a row, N 256 to 1,024, 1, 2 and 4 antennas, 150 to
+600 LSB rms, 2 to 30 % of full scale) on the measuring draws, and those the
+test keeps.
+
+==========  ======  ==============
+ACQ_THRESH  Runs    Kept by test
+==========  ======  ==============
+0x22A6      2,235   0
+0x2400      1,961   0
+0x2666      1,917   0
+0x3333      1,842   0
+0x4000      1,687   0
+0x8000      824     0
+==========  ======  ==============
+
+Weak pulses near the noise level are still kept on other draws (``make
+study-dc-ratio-cases``). The table gives the runs caused by DC and those kept
+by the test for pulses of 2 % of full scale in 600 LSB rms per antenna
+(10 draws of 13 pulses N/2 ± 3N/16 wide, or 6 draws of 10 pulses of the width
+given), with the kept run's ratio. No constant separates these ratios from
+those of preambles.
+
+==================================  ==========  =========  ========  =====
+Case                                ACQ_THRESH  DC runs    Kept      Ratio
+==================================  ==========  =========  ========  =====
+N 256, 2 antennas                   0x22A6      15         1         0.131
+N 256, 2 antennas                   0x2400      12         1         0.122
+N 512, 1 antenna                    0x22A6      92         1         0.118
+N 256, 1 antenna, 1 % in 300 rms    0x2400      56         1         0.164
+N 256, 1 antenna, width N/4         0x22A6      7          1         0.170
+N 256, 1 antenna, width N/4         0x2400      6          1         0.170
+N 256, 1 antenna, width N/8         0x2400      2          1         0.090
+==================================  ==========  =========  ========  =====
+
+Pulses of 5 % in 300 LSB rms and of 30 % in 150 LSB rms, of widths N/8 to
+3N/2 at N 256 and 1,024 on one and two antennas, gave no kept run at any
+ACQ_THRESH from 0x22A6 up. Noise bursts lengthened by a residual are also
+kept. At N 256 on one antenna with 5 % pulses in 300 LSB rms and ACQ_THRESH
+0x22A6, 3 runs of 16 to 18 groups in 10 draws lay 176 to 236 samples after a
+pulse fall, where the noise alone had 10 to 15 groups above the threshold and
+no reportable run (ratios 0.038 to 0.099). None was seen at 0x2400, or with
+two or four antennas.
+
+The threshold test itself has a false-alarm rate on noise at N 256 with one
+or two antennas. The table gives the runs of reportable length on noise alone
+of 300 LSB rms per antenna, in 20 draws of 45N groups (``make
+study-dc-ratio-cases``). There were none with four antennas and none at
+N 512 with two.
+
+==============  ======  ======  ======  ======
+Antennas        0x22A6  0x2400  0x2666  0x3333
+==============  ======  ======  ======  ======
+1 (N 256)       277     259     137     11
+2 (N 256)       24      19      10      0
+==============  ======  ======  ======  ======
+
+Preambles
+~~~~~~~~~
 
 The sums D add over the antennas, so a preamble whose antennas see the same
-channel can reach the level by itself. The table gives the preambles
-rejected by the share at Ta 0.25 in the same float model (``make study-dc``)
-with the same channel on every antenna, of 720 per cell (CFO -0.9 to 0.9
-subcarrier, L 8 on a flat channel, L N/8 and N/4 on an exponential profile
-of spread L/4, a settled offset of 4 %).
+channel, or a transmitter carrier that reaches every antenna, raises D. The
+table gives the preambles rejected by the test on the measuring draws of
+``make study-dc-ratio``. Every stream carries a settled offset of 4 % of full
+scale on each antenna, and the preambles have L 8 to N/4, 5 to 30 dB and a CFO
+of -0.9 to 0.9 subcarrier, at N 256 to 1,024 on their own channels and N 256
+and 512 on a common one. The carrier lies 20 to 6 dB below the signal power
+for the whole burst (N 256 and 1,024, 1, 2 and 4 antennas). The DC step of
+0.5 to 16 signal rms on antenna 0 comes 0.5N after to 2N before the
+preamble's first prefix sample t0 (N 256 and 1,024, L N/8, 1 and 2
+antennas).
 
-========  =====  ======  ======  =============
-Antennas  5 dB   10 dB   30 dB   Largest share
-========  =====  ======  ======  =============
-1         0      0       0       0.069
-2         0      1       0       0.129
-3         1      3       1       0.160
-4         2      8       14      0.249
-========  =====  ======  ======  =============
+================================  ==========  ======  ======  ======
+Case                              Preambles   0x22A6  0x4000  0x8000
+================================  ==========  ======  ======  ======
+Own channel per antenna           810         0       0       0
+Common channel                    540         0       0       0
+Transmitter carrier               960         19      19      17
+DC step before the preamble       144         46      35      17
+================================  ==========  ======  ======  ======
 
-These figures are for N 256. At N 512 none of the 8,640 preambles of the same
-cases was rejected, and the largest share was 0.101. With four antennas at
-N 256 the share rejected 28 of 2,160 preambles at Ta 0.1353 and 18 at Ta 0.5.
-The receiver then locks one frame later.
+With the carrier at -6 dB and ACQ_THRESH 0x22A6 the metric also stays above
+the threshold for longer than 2N groups, and 9 of the 960 preambles gave no
+run. A DC step before the preamble left 8 (0x4000) and 22 (0x8000) of the
+144 without a run. On coherent antennas (one channel on 2, 3 and 4 antennas,
+N 256 and 512, 90 preambles per cell, ACQ_THRESH 0x4000) no preamble was
+rejected. The receiver locks on the next preamble after a rejected one.
 
-A transmitter carrier reaches the receiver at the carrier offset and adds
-over the antennas in the same way. The table gives the preambles rejected
-by the share at Ta 0.25 with such a carrier present for the whole burst, of
-180 per cell (N 256, 1,024 and 4,096, L 8 and N/4, 5, 10 and 30 dB, CFO -0.9
-to 0.9 subcarrier). The carrier level is given relative to the signal
-power. The channel is flat, with a phase drawn for each antenna (own) or
-once for all of them (common).
-
-=======  ===========  ==========  =============  ==========  =============
-Carrier  1 antenna    2 antennas  2 antennas     4 antennas  4 antennas
-(dB)                  own phase   common phase   own phase   common phase
-=======  ===========  ==========  =============  ==========  =============
--20      0            0           0              0           1
--15      0            0           0              0           24
--12      0            0           1              6           75
--9       0            13          31             17          143
--6       12           56          143            37          144
-=======  ===========  ==========  =============  ==========  =============
-
-At Ta 0.1353 and 0.5 the counts differ from these by at most 7 per cell. At
--6 dB and Ta 0.1353 the carrier also holds the metric above the threshold
-for longer than 2N groups, and up to 9 preambles of a cell gave no run.
-
-A preamble is also skipped when the residual of a DC change in search holds
-1/8 of a half window's energy in one of its run's groups. The table gives
-the largest lead of a DC step on antenna 0 before the preamble's first
-prefix sample t0 at which the share rejected the preamble, in FFT lengths,
-over N 256 and 1,024 at 5 and 30 dB (Ta 0.25, L N/8, CFO 0.3 subcarrier,
-8 draws per lead in steps of N/4, same model). The step is given in
-multiples of the signal rms per antenna.
-
-=====  ============  ============================
-Step   1 antenna     2 antennas
-=====  ============  ============================
-0.5    none          none
-1      0.25 to 0.5   0.25 at N 256, none at 1,024
-2      0.25 to 0.5   0.25
-4      0.5 to 0.75   0.5
-8      0.75          0.75
-16     1.0           0.75 to 1.0
-=====  ============  ============================
-
-The receiver then locks on the next preamble, so a front end whose DC steps
-by one signal rms or more shortly before every preamble may not be acquired.
-A step of 8 or 16 signal rms up to 0.25N before t0 also left some preambles
-without any run.
-
-The share is not formed while ``DC_SHIFT`` is 0, because no
-settling residual exists then and an offset common to A antennas would give
-a share of A·c²/(s² + c²) for an offset c and a signal rms s.
+After a DC step in lock of 4, 8, 16 and 32 signal rms (K 1, N 256 and 1,024,
+ACQ_THRESH 0x4000, 64 relocks each) the test rejected the first preamble after
+the restart in 6, 16, 25 and 24 relocks. After N changes in search from
+1,024 to 256, 256 to 1,024 and 512 to 256 (24 preambles each) it rejected
+none.
 
 Preamble position and coarse CFO
 --------------------------------
 
 In search (``seq_search`` high when the run ends), a run of at least
-``reg_acq_plateau`` and at most 2N groups, none of which carries DC, is
-reported. With its first group
+``reg_acq_plateau`` and at most 2N groups that does not carry DC by the DC
+run test is reported. With its first group
 at time t_s and its last at t_e, the midpoint is m = t_s + floor((t_e -
 t_s)/2). With P summed over the last N/2 groups, the plateau of a preamble
 whose first prefix sample is t0 spans n from t0 + N - 1 to t0 + N - 1 + L, so
@@ -484,11 +549,13 @@ decides the check.
 The pair of a run also carries the P mantissas of its group (Pm_re and
 Pm_im, 18 bits each) and the outcome of a/b >= 3/4, which is formed at R1
 from the new group's pair. Both are replaced with the pair at R2 and read by
-the CFO stage E1 with the run's time and S. Beside them ``vz_acq_ref`` keeps
-one bit per run that is set by every group of the run that carries DC and
-cleared by the first group of a run, and E1 does not start on a run with the
-bit set. The metric forms Dm at M3, its squares at M4 and the comparison at
-M5 and M6, so the bit travels with the group's threshold decision.
+the CFO stage E1 with the run's time and S.
+
+The metric forms Dm at M3, its squares at M4 and their sums at M5, takes dq
+and its leading zeros at M6 and forms xm, ex and ey at M7, so the DC terms
+reach ``vz_acq_dcrun`` with the group's threshold decision. It updates Xmax
+and Ymax at D1, forms xm_max², 9·ym_max and d at D2 and decides at D3. E1 does
+not start on a run that carries DC.
 
 On a noiseless channel the reference is 1 within the mantissa rounding. In
 AWGN it is about (SNR/(1 + SNR))², slightly raised by taking the largest of
