@@ -31,6 +31,7 @@ input/vz_input_power.v
 acq/vz_acq.v
 acq/vz_acq_cfo.v
 acq/vz_acq_check.v
+acq/vz_acq_dcrun.v
 acq/vz_acq_metric.v
 acq/vz_acq_plateau.v
 acq/vz_acq_ref.v

@@ -63,7 +63,10 @@ module vz_acq_metric_sva (
   input wire        m7_above,
   input wire [15:0] m7_num,
   input wire [7:0]  m7_num_exp,
-  input wire [15:0] m7_den
+  input wire [15:0] m7_den,
+  input wire [11:0] m7_dc_man,
+  input wire [6:0]  m7_dc_exp,
+  input wire [7:0]  m7_p_exp
 );
 
   // an above group carries a normalized pair
@@ -71,6 +74,45 @@ module vz_acq_metric_sva (
     m7_valid && m7_above |-> (m7_num[15] || (m7_num == 16'd0 && m7_num_exp == 8'd0)));
   a_pair_den: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     m7_valid && m7_above |-> m7_den[15]);
+
+  // DC terms: normalized X, exponents in range
+  a_dc_norm: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    m7_valid && m7_above |-> (m7_dc_man[11] || (m7_dc_man == 12'd0 && m7_dc_exp == 7'd0)));
+  a_dc_exp_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    m7_valid && m7_above |-> ($signed(m7_dc_exp) >= -11 && $signed(m7_dc_exp) <= 42));
+  a_p_exp_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    m7_valid && m7_above && m7_num != 16'd0 |-> ($signed(m7_p_exp) >= -15 && $signed(m7_p_exp) <= 79));
+
+endmodule
+
+module vz_acq_dcrun_sva (
+  input wire        clk,
+  input wire        rst_n,
+  input wire        restart,
+  input wire        take,
+  input wire        run_first,
+  input wire [11:0] metric_dc_man,
+  input wire [15:0] metric_num,
+  input wire [11:0] x_man_q,
+  input wire [15:0] y_man_q,
+  input wire        run_dc_q
+);
+
+  // maxima cleared by a restart, loaded by a run's first group
+  a_restart_clear: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    restart |=> (x_man_q == 12'd0 && y_man_q == 16'd0));
+  a_first_load: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    !restart && take && run_first |=> (x_man_q == $past(metric_dc_man) && y_man_q == $past(metric_num)));
+
+  // held maxima stay normalized
+  a_x_norm: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    x_man_q[11] || x_man_q == 12'd0);
+  a_y_norm: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    y_man_q[15] || y_man_q == 16'd0);
+
+  // a zero maximum never marks the run
+  a_zero_clean: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (x_man_q == 12'd0 || y_man_q == 16'd0) |=> ##1 !run_dc_q);
 
 endmodule
 
@@ -177,7 +219,23 @@ bind vz_acq_metric vz_acq_metric_sva u_vz_acq_metric_sva (
   .m7_above      (m7_above),
   .m7_num        (m7_num),
   .m7_num_exp    (m7_num_exp),
-  .m7_den        (m7_den)
+  .m7_den        (m7_den),
+  .m7_dc_man     (m7_dc_man),
+  .m7_dc_exp     (m7_dc_exp),
+  .m7_p_exp      (m7_p_exp)
+);
+
+bind vz_acq_dcrun vz_acq_dcrun_sva u_vz_acq_dcrun_sva (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .restart       (restart),
+  .take          (take),
+  .run_first     (run_first),
+  .metric_dc_man (metric_dc_man),
+  .metric_num    (metric_num),
+  .x_man_q       (x_man_q),
+  .y_man_q       (y_man_q),
+  .run_dc_q      (run_dc_q)
 );
 
 bind vz_acq_ref vz_acq_ref_sva u_vz_acq_ref_sva (

@@ -249,9 +249,10 @@ module vz_acq #(
 
   // Without the DC removal no settling residual exists, and a static offset
   // common to the antennas would otherwise block acquisition.
-  wire metric_dc_on;
-  wire metric_dc;
-  wire run_ref_dc;
+  wire                 metric_dc_on;
+  wire        [  11:0] metric_dc_man;
+  wire signed [   6:0] metric_dc_exp;
+  wire signed [   7:0] metric_p_exp;
 
   assign metric_dc_on = (reg_dc_shift != 4'd0);
 
@@ -283,7 +284,9 @@ module vz_acq #(
       .sum_dc_cur_q (sum_dc_cur_q),
       .sum_dc_half_i(sum_dc_half_i),
       .sum_dc_half_q(sum_dc_half_q),
-      .result_dc    (metric_dc)
+      .result_dc_man(metric_dc_man),
+      .result_dc_exp(metric_dc_exp),
+      .result_p_exp (metric_p_exp)
   );
 
   // ===========================================================================
@@ -322,6 +325,25 @@ module vz_acq #(
       .run_end         (run_end),
       .run_re          (run_re),
       .run_im          (run_im)
+  );
+
+  // ===========================================================================
+  // DC run test
+  // ===========================================================================
+  wire run_dc;
+
+  vz_acq_dcrun u_dcrun (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .restart      (search_restart),
+      .metric_valid (metric_valid),
+      .metric_above (metric_above),
+      .run_first    (run_first),
+      .metric_dc_man(metric_dc_man),
+      .metric_dc_exp(metric_dc_exp),
+      .metric_num   (metric_num),
+      .metric_p_exp (metric_p_exp),
+      .run_dc       (run_dc)
   );
 
   // ===========================================================================
@@ -376,7 +398,7 @@ module vz_acq #(
       .run_ref_re  (run_ref_re),
       .run_ref_im  (run_ref_im),
       .run_ref_high(run_ref_high),
-      .run_ref_dc  (run_ref_dc),
+      .run_ref_dc  (run_dc),
       .cfo_launch  (cfo_launch),
       .cfo_found   (cfo_found),
       .acq_found   (acq_found),
@@ -398,7 +420,6 @@ module vz_acq #(
       .metric_num_exp(metric_num_exp),
       .metric_den    (metric_den),
       .metric_den_exp(metric_den_exp),
-      .metric_dc     (metric_dc),
       .run_first     (run_first),
       .run_done      (run_done),
       .chk_arm       (chk_arm),
@@ -409,7 +430,6 @@ module vz_acq #(
       .run_ref_re    (run_ref_re),
       .run_ref_im    (run_ref_im),
       .run_ref_high  (run_ref_high),
-      .run_ref_dc    (run_ref_dc),
       .ref_valid     (acq_ref_valid),
       .ref_num       (acq_ref_num),
       .ref_num_exp   (acq_ref_num_exp),

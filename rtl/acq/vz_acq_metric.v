@@ -31,7 +31,9 @@ module vz_acq_metric (
     output wire signed [           7:0] result_num_exp,
     output wire        [          15:0] result_den,
     output wire signed [           7:0] result_den_exp,
-    output wire                         result_dc
+    output wire        [          11:0] result_dc_man,
+    output wire signed [           6:0] result_dc_exp,
+    output wire signed [           7:0] result_p_exp
 );
 
   localparam TIME_W = `VZ_TIME_W;
@@ -49,7 +51,8 @@ module vz_acq_metric (
   localparam DC_MAN_W = 12;  // normalized sample sum, signed
   localparam DC_SQ_W = 2 * DC_MAN_W;
   localparam DC_T_W = 6;
-  localparam DC_SHARE = 3;  // a share of 2^-3 carries DC
+  localparam DC_LZ_W = 5;
+  localparam DC_EXP_W = 7;
 
   // ===========================================================================
   // M1: R as the larger half energy
@@ -290,10 +293,10 @@ module vz_acq_metric (
   end
 
   // ===========================================================================
-  // DC share of the group, M1 to M7 beside the threshold test
+  // DC terms of the group, M1 to M7 beside the threshold test
   // ===========================================================================
-  // A half window carries DC when |D|^2 >= (N/2)·R/8. With t = ceil((s + u)/2)
-  // and u = log2 N - 1 the test reads |D >> t|^2 >= Rm >> (3 + 2t - s - u).
+  // X = xm·2^ex stands for max(|D_cur|^2, |D_half|^2)/(N/2). With
+  // t = ceil((s + u)/2) and u = log2 N - 1, dq = |D >> t|^2 gives X = dq·2^(2t - u).
   reg signed [   DC_SUM_W-1:0] m1_dc_cur_i;
   reg signed [   DC_SUM_W-1:0] m1_dc_cur_q;
   reg signed [   DC_SUM_W-1:0] m1_dc_half_i;
@@ -310,29 +313,49 @@ module vz_acq_metric (
   reg signed [   DC_MAN_W-1:0] m3_dc_cur_q;
   reg signed [   DC_MAN_W-1:0] m3_dc_half_i;
   reg signed [   DC_MAN_W-1:0] m3_dc_half_q;
-  reg                          m3_dc_odd;
+  reg        [     DC_T_W-1:0] m3_dc_base;
+  reg        [    SHIFT_W-1:0] m3_shift;
   reg                          m3_dc_on;
   reg        [    DC_SQ_W-1:0] m4_dc_cur_i_sq;
   reg        [    DC_SQ_W-1:0] m4_dc_cur_q_sq;
   reg        [    DC_SQ_W-1:0] m4_dc_half_i_sq;
   reg        [    DC_SQ_W-1:0] m4_dc_half_q_sq;
-  reg        [      MAN_W-1:0] m4_dc_bar;
+  reg        [     DC_T_W-1:0] m4_dc_base;
+  reg        [    SHIFT_W-1:0] m4_shift;
   reg                          m4_dc_on;
-  reg        [      DC_SQ_W:0] m5_dc_cur;
-  reg        [      DC_SQ_W:0] m5_dc_half;
-  reg        [      MAN_W-1:0] m5_dc_bar;
+  reg        [    DC_SQ_W-1:0] m5_dc_cur;
+  reg        [    DC_SQ_W-1:0] m5_dc_half;
+  reg        [     DC_T_W-1:0] m5_dc_base;
+  reg        [    SHIFT_W-1:0] m5_shift;
   reg                          m5_dc_on;
-  reg                          m6_dc;
-  reg                          m7_dc;
+  reg        [    DC_SQ_W-1:0] m6_dc_sq;
+  reg        [    DC_LZ_W-1:0] m6_dc_lz;
+  reg        [     DC_T_W-1:0] m6_dc_base;
+  reg        [    SHIFT_W-1:0] m6_shift;
+  reg        [   DC_MAN_W-1:0] m7_dc_man;
+  reg        [   DC_EXP_W-1:0] m7_dc_exp;
+  reg        [     REXP_W-1:0] m7_p_exp;
   wire       [     DC_T_W-1:0] m2_dc_sum;
   wire       [     DC_T_W-1:0] m2_dc_t;
+  wire       [    DC_SQ_W-1:0] m5_dc_max;
   // the shift leaves the sum inside the mantissa width
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [  DC_SUM_W-1:0] m2_dc_cur_i_norm;
   wire signed [  DC_SUM_W-1:0] m2_dc_cur_q_norm;
   wire signed [  DC_SUM_W-1:0] m2_dc_half_i_norm;
   wire signed [  DC_SUM_W-1:0] m2_dc_half_q_norm;
+  wire        [   DC_SQ_W-1:0] m6_dc_norm;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function [DC_LZ_W-1:0] dc_leading_zeros;
+    input [DC_SQ_W-1:0] value;
+    integer b;
+    begin
+      dc_leading_zeros = DC_SQ_W[DC_LZ_W-1:0];
+      for (b = 0; b < DC_SQ_W; b = b + 1)
+      if (value[b]) dc_leading_zeros = DC_SQ_W[DC_LZ_W-1:0] - 1'b1 - b[DC_LZ_W-1:0];
+    end
+  endfunction
 
   assign m2_dc_sum         = {1'b0, m2_shift} + {3'b000, m2_ncode} + 6'd7;
   assign m2_dc_t           = (m2_dc_sum + 1'b1) >> 1;
@@ -340,7 +363,10 @@ module vz_acq_metric (
   assign m2_dc_cur_q_norm  = m2_dc_cur_q >>> m2_dc_t;
   assign m2_dc_half_i_norm = m2_dc_half_i >>> m2_dc_t;
   assign m2_dc_half_q_norm = m2_dc_half_q >>> m2_dc_t;
+  assign m5_dc_max         = (m5_dc_cur > m5_dc_half) ? m5_dc_cur : m5_dc_half;
+  assign m6_dc_norm        = m6_dc_sq << m6_dc_lz;
 
+  // sample sums normalized at M2, squared at M4
   always @(posedge clk) begin
     m1_dc_cur_i     <= sum_dc_cur_i;
     m1_dc_cur_q     <= sum_dc_cur_q;
@@ -358,25 +384,38 @@ module vz_acq_metric (
     m3_dc_cur_q     <= m2_dc_cur_q_norm[DC_MAN_W-1:0];
     m3_dc_half_i    <= m2_dc_half_i_norm[DC_MAN_W-1:0];
     m3_dc_half_q    <= m2_dc_half_q_norm[DC_MAN_W-1:0];
-    m3_dc_odd       <= m2_dc_sum[0];
+    m3_dc_base      <= {m2_dc_t[DC_T_W-2:0], 1'b0} - {3'b000, m2_ncode} - 6'd7;
+    m3_shift        <= m2_shift;
     m3_dc_on        <= m2_dc_on;
     m4_dc_cur_i_sq  <= m3_dc_cur_i * m3_dc_cur_i;
     m4_dc_cur_q_sq  <= m3_dc_cur_q * m3_dc_cur_q;
     m4_dc_half_i_sq <= m3_dc_half_i * m3_dc_half_i;
     m4_dc_half_q_sq <= m3_dc_half_q * m3_dc_half_q;
-    m4_dc_bar       <= m3_r >> (DC_SHARE + m3_dc_odd);
+    m4_dc_base      <= m3_dc_base;
+    m4_shift        <= m3_shift;
     m4_dc_on        <= m3_dc_on;
-    m5_dc_cur       <= {1'b0, m4_dc_cur_i_sq} + {1'b0, m4_dc_cur_q_sq};
-    m5_dc_half      <= {1'b0, m4_dc_half_i_sq} + {1'b0, m4_dc_half_q_sq};
-    m5_dc_bar       <= m4_dc_bar;
-    m5_dc_on        <= m4_dc_on;
-    m6_dc           <= m5_dc_on & ((m5_dc_cur >= {{(DC_SQ_W + 1 - MAN_W) {1'b0}}, m5_dc_bar}) |
-                                   (m5_dc_half >= {{(DC_SQ_W + 1 - MAN_W) {1'b0}}, m5_dc_bar}));
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) m7_dc <= 1'b0;
-    else m7_dc <= m6_dc;
+  // Each square is at most 2^22, so the sum of two fits the square width.
+  always @(posedge clk) begin
+    m5_dc_cur  <= m4_dc_cur_i_sq + m4_dc_cur_q_sq;
+    m5_dc_half <= m4_dc_half_i_sq + m4_dc_half_q_sq;
+    m5_dc_base <= m4_dc_base;
+    m5_shift   <= m4_shift;
+    m5_dc_on   <= m4_dc_on;
+    m6_dc_sq   <= m5_dc_on ? m5_dc_max : {DC_SQ_W{1'b0}};
+    m6_dc_lz   <= dc_leading_zeros(m5_dc_on ? m5_dc_max : {DC_SQ_W{1'b0}});
+    m6_dc_base <= m5_dc_base;
+    m6_shift   <= m5_shift;
+  end
+
+  // mantissa with its leading one at bit 11, exponent 2t - u + k - 12
+  always @(posedge clk) begin
+    m7_dc_man <= m6_dc_norm[DC_SQ_W-1-:DC_MAN_W];
+    m7_dc_exp <= (m6_dc_lz == DC_SQ_W[DC_LZ_W-1:0]) ? {DC_EXP_W{1'b0}} :
+        {1'b0, m6_dc_base} + 7'd12 - {2'b00, m6_dc_lz};
+    m7_p_exp  <= ((m6_num_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m6_num_top) +
+        {2'b00, m6_shift, 1'b0};
   end
 
   assign result_valid   = m7_valid;
@@ -389,6 +428,8 @@ module vz_acq_metric (
   assign result_num_exp = m7_num_exp;
   assign result_den     = m7_den;
   assign result_den_exp = m7_den_exp;
-  assign result_dc      = m7_dc;
+  assign result_dc_man  = m7_dc_man;
+  assign result_dc_exp  = m7_dc_exp;
+  assign result_p_exp   = m7_p_exp;
 
 endmodule

@@ -16,7 +16,6 @@ module vz_acq_ref (
     input wire signed [ 7:0] metric_num_exp,
     input wire        [15:0] metric_den,
     input wire signed [ 7:0] metric_den_exp,
-    input wire               metric_dc,
 
     input wire run_first,
     input wire run_done,
@@ -29,7 +28,6 @@ module vz_acq_ref (
     output wire signed [17:0] run_ref_re,
     output wire signed [17:0] run_ref_im,
     output wire               run_ref_high,
-    output wire               run_ref_dc,
 
     output wire               ref_valid,
     output wire        [15:0] ref_num,
@@ -233,19 +231,6 @@ module vz_acq_ref (
     end
   end
 
-  // a run with one group that carries DC is no preamble
-  reg r1_dc;
-  reg run_dc_q;
-
-  always @(posedge clk) begin
-    r1_dc <= metric_dc;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) run_dc_q <= 1'b0;
-    else if (r1_run_cand) run_dc_q <= (run_dc_q & ~r1_run_first) | r1_dc;
-  end
-
   // ===========================================================================
   // Reference of a reported run or a confirmed check
   // ===========================================================================
@@ -274,7 +259,6 @@ module vz_acq_ref (
   assign run_ref_re   = run_best_re_q;
   assign run_ref_im   = run_best_im_q;
   assign run_ref_high = run_best_high_q;
-  assign run_ref_dc   = run_dc_q;
 
   assign ref_valid    = ref_valid_q;
   assign ref_num      = ref_pair_q[NUM_LSB+:MAN_W];

@@ -13,7 +13,6 @@ import cordic_model  # noqa: E402
 MASK32 = (1 << 32) - 1
 NORM_W = 17          # mantissa width of R after normalization
 CFO_NORM_W = 16      # magnitude bits of the CFO source at the CORDIC input
-DC_SHARE_SHIFT = 3   # a run is no preamble at a DC share of 2^-3
 
 
 # -----------------------------------------------------------------------------
@@ -168,23 +167,76 @@ def tap_dc_sums(cur_i, cur_q, half_i, half_q, full_i, full_q, restarts, n_after)
     return sums
 
 
+def dc_terms(r, pr, pi, dc_sums, n_at, dc_on=True):
+    """X = xm 2^ex and Y = ym 2^ey of every group for the DC run test, as
+    lists of (mantissa, exponent). dq = max(|D_cur >> t|^2, |D_half >> t|^2)
+    with t = ceil((s + u) / 2) is normalized to 12 bits with its leading one,
+    ex = 2t - u + k - 12 for k significant bits, and Y is the numerator of the
+    reference pair with ey = x_a + 2s."""
+    s = np.maximum(0, bitlen(r) - NORM_W)
+    u = np.array([int(n).bit_length() - 2 for n in n_at], dtype=np.int64)
+    t = (s + u + 1) >> 1
+    cur_re, cur_im, half_re, half_im = dc_sums
+    cur = (cur_re >> t) ** 2 + (cur_im >> t) ** 2
+    half = (half_re >> t) ** 2 + (half_im >> t) ** 2
+    dq = np.maximum(cur, half) if dc_on else np.zeros(len(r), dtype=np.int64)
+    x, y = [], []
+    for k in range(len(r)):
+        value = int(dq[k])
+        bits = value.bit_length()
+        if value == 0:
+            x.append((0, 0))
+        else:
+            man = value << (12 - bits) if bits <= 12 else value >> (bits - 12)
+            x.append((man, int(2 * t[k] - u[k]) + bits - 12))
+        sk = int(s[k])
+        ym, ye = leading_one((int(pr[k]) >> sk) ** 2 + (int(pi[k]) >> sk) ** 2)
+        y.append((ym, ye + 2 * sk if ym else ye))
+    return x, y
+
+
 def dc_flag(r, dc_sums, n_at):
-    """Groups whose half-window sample sum reaches 1/8 of (N/2) R: with s the
-    shift of R, u = log2 N - 1 and t = ceil((s + u) / 2), a half window
-    carries DC when (D_re >> t)^2 + (D_im >> t)^2 >= Rm >> (3 + 2t - s - u)."""
+    """DC share of 1/8 that the studies compare the run test against. Groups
+    whose half-window sample sum reaches 1/8 of (N/2) R: with s the shift of
+    R, u = log2 N - 1 and t = ceil((s + u) / 2), a half window carries DC
+    when (D_re >> t)^2 + (D_im >> t)^2 >= Rm >> (3 + 2t - s - u)."""
     s = np.maximum(0, bitlen(r) - NORM_W)
     rm = r >> s
     u = np.array([int(n).bit_length() - 2 for n in n_at], dtype=np.int64)
     t = (s + u + 1) >> 1
-    bar = rm >> (DC_SHARE_SHIFT + 2 * t - s - u)
+    bar = rm >> (3 + 2 * t - s - u)
     cur_re, cur_im, half_re, half_im = dc_sums
     cur = (cur_re >> t) ** 2 + (cur_im >> t) ** 2
     half = (half_re >> t) ** 2 + (half_im >> t) ** 2
     return (cur >= bar) | (half >= bar)
 
 
+def larger(a, b):
+    """Exact max of two normalized (mantissa, exponent) values."""
+    if a[0] == 0:
+        return b
+    if b[0] == 0:
+        return a
+    return a if (a[1], a[0]) > (b[1], b[0]) else b
+
+
+def run_carries_dc(terms, groups):
+    """256 Xmax^2 >= 9 Ymax over the groups of a run, with both maxima nonzero."""
+    x_terms, y_terms = terms
+    x_max, y_max = (0, 0), (0, 0)
+    for k in groups:
+        x_max = larger(x_max, x_terms[k])
+        y_max = larger(y_max, y_terms[k])
+    if x_max[0] == 0 or y_max[0] == 0:
+        return False
+    d = 2 * x_max[1] + 8 - y_max[1]
+    if d >= 0:
+        return x_max[0] ** 2 << d >= 9 * y_max[0]
+    return x_max[0] ** 2 >= 9 * y_max[0] << -d
+
+
 def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, checks,
-              kill=(), skip=(), dc=None):
+              kill=(), skip=(), dc=None, dc_run=None):
     """Group-by-group run logic. n_at[k]: N in force at group k. checks: list
     of (first group index at which the check is armed, lo, hi). Returns found
     events and check results, each with the group index that produced it, and
@@ -192,7 +244,8 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
     found event, the above-threshold groups of a check window). A found event
     carries the coarse CFO of its run: the reference group's P when that
     group's coefficient is at least 3/4, the run sum S of P otherwise. A run
-    with a group that carries DC (dc) is not reported.
+    with a group flagged in dc, or that carries DC by the run test on the
+    terms dc_run, is not reported.
 
     After each group in kill (a reset, a search start or a cycle of DC hold in
     search) a run can start only at a group that follows one with a valid
@@ -257,6 +310,8 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
             end = times[k]
             continue
         carries_dc = dc is not None and bool(np.any(dc[first:k]))
+        if dc_run is not None and run > 0:
+            carries_dc = carries_dc or run_carries_dc(dc_run, range(first, k))
         if hold <= run <= run_max and search[k] and not carries_dc:
             span = (end - start) & MASK32
             mid = (start + (span >> 1)) & MASK32

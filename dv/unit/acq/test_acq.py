@@ -175,9 +175,9 @@ class Scenario:
         for c0 in starts:
             kill.add(int(np.searchsorted(result_cycle, c0 + 1)))
         rm = r >> np.maximum(0, am.bitlen(r) - am.NORM_W)
-        dc = am.dc_flag(r, dc_sums, n_at)
+        dc = am.dc_terms(r, pr, pi, dc_sums, n_at)
         found, results = am.run_logic(times, above, valid, prm, pim, rm, int(self.plateau[BASE]),
-                                      n_at, l_search, search, check_groups, kill, skip, dc)
+                                      n_at, l_search, search, check_groups, kill, skip, dc_run=dc)
         trace = {self.time_of(g): bool(above[g] and valid[g]) for g in range(self.groups)}
         for event in found + results:
             mask = np.zeros(self.groups, dtype=bool)
