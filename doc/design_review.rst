@@ -1856,3 +1856,92 @@ memory figures right. The rule was not built.
      - remark
      - As PC1.
      - none
+
+Review of the DC Run Test
+=========================
+
+The DC share of search runs was replaced by a run test that compares the
+largest half-window sample sum of a run with its largest correlation (study at
+``make study-dc-ratio``). The review ran the study again, added failing cases
+on fresh draws (``make study-dc-ratio-cases``) and played the noise of the
+listed top-level pulse test without its pulses through the RTL. The table gives
+its findings and the fixes taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DU1
+     - Pulses of 2 % of full scale in 600 LSB rms at N 256 and 512, and pulses
+       N/8 and N/4 wide, leave kept runs from 0x22A6 to 0x2400 with ratios of
+       0.090 to 0.170, below 3/16 and below the preambles' 0.232, so no level
+       separates them.
+     - serious
+     - The rule was kept. The acquisition specification gives the reach by
+       pulse level against the noise rms, the register description no longer
+       states that every pulse is rejected, and the known issue gives the
+       kept runs.
+     - ``make study-dc-ratio-cases``
+   * - DU2
+     - ``top/dc_pulses_in_search_low_thresh`` at N 256 and 0x2400 locks on the
+       noise alone, so it cannot show the DC protection, and its listed reason
+       named a pulse run.
+     - serious
+     - The test and its entries stay, with the reason rewritten as a false
+       alarm of the threshold on noise. The specification states when a lock
+       is caused by a DC change (no lock of the same noise alone within
+       N/32 + 8 groups), and a known issue gives the noise-alone run rates.
+     - top ``dc_pulses_in_search_low_thresh`` (listed), top noise-twin test
+   * - DU3
+     - A unit test of the 13 target pulses does not fail on the share, which
+       rejects every target run.
+     - serious
+     - The unit tests take the runs that the share keeps and the run test
+       rejects (N 512 and 1,024 pulses, double steps at N 1,024, ramps on four
+       antennas), listed by ``make study-dc-ratio-cases``.
+     - acq unit tests of the run test
+   * - DU4
+     - C0 was redefined after a first pass and counted as noise any run where
+       the noise alone has one group above the threshold. Runs that a residual
+       lengthens from a shorter noise burst were hidden (3 in 10 draws at
+       N 256, one antenna, 0x22A6).
+     - minor
+     - A run is caused by DC when it overlaps no reportable run of the noise
+       alone. The lengthened runs are stated in the specification and the
+       known issue.
+     - ``make study-dc-ratio-cases``
+   * - DU5
+     - The rule fails its own criteria C1 (2 runs kept) and C4 (relock at
+       16 rms, 25 of 64 against 24).
+     - remark
+     - None beyond DU1.
+     - none
+   * - DU6
+     - The DC bit of the reference unit was left idle with its input tied low.
+     - minor
+     - The bit and its input were removed in the same change.
+     - ``make lint``
+   * - DU7
+     - The distance from the nearest pulse fall to the noise run of the
+       top-level draw was given as 550 groups, where it is 424.
+     - remark
+     - The figure is not used in the documents.
+     - none
+   * - DU8
+     - The form of the rule was chosen on diagnostic draws that are not part
+       of the study.
+     - remark
+     - The claim was dropped from the documents.
+     - none
+   * - DU9
+     - The exponent difference of the final compare spans about -95 to +107
+       and had no stated rule, and zero maxima read as DC.
+     - remark
+     - The difference is formed exactly in 10 bits and decided by range, and a
+       zero Xmax or Ymax leaves the run free of DC.
+     - ``vz_acq_dcrun_sva``, acq unit tests of the run test

@@ -258,35 +258,51 @@ the run.
        and the check fails, as it must. The case with DC_SHIFT below 12 was not
        run again, and loss of power (LOP) then remains the only exit from a
        lock on a silent input.
-   * - DC pulses while searching below the reset threshold (``top/dc_pulses_in_search_low_thresh`` on the small build)
+   * - DC pulses near the noise level while searching below 0x3333
      - The register description states the protection against a lock on a
-       settling offset for ACQ_THRESH above 0.1353. The acquisition's DC
-       share test rejects the runs of DC pulses, finite rises, ramps and two
-       steps in a row at ACQ_THRESH 0x4000 and above, but below it a few
-       such runs pass with a share under 1/8, 3 of 689 pulse runs at Ta 0.20
-       and 17 of 814 at Ta 0.1353, 4 of them on noise alone (``make
-       study-dc``). With the 13 pulses of ``top/dc_pulses_in_search`` at
-       N 256 and ACQ_THRESH 0x2400 (Ta 0.1406) the small build locks once on
-       noise and delivers 6 symbols, and so does the same pulse run at
-       0x22A6 (Ta 0.1353), the lowest value with the protection.
-       ACQ_THRESH 0x3333, N 512 and the large build give no lock. A test that does not depend on Ta, such as the
-       change of the search gear's estimate per antenna, was not built.
+       settling offset for ACQ_THRESH from 0x22A6 (Ta 0.1353) up. The
+       acquisition's DC run test keeps no run of the target case (13 pulses of
+       5 % of full scale in 300 LSB rms, N 256 and 512, 2 and 4 antennas,
+       1,032 runs at 0x2400) and none of 10,466 runs of pulses, steps, rises,
+       ramps and double steps from 0x22A6 to 0x8000 on the measuring draws
+       (``make study-dc-ratio``). Pulses of 1 to 2 % of full scale in 300 to
+       600 LSB rms, about the noise rms per antenna, still leave a run whose
+       ratio lies below 3/16, where preamble ratios reach 0.232, so no level
+       separates them. On fresh draws (``make study-dc-ratio-cases``) 1 of 15
+       runs was kept at 0x22A6 and 1 of 12 at 0x2400 with two antennas at
+       N 256, 1 of 92 at 0x22A6 on one antenna at N 512, and 1 of 6 to 7 for
+       pulses N/4 wide on one antenna at N 256. The choosing draws kept one
+       such run at 0x2400 and 0x2666. A noise burst shorter than the plateau
+       length can also be lengthened into a reportable run by the residual
+       just after a pulse, 3 runs in 10 draws of 5 % pulses on one antenna at
+       N 256 and 0x22A6, and the test keeps them. None of these cases gave a
+       kept run at 0x3333 or above.
+   * - False alarms of the threshold test on noise at N 256 (``top/dc_pulses_in_search_low_thresh`` on the small build)
+     - Noise alone passes the threshold test for a reportable run at N 256 with
+       one or two antennas below ACQ_THRESH 0x3333, and no DC test can reject
+       such a run. In 20 draws of 45N groups of 300 LSB rms per antenna
+       (``make study-dc-ratio-cases``) one antenna gave 277, 259, 137 and 11
+       runs at 0x22A6, 0x2400, 0x2666 and 0x3333, and two antennas gave 24,
+       19, 10 and 0. Four antennas and N 512 gave none. The noise of
+       ``top/dc_pulses_in_search_low_thresh`` at N 256 holds such a run near
+       group 7,500 at 0x2400 and 0x22A6, and the receiver locks on it with or
+       without the pulses. The specification gives no false-alarm figure.
    * - DC protection needs Ta above 0.1353
      - With ACQ_THRESH below the search gear's ceiling e^-2 = 0.1353 a
        settling step can hold a run above the threshold again, as in release
        1.0. The register accepts such values.
-   * - Preambles rejected by the DC share on coherent antennas
-     - The sample sums add over the antennas, so with the same channel on
-       every antenna the share rejects some preambles. At N 256 and Ta 0.25
-       it rejected 24 of 2,160 with four antennas and 5 of 2,160 with three,
-       and at N 512 none. A transmitter carrier adds in the same way. At 9 dB
-       below the signal it rejected 143 of 180 preambles with four antennas
-       on a common phase and 13 of 180 with two on their own phases
-       (acquisition specification, DC Share, ``make study-dc``). The
-       receiver then locks one frame later. Per-antenna sums were not built.
-       A DC step of one signal rms or more shortly before every preamble
-       (up to one FFT length before it at 16 signal rms) can also keep the
-       receiver from acquiring.
+   * - Preambles rejected by the DC run test
+     - The sample sums add over the antennas, so a transmitter carrier that
+       reaches every antenna raises them. With a carrier 20 to 6 dB below the
+       signal the test rejected 19 of 960 preambles at 0x22A6 and 0x4000 and
+       17 at 0x8000. A DC step of 0.5 to 16 signal rms up to 2N groups before
+       a preamble rejected 46, 35 and 17 of 144 at the same thresholds, and
+       after a DC step of 8 to 32 signal rms in lock the first preamble after
+       the restart was rejected in about a quarter to two fifths of 64 relocks
+       (acquisition specification, DC Run Test, ``make study-dc-ratio``). The
+       receiver then locks one frame later. No preamble on coherent antennas
+       was rejected. The lead of a DC step at which preambles are lost was not
+       measured by step size.
    * - Noiseless coarse CFO through the search gear
      - The acquisition's figures were measured at its input. Through the
        search gear the noiseless angle of P on the plateau errs by up to

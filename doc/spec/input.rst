@@ -274,11 +274,10 @@ or in two steps in a row leaves a residual that falls at the rate of the
 change rather than that of the gear, and a pulse of about N/2 groups leaves
 two residuals of the same shape and opposite sign N/2 groups apart, whose
 lag N/2 coefficient approaches 1 whatever the gear. Acquisition rejects
-such runs by their DC share (acquisition specification, DC Share). With
-that test the study reported none of 637 pulse runs and none of 93 runs of
-rises, ramps and two steps at Ta 0.25. Below Ta 0.25 the test misses a few
-pulse runs (17 of 814 at Ta 0.1353), so there the protection that the
-register description states is not complete (known issues).
+such runs by its DC run test (acquisition specification, DC Run Test), which
+kept none of 10,466 runs of such changes from Ta 0.1353 up on the measuring
+draws of its study. Pulses near the noise level can still pass it below
+ACQ_THRESH 0x3333 (known issues).
 
 While the gear holds, the removal is a linear, time-invariant high-pass
 filter. It keeps the half-symbol periodicity of the preamble and the phase

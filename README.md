@@ -213,9 +213,12 @@ still reads 0x10.
   `qam1024_two_path_backoff`, `k1_dispersive_every_n`), and the estimate is
   read rounded in lock.
 - Acquisition reports no search run that holds the residual of a DC change,
-  judged by the sample sum of its half windows (DC share), so a DC pulse,
-  a ramp or two steps in a row while searching no longer lock the receiver
-  (`make test-top`, `dc_pulses_in_search`).
+  judged by the largest sample sum of its half windows against its largest
+  correlation (DC run test), so a DC pulse, a ramp or two steps in a row
+  while searching no longer lock the receiver (`make test-top`,
+  `dc_pulses_in_search`). Pulses near the noise level can still pass below
+  ACQ_THRESH 0x3333, and noise alone passes the threshold at N 256 with one
+  or two antennas there (`make study-dc-ratio-cases`).
 - Window control takes the best subblock in place of a first estimate's run
   when the timing maximum lies at or past the run's prefix end (design review
   WR1 gives the case it gets wrong).
@@ -301,8 +304,8 @@ before using the block:
   antenna at 6 to 10 dB per subcarrier, antennas 20 dB noisier, weaker or
   without signal can keep the receiver from locking (`make
   study-weights-release`). Enable only the antennas that carry signal.
-- A transmitter carrier 9 dB below the signal on a common phase of four
-  antennas makes the DC share reject most preambles (`make study-dc`).
+- A transmitter carrier 20 to 6 dB below the signal makes the DC run test
+  reject about 2 % of preambles (`make study-dc-ratio`).
 - The large build is synthesized and timed whole but not laid out.
 
 ## Use
@@ -329,6 +332,8 @@ listed below.
 | `make study-check` | loss of lock on a schedule far from the prefix from acquisition's preamble-check position, on held-out locks (model only) |
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
 | `make study-dc` | search gear, gear-up schedule, hold and window removal of the DC removal, and the DC share of search runs (model only) |
+| `make study-dc-ratio` | DC run test of search runs, chosen and measured on separate draws (model only) |
+| `make study-dc-ratio-cases` | failing cases of the DC run test on fresh draws and noise-alone run rates (model only) |
 | `make study-commit` | a committed pilot write of the channel estimator on held-out realizations (model only) |
 | `make study-dft` | reset values of the DFT interpolation's margins and edge band on held-out channels (model only) |
 | `make study-win-drift` | window drift at L = B and 400 ppm without an ISI-free region (window testbench, injected estimates) |
