@@ -13,7 +13,9 @@ import cordic_model  # noqa: E402
 MASK32 = (1 << 32) - 1
 NORM_W = 17          # mantissa width of R after normalization
 CFO_NORM_W = 16      # magnitude bits of the CFO source at the CORDIC input
-DC_SHARE_SHIFT = 3   # a run is no preamble at a DC share of 2^-3
+DC_SHARE_SHIFT = 3   # former DC share level 2^-3, kept for the studies
+DC_MAN_W = 12        # mantissa width of X in the DC run test
+DC_RUN_C_SQ = (9, 256)  # c^2 of the DC run test, c = 3/16
 
 
 # -----------------------------------------------------------------------------
@@ -183,6 +185,74 @@ def dc_flag(r, dc_sums, n_at):
     return (cur >= bar) | (half >= bar)
 
 
+def dc_run_terms(pr, pi, r, dc_sums, n_at):
+    """Per group X = xm 2^ex, about max(|D_cur|^2, |D_half|^2)/(N/2), and
+    Y = ym 2^ey, about |P|^2, of the DC run test. xm holds the top 12 bits of
+    dq = max(|Dm_cur|^2, |Dm_half|^2) and ym the 16-bit reference mantissa
+    of Pm_re^2 + Pm_im^2. A zero dq gives xm = 0 and ex = 0, and a zero
+    Pm gives ym = 0 and ey = 2s."""
+    s = np.maximum(0, bitlen(r) - NORM_W)
+    u = np.array([int(n).bit_length() - 2 for n in n_at], dtype=np.int64)
+    t = (s + u + 1) >> 1
+    cur_re, cur_im, half_re, half_im = dc_sums
+    dq = np.maximum((cur_re >> t) ** 2 + (cur_im >> t) ** 2,
+                    (half_re >> t) ** 2 + (half_im >> t) ** 2)
+    v = bitlen(dq) - DC_MAN_W
+    xm = np.where(v >= 0, dq >> np.maximum(v, 0), dq << np.maximum(-v, 0))
+    ex = np.where(dq > 0, 2 * t - u + v, 0)
+    lhs = (pr >> s) ** 2 + (pi >> s) ** 2
+    w = bitlen(lhs) - 16
+    ym = np.where(w >= 0, lhs >> np.maximum(w, 0), lhs << np.maximum(-w, 0))
+    ey = np.where(lhs > 0, w, 0) + 2 * s
+    return xm, ex, ym, ey
+
+
+def dc_run_values(terms):
+    """X and Y of every group as doubles, with the terms themselves. Mantissas
+    of 12 and 16 bits with exponents of -15 to 78 are exact in double
+    precision, so the maxima are found exactly."""
+    xm, ex, ym, ey = terms
+    x = np.ldexp(xm.astype(float), ex.astype(int))
+    y = np.ldexp(ym.astype(float), ey.astype(int))
+    return x, y, terms
+
+
+def dc_run_decide(xm, ex, ym, ey):
+    """Decision on the held maxima by d = 2 ex + 8 - ey: DC from -2 up,
+    xm^2 >= 9 ym 2^-d from -5 to -3, none from -6 down or with a zero
+    maximum."""
+    xm, ex, ym, ey = int(xm), int(ex), int(ym), int(ey)
+    if xm == 0 or ym == 0:
+        return False
+    d = 2 * ex + 8 - ey
+    if d >= -2:
+        return True
+    if d >= -5:
+        return xm * xm >= (9 * ym) << -d
+    return False
+
+
+def dc_run_exact(xm, ex, ym, ey):
+    """256 X^2 >= 9 Y on whole numbers, with a zero maximum giving no DC."""
+    xm, ex, ym, ey = int(xm), int(ex), int(ym), int(ey)
+    if xm == 0 or ym == 0:
+        return False
+    left, right = 256 * xm * xm, 9 * ym
+    shift = 2 * ex - ey
+    return (left << shift >= right) if shift >= 0 else (left >= right << -shift)
+
+
+def dc_run_flag(dc, first, stop):
+    """The DC run test of the run of groups first to stop - 1 on the values
+    of dc_run_values."""
+    x, y, (xm, ex, ym, ey) = dc
+    if stop <= first:
+        return False
+    kx = first + int(np.argmax(x[first:stop]))
+    ky = first + int(np.argmax(y[first:stop]))
+    return dc_run_decide(xm[kx], ex[kx], ym[ky], ey[ky])
+
+
 def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, checks,
               kill=(), skip=(), dc=None):
     """Group-by-group run logic. n_at[k]: N in force at group k. checks: list
@@ -192,7 +262,9 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
     found event, the above-threshold groups of a check window). A found event
     carries the coarse CFO of its run: the reference group's P when that
     group's coefficient is at least 3/4, the run sum S of P otherwise. A run
-    with a group that carries DC (dc) is not reported.
+    that carries DC is not reported. dc is either a per-group flag, any of
+    whose groups marks the run, or the values of the DC run test
+    (dc_run_values).
 
     After each group in kill (a reset, a search start or a cycle of DC hold in
     search) a run can start only at a group that follows one with a valid
@@ -256,7 +328,10 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
             run = run_next
             end = times[k]
             continue
-        carries_dc = dc is not None and bool(np.any(dc[first:k]))
+        if isinstance(dc, tuple):
+            carries_dc = dc_run_flag(dc, first, k)
+        else:
+            carries_dc = dc is not None and bool(np.any(dc[first:k]))
         if hold <= run <= run_max and search[k] and not carries_dc:
             span = (end - start) & MASK32
             mid = (start + (span >> 1)) & MASK32
