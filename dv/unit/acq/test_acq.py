@@ -92,8 +92,10 @@ class Scenario:
                 w |= int(self.desc[c]) << 221 | int(self.hold[c]) << 313
                 handle.write(f"{w:080x}\n")
 
-    def model(self):
-        """Expected events from the specification's rules."""
+    def model(self, dc_rule="run"):
+        """Expected events from the specification's rules. dc_rule "share"
+        applies the former DC share of 1/8 in place of the DC run test, and
+        None applies no DC test."""
         ci, cq, hi, hq, fi, fq = self.taps()
         n_cfg = lambda c: 256 << (int(self.cfg[c]) & 7)
         restarts, n_after, invalid = [], [], []
@@ -175,7 +177,8 @@ class Scenario:
         for c0 in starts:
             kill.add(int(np.searchsorted(result_cycle, c0 + 1)))
         rm = r >> np.maximum(0, am.bitlen(r) - am.NORM_W)
-        dc = am.dc_flag(r, dc_sums, n_at)
+        self.dc_terms = am.dc_run_values(am.dc_run_terms(pr, pi, r, dc_sums, n_at))
+        dc = {"run": self.dc_terms, "share": am.dc_flag(r, dc_sums, n_at), None: None}[dc_rule]
         found, results = am.run_logic(times, above, valid, prm, pim, rm, int(self.plateau[BASE]),
                                       n_at, l_search, search, check_groups, kill, skip, dc)
         trace = {self.time_of(g): bool(above[g] and valid[g]) for g in range(self.groups)}
@@ -936,4 +939,276 @@ async def dc_pulses_in_search(dut):
         failures += differ
         if got[0]:
             failures.append(f"{label}: {len(got[0])} of 13 DC pulses found as preambles")
+    assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
+
+
+# -----------------------------------------------------------------------------
+# DC run test
+# -----------------------------------------------------------------------------
+FULL_SCALE = 1 << 15
+
+
+def dc_change_stream(rng, n, ants, rms, level, kind):
+    """Noise of rms per antenna, with offset changes on antenna 0 and without.
+    Pulses are N/2 + jN/32 groups wide for j = -6 to 6 and 3N apart. Ramps
+    and double steps come 6N apart with alternating sign."""
+    lead = 3 * n
+    count, spacing = (13, 3 * n) if kind == "pulse" else (6, 6 * n)
+    total = lead + count * spacing + 3 * n
+    sigma = rms / np.sqrt(2)
+    noise_i = np.round(rng.normal(0, sigma, (total, ants))).astype(np.int64)
+    noise_q = np.round(rng.normal(0, sigma, (total, ants))).astype(np.int64)
+    offset = level * FULL_SCALE * np.exp(2j * np.pi * rng.random())
+    shape = np.zeros(total, complex)
+    for j in range(count):
+        begin = lead + spacing * j
+        t = np.arange(total - begin)
+        scale = 2.0 ** (j % 4 - 3)
+        if kind == "pulse":
+            shape[begin:begin + n // 2 + (j - 6) * n // 32] += offset
+        elif kind == "ramp":
+            shape[begin:] += offset * np.minimum(t / (2 * scale * n), 1) * (-1) ** j
+        else:
+            second = (0.25 + 0.125 * (j % 4)) * n
+            shape[begin:] += offset * (0.5 * (t >= 0) + 0.5 * (t >= second)) * (-1) ** j
+    dc_i, dc_q = noise_i.copy(), noise_q.copy()
+    dc_i[:, 0] += np.round(shape.real).astype(np.int64)
+    dc_q[:, 0] += np.round(shape.imag).astype(np.int64)
+    return (dc_i, dc_q), (noise_i, noise_q)
+
+
+def search_scenario(ants, r_i, r_q, n, threshold, t_off, l=None):
+    """Search from reset with the 2N hold. Antennas beyond the stream's own
+    are played as zero samples."""
+    pad = ((0, 0), (0, ants - r_i.shape[1]))
+    scen = Scenario(ants, np.pad(r_i, pad), np.pad(r_q, pad), t_off)
+    scen.lag[:] = n
+    scen.cfg[:] = cfg_word(n, l or n // 8)
+    scen.thresh[:] = threshold
+    scen.plateau[:] = 16
+    scen.hold[: scen.cycle_of(2 * n)] = 1
+    return scen
+
+
+# Runs that the former DC share of 1/8 kept and the run test rejects, where
+# the same noise alone has no run of reportable length. The seeds were picked
+# on the model for that property, and the test checks it again before the
+# play.
+SHARE_MISSES = (
+    # kind     N     antennas  rms    level  thresholds         seed
+    ("pulse",  512,  2,        300.0, 0.02,  (0x2400,),         1006),
+    ("pulse",  1024, 2,        600.0, 0.05,  (0x2400,),         1006),
+    ("double", 1024, 2,        300.0, 0.02,  (0x22A6, 0x2400),  1003),
+    ("ramp",   256,  4,        300.0, 0.05,  (0x2400,),         1035),
+)
+
+
+@cocotb.test()
+async def dc_runs_kept_by_share(dut):
+    """Pulses, double steps and ramps through the search gear whose runs the
+    former share kept: bit-exact events and no preamble found, on streams
+    whose noise alone gives no run of reportable length."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    failures = []
+    played = 0
+    for kind, n, case_ants, rms, level, thresholds, seed in SHARE_MISSES:
+        if case_ants > ants or n > sizes(dut)[-1]:
+            dut._log.info(f"{kind} N {n} {case_ants} antennas: not on this build")
+            continue
+        rng = np.random.default_rng(seed)
+        (dc_i, dc_q), (noise_i, noise_q) = dc_change_stream(rng, n, case_ants, rms, level, kind)
+        t_off = int(rng.integers(0, 2 ** 32))
+        for threshold in thresholds:
+            label = f"{kind} N {n} {case_ants} antennas {100 * level:.0f} % in {rms:.0f} rms " \
+                    f"0x{threshold:04X}"
+            gear_i, gear_q = search_gear(dc_i, dc_q, ncode(n))
+            scen = search_scenario(ants, gear_i, gear_q, n, threshold, t_off)
+            twin = search_scenario(ants, *search_gear(noise_i, noise_q, ncode(n)), n,
+                                   threshold, t_off)
+
+            # the stimulus itself
+            alone, _, _ = twin.model(dc_rule=None)
+            kept, _, _ = scen.model(dc_rule="share")
+            if alone or not kept:
+                failures.append(f"{label}: stimulus off its purpose, {len(alone)} runs on the "
+                                f"noise alone and {len(kept)} kept by the share")
+                continue
+            dut._log.info(f"{label}: runs kept by the share end at groups "
+                          f"{[f['index'] for f in kept]}")
+
+            got = await play(dut, scen)
+            played += 1
+            differ, _, _ = mismatches(scen, got, label)
+            failures += differ
+            if got[0]:
+                failures.append(f"{label}: {len(got[0])} preambles found on DC changes, "
+                                f"at cycles {[f['cycle'] for f in got[0]]}")
+    assert played, "no case runs on this build"
+    assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
+
+
+def periodic_body(rng, n, amplitude):
+    """Burst content of period N/2 with a zero sample sum over every half
+    window, as a preamble without DC subcarrier."""
+    half = amplitude * np.exp(2j * np.pi * rng.random(n // 2)) / np.sqrt(2)
+    return half - half.mean()
+
+
+def arithmetic_stream(rng, n, ants, amplitude):
+    """Bursts in silence, each 2N apart, with the intent of each: DC alone
+    shorter than N/2 (P zero in every group), DC alone a little longer than
+    N/2 (a small nonzero P), and periodic bursts whose DC on antenna 0 sets
+    the run ratio around 3/16."""
+    # the first burst comes after the 2N hold from reset and its restart
+    gap = 2 * n
+    parts, marks = [np.zeros((2 * gap, ants), complex)], []
+    position = 2 * gap
+
+    def burst(samples, intent):
+        nonlocal position
+        parts.append(samples)
+        marks.append((position, position + samples.shape[0], intent))
+        position += samples.shape[0]
+        parts.append(np.zeros((gap, ants), complex))
+        position += gap
+
+    level = min(32000.0, 1.6 * amplitude) * np.exp(2j * np.pi * rng.random(ants))
+    burst(np.tile(level, (n // 2, 1)), "zero Y")
+    burst(np.tile(level, (n // 2 + 2, 1)), "small Y")
+    body = periodic_body(rng, n, amplitude)
+    power = float(np.mean(np.abs(body) ** 2))
+    for ratio in (0.0, 0.05, 0.16, 0.175, 0.1875, 0.2, 0.22, 0.25):
+        signal = np.tile(np.tile(body, 3)[:, None], (1, ants))
+        dc = np.sqrt(ratio * ants * power / (1 - ratio))
+        signal[:, 0] += dc * np.exp(2j * np.pi * rng.random())
+        burst(signal, f"ratio {ratio}")
+    x = np.concatenate(parts)
+    r_i = np.clip(np.round(x.real), -32768, 32767).astype(np.int64)
+    r_q = np.clip(np.round(x.imag), -32768, 32767).astype(np.int64)
+    return r_i, r_q, marks
+
+
+@cocotb.test()
+async def dc_run_test_arithmetic(dut):
+    """The run test's compare over the exponent range: bursts in silence at
+    2 LSB to full scale, N 256 to N max, DC_SHIFT on. A zero Ymax (ACQ_THRESH
+    0, P zero in every group) leaves the run reported, and runs around the
+    ratio 3/16 are decided as the model decides them. Bit-exact events."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(53)
+
+    # the divider-free decision against the exact compare
+    for xm in (2048, 2049, 3071, 4095):
+        for ym in (32768, 32769, 49151, 65535):
+            for ex in range(-11, 43):
+                for ey in range(-15, 79):
+                    assert am.dc_run_decide(xm, ex, ym, ey) == am.dc_run_exact(xm, ex, ym, ey), \
+                        f"decision table differs from the compare at xm {xm} ex {ex} ym {ym} ey {ey}"
+
+    failures = []
+    exponents = {"ex": [], "ey": [], "d": []}
+    both_sides = {}
+    top = sizes(dut)[-1]
+    for n in sizes(dut):
+        amplitudes = (2.0, 3000.0) if n == 256 else (3000.0, 20000.0) if n == top else (3000.0,)
+        for amplitude in amplitudes:
+            for threshold in (0, 0x4000):
+                r_i, r_q, marks = arithmetic_stream(rng, n, ants, amplitude)
+                scen = search_scenario(ants, r_i, r_q, n, threshold, int(rng.integers(0, 2 ** 32)),
+                                       l=n // 4)
+                label = f"N {n} amplitude {amplitude:g} ACQ_THRESH 0x{threshold:04X}"
+                e_found, _, _ = scen.model()
+                x, y, (xm, ex, ym, ey) = scen.dc_terms
+                e_none, _, _ = scen.model(dc_rule=None)
+                got = await play(dut, scen)
+                differ, _, _ = mismatches(scen, got, label)
+                failures += differ
+
+                # what each burst's run gave in the model
+                for start_group, stop_group, intent in marks:
+                    inside = lambda f: start_group <= f["index"] <= stop_group + n
+                    runs = [f for f in e_none if inside(f)]
+                    if not runs:
+                        continue
+                    window = runs[0]["window"]
+                    kx = window[int(np.argmax(x[window]))]
+                    ky = window[int(np.argmax(y[window]))]
+                    reported = any(inside(f) for f in e_found)
+                    exponents["ex"].append(int(ex[kx]))
+                    exponents["ey"].append(int(ey[ky]))
+                    if xm[kx] and ym[ky]:
+                        exponents["d"].append(int(2 * ex[kx] + 8 - ey[ky]))
+                    if intent == "zero Y" and threshold == 0:
+                        if y[window].max() != 0 or not reported:
+                            failures.append(f"{label}: {intent} burst, Ymax {y[window].max()}, "
+                                            f"reported {reported}")
+                    if intent.startswith("ratio") and float(intent.split()[1]) > 0.15 \
+                            and amplitude > 100:
+                        both_sides.setdefault((n, amplitude, threshold), set()).add(reported)
+    dut._log.info(f"exponents reached: ex {min(exponents['ex'])} to {max(exponents['ex'])}, "
+                  f"ey {min(exponents['ey'])} to {max(exponents['ey'])}, "
+                  f"d {min(exponents['d'])} to {max(exponents['d'])}")
+    one_sided = [key for key, seen in both_sides.items() if seen != {True, False}]
+    if one_sided:
+        failures.append(f"ratio bursts decided one way only in {one_sided}")
+    if min(exponents["d"]) > -6 or max(exponents["d"]) < -2:
+        failures.append(f"d reached only {min(exponents['d'])} to {max(exponents['d'])}")
+    assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
+
+
+@cocotb.test()
+async def dc_run_test_preambles(dut):
+    """Preambles that the run test must pass, through the search gear with a
+    settled offset of 4 % on every antenna, N 256 and 512, 10 and 30 dB: one
+    channel on every antenna (flat and multipath), a transmitter carrier 20 dB
+    below the signal on a common flat channel, and own multipath channels.
+    Every preamble found and bit-exact events, and on the flat channels the
+    position bound and no other event."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(59)
+    failures = []
+    worst_pos, worst_cfo = {}, {}
+    count = 0
+    for n in (256, 512):
+        for kind in ("coherent flat", "coherent multipath", "carrier", "own multipath"):
+            for snr in (10, 30):
+                l = n // 8
+                cfo = float(rng.uniform(-0.9, 0.9))
+                if kind == "coherent multipath":
+                    paths = [channel.exponential_pdp(rng, l, l / 4).impulse()] * ants
+                elif kind in ("coherent flat", "carrier"):
+                    paths = [np.array([np.exp(2j * np.pi * rng.random())])] * ants
+                else:
+                    paths = [channel.exponential_pdp(rng, l, l / 4).impulse() for _ in range(ants)]
+                lead = 4 * n + int(rng.integers(0, n))
+                r_i, r_q, t0s = am.make_stream(n, l, 3, 2, lead, rng, snr, cfo, ants, head=2,
+                                               tail=n, paths=paths)
+                x = r_i + 1j * r_q
+                if kind == "carrier":
+                    t = np.arange(x.shape[0])
+                    tone = 3000.0 * 10 ** (-20 / 20) * np.exp(2j * np.pi * (rng.random() + cfo * t / n))
+                    x = x + (tone * (t >= lead))[:, None] * paths[0][0]
+                x = x + 0.04 * FULL_SCALE * np.exp(2j * np.pi * rng.random(ants))
+                r_i = np.clip(np.round(x.real), -32768, 32767).astype(np.int64)
+                r_q = np.clip(np.round(x.imag), -32768, 32767).astype(np.int64)
+                r_i, r_q = search_gear(r_i, r_q, ncode(n))
+                scen = search_scenario(ants, r_i, r_q, n, 0x4000, int(rng.integers(0, 2 ** 32)), l)
+                label = f"N {n} {kind} {snr} dB cfo {cfo:+.3f}"
+                got = await play(dut, scen)
+                differ, _, _ = mismatches(scen, got, label)
+                failures += differ
+                for t0 in t0s:
+                    count += 1
+                    if "multipath" not in kind:
+                        check_found(scen, got[0], t0, n, cfo, label, worst_pos, worst_cfo,
+                                    failures)
+                    elif event_near(scen, got[0], t0, n // 4)[0] is None:
+                        failures.append(f"{label}: preamble at {t0} not found")
+                # a multipath plateau can break into several runs
+                if len(got[0]) != len(t0s) and "multipath" not in kind:
+                    failures.append(f"{label}: {len(got[0])} found events for {len(t0s)} preambles")
+    dut._log.info(f"{count} preambles, worst position error {worst_pos}, worst CFO error {worst_cfo}")
     assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
