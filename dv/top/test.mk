@@ -37,7 +37,7 @@ TOP_PARTS                := dcwindow dcstep dcstepoffset frames decisions gearsw
                            lockstep newn spacing shortn seed spread seedgap stepwait gear \
                            cutpre finecfo combiner lossissue pulse srstlock withdrawsb \
                            withdrawrp withdrawlost withdrawopen withdrawheld tracking latestep \
-                           dcgear dcpulse lowthresh \
+                           dcgear dcpulse lowthresh noisetwin \
                            latestepmax noisiecho
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset
@@ -77,6 +77,7 @@ TOP_PART_dcgear          := dc_gear_up_carrier_offset
 TOP_PART_gearsweep       := dc_gear_up_offset_sweep
 TOP_PART_dcpulse         := dc_pulses_in_search$$
 TOP_PART_lowthresh       := dc_pulses_in_search_low_thresh
+TOP_PART_noisetwin       := dc_pulses_noise_twin
 TOP_PART_noisiecho       := noisi_echo_
 TOP_PART_dcwindow        := dc_window_offsets_qam1024
 TOP_PART_dcstepoffset    := dc_step_in_lock_offset

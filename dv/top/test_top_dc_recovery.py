@@ -180,7 +180,9 @@ PULSE_COUNT = 13
 PULSE_SPACING_FFTS = 3
 
 
-def pulse_stimulus(cfg, num_ant, seed):
+def pulse_stimulus(cfg, num_ant, seed, with_pulses=True):
+    """The pulse stream, or with with_pulses False its noise twin: the same
+    rows and strobes without the offsets."""
     n = cfg.n
     first = 3 * n
     groups = first + PULSE_COUNT * PULSE_SPACING_FFTS * n + 3 * n
@@ -194,7 +196,8 @@ def pulse_stimulus(cfg, num_ant, seed):
     for rise, width in pulses:
         offsets[DC_STEP_ANTENNA][rise: rise + width] = to_lsb(DC_STEP_FIVE)
     stimulus = Stimulus([], [], rows, groups, strobes, connected=list(range(num_ant)))
-    add_offsets(stimulus, offsets)
+    if with_pulses:
+        add_offsets(stimulus, offsets)
     return stimulus, pulses
 
 
@@ -261,6 +264,84 @@ async def dc_pulses_in_search_low_thresh(dut):
                          f"region near groups {firsts}")
             windows, delivered, _ = collect(harness, report)
             report.check(not delivered, f"{label}{len(delivered)} symbols delivered from noise")
+            failures += report.failures
+    scenario.finish(failures)
+
+
+# -----------------------------------------------------------------------------
+# DC pulses against their noise twin
+# -----------------------------------------------------------------------------
+# The noise alone can pass the threshold at N 256 below 0x3333, so a lock of
+# the pulse stream is judged against the same noise played without the
+# pulses. A lock is placed by the first beat of its first-region report,
+# which follows the reported preamble time by the same pipeline in both
+# plays. A lock of the pulse stream is caused by DC when the twin has no lock
+# within N/32 + 8 groups of it. That includes a run that a residual lengthens
+# from a noise burst too short to be reported on its own. Every delivered
+# symbol must likewise have one of the twin within N/32 + 8 groups.
+
+TWIN_THRESHOLDS = (0x2400, 0x22A6)
+
+
+async def pulse_play(dut, cfg, threshold, with_pulses, label):
+    """Lock groups, delivered-symbol groups and failures of one play."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    stimulus, pulses = pulse_stimulus(cfg, harness.num_ant, cfg.n + 9, with_pulses)
+    if with_pulses:
+        report.note(f"{label}pulses (rise group, width) {pulses}")
+    await harness.write("ACQ_THRESH", threshold)
+    await setup(harness, cfg, (1 << harness.num_ant) - 1)
+    report.check(await harness.read("ACQ_THRESH") == threshold,
+                 f"{label}ACQ_THRESH reads 0x{await harness.read('ACQ_THRESH'):04X}")
+    start_cycle = int(dut.cycle.value)
+    stats = await play(harness, stimulus)
+    packets, _ = split_symbols(harness.reports())
+    locks = [(p.beats[0].cycle - start_cycle) // 4 for p in packets if len(p.beats) == 3
+             and scenario.decode_report(p.beats)["flags"] >> HDL["FLAG_LOCK_FIRST"] & 1]
+    _, delivered, _ = collect(harness, report)
+    symbols = [(s.beats[0].cycle - start_cycle) // 4 for s in delivered]
+    report.note(f"{label}{stats['LOCK_ACQ']} locks, first regions near groups {locks}, "
+                f"{len(symbols)} symbols delivered near groups {symbols}")
+    report.check(stats["LOCK_ACQ"] == len(locks),
+                 f"{label}{stats['LOCK_ACQ']} locks for {len(locks)} first-region reports")
+    return locks, symbols, report.failures
+
+
+def unmatched(groups, twin_groups, reach):
+    """Groups with no twin group within reach, each twin group used once."""
+    free = list(twin_groups)
+    out = []
+    for g in groups:
+        near = [t for t in free if abs(t - g) <= reach]
+        if near:
+            free.remove(min(near, key=lambda t: abs(t - g)))
+        else:
+            out.append(g)
+    return out
+
+
+@cocotb.test()
+async def dc_pulses_noise_twin(dut):
+    """The pulses of dc_pulses_in_search at 0x2400 and 0x22A6, N 256 and 512,
+    against their noise twin: no lock and no symbol without one of the twin."""
+    failures = []
+    for n in (256, 512):
+        cfg = Config(n=n, l=n // 4, b=16, d=12, bits=2, k=2)
+        reach = n // 32 + 8
+        for threshold in TWIN_THRESHOLDS:
+            label = f"N{n} ACQ_THRESH 0x{threshold:04X}: "
+            locks, symbols, seen = await pulse_play(dut, cfg, threshold, True, label)
+            twin_locks, twin_symbols, twin_seen = await pulse_play(dut, cfg, threshold, False,
+                                                                   f"{label}twin: ")
+            failures += seen + twin_seen
+            report = Report(dut._log)
+            extra = unmatched(locks, twin_locks, reach)
+            report.check(not extra, f"{label}{len(extra)} locks caused by DC, first regions near "
+                                    f"groups {extra}, twin locks near {twin_locks}")
+            extra = unmatched(symbols, twin_symbols, reach)
+            report.check(not extra, f"{label}{len(extra)} symbols delivered without one of the "
+                                    f"twin, first near groups {extra[:4]}")
             failures += report.failures
     scenario.finish(failures)
 
