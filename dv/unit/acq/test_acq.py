@@ -1056,14 +1056,16 @@ def periodic_body(rng, n, amplitude):
 
 
 def arithmetic_stream(rng, n, ants, amplitude):
-    """Bursts in silence, each 2N apart, with the intent of each: DC alone
+    """Bursts in silence, 5N/4 apart, with the intent of each: DC alone
     shorter than N/2 (P zero in every group), DC alone a little longer than
     N/2 (a small nonzero P), and periodic bursts whose DC on antenna 0 sets
     the run ratio around 3/16."""
-    # the first burst comes after the 2N hold from reset and its restart
-    gap = 2 * n
-    parts, marks = [np.zeros((2 * gap, ants), complex)], []
-    position = 2 * gap
+    # The first burst comes after the 2N hold from reset and its restart.
+    # A gap of more than N ends every run, and the stream at N 4,096 must
+    # fit the harness's 2^19 cycles.
+    gap = 5 * n // 4
+    parts, marks = [np.zeros((3 * n, ants), complex)], []
+    position = 3 * n
 
     def burst(samples, intent):
         nonlocal position
