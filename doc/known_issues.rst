@@ -320,6 +320,21 @@ the run.
        ``top/dc_pulses_in_search_low_thresh`` at N 256 holds such a run near
        group 7,500 at 0x2400 and 0x22A6, and the receiver locks on it with or
        without the pulses. The specification gives no false-alarm figure.
+   * - DC pulses during a lock on noise (``top/dc_pulses_noise_twin`` on the small build)
+     - The preamble check while tracking ignores the DC run test, so DC
+       pulses that arrive during a lock on noise can confirm its checks. At
+       N 256 with two antennas the noise of the pulse test locks at ACQ_THRESH
+       0x2400 and 0x22A6 with and without its pulses, and with the pulses the
+       lock delivers 6 symbols against 4, 2 of them at other times at 0x2400
+       and none within N/32 + 8 groups of the twin's at 0x22A6 (``make
+       test-top``). N 512 and the large build give no lock.
+   * - Run with a zero correlation at ACQ_THRESH 0 (``acq/dc_run_test_arithmetic``)
+     - At ACQ_THRESH 0 a burst of DC alone in silence, exactly N/2 groups
+       long, leaves P zero in every group of its run, and the specification
+       and the model report that run. The RTL gives no ``acq_found`` for it
+       at any N (``make test-acq``), also with the result of the DC run test
+       ignored in a copy of the RTL, so the run test is not the cause. The
+       cause was not traced. Such a run cannot arise at a threshold above 0.
    * - DC protection needs Ta above 0.1353
      - With ACQ_THRESH below the search gear's ceiling e^-2 = 0.1353 a
        settling step can hold a run above the threshold again, as in release
