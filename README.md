@@ -332,15 +332,19 @@ listed below.
 | `make test-top-long` | acquisition from search at every N of both builds, L 8 and N/4, 5, 15 and 30 dB |
 | `make study-check` | loss of lock on a schedule far from the prefix from acquisition's preamble-check position, on held-out locks (model only) |
 | `make study-sbc` | ISI-end rules of the correlator on 100 channel realizations (model only) |
-| `make study-dc` | search gear, gear-up schedule, hold and window removal of the DC removal, and the DC share of search runs (model only) |
+| `make study-dc` | search gear, gear-up schedule, hold and window removal of the DC removal, and the DC share of release 1.0 on search runs (model only) |
 | `make study-dc-ratio` | DC run test of search runs, chosen and measured on separate draws (model only) |
 | `make study-dc-ratio-cases` | failing cases of the DC run test on fresh draws and noise-alone run rates (model only) |
 | `make study-commit` | a committed pilot write of the channel estimator on held-out realizations (model only) |
 | `make study-dft` | reset values of the DFT interpolation's margins and edge band on held-out channels (model only) |
 | `make study-win-drift` | window drift at L = B and 400 ppm without an ISI-free region (window testbench, injected estimates) |
+| `make study-noisi-schedule` | schedule moves, a refined lock step and a loss of lock without an ISI-free region, and their failing cases (model only, not built) |
 | `make study-weights` | closed-loop model of the input stage, acquisition, correlator and window control with two antenna-weight rules on selection and target sets (model only) |
 | `make study-weights-release` | the same model with the release sums beside a weak best antenna (model only) |
 | `make study-weights-rtl` | the closed-loop model against the RTL on the noisy-antenna case (`WEIGHT_BUILD=small` or `large`) |
+| `make study-wts` | SNR-aware antenna weights on each group's own sums, selection and target draws, and their failing cases (model only, not built) |
+| `make study-combining-loss` | combining loss with a noisier or dead antenna, estimate by estimate against the strong antenna alone (model only) |
+| `make study-seed-class` | slope-seed gate constants by antenna count and a first-frame slope gear (model only, not built) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test (`make -j` runs rows in parallel) |
 | `make coverage` | line and branch coverage under Verilator, cover points of the test plan |
