@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-seed-class study-track study-commit study-win-drift study-weights study-weights-release study-weights-rtl test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-seed-class study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -121,6 +121,11 @@ study-win-drift:
 	  TB_MODULE=noisi_drift_study TB_RUNS=small TB_PARTS_small= BUILD=$(ROOT)/build/study/win
 	cat build/study/win/$(SIM)_small/noisi_drift_study.txt
 
+# Schedule moves, refined lock step and loss of lock without an ISI-free region (model only)
+study-noisi-schedule:
+	$(PYTHON) dv/unit/win/noisi_schedule_study.py
+	$(PYTHON) dv/unit/win/noisi_schedule_cases.py
+
 # Antenna weights of acquisition and correlator: listed case, selection and target runs (model only)
 WEIGHT_PARTS ?= case select target
 WEIGHT_ROUND ?= 2
@@ -138,6 +143,13 @@ study-weights-rtl:
 	  TB_PARTS_$(WEIGHT_BUILD)= TB_FILTER_$(WEIGHT_BUILD)=probe TOP_COVERAGE=0
 	$(PYTHON) dv/top/weight_study.py --part rtl --build $(WEIGHT_BUILD) \
 	  --probe build/test/top/verilator_$(WEIGHT_BUILD)/probe_combining.pkl
+
+# SNR-aware antenna weights: causes of the earlier rule, selection draws, target
+# draws, then the failing cases of the rule (model only)
+WTS_PARTS ?= causes select target
+study-wts:
+	$(PYTHON) dv/top/wts_study.py $(addprefix --part ,$(WTS_PARTS))
+	$(PYTHON) dv/top/wts_cases.py
 
 # Acquisition at every N and SNR on both builds, outside the CI selection
 test-top-long:

@@ -390,8 +390,9 @@ not track, the removal uses min(k, 6) in place of k, a time constant of
 can lock on it. From 12 on the removal takes no per-sample step in lock. It
 measures the residual over every FFT window placed after the lock step and
 corrects the estimate once per window, the first window whole and later
-ones with the same time constant, so the signal next to DC no longer enters
-the estimate (input stage specification, Window Removal). With 1 to 11 it
+ones as a running mean that reaches this time constant once its weight sum
+has settled (input stage specification, Window removal). The signal next to
+DC therefore no longer enters the estimate. With 1 to 11 it
 steps up after lock one shift at a time, each held for its own time
 constant, and reaches k after (2^k - 2^min(k, 6))/256 FFT lengths. The protection against a lock on a settling
 offset is required for ACQ_THRESH above the search ceiling e^-2 = 0.1353 (0x22A6
@@ -484,11 +485,16 @@ touching the control state. Software runs it as follows.
    write's ACCESS cycle, and the receive path leaves reset (``rx_rst_n`` rises)
    at the second edge after it. SRST_DONE reads 0 from then on.
 
+The receive path keeps running while the request is out, and both streams go
+on buffering symbols and reports under their normal rules. Only the ports stop.
+
 Clearing SOFT_RESET before SRST_DONE reads 1 withdraws the request. The receive
 path is then not reset, but a stream may already have closed its current
-packet with the abort flag. Each stream completes its close-out, discards the
-symbols or reports it holds, and resumes with the first symbol or report that
-reaches it afterwards, so no fragment of a cut symbol is delivered.
+packet with the abort flag. Each stream completes its close-out and resumes
+with the next symbol or report it holds. The rest of a cut symbol or report
+is never delivered, and every other symbol and report is delivered in order.
+A symbol or report dropped for lack of room while the request was out is
+flagged and counted as in normal operation (section "Statistics").
 
 While the receive path is in reset the register map stays fully accessible,
 counters and status bits hold (the receive path raises no events), and a
