@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-seed-class study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-seed-class study-seed-chain study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -98,6 +98,10 @@ study-seed-class:
 	$(PYTHON) dv/unit/chest/seed_class_study.py
 	$(PYTHON) dv/unit/chest/seed_class_study.py --margin
 	$(PYTHON) dv/unit/chest/seed_class_study.py --gear
+
+# Slope-seed gate on the chain noise of Sd, one pair of constants (model only)
+study-seed-chain:
+	$(PYTHON) dv/unit/chest/seed_chain_study.py
 
 # Usable-symbol gate of the channel estimator's trackers on held-out realizations (model only)
 study-track:
