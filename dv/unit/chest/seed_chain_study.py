@@ -289,6 +289,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--constants", type=int, nargs=2, metavar=("Q_SIG_C", "Q_ABS_C"),
                         help="skip the calibration and measure these constants")
+    parser.add_argument("--skip-check", action="store_true",
+                        help="measure the target draws only")
     args = parser.parse_args()
 
     print("criteria fixed before the study:")
@@ -311,9 +313,13 @@ def main():
         cal = run_set(CAL_SET, CAL_ANTENNAS, args.trials, args.jobs)
         q_sig, q_abs = calibrate(cal)
         del cal
-    check = run_set(CHECK_SET, CHECK_ANTENNAS, args.trials, args.jobs)
-    c1 = report_check(check, q_sig, q_abs)
-    del check
+    c1 = False
+    if args.skip_check:
+        print("check set not run, C1 not measured")
+    else:
+        check = run_set(CHECK_SET, CHECK_ANTENNAS, args.trials, args.jobs)
+        c1 = report_check(check, q_sig, q_abs)
+        del check
     c23 = report_targets(q_sig, q_abs)
     print(f"\nall criteria {'met' if c1 and c23 else 'NOT met'}")
 
