@@ -61,7 +61,14 @@ the run.
        move within 3 dB of the median, with -22.3 against -26.0 dB and -20.3
        against -25.9 dB, both in the first demodulated frame. The four
        large-build realizations meet it (worst -23.8 against -26.4 dB), and no
-       sliced value is wrong in any of the eight (``make test-top``).
+       sliced value is wrong in any of the eight (``make test-top``). The slope
+       seed taken at lock is measured over one symbol and carries the drift's
+       own interference from the data around its pilots, 13 % rms of the rate
+       with 10.5 % of seeds more than 13 % high in the model, and the first
+       frame meets the target in about 70 % of model draws with the release
+       gains (``make study-seed-chain``). No gate can lower that error, and a
+       seed measured over two symbols, which would halve it, loses the
+       common-phase seed from 200 ppm up. It was not designed.
    * - Deep fades on the 15-path channel (``top/chain_one_antenna_noiseless``)
      - On the noiseless 15-path channel at N 1,024, D 12, the float chain misses
        103 of 48,816 decisions and the design 37, with 164 soft bits zero, all in
@@ -241,7 +248,20 @@ the run.
        at 20 dB, -282 ppm) and one of three small-build ones (two antennas at
        29 dB, +205 ppm). From zero rates 60 to 198 decisions after the first
        demodulated frame are wrong, where the realizations whose seed is taken
-       have none wrong (``top/slope_seed_offsets``).
+       have none wrong (``top/slope_seed_offsets``). The gate's noise model
+       treats the pairs of the slope sum as independent, while they overlap,
+       so it overstates the noise of these seeds 2.3 to 2.7 times. Two
+       designs were studied and neither is built. A first-frame gear of the
+       slope loop above a preamble S/N floor leaves the gear off in most
+       draws of the large-build case, and without the floor it triples the
+       rate noise at low SNR (design review G1 to G7). A gate on the chain
+       noise of the slope sum, one pair of constants for every antenna count,
+       takes 98.8 and 97.8 % of the two cases' seeds against 4.3 and 34.5 %,
+       none bad, and no check-set cell beyond the criterion, but from a taken
+       seed the release loop still leaves 4.7 and 6.2 % of draws failing at
+       the band edge in the second frame, against the 1 % allowed, and it
+       costs about 7,500 cells (``make study-seed-chain``). It was not
+       reviewed.
    * - 5 ppm seed at N 256 on the small build (``chest/seed_precision_small_drift``)
      - With two antennas at 40 dB the precision term is 19,662 against Q_ABS
        20,013 (a predicted band-edge error of 0.0113 against 0.0099 rad per
