@@ -1903,8 +1903,7 @@ Third Review of the Release 1.0 Fault Mends
      - critical
      - As W1. A finer measurement (positions on a B/4 grid in no-ISI
        regions) is needed.
-     - top ``noisi_echo_new_n`` (listed) and the drift tests of
-       ``test_top_drift`` (listed)
+     - top ``noisi_schedule_echo`` and ``noisi_schedule_drift`` (listed)
    * - W5
      - An N fall at a frame boundary in the no-ISI state, such as N 4,096,
        L 8, B 8 to N 256 on the large build, needs N' >= 2B + 2B' + V + V'
