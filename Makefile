@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts study-cfo-weights test-top-long $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -142,6 +142,11 @@ study-weights-rtl:
 WTS_PARTS ?= causes select target
 study-wts:
 	$(PYTHON) dv/top/wts_study.py $(addprefix --part ,$(WTS_PARTS))
+
+# CFO weights from the reference group and the estimator: selection draws, then target draws (model only)
+CFO_WEIGHT_PARTS ?= select target
+study-cfo-weights:
+	$(PYTHON) dv/top/cfo_weight_study.py $(addprefix --part ,$(CFO_WEIGHT_PARTS))
 
 # Acquisition at every N and SNR on both builds, outside the CI selection
 test-top-long:
