@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts study-cfo-weights test-top-long $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts study-cfo-weights test-top-long study-combining-loss study-seed-class study-dc-ratio study-dc-ratio-cases $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -77,6 +77,16 @@ study-dc:
 	$(PYTHON) dv/unit/input/dc_share_study.py
 	$(PYTHON) dv/unit/input/dc_window_study.py
 
+# Run test of the largest half-window sample sum against the largest
+# correlation, chosen and measured on separate draws (model only)
+study-dc-ratio:
+	$(PYTHON) dv/unit/acq/dc_ratio_study.py
+
+# Failing cases of the run test on fresh draws: weak pulses, lengthened noise
+# runs, noise-alone rates and runs the share keeps (model only)
+study-dc-ratio-cases:
+	$(PYTHON) dv/unit/acq/dc_ratio_review.py
+
 # Coarse CFO source level of the acquisition on held-out streams (model only)
 study-acq:
 	$(PYTHON) dv/unit/acq/cfo_rule_study.py
@@ -92,6 +102,13 @@ study-sbc:
 # Rate-seed gate constants of the channel estimator on held-out realizations (model only)
 study-seed:
 	$(PYTHON) dv/unit/chest/seed_gate_study.py
+
+# Slope-seed gate constants by antenna count and the first-frame gear of the slope loop (model only)
+study-seed-class:
+	$(PYTHON) dv/unit/chest/seed_class_study.py
+	$(PYTHON) dv/unit/chest/seed_class_study.py --margin
+	$(PYTHON) dv/unit/chest/seed_class_study.py --gear
+	$(PYTHON) dv/unit/chest/seed_gear_check.py
 
 # Usable-symbol gate of the channel estimator's trackers on held-out realizations (model only)
 study-track:
@@ -126,6 +143,12 @@ WEIGHT_ROUND ?= 2
 study-weights:
 	$(PYTHON) dv/top/weight_study.py --round $(WEIGHT_ROUND) $(addprefix --part ,$(WEIGHT_PARTS))
 
+# Combining loss after the FFT with estimates set to their ideals: listed case and loop draws (model only)
+COMBINING_DRAWS ?= 98000 98200
+study-combining-loss:
+	$(PYTHON) dv/top/combining_loss_study.py
+	$(PYTHON) dv/top/combining_loss_study.py --draws $(COMBINING_DRAWS)
+
 # Release sums beside a weak best antenna: noisier, weak-channel and silent antennas (model only)
 study-weights-release:
 	$(PYTHON) dv/top/weight_study.py --part release
@@ -138,10 +161,12 @@ study-weights-rtl:
 	$(PYTHON) dv/top/weight_study.py --part rtl --build $(WEIGHT_BUILD) \
 	  --probe build/test/top/verilator_$(WEIGHT_BUILD)/probe_combining.pkl
 
-# SNR-aware antenna weights: causes of the earlier rule, selection draws, then target draws (model only)
+# SNR-aware antenna weights: causes of the earlier rule, selection draws, target
+# draws, then the failing cases of the rule (model only)
 WTS_PARTS ?= causes select target
 study-wts:
 	$(PYTHON) dv/top/wts_study.py $(addprefix --part ,$(WTS_PARTS))
+	$(PYTHON) dv/top/wts_cases.py
 
 # CFO weights from the reference group and the estimator: selection draws, then target draws (model only)
 CFO_WEIGHT_PARTS ?= select target

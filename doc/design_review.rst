@@ -1858,26 +1858,7 @@ memory figures right. The rule was not built.
      - none
 
 Third Review of the Release 1.0 Fault Mends
-===========================================
-
-Four more changes were proposed for faults that the earlier mends left open:
-schedule moves and a loss of lock in window control's no-ISI state, a DC
-test of search runs that does not depend on Ta, noise weights for the
-antenna sums of acquisition and correlator, and a new seed gate of the
-channel estimator. Each was reviewed before its RTL by a reviewer who had no
-part in it, against the specifications, the proposal and its study, with
-model runs of their own.
-
-The first table gives the findings on the no-ISI schedule rule: regions
-widened by min(N/16, the correlator's history) in the no-ISI state, a held
-prefix end lowered only after two early readings in a row, schedule moves of
-one sample once the held end reaches B/4, a refined lock step from the first
-used estimate, and a loss of lock on one reading beyond the widened region's
-reach (study at ``make study-noisi-schedule``). In that study the refined
-step mended case A of its target set in 12 of 12 draws, the ISI-free run of
-B/2 across an N change in 4 of 12 and the drift at L = B in 4 of 12. The
-rule was not built.
-
+====================================
 .. list-table::
    :header-rows: 1
    :widths: 6 40 8 30 16
@@ -1958,3 +1939,233 @@ rule was not built.
      - remark
      - As W1.
      - none
+
+The second table gives the findings on SNR-aware antenna weights for the
+acquisition's sums: a shift per antenna from |P|/(E² - |P|²) formed on
+each group's own sums, antennas without signal placed 8 steps below the best
+live one, the shifts carried with the plateau reference to the correlator's
+CFO sum, and a per-antenna DC share (study at ``make study-wts``). On its
+target draws the listed case of a 24 dB and a 4 dB antenna still missed the
+strong antenna alone in 3 of 12 draws on each build, and those losses lay in
+the front end. The rule was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SW1
+     - Noise alone, N 256, four antennas. The antenna whose noise passes the
+       debias level takes every weight, so the metric becomes that antenna's
+       own, and 85 runs are reported at ACQ_THRESH 0x2400, 92 at 0x22A6 and
+       7 at 0x3333 in four streams, against none for the release sums. With
+       two antennas there are 74 against 2 at 0x22A6.
+     - critical
+     - None, the rule was not built. The search decision must keep the
+       release sums.
+     - ``make study-wts``
+   * - SW2
+     - N 512 and 2,048, one live antenna and three silent ones with 20 dB less
+       noise. The debias level is one noise rms there, so a silent antenna
+       shows a signal in about 37 % of groups and takes the weight. The
+       position error grows from 4 to 36 groups at N 2,048 and 15 dB.
+     - serious
+     - As SW1.
+     - ``make study-wts``
+   * - SW3
+     - Four equal antennas at N 256 and 5 dB. The shifts differ from group to
+       group, so every stream differs from the release (position 10 against
+       12).
+     - serious
+     - As SW1. Equal antennas must give the release arithmetic.
+     - ``make study-wts``
+   * - SW4
+     - The listed case misses in 3 of 12 target draws, as the earlier
+       SNR-aware rule did. With acquisition and the correlator fed by the
+       strong antenna alone the same draws meet the rule.
+     - critical
+     - As SW1.
+     - top ``combining_noisy_antenna`` (listed)
+   * - SW5
+     - The count of losses after the FFT included a draw whose loss lay two
+       thirds in the front end.
+     - minor
+     - As SW1.
+     - none
+   * - SW6
+     - The weights would move ``acq_found`` from 36 to about 50 cycles and
+       the check result from 14 to about 28, which the study did not model.
+     - minor
+     - As SW1.
+     - none
+   * - SW7
+     - Two constants came from a selection run whose candidates are not in
+       the study.
+     - minor
+     - As SW1.
+     - none
+   * - SW8
+     - On the large build the weights take 13 cycles, more than three groups,
+       so two copies of the sums may not suffice.
+     - remark
+     - As SW1.
+     - none
+
+The third table gives the findings on a first-frame gear of the estimator's
+slope loop: gains of 1/2 and 1/4 in place of 1/4 and 1/16 during the frame
+after a rate restart, above a preamble S/N floor of 31, 25 and 19 dB for
+one, two or three, and four antennas (study at ``make study-seed-class``).
+Its study found that the seed gate's noise prediction overstates the true
+noise of the dropped seeds 2 to 2.7 times and that gate constants per
+antenna count overfit their calibration set. The gear was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The floor is taken on the preamble S/N, which counts the drift's own
+       interference as noise, and its weakest cell sets it for every N. At
+       N 512, four antennas, -282 ppm and 20 dB the S/N is 18.9 dB against
+       the floor of 19.0 dB, and with one antenna at 282 ppm on a noiseless
+       channel 25.6 dB against 31 dB, so the gear is off where the drift is
+       largest.
+     - critical
+     - None, the gear was not built.
+     - top ``slope_seed_offsets`` (listed)
+   * - G2
+     - The floors were chosen on one draw set and not checked on another.
+       On a second set the four-antenna floor misses its own limit (N 256,
+       D 24, 19 dB: 0.0196 against 0.016 rad per symbol).
+     - serious
+     - As G1.
+     - ``make study-seed-class``
+   * - G3
+     - Without the floor: one antenna, N 512, D 24, 5 dB, no drift, K 1. Each
+       frame takes one slow update, so the added rate noise decays by 15/16
+       per frame, the band-edge error of frames 2 to 4 is 0.218 against
+       0.073 rad rms, and 6.6 % of symbols pass the QPSK half margin against
+       none.
+     - critical
+     - As G1.
+     - ``make study-seed-class``
+   * - G4
+     - The pass criterion of 99 % of draws within tolerance is met only by
+       the noiseless loop. With measurement noise the large-build case
+       reaches 63 % with the gear and no floor.
+     - serious
+     - As G1.
+     - ``make study-seed-class``
+   * - G5
+     - At K 1 and K 2, 282 ppm and N 512 neither variant helps (3.5 % and
+       2.0 % of draws within tolerance).
+     - minor
+     - As G1.
+     - none
+   * - G6
+     - The 400 ppm target at N 256 holds in 87.5 % of draws with the gear and
+       67.5 % without, so its miss must be stated.
+     - remark
+     - The README results and the known issues state the miss.
+     - top ``drift_schedule_moves`` (listed)
+   * - G7
+     - A noise burst inside the gear frame was not studied.
+     - remark
+     - As G1.
+     - none
+
+The fourth table gives the findings on the DC run test, which replaces the DC
+share of search runs: a run is no preamble when the largest half-window
+sample sum of its groups, per sample, reaches 3/16 of its largest correlation
+(study at ``make study-dc-ratio``). The review ran the study again, added
+failing cases on fresh draws (``make study-dc-ratio-cases``) and played the
+noise of the listed top-level pulse test without its pulses through the RTL,
+where it locks at the same group. The test was built with the fixes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DU1
+     - Pulses of 2 % of full scale in 600 LSB rms at N 256 and 512, and pulses
+       N/8 and N/4 wide, leave kept runs from 0x22A6 to 0x2400 with ratios of
+       0.090 to 0.170, below 3/16 and below the preambles' 0.232, so no level
+       separates them.
+     - serious
+     - The rule was kept. The acquisition specification gives the reach by
+       pulse level against the noise rms, the register description no longer
+       states that every pulse is rejected, and the known issue gives the
+       kept runs.
+     - ``make study-dc-ratio-cases``
+   * - DU2
+     - ``top/dc_pulses_in_search_low_thresh`` at N 256 and 0x2400 locks on the
+       noise alone, so it cannot show the DC protection, and its listed reason
+       named a pulse run.
+     - serious
+     - The test and its entries stay, with the reason rewritten as a false
+       alarm of the threshold on noise. The specification states when a lock
+       is caused by a DC change (no lock of the same noise alone within
+       N/32 + 8 groups), and a known issue gives the noise-alone run rates.
+     - top ``dc_pulses_in_search_low_thresh`` (listed), top noise-twin test
+   * - DU3
+     - A unit test of the 13 target pulses does not fail on the share, which
+       rejects every target run.
+     - serious
+     - The unit tests take the runs that the share keeps and the run test
+       rejects (N 512 and 1,024 pulses, double steps at N 1,024, ramps on four
+       antennas), listed by ``make study-dc-ratio-cases``.
+     - acq unit tests of the run test
+   * - DU4
+     - C0 was redefined after a first pass and counted as noise any run where
+       the noise alone has one group above the threshold. Runs that a residual
+       lengthens from a shorter noise burst were hidden (3 in 10 draws at
+       N 256, one antenna, 0x22A6).
+     - minor
+     - A run is caused by DC when it overlaps no reportable run of the noise
+       alone. The lengthened runs are stated in the specification and the
+       known issue.
+     - ``make study-dc-ratio-cases``
+   * - DU5
+     - The rule fails its own criteria C1 (2 runs kept) and C4 (relock at
+       16 rms, 25 of 64 against 24).
+     - remark
+     - None beyond DU1.
+     - none
+   * - DU6
+     - The DC bit of the reference unit was left idle with its input tied low.
+     - minor
+     - The bit and its input were removed in the same change.
+     - ``make lint``
+   * - DU7
+     - The distance from the nearest pulse fall to the noise run of the
+       top-level draw was given as 550 groups, where it is 424.
+     - remark
+     - The figure is not used in the documents.
+     - none
+   * - DU8
+     - The form of the rule was chosen on diagnostic draws that are not part
+       of the study.
+     - remark
+     - The claim was dropped from the documents.
+     - none
+   * - DU9
+     - The exponent difference of the final compare spans about -95 to +107
+       and had no stated rule, and zero maxima read as DC.
+     - remark
+     - The difference is formed exactly in 10 bits and decided by range, and a
+       zero Xmax or Ymax leaves the run free of DC.
+     - ``vz_acq_dcrun_sva``, acq unit tests of the run test
