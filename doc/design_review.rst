@@ -2168,3 +2168,72 @@ where it locks at the same group. The test was built with the fixes below.
      - The difference is formed exactly in 10 bits and decided by range, and a
        zero Xmax or Ymax leaves the run free of DC.
      - ``vz_acq_dcrun_sva``, acq unit tests of the run test
+
+The fifth table gives the findings on CFO weights for the coarse CFO and the
+correlator's fine-CFO sum alone: one shift vector per found run from the
+per-antenna sums of its best group, with weight ρ/(σ²(1 + 2ρ)), a weighted
+best group and run sum restarted at each change of the vector, and the
+vector held through the lock, while every search decision keeps the release's
+equal weights (study at ``make study-cfo-weights``). On its target draws the
+listed case met the strong antenna alone in 24 of 24 runs, against 2 for the
+release, and equal antennas matched the release. The review asked for the
+fixes below. With the first of them the rule met the listed case in only 4
+of 24 target runs, because the release reference group, picked on equal
+weights, lies off the strong antenna's plateau, and no lock option met the
+fading case. The rule was not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CW1
+     - A weighted best group restarted at a change of the vector can land on
+       the run's flank. On one draw with a 12.3 dB best antenna the coarse
+       CFO erred by 581,000 NCO units against 154,000 for the release (8.90
+       against 10.59 dB).
+     - serious
+     - The coarse CFO from the release reference group's own capture,
+       weighted by the vector of that capture. With it the listed case
+       failed (20 of 24 target runs below the strong antenna alone), so the
+       rule was not built.
+     - ``make study-cfo-weights``
+   * - CW2
+     - With a best antenna of 5 to 16 dB beside weak or dead ones the weighted
+       coarse CFO is that of the best antenna alone, which is no better than
+       the release sum in rms and worse by more than 50,000 NCO units in 15
+       to 36 % of draws.
+     - minor
+     - None, as CW1.
+     - none
+   * - CW3
+     - With three quiet antennas at 12.4 dB the weighted fine-CFO sum cost
+       0.28 dB against the release sum at an equal coarse CFO. Not traced.
+     - minor
+     - None, as CW1.
+     - none
+   * - CW4
+     - The proposal and its study were built on the DC share of search runs,
+       which the DC run test has replaced.
+     - serious
+     - The study was moved onto the DC run test with the fix of CW1.
+     - ``make study-cfo-weights``
+   * - CW5
+     - The weight pipeline after the run's last group moves ``acq_found`` by
+       more than the proposal stated, which the study did not model.
+     - minor
+     - The study delays ``acq_found`` by four groups.
+     - ``make study-cfo-weights``
+   * - CW6
+     - The vector is held through the lock while the preamble checks stay
+       unweighted, so a fade of the strong antenna leaves the CFO sum on it
+       until the lock is lost.
+     - serious
+     - A new vector at each confirmed check, or equal weights once a check's
+       vector differs, with a fading case in the study. Neither option kept
+       the fading case within 0.25 dB of the release.
+     - ``make study-cfo-weights``
