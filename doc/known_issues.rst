@@ -477,11 +477,21 @@ the run.
        antennas at 5 dB, three of them on a channel 20 dB weaker or without
        signal at equal noise, acquisition misses 16 to 18 of 18 preambles at
        Ta 0.5 and the reference lies below the correlator's floor in 15 to 18
-       of 18 at Ta 0.25. Two weightings were studied (noise shifts at lock,
-       and shifts that follow each antenna's own SNR with the DC share formed
-       per antenna, ``make study-weights``). The first failed review (design
-       review AW1 to AW9), and the second misses its closed-loop criteria in
-       14 of 200 target realizations. Neither is built.
+       of 18 at Ta 0.25. With acquisition and the correlator fed by the
+       strong antenna alone the same model gives 0.02 to 0.08 dB above the
+       strong antenna alone in all six realizations (``make
+       study-combining-loss``), so the loss lies in the front end, and on
+       the listed case mostly in the coarse CFO of the found run, which the
+       fine-CFO loop works off at 1/16 per symbol. Four weightings were
+       studied and none is built: noise shifts at lock (design review AW1 to
+       AW9), shifts that follow each antenna's own SNR (``make
+       study-weights``, 14 of 200 target realizations missed), the same on
+       each group's own sums (SW1 to SW8, runs on noise at low thresholds
+       and silent antennas taking the weight), and weights for the coarse
+       and fine CFO alone from a found run's best group (CW1 to CW6, ``make
+       study-cfo-weights``), which met the listed case on every target draw
+       but restarted its weighted best on a run's flank, and with the
+       review's fix met it in only 4 of 24 runs.
    * - First demodulated frame with a much weaker second antenna
      - In runs of the closed-loop model of the input stage, acquisition,
        correlator and window control with the bit-exact chain behind it, a
