@@ -360,10 +360,8 @@ module vz_obuf #(
       else if (skip_pop & q_head[BT_LAST])
         skip <= 1'b0;
 
-      if (close)
-        drop_carry <= drop_carry | hdr_head[HDR_W-1];
-      else if (load & q_head[BT_LAST])
-        drop_carry <= 1'b0;
+      if (close | (load & q_head[BT_LAST]))
+        drop_carry <= close & (drop_carry | hdr_head[HDR_W-1]);
 
       if (load | close) begin
         sb_tvalid <= 1'b1;

@@ -321,10 +321,8 @@ module vz_report #(
         end
       endcase
 
-      if (close)
-        beat <= 2'd0;
-      else if (load)
-        beat <= last_load ? 2'd0 : beat + 2'd1;
+      if (load | close)
+        beat <= (close | last_load) ? 2'd0 : beat + 2'd1;
 
       // load and close never meet, so one select serves every field
       if (load | close) begin
