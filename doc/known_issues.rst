@@ -436,7 +436,7 @@ the run.
        slower than Verilator, past the time budget of a landing. Unit tests
        run on both.
    * - Hold margins below 10 ps
-     - Seven units end between +6.2 ps (vz_sbc) and +9.3 ps of hold slack at
+     - Seven units end between +5.5 ps (vz_sbc) and +9.5 ps of hold slack at
        the fast corner (``make pnr``), below the 10 ps margin that hold repair
        aims at. Every hold check passes. An input minimum delay of 52 ps
        against about 300 ps of clock insertion makes hold repair pad every path from
