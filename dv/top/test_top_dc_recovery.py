@@ -234,52 +234,6 @@ async def dc_pulses_in_search(dut):
 LOW_THRESHOLDS = (0x3333, 0x2400, 0x22A6)
 
 
-@cocotb.test()
-async def dc_pulses_in_search_low_thresh(dut):
-    """The pulses of dc_pulses_in_search at ACQ_THRESH 0x3333, 0x2400 and 0x22A6: no lock."""
-    failures = []
-    for n in (256, 512):
-        for threshold in LOW_THRESHOLDS:
-            label = f"N{n} ACQ_THRESH 0x{threshold:04X}: "
-            harness = await start(dut)
-            report = Report(dut._log)
-            cfg = Config(n=n, l=n // 4, b=16, d=12, bits=2, k=2)
-            stimulus, pulses = pulse_stimulus(cfg, harness.num_ant, n + 9)
-            report.note(f"{label}pulses (rise group, width) {pulses}")
-            await harness.write("ACQ_THRESH", threshold)
-            await setup(harness, cfg, (1 << harness.num_ant) - 1)
-            report.check(await harness.read("ACQ_THRESH") == threshold,
-                         f"{label}ACQ_THRESH reads 0x{await harness.read('ACQ_THRESH'):04X}")
-            start_cycle = int(dut.cycle.value)
-            stats = await play(harness, stimulus)
-            packets, _ = split_symbols(harness.reports())
-            firsts = [(p.beats[0].cycle - start_cycle) // 4 for p in packets
-                      if len(p.beats) == 3 and scenario.decode_report(p.beats)["flags"]
-                      >> HDL["FLAG_LOCK_FIRST"] & 1]
-            report.check(stats["LOCK_ACQ"] == 0,
-                         f"{label}{stats['LOCK_ACQ']} locks on noise, reports of a first "
-                         f"region near groups {firsts}")
-            windows, delivered, _ = collect(harness, report)
-            report.check(not delivered, f"{label}{len(delivered)} symbols delivered from noise")
-            failures += report.failures
-    scenario.finish(failures)
-
-
-# -----------------------------------------------------------------------------
-# DC pulses against their noise twin
-# -----------------------------------------------------------------------------
-# The noise alone can pass the threshold at N 256 below 0x3333, so a lock of
-# the pulse stream is judged against the same noise played without the
-# pulses. A lock is placed by the first beat of its first-region report,
-# which follows the reported preamble time by the same pipeline in both
-# plays. A lock of the pulse stream is caused by DC when the twin has no lock
-# within N/32 + 8 groups of it. That includes a run that a residual lengthens
-# from a noise burst too short to be reported on its own. Every delivered
-# symbol must likewise have one of the twin within N/32 + 8 groups.
-
-TWIN_THRESHOLDS = (0x2400, 0x22A6)
-
-
 async def pulse_play(dut, cfg, threshold, with_pulses, label):
     """Lock groups, delivered-symbol groups and failures of one play."""
     harness = await start(dut)
@@ -303,6 +257,38 @@ async def pulse_play(dut, cfg, threshold, with_pulses, label):
     report.check(stats["LOCK_ACQ"] == len(locks),
                  f"{label}{stats['LOCK_ACQ']} locks for {len(locks)} first-region reports")
     return locks, symbols, report.failures
+
+
+@cocotb.test()
+async def dc_pulses_in_search_low_thresh(dut):
+    """The pulses of dc_pulses_in_search at ACQ_THRESH 0x3333, 0x2400 and 0x22A6: no lock."""
+    failures = []
+    for n in (256, 512):
+        cfg = Config(n=n, l=n // 4, b=16, d=12, bits=2, k=2)
+        for threshold in LOW_THRESHOLDS:
+            label = f"N{n} ACQ_THRESH 0x{threshold:04X}: "
+            locks, symbols, seen = await pulse_play(dut, cfg, threshold, True, label)
+            report = Report(dut._log)
+            report.check(not locks, f"{label}{len(locks)} locks on noise, reports of a first "
+                                    f"region near groups {locks}")
+            report.check(not symbols, f"{label}{len(symbols)} symbols delivered from noise")
+            failures += seen + report.failures
+    scenario.finish(failures)
+
+
+# -----------------------------------------------------------------------------
+# DC pulses against their noise twin
+# -----------------------------------------------------------------------------
+# The noise alone can pass the threshold at N 256 below 0x3333, so a lock of
+# the pulse stream is judged against the same noise played without the
+# pulses. A lock is placed by the first beat of its first-region report,
+# which follows the reported preamble time by the same pipeline in both
+# plays. A lock of the pulse stream is caused by DC when the twin has no lock
+# within N/32 + 8 groups of it. That includes a run that a residual lengthens
+# from a noise burst too short to be reported on its own. Every delivered
+# symbol must likewise have one of the twin within N/32 + 8 groups.
+
+TWIN_THRESHOLDS = (0x2400, 0x22A6)
 
 
 def unmatched(groups, twin_groups, reach):
