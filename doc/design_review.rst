@@ -2237,3 +2237,20 @@ fading case. The rule was not built.
        vector differs, with a fading case in the study. Neither option kept
        the fading case within 0.25 dB of the release.
      - ``make study-cfo-weights``
+   * - CW7
+     - Noiseless antennas of equal power. E² - \|P\|² is set by rounding
+       alone, so the vector is not zero ([13, 0] at N 256, [1, 0] at
+       N 1,024) and the coarse CFO differs from the release (0x00024180
+       against 0x00024200), breaking the equal-antenna rule.
+     - serious
+     - None, as CW1. Found by the bit-exact model of the rule written for its
+       unit tests, which were not merged.
+     - none
+   * - CW8
+     - Equal weights once a check's vector differs: on a static channel with
+       antennas at 24, 4, 14 and 24 dB (N 512, 8 frames) 40 of 70 checks
+       differ by one step on the 14 dB antenna, so every lock ends on equal
+       weights.
+     - minor
+     - None, as CW1.
+     - none
