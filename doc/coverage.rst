@@ -152,36 +152,31 @@ Results
 The figures below were measured with Verilator 5.052 and seed 1 over every
 unit testbench (every parameter set) and the top-level selection of both
 builds as ``make test`` ran it with coverage, then merged and judged by
-``make coverage-report``. Every unit's tests passed apart from their listed
-known issues, and the top-level runs failed only tests listed in
-``dv/known_failures.txt`` and ``qam1024_two_path_backoff`` on the large build,
-which was listed after the run. The data were taken by the last ``.ci/run``
-on a fresh clone. Its coverage report failed on the exclusion row of window
-control's state default, whose line had moved, and the report run again on
-the same data after the row followed the line gave the figures in the table.
-The design points grew by 3,137 with the transform engine, the DC gears and
-the hold, and the line figure fell from the 95.6 % of release 1.0. Which
-lines account for the fall was not analysed.
+``make coverage-report``, in the last ``.ci/run`` on a fresh clone. Every
+unit's tests passed apart from their listed known issues, and the top-level
+runs failed only tests listed in ``dv/known_failures.txt``. The line figure
+is 95.6 % in release 1.0 and 91.0 % now, over 23,462 design points against
+about 18,700 then. Which lines account for the fall was not analysed.
 
 ==========================================  =============================
 Figure                                      Value
 ==========================================  =============================
-Line coverage (``--filter-type line``)      93.1 % (8,087 of 8,683)
-Branch coverage (``--filter-type branch``)  96.6 % (12,688 of 13,139)
-Design points kept, excluded                21,822, 32 by 9 rows
+Line coverage (``--filter-type line``)      91.0 % (8,546 of 9,395)
+Branch coverage (``--filter-type branch``)  96.6 % (13,587 of 14,067)
+Design points kept, excluded                23,462, 32 by 9 rows
 Cover points hit                            39 of 39
 ==========================================  =============================
 
 Both figures are above 90 %, so the target passes, and every cover point of
 the plan was hit. The three points that only unit tests reached before
-(``c_ob_drop``, ``c_spread_eq_l`` and ``c_fft_sat``) were hit 10, 28 and 12
+(``c_ob_drop``, ``c_spread_eq_l`` and ``c_fft_sat``) were hit 10, 22 and 12
 times, and ``c_lock_first`` and ``c_abort``, sampled where their flags occur,
-125 times and in 249,668 cycles.
+380 times and in 506,984 cycles.
 
 In that run the coverage step, which runs the unit testbenches again under
 Verilator and merges them with the top-level data of ``make test``, took
-948 s in the shared job pool of ``.ci/run``. The merge, exclusions and cover
-points took 4 s.
+1,133 s in the shared job pool of ``.ci/run``. The merge, exclusions and
+cover points took 6 s.
 
 With the coverage counters, the input evaluation of the top level became one
 generated function of 11,600 lines, which the C++ compiler took over 50

@@ -116,7 +116,7 @@ the relative threshold mode with T² 0.94.
 | DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 15,888 and 15,890 groups (small) and 15,885 and 15,925 (large) against 16,383; small build 15 and 31 wrong against the float chain's 15 and 26 (before the step and after settling) with offsets and 15 and 25 against 15 and 25 without, large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out on the current RTL: worst setup +76.6 ps (vz_input), worst hold +5.5 ps (vz_sbc), no router violation, every unit proved equal to its RTL; paths between units are not covered (see below) | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +78 ps, 348,376 cells (the whole small build +23 ps, 339,603 cells, `make synth-small`) | `make synth` |
-| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 90.8 % lines, 96.7 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
+| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 91.0 % lines, 96.6 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the current RTL | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the netlist of the current RTL; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged, and the later netlists were not run there | `make gate-top-frame`, `make gate-top-event` |
 
@@ -382,7 +382,7 @@ longest first:
 
 - A unit run whose test.mk sets `TB_PARTS_<run>` is split into parts by test
   name, and a last part `<run>_rest` takes every test that no part names.
-  The top-level selection is split into sixteen parts per build. Under Verilator
+  The top-level selection is split into 48 parts per build. Under Verilator
   the parts of a run share one model, built once by its own target.
 - The units start longest first (`TEST_FIRST` in the Makefile), the proofs
   longest first (`FORMAL_PROOFS`) and each proof in its own folder.
@@ -391,24 +391,22 @@ longest first:
   longest tests start first (`MUTANT_FIRST`).
 
 The last `.ci/run` on a fresh clone with an empty HOME ran every step in
-1,531 s on eight cores, with layout and gate-level runs sharing the machine
-for part of it, and passed. The run before it failed on the coverage report
-alone: each entry of the window DC removal's tables was a line of its own in
-every instance, which took the line figure to 86.6 %, and the exclusion row
-of the window schedule's state default had lost its line. The tables became
-packed constants checked entry by entry (`make test-dcrom`), and the row was
-moved to its line. The table gives the steps of the passing run, with the
-times of the long steps from the start of the job pool.
+2,059 s on eight cores, with other unit-test jobs sharing the machine for
+its first part, and passed. That is above the half hour that
+CI aims at: the top-level tests of this release's fault cases run several
+channel realizations each, and the test step sets the end of the job pool.
+The table gives the steps of the run, with the times of the long steps from
+the start of the job pool.
 
 | Step | Make target | Result | Time |
 |---|---|---|---|
-| lint | `make lint` | passed | 7 s |
+| lint | `make lint` | passed | 10 s |
 | elab | `make elab` | passed | 1 s |
-| test | `make test` | passed, 796 passed, 0 failed, 20 failed runs of tests as listed in `dv/known_failures.txt` | 1,510 s |
-| mutants | `make mutants` | passed, 26 killed, 3 proved equivalent, 1 waived | 1,051 s |
-| coverage | `make coverage` | passed | 883 s |
-| formal | `make formal` | passed, 17 proofs | 322 s |
-| coverage report | `make coverage-report` | passed, 91.0 % of lines, 96.5 % of branches, 39 of 39 cover points | 6 s |
+| test | `make test` | passed, 808 passed, 0 failed, 32 failed runs of tests as listed in `dv/known_failures.txt` | 2,034 s |
+| mutants | `make mutants` | passed, 26 killed, 3 proved equivalent, 1 waived | 1,541 s |
+| coverage | `make coverage` | passed | 1,133 s |
+| formal | `make formal` | passed, 17 proofs | 430 s |
+| coverage report | `make coverage-report` | passed, 91.0 % of lines, 96.6 % of branches, 39 of 39 cover points | 6 s |
 
 The longest single jobs set the shortest possible run. Measured earlier one
 at a time, the proof of mutant row 8 took 325 to 581 s of processor time,
