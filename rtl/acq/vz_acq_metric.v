@@ -262,6 +262,7 @@ module vz_acq_metric (
   /* verilator lint_on UNUSEDSIGNAL */
   wire       [REXP_W-1:0] m6_num_top;
   wire       [REXP_W-1:0] m6_den_top;
+  wire       [REXP_W-1:0] m6_num_exp;
 
   // A value of k significant bits leaves k - 16 as its exponent, and a zero
   // value keeps exponent 0.
@@ -269,6 +270,7 @@ module vz_acq_metric (
   assign m6_den_norm = m6_den << m6_den_lz;
   assign m6_num_top = LHS_W[REXP_W-1:0] - RED_W[REXP_W-1:0] - {{(REXP_W - LZ_W) {1'b0}}, m6_num_lz};
   assign m6_den_top = LHS_W[REXP_W-1:0] - RED_W[REXP_W-1:0] - {{(REXP_W - LZ_W) {1'b0}}, m6_den_lz};
+  assign m6_num_exp = (m6_num_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m6_num_top;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,7 +289,7 @@ module vz_acq_metric (
     m7_re      <= m6_re;
     m7_im      <= m6_im;
     m7_num     <= m6_num_norm[LHS_W-1-:RED_W];
-    m7_num_exp <= (m6_num_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m6_num_top;
+    m7_num_exp <= m6_num_exp;
     m7_den     <= m6_den_norm[LHS_W-1-:RED_W];
     m7_den_exp <= (m6_den_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m6_den_top;
   end
@@ -338,6 +340,7 @@ module vz_acq_metric (
   wire       [     DC_T_W-1:0] m2_dc_sum;
   wire       [     DC_T_W-1:0] m2_dc_t;
   wire       [    DC_SQ_W-1:0] m5_dc_max;
+  wire       [    DC_SQ_W-1:0] m5_dc_term;
   // the shift leaves the sum inside the mantissa width
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [  DC_SUM_W-1:0] m2_dc_cur_i_norm;
@@ -364,6 +367,7 @@ module vz_acq_metric (
   assign m2_dc_half_i_norm = m2_dc_half_i >>> m2_dc_t;
   assign m2_dc_half_q_norm = m2_dc_half_q >>> m2_dc_t;
   assign m5_dc_max         = (m5_dc_cur > m5_dc_half) ? m5_dc_cur : m5_dc_half;
+  assign m5_dc_term        = m5_dc_on ? m5_dc_max : {DC_SQ_W{1'b0}};
   assign m6_dc_norm        = m6_dc_sq << m6_dc_lz;
 
   // sample sums normalized at M2, squared at M4
@@ -403,8 +407,8 @@ module vz_acq_metric (
     m5_dc_base <= m4_dc_base;
     m5_shift   <= m4_shift;
     m5_dc_on   <= m4_dc_on;
-    m6_dc_sq   <= m5_dc_on ? m5_dc_max : {DC_SQ_W{1'b0}};
-    m6_dc_lz   <= dc_leading_zeros(m5_dc_on ? m5_dc_max : {DC_SQ_W{1'b0}});
+    m6_dc_sq   <= m5_dc_term;
+    m6_dc_lz   <= dc_leading_zeros(m5_dc_term);
     m6_dc_base <= m5_dc_base;
     m6_shift   <= m5_shift;
   end
@@ -414,8 +418,7 @@ module vz_acq_metric (
     m7_dc_man <= m6_dc_norm[DC_SQ_W-1-:DC_MAN_W];
     m7_dc_exp <= (m6_dc_lz == DC_SQ_W[DC_LZ_W-1:0]) ? {DC_EXP_W{1'b0}} :
         {1'b0, m6_dc_base} + 7'd12 - {2'b00, m6_dc_lz};
-    m7_p_exp  <= ((m6_num_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} : m6_num_top) +
-        {2'b00, m6_shift, 1'b0};
+    m7_p_exp  <= m6_num_exp + {2'b00, m6_shift, 1'b0};
   end
 
   assign result_valid   = m7_valid;
