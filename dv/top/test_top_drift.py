@@ -11,8 +11,8 @@ from vzmodel.tx import Config
 
 import scenario
 from scenario import Report
-from test_top import add_offsets, check_counts, collect, play, setup, start, to_lsb
-from test_top_sched import commit_after_lock, lock_base, move_steps, note_reports
+from test_top import add_offsets, check_counts, start, to_lsb
+from test_top_sched import move_steps, note_reports, play_checked
 from test_top_tracking import (add_noise, combining_case, decisions_by_symbol, sample_cycles,
                                subcarrier_sigma)
 from vztop import HDL
@@ -81,21 +81,11 @@ async def offset_run(dut, configs, paths, label, seed, cfo=0.0, drift=0.0, snr_d
     if dc is not None:
         count = int(np.count_nonzero(stimulus.strobes.valid[:, 0]))
         add_offsets(stimulus, [np.full(count, to_lsb(value)) for value in dc])
-    settings = await setup(harness, configs[0], ant_en)
-    committed = {}
-    if commit is not None:
-        cocotb.start_soon(commit_after_lock(harness, commit[0], commit[1], committed))
-    stats = await play(harness, stimulus)
-    windows, delivered, _ = collect(harness, report)
-    if commit is not None:
-        report.check("frame" in committed, f"{label}commit not made: {committed}")
-    report.note(f"{label}statistics at the end of the frames: {stats}")
+    stats, windows, delivered, decoded, base, first_seq = await play_checked(
+        harness, report, stimulus, configs[0], ant_en, label, commit)
     report.check(stats["OVF"] == 0 and stats["OB_DROP"] == 0,
                  f"{label}{stats['OVF']} input overflows, {stats['OB_DROP']} output-buffer drops")
-    scenario.compare_chain(report, windows, delivered, settings, label)
-    decoded = scenario.check_reports(report, harness.reports(), windows, label)
     await check_counts(report, harness, windows, delivered)
-    base, first_seq = lock_base(report, decoded, label)
     if base is not None and lock_frame is None and scenario.demodulated(windows):
         first = scenario.demodulated(windows)[0][0]
         found = scenario.find_first_frame(stimulus, windows, delivered, scenario.llr_values)

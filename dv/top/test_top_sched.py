@@ -231,17 +231,13 @@ async def commit_after_lock(harness, cfg, frames_ahead, result):
     result["cycle"] = int(dut.cycle.value)
 
 
-async def jump_run(dut, configs, paths, changes, label, snr=None, writes=(), commit=None,
-                   drift=0.0):
-    harness = await start(dut)
-    report = Report(dut._log)
-    num_ant = harness.num_ant
-    ant_en = (1 << num_ant) - 1
-    stimulus, delay_of = jump_build(configs, num_ant, paths, changes, snr=snr,
-                                    seed=configs[0].n + len(configs), drift=drift)
-    for name, value in writes:
-        await harness.write(name, value)
-    settings = await setup(harness, configs[0], ant_en)
+async def play_checked(harness, report, stimulus, cfg, ant_en, label, commit=None):
+    """Plays a stimulus from the setup of cfg on, with a named-frame commit
+    after the lock when commit holds (config, frames ahead), and checks the
+    delivered symbols against the chain and the reports against the windows.
+    Returns the statistics, windows, delivered symbols, decoded reports and
+    the lock frame base with its first sequence number."""
+    settings = await setup(harness, cfg, ant_en)
     committed = {}
     if commit is not None:
         cocotb.start_soon(commit_after_lock(harness, commit[0], commit[1], committed))
@@ -253,6 +249,21 @@ async def jump_run(dut, configs, paths, changes, label, snr=None, writes=(), com
     scenario.compare_chain(report, windows, delivered, settings, label)
     decoded = scenario.check_reports(report, harness.reports(), windows, label)
     base, first_seq = lock_base(report, decoded, label)
+    return stats, windows, delivered, decoded, base, first_seq
+
+
+async def jump_run(dut, configs, paths, changes, label, snr=None, writes=(), commit=None,
+                   drift=0.0):
+    harness = await start(dut)
+    report = Report(dut._log)
+    num_ant = harness.num_ant
+    ant_en = (1 << num_ant) - 1
+    stimulus, delay_of = jump_build(configs, num_ant, paths, changes, snr=snr,
+                                    seed=configs[0].n + len(configs), drift=drift)
+    for name, value in writes:
+        await harness.write(name, value)
+    stats, windows, delivered, decoded, base, first_seq = await play_checked(
+        harness, report, stimulus, configs[0], ant_en, label, commit)
     return dict(harness=harness, report=report, stimulus=stimulus, delay_of=delay_of,
                 windows=windows, delivered=delivered, decoded=decoded, stats=stats,
                 base=base, first_seq=first_seq, ant_en=ant_en)
