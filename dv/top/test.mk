@@ -3,7 +3,7 @@
 # =============================================================================
 
 TB_TOP          := tb_top
-TB_MODULE       := test_top,test_top_sched,test_top_recovery,test_top_tracking,test_top_dc_recovery,test_top_drift
+TB_MODULE       := test_top,test_top_sched,test_top_recovery,test_top_tracking,test_top_dc_recovery,test_top_drift,test_top_report
 TB_DUT          := vz_ofdmrx
 TB_RTL          := $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/macros/*.v) \
                      $(filter-out $(ROOT)/rtl/top/%,$(wildcard $(ROOT)/rtl/*/vz_*.v)))) \
@@ -32,7 +32,7 @@ TB_PARAMS_small := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
-TOP_PARTS                := dcwindow dcstep dcstepoffset frames decisions gearsweep group0 \
+TOP_PARTS                := dcwindow dcstep dcstepoffset frames decisions gearsweep reports group0 \
                            scheddrift combiningcfo combining reconfiguration acquisition dc \
                            all one resets drift throughput schedecho lockstep newn spacing \
                            shortn seed spread seedgap stepwait gear cutpre finecfo combiner \
@@ -87,6 +87,7 @@ TOP_PART_group0          := noisi_lock_step_group0
 TOP_PART_schedecho       := noisi_schedule_echo
 TOP_PART_scheddrift      := noisi_schedule_drift
 TOP_PART_slopeseed       := slope_seed_offsets
+TOP_PART_reports         := reports_
 TOP_PART_long            := acquisition_from_search
 
 $(foreach b,$(TOP_BUILDS), \
