@@ -336,40 +336,62 @@ async def noisi_schedule_drift(dut):
 # -----------------------------------------------------------------------------
 
 
-def seed_case(num_ant):
-    """(config, SNR per subcarrier, drift, carrier offset in subcarriers, DC)."""
-    if num_ant >= 4:
-        return Config(n=512, l=64, b=16, d=24, bits=4, k=5), 20.0, -282e-6, -0.112, 0.027
-    return Config(n=512, l=80, b=16, d=24, bits=4, k=4), 29.0, 205e-6, -0.289, 0.024
+# Each case holds (config, SNR per subcarrier, drift, carrier offset in
+# subcarriers, DC, path span, frames, seeds). The K 2 case runs more frames to
+# judge about as many symbols as the others.
+
+SEED_CASES = {
+    4: ((Config(n=512, l=64, b=16, d=24, bits=4, k=5), 20.0, -282e-6, -0.112, 0.027, 8, 5,
+         (5101, 5102, 5103)),),
+    2: ((Config(n=512, l=80, b=16, d=24, bits=4, k=4), 29.0, 205e-6, -0.289, 0.024, 8, 5,
+         (5101, 5102, 5103)),
+        (Config(n=512, l=80, b=16, d=6, bits=4, k=2), 20.0, 206e-6, -0.011, 0.018, 16, 8,
+         (5201, 5202, 5203))),
+}
 
 
-SEED_SEEDS = (5101, 5102, 5103)
-SEED_FRAMES = 5
+def slope_seed_state(rows, first):
+    """Slope seed decision at the first seeding preamble from the first
+    demodulated frame on."""
+    taken = [row for row in rows if first is not None and row[0] >= first and row[1] == 0]
+    if not taken:
+        return "no slope seed decision"
+    frame, _, slope, _ = taken[0]
+    return f"slope seed {'taken' if slope else 'dropped'} at frame {frame}"
 
 
 @cocotb.test()
 async def slope_seed_offsets(dut):
-    """16-QAM at N 512 with four antennas at 20 dB (two at 29 dB), clock, carrier
-    and DC offsets: no wrong decision after the first demodulated frame."""
+    """16-QAM at N 512 with clock, carrier and DC offsets, four antennas at 20 dB,
+    or two at 29 dB (D 24) and at 20 dB (D 6): no wrong decision after the first
+    demodulated frame, the slope seed decision reported."""
     num_ant = int(dut.NUM_ANT.value)
-    cfg, snr, drift, spacings, dc = seed_case(num_ant)
     failures = []
-    for seed in SEED_SEEDS:
-        rng = np.random.default_rng(seed)
-        paths = short_paths(rng, num_ant)
-        offsets = [dc * np.exp(2j * np.pi * rng.uniform()) for _ in range(num_ant)]
-        label = f"seed {seed} {drift * 1e6:+.0f} ppm {spacings:+} subcarrier: "
-        run = await offset_run(dut, [cfg] * SEED_FRAMES, paths, label, seed,
-                               cfo=spacings / cfg.n, drift=drift, snr_db=[snr] * num_ant,
-                               dc=offsets)
-        report = run["report"]
-        report.note(f"{label}path delays per antenna {[p.delays.tolist() for p in paths]}")
-        if run["base"] is not None:
-            report.note(f"{label}seeds (frame, symbol, slope taken, phase taken) "
-                        f"{seeds_taken(run)}")
-            judged = judged_frames(run, label)
-            check_decisions(report, run, judged, label)
-        failures += report.failures
+    for cfg, snr, drift, spacings, dc, span, frames, seeds in SEED_CASES[num_ant]:
+        for seed in seeds:
+            rng = np.random.default_rng(seed)
+            paths = short_paths(rng, num_ant, span)
+            offsets = [dc * np.exp(2j * np.pi * rng.uniform()) for _ in range(num_ant)]
+            label = f"seed {seed} {drift * 1e6:+.0f} ppm {spacings:+} subcarrier: "
+            run = await offset_run(dut, [cfg] * frames, paths, label, seed,
+                                   cfo=spacings / cfg.n, drift=drift, snr_db=[snr] * num_ant,
+                                   dc=offsets)
+            report = run["report"]
+            report.note(f"{label}path delays per antenna {[p.delays.tolist() for p in paths]}")
+            if run["base"] is not None:
+
+                # The seed decision is not on the ports. It is taken from the
+                # unit models on the captured windows, whose soft bits the
+                # chain comparison holds bit-exact.
+                rows = seeds_taken(run)
+                demod = demodulated_frames(run)
+                state = slope_seed_state(rows, demod[0] if demod else None)
+                report.note(f"{label}seeds (frame, symbol, slope taken, phase taken) {rows}, "
+                            f"{state}")
+
+                judged = judged_frames(run, label)
+                check_decisions(report, run, judged, f"{label[:-2]}, {state}: ")
+            failures += report.failures
     scenario.finish(failures)
 
 

@@ -439,10 +439,71 @@ def nco_error(run, spacings, cfg, frames):
     return round(float(np.sqrt(np.mean(np.square(errors)))), 4) if errors else None
 
 
+def first_demodulated_frame(run, frames):
+    """First transmitted frame of the run with a demodulated window."""
+    base = run["base"]
+    found = sorted({(d["frame"] - base) & 0xFFFF for d, _ in scenario.demodulated(run["windows"])}
+                   & set(range(frames)))
+    return found[0] if found else None
+
+
+def measured_symbols(stimulus, windows, delivered, base):
+    """(frame, symbol) of the delivered data symbols that constellation_snr takes."""
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    data = {d["seq"]: d for d, _ in scenario.demodulated(windows) if d["sym"]}
+    keys = []
+    for out in delivered:
+        desc = data.get(out.seq)
+        if desc is None or any(u["abort"] for u in out.users):
+            continue
+        key = ((desc["frame"] - base) & 0xFFFF, desc["sym"])
+        if key in tx_by_key and len(out.beats) == tx_by_key[key].points.size:
+            keys.append(key)
+    return keys
+
+
+# Two spans of two frames are judged: the frames after the first demodulated
+# one, and the first demodulated frame with the next.
+
+COMBINING_FRAMES = 4
+COMBINING_SPANS = (("from the first demodulated frame", 0),
+                   ("after the first demodulated frame", 1))
+
+
+def span_measure(run, cfg, spacings, frames, label):
+    """Combined SNR and NCO error of each span, or None where not measured."""
+    report = run["report"]
+    first = first_demodulated_frame(run, frames)
+    report.check(first is not None and first + 2 < frames,
+                 f"{label}first demodulated frame {first} leaves no two frames after it")
+    out = {}
+    for name, skip in COMBINING_SPANS:
+        if first is None:
+            out[name] = (None, None, [])
+            continue
+        judged = set(range(first + skip, first + skip + 2)) & set(range(frames))
+        chosen = frame_windows(run["windows"], run["base"], judged)
+        keys = set(measured_symbols(run["stimulus"], chosen, run["delivered"], run["base"]))
+        expected = {(f, j) for f in judged for j in range(1, cfg.k + 1)}
+        report.check(bool(expected) and keys == expected,
+                     f"{label}{name}: {len(keys & expected)} of {len(expected)} data symbols "
+                     f"of frames {sorted(judged)} measured, missing {sorted(expected - keys)[:3]}")
+        snr, wrong, total = constellation_snr(run["stimulus"], chosen, run["delivered"],
+                                              run["base"])
+        error = nco_error(run, spacings, cfg, judged)
+        report.note(f"{label}{name}, frames {sorted(judged)}: combined SNR {snr} dB, {wrong} of "
+                    f"{total} points sliced wrong, NCO error {error} subcarrier rms")
+        report.check(total > 0 and snr is not None and error is not None,
+                     f"{label}{name}: no symbol-mode value judged, none off its point, or no "
+                     f"NCO increment reported")
+        out[name] = (snr, error, sorted(judged))
+    return out
+
+
 async def combining_case(dut, seed, spacings, label):
     """Failures of one realization: the strong antenna alone, then both."""
     cfg = Config(n=256, l=32, b=8, d=12, bits=6, k=6)
-    frames = 3
+    frames = COMBINING_FRAMES
     strong, weak = 0, 1
     paths = unit_gains(np.random.default_rng(seed), 2)
     configs = [cfg] * frames
@@ -458,35 +519,35 @@ async def combining_case(dut, seed, spacings, label):
         report = run["report"]
         check_stats(report, run["stats"])
         if run["base"] is not None:
-            judged = frame_windows(run["windows"], run["base"], set(range(1, frames)))
-            snr, wrong, total = constellation_snr(run["stimulus"], judged, run["delivered"],
-                                                  run["base"])
-            error = nco_error(run, spacings, cfg, set(range(1, frames)))
-            report.note(f"{run_label}combined SNR {snr} dB, {wrong} of {total} points sliced "
-                        f"wrong, NCO error {error} subcarrier rms")
-            report.check(total > 0 and snr is not None,
-                         f"{run_label}no symbol-mode value judged, or none off its point")
-            results[name] = snr
+            results[name] = span_measure(run, cfg, spacings, frames, run_label)
         failures += report.failures
-    if len(results) == 2 and None not in results.values():
-        dut._log.info(f"{label}combined SNR {results['both']:.2f} dB against "
-                      f"{results['strong antenna']:.2f} dB with the strong antenna alone")
-        if results["both"] < results["strong antenna"]:
-            failures.append(f"{label}combined SNR {results['both']:.2f} dB below the strong "
-                            f"antenna alone at {results['strong antenna']:.2f} dB")
-    else:
-        failures.append(f"{label}SNR not measured in both runs: {results}")
+
+    # combined against the strong antenna alone
+    for span, _ in COMBINING_SPANS:
+        rows = [results[name][span] for name in ("strong antenna", "both") if name in results]
+        if len(rows) < 2 or any(None in row[:2] for row in rows) or rows[0][2] != rows[1][2]:
+            failures.append(f"{label}{span}: SNR or NCO error not measured in both runs: {rows}")
+            continue
+        (alone, alone_error, judged), (both, both_error, _) = rows
+        text = (f"combined SNR {both:.2f} dB against {alone:.2f} dB with the strong antenna "
+                f"alone, NCO error {both_error:.4f} against {alone_error:.4f} subcarrier rms")
+        dut._log.info(f"{label}{span}, frames {judged}: {text}")
+        if both < alone:
+            failures.append(f"{label}{span}, frames {judged}: combined SNR {both:.2f} dB below "
+                            f"the strong antenna alone at {alone:.2f} dB, NCO error "
+                            f"{both_error:.4f} against {alone_error:.4f} subcarrier rms")
     return failures
 
 
 # Each seed draws the channel phases, data and noise of one realization.
 
-COMBINING_SEEDS = (1101, 1102, 1103, 1104, 1105, 1106)
+COMBINING_SEEDS = (1101, 1102, 1103, 1104, 1105, 1106, 1107)
 
 
 @cocotb.test()
 async def combining_noisy_antenna(dut):
-    """24 dB and 4 dB antennas, six realizations: combined SNR at least the strong antenna's."""
+    """24 dB and 4 dB antennas, seven realizations: combined SNR at least the strong
+    antenna's, from and after the first demodulated frame."""
     failures = []
     for seed in COMBINING_SEEDS:
         failures += await combining_case(dut, seed, 0.0, f"seed {seed}: ")
