@@ -32,12 +32,12 @@ TB_PARAMS_small := NUM_ANT=2 LOG2_NMAX=11
 TB_PARAMS_large := NUM_ANT=4 LOG2_NMAX=12
 
 # Longest first, from the time of each test in make test-top
-TOP_PARTS                := dcwindow dcstep dcstepoffset frames decisions gearsweep group0 \
-                           scheddrift combiningcfo combining reconfiguration acquisition dc \
-                           all one resets drift throughput schedecho lockstep newn spacing \
+TOP_PARTS                := scheddrift schedecho dcwindow dcstep dcstepoffset latestep frames \
+                           decisions gearsweep group0 combiningcfo combining reconfiguration \
+                           acquisition dc all one resets drift throughput lockstep newn spacing \
                            shortn seed spread seedgap stepwait gear cutpre finecfo combiner \
                            lossissue pulse srstlock withdrawsb withdrawrp withdrawlost \
-                           withdrawopen withdrawheld tracking slopeseed latestep dcgear \
+                           withdrawopen withdrawheld tracking slopeseed dcgear \
                            dcpulse lowthresh noisetwin latestepmax noisiecho
 TOP_PART_frames          := frame_skip
 TOP_PART_dc              := dc_offset

@@ -1108,6 +1108,201 @@ async def reconfiguration_run(dut):
 
 
 # -----------------------------------------------------------------------------
+# Named-frame changes, each committed two frames ahead
+# -----------------------------------------------------------------------------
+# Frames count from the lock frame, 0. The schedule error that one
+# configuration leaves must not reach the windows of the next, and with one
+# path every window start from the prefix start to the body start is ISI-free.
+
+NAMED_START = Config(n=256, l=32, b=8, d=12, bits=4, k=3)
+NAMED_CHANGES = ((12, dict(n=512, l=32, b=32, d=6, bits=8, k=3)),
+                 (15, dict(l=88)),
+                 (18, dict(n=256, l=32, b=32, d=12, bits=4, k=5)),
+                 (21, dict(n=256, l=8, b=8, d=12, bits=8, k=6)))
+NAMED_FRAMES = 25
+NAMED_SEED = 1221
+
+
+def named_configs():
+    cfg = NAMED_START
+    changes = dict(NAMED_CHANGES)
+    configs = []
+    for frame in range(NAMED_FRAMES):
+        if frame in changes:
+            cfg = cfg.with_changes(**changes[frame])
+        configs.append(cfg)
+    return configs
+
+
+async def commit_two_ahead(harness, configs, result):
+    """Commits each new configuration for its frame while the frame two before runs."""
+    dut = harness.dut
+    for _ in range(4000):
+        await ClockCycles(dut.clk, 64)
+        status = await harness.read("STATUS")
+        if Harness.field(status, "STATUS", "LOCK"):
+            break
+    else:
+        result["error"] = "no lock"
+        return
+    lock = Harness.field(status, "STATUS", "FRAME")
+    result["lock"] = lock
+    result["made"] = []
+    for frame in range(1, len(configs)):
+        if configs[frame] == configs[frame - 1]:
+            continue
+        for _ in range(4000):
+            status = await harness.read("STATUS")
+            current = (Harness.field(status, "STATUS", "FRAME") - lock) & 0xFFFF
+            if current >= frame - 2:
+                break
+            await ClockCycles(dut.clk, 128)
+        await harness.configure(configs[frame], frame=lock + frame, immediate=False)
+        result["made"].append((frame, current))
+
+
+def decisions_by_frame(stimulus, windows, delivered, base):
+    """{frame: {symbol: (wrong, zero, soft bits)}} of the delivered data symbols."""
+    tx_by_key = {(s.frame, s.index): s for s in stimulus.symbols}
+    data = {d["seq"]: d for d, _ in scenario.demodulated(windows) if d["sym"]}
+    counts = {}
+    for out in delivered:
+        desc = data.get(out.seq)
+        if desc is None or any(u["abort"] for u in out.users):
+            continue
+        sym = tx_by_key.get(((desc["frame"] - base) & 0xFFFF, desc["sym"]))
+        if sym is None:
+            continue
+        llr = np.array([scenario.llr_values(b.data, sym.cfg.bits) for b in out.beats]).reshape(-1)
+        if llr.size != sym.bits.size:
+            counts.setdefault(sym.frame, {})[sym.index] = (sym.bits.size, 0, sym.bits.size)
+            continue
+        wrong = np.count_nonzero(((llr < 0) & (sym.bits == 0)) | ((llr > 0) & (sym.bits == 1)))
+        counts.setdefault(sym.frame, {})[sym.index] = (int(wrong), int(np.count_nonzero(llr == 0)),
+                                                       int(llr.size))
+    return counts
+
+
+@cocotb.test()
+async def reconfiguration_run_decisions(dut):
+    """Named-frame changes over N 512 with L 88 and B 32 to L 8: every window in the
+    prefix and every decision right, with the lock kept."""
+    harness = await start(dut)
+    report = Report(dut._log)
+    configs = named_configs()
+    frames = len(configs)
+    num_ant = harness.num_ant
+    ant_en = (1 << num_ant) - 1
+    stimulus = scenario.build(configs, num_ant, list(range(num_ant)), seed=NAMED_SEED)
+    # every register other than the configuration keeps its reset value
+    settings = await setup(harness, configs[0], ant_en, scale=HDL["RV_LLR_SCALE"])
+    committed = {}
+    cocotb.start_soon(commit_two_ahead(harness, configs, committed))
+    stats = await play(harness, stimulus)
+    windows, delivered, tail = collect(harness, report)
+    report.check(not tail.beats, f"{len(tail.beats)} beats after the last TLAST")
+
+    # Commits and counters
+    made = committed.get("made", [])
+    report.note(f"commits (frame, frame at the commit): {made}")
+    report.check(len(made) == len(NAMED_CHANGES) and all(at == f - 2 for f, at in made),
+                 f"commits not made two frames ahead: {committed}")
+    report.check(stats["CFG_LATE"] == 0 and stats["CFG_ILLEGAL"] == 0,
+                 f"{stats['CFG_LATE']} late and {stats['CFG_ILLEGAL']} refused commits")
+    report.check(stats["PRE_MISS"] == 0, f"{stats['PRE_MISS']} preambles missed while locked")
+    scenario.compare_chain(report, windows, delivered, settings)
+    decoded = scenario.check_reports(report, harness.reports(), windows)
+    await check_counts(report, harness, windows, delivered)
+    firsts = [r for r in decoded if r["flags"] >> HDL["FLAG_LOCK_FIRST"] & 1]
+    if not report.check(bool(firsts) and "lock" in committed,
+                        f"no first region or no lock seen: {committed}"):
+        check_stats(report, stats)
+        report.done()
+        return
+    base = firsts[0]["frame"]
+    report.check(base == committed["lock"],
+                 f"first region in frame {base}, lock read in frame {committed['lock']}")
+
+    def frame_of(desc):
+        return (desc["frame"] - base) & 0xFFFF
+
+    # Frames demodulated, the lock frame being the first preamble sent
+    demod = scenario.demodulated(windows)
+    shown = sorted({frame_of(d) for d, _ in demod if frame_of(d) < frames})
+    if not report.check(bool(shown) and shown[0] < NAMED_CHANGES[0][0],
+                        f"no frame demodulated before the first change: {shown}"):
+        check_stats(report, stats)
+        report.done()
+        return
+    first = shown[0]
+    check_stats(report, stats, frame_skip=first)
+    found = scenario.find_first_frame(stimulus, windows, delivered, scenario.llr_values)
+    report.check(found == first, f"first demodulated window is transmitted frame {found}, "
+                                 f"labelled {first} from the lock frame")
+    judged = list(range(first, frames))
+    report.check(shown == judged, f"frames demodulated {shown}, expected {first} to "
+                                  f"{frames - 1}")
+    timing = [f"{frame_of(r)}.{r['sym']}:{r['move']}/{r['timing']}/"
+              f"{round(scenario.signed(r['snr'], 16) / 256, 1)}"
+              for r in decoded if r["demod"] and NAMED_CHANGES[0][0] - 1 <= frame_of(r) < frames]
+    report.note("reports (frame.symbol:move/timing/SNR dB): " + " ".join(timing))
+
+    # Every symbol windowed once with its frame's configuration
+    seen = {}
+    for desc, _ in demod:
+        if frame_of(desc) < frames:
+            seen.setdefault((frame_of(desc), desc["sym"]), []).append(desc)
+    twice = sorted(key for key, labelled in seen.items() if len(labelled) > 1)
+    report.check(not twice, f"{len(twice)} symbols windowed more than once, first "
+                            f"(frame, symbol) {twice[:3]}")
+    mislabelled = []
+    for (frame, symbol), labelled in sorted(seen.items()):
+        cfg = configs[frame]
+        want = (cfg.n_code, cfg.l_code, cfg.b_code, cfg.d_code, cfg.m_code, cfg.k)
+        if symbol > cfg.k or any((d["n_code"], d["l_code"], d["b_code"], d["d_code"],
+                                  d["m_code"], d["k"]) != want for d in labelled):
+            mislabelled.append((frame, symbol))
+    report.check(not mislabelled, f"{len(mislabelled)} windows labelled with a symbol or "
+                                  f"configuration that their frame does not have, first "
+                                  f"(frame, symbol) {mislabelled[:3]}")
+    missing = [(f, j) for f in judged for j in range(configs[f].k + 1) if (f, j) not in seen]
+    report.check(not missing, f"{len(missing)} symbols of frames {first} to {frames - 1} not "
+                              f"windowed, first (frame, symbol) {missing[:3]}")
+
+    # Window start from the prefix start to the body start
+    located = scenario.window_offsets(stimulus, windows, base)
+    rows = {}
+    for desc, offset in located:
+        rows.setdefault(frame_of(desc), []).append(offset)
+    report.note("window start from the body by frame: "
+                + " ".join(f"{f}:{min(o)}..{max(o)}" for f, o in sorted(rows.items())))
+    outside = [(frame_of(d), d["sym"], o, configs[frame_of(d)].l) for d, o in located
+               if frame_of(d) < frames and not -configs[frame_of(d)].l <= o <= 0]
+    report.check(len(located) == len(seen) and not outside,
+                 f"{len(outside)} of {len(located)} windows outside the prefix, first "
+                 f"(frame, symbol, offset, L) {outside[:3]}")
+
+    # Every decision right
+    counts = decisions_by_frame(stimulus, windows, delivered, base)
+    undelivered = [(f, j) for f in judged for j in range(1, configs[f].k + 1)
+                   if j not in counts.get(f, {})]
+    report.check(not undelivered, f"{len(undelivered)} data symbols of frames {first} to "
+                                  f"{frames - 1} not delivered, first (frame, symbol) "
+                                  f"{undelivered[:3]}")
+    bad = [(f, j, *counts[f][j][:2]) for f in sorted(counts) for j in sorted(counts[f])
+           if counts[f][j][0] or counts[f][j][1]]
+    wrong = sum(c[0] for row in counts.values() for c in row.values())
+    total = sum(c[2] for row in counts.values() for c in row.values())
+    report.note("(wrong, zero, soft bits) by frame: "
+                + " ".join(f"{f}:{tuple(map(sum, zip(*counts[f].values())))}"
+                           for f in sorted(counts)))
+    report.check(total > 0 and not bad,
+                 f"{len(bad)} symbols with wrong or zero soft bits, {wrong} of {total} "
+                 f"decisions wrong, first (frame, symbol, wrong, zero) {bad[:3]}")
+    report.done()
+
+
+# -----------------------------------------------------------------------------
 # Throughput
 # -----------------------------------------------------------------------------
 

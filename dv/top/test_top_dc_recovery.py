@@ -73,12 +73,15 @@ def check_windows_and_decisions(report, run, located, frames, label):
                              f"{sorted(frames)}")
 
 
-async def late_step_case(dut, cfg, label):
-    """Failures of one late lock step run, or the case not reached."""
+async def late_step_case(dut, cfg, label, seed=None):
+    """Failures of one late lock step run, or the case not reached. The seed
+    draws the antenna gains and the transmitted data."""
     configs = [cfg] * LATE_FRAMES
     num_ant = int(dut.NUM_ANT.value)
-    paths = scenario.flat_gains(np.random.default_rng(cfg.n + 5), num_ant)
-    run = await jump_run(dut, configs, paths, late_first_region(LATE_JUMP), label)
+    if seed is None:
+        seed = cfg.n + LATE_FRAMES
+    paths = scenario.flat_gains(np.random.default_rng(seed), num_ant)
+    run = await jump_run(dut, configs, paths, late_first_region(LATE_JUMP), label, seed=seed)
     report, decoded, windows, base = run["report"], run["decoded"], run["windows"], run["base"]
     stats = run["stats"]
     note_reports(run, label)
@@ -143,11 +146,19 @@ async def late_step_case(dut, cfg, label):
     return report.failures
 
 
+# Eight realizations of antenna gains and data
+
+LATE_SEEDS = tuple(range(2048 + LATE_FRAMES, 2048 + LATE_FRAMES + 8))
+
+
 @cocotb.test()
 async def late_lock_step_recovered(dut):
     """N 2,048, L 8, B 8, first estimate 56 late: windows in the prefix after the first frame."""
     cfg = Config(n=2048, l=8, b=8, d=24, bits=2, k=2)
-    scenario.finish(await late_step_case(dut, cfg, ""))
+    failures = []
+    for seed in LATE_SEEDS:
+        failures += await late_step_case(dut, cfg, f"seed {seed}: ", seed)
+    scenario.finish(failures)
 
 
 # The same jump at N 4,096 with 1024-QAM. The acquisition model times the

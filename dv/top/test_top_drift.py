@@ -173,6 +173,34 @@ def check_decisions(report, run, judged, label):
                           f"decisions wrong")
 
 
+def check_labels(report, run, judged, label):
+    """Every demodulated window of a transmitted frame labelled once and with
+    its frame's configuration, and every symbol of the judged frames windowed."""
+    base, configs = run["base"], run["stimulus"].configs
+    seen = {}
+    for desc, _ in scenario.demodulated(run["windows"]):
+        frame = frame_of(desc, base)
+        if frame < len(configs):
+            seen.setdefault((frame, desc["sym"]), []).append(desc)
+    twice = sorted(key for key, labelled in seen.items() if len(labelled) > 1)
+    report.check(not twice, f"{label}{len(twice)} symbols windowed more than once, first "
+                            f"(frame, symbol) {twice[:3]}")
+    mislabelled = []
+    for (frame, symbol), labelled in sorted(seen.items()):
+        cfg = configs[frame]
+        want = (cfg.n_code, cfg.l_code, cfg.b_code, cfg.d_code, cfg.m_code, cfg.k)
+        if symbol > cfg.k or any((d["n_code"], d["l_code"], d["b_code"], d["d_code"],
+                                  d["m_code"], d["k"]) != want for d in labelled):
+            mislabelled.append((frame, symbol))
+    report.check(not mislabelled, f"{label}{len(mislabelled)} windows labelled with a symbol "
+                                  f"or configuration that their frame does not have, first "
+                                  f"(frame, symbol) {mislabelled[:3]}")
+    missing = sorted((f, j) for f in judged for j in range(configs[f].k + 1)
+                     if (f, j) not in seen)
+    report.check(not missing, f"{label}{len(missing)} symbols of frames {sorted(judged)} not "
+                              f"windowed, first (frame, symbol) {missing[:3]}")
+
+
 def check_isi_free(report, run, located, judged, lowest, label):
     """Window starts of the judged frames in [lowest, 0] from the body."""
     base = run["base"]
@@ -257,13 +285,14 @@ async def noisi_lock_step_group0(dut):
 # Echo at 28 against L 32, then N 1,024 at a named frame
 # -----------------------------------------------------------------------------
 # The ISI-free run is B/2 = 4 samples, where the best subblock ends anywhere
-# over the echo's ISI. Six realizations per build, channel phases and data
-# drawn from the seed.
+# over the echo's ISI. Eight realizations per build, channel phases and data
+# drawn from the seed. The frames after the change leave room for a loss of
+# lock, a new search and two frames judged after the new lock.
 
-ECHO_SEEDS = {2: (3101, 3102, 3103, 3104, 3105, 3106),
-              4: (3201, 3202, 3203, 3204, 3205, 3206)}
+ECHO_SEEDS = {2: (3101, 3102, 3103, 3104, 3105, 3106, 3107, 3108),
+              4: (3201, 3202, 3203, 3204, 3205, 3206, 3207, 3208)}
 ECHO_CHANGE = 3
-ECHO_FRAMES = 6
+ECHO_FRAMES = 8
 
 
 @cocotb.test()
@@ -287,6 +316,7 @@ async def noisi_schedule_echo(dut):
                       for r in run["decoded"] if r["demod"]]
             report.note(f"{label}(frame, symbol, timing, SNR dB) {timing}")
             judged = judged_frames(run, label)
+            check_labels(report, run, judged, label)
             located = scenario.window_offsets(run["stimulus"],
                                               scenario.demodulated(run["windows"]), run["base"])
             note_offsets(run, label, located)
@@ -299,33 +329,37 @@ async def noisi_schedule_echo(dut):
 # -----------------------------------------------------------------------------
 # Echo at 3 against L = B = 8 under 400 ppm
 # -----------------------------------------------------------------------------
-# No part of the prefix is ISI-free here, so the decisions are judged and the
-# window offsets are noted. Nine K 16 frames give 136 symbols after lock.
+# No subblock of B samples is ISI-free here, but the last five samples of the
+# prefix are, and every window must start in them. Ten K 16 frames give 152
+# symbols after lock. Eight realizations per build, four at each sign.
 
-DRIFT_ECHO_CASES = {2: ((4101, 400e-6), (4102, -400e-6), (4103, 400e-6),
-                        (4104, -400e-6), (4105, 400e-6), (4106, -400e-6)),
-                    4: ((4201, 400e-6), (4202, -400e-6), (4203, 400e-6),
-                        (4204, -400e-6), (4205, 400e-6), (4206, -400e-6))}
-DRIFT_ECHO_FRAMES = 9
+DRIFT_ECHO_DELAY = 3
+DRIFT_ECHO_CASES = {2: ((4101, 400e-6), (4102, -400e-6), (4103, 400e-6), (4104, -400e-6),
+                        (4105, 400e-6), (4106, -400e-6), (4107, 400e-6), (4108, -400e-6)),
+                    4: ((4201, 400e-6), (4202, -400e-6), (4203, 400e-6), (4204, -400e-6),
+                        (4205, 400e-6), (4206, -400e-6), (4207, 400e-6), (4208, -400e-6))}
+DRIFT_ECHO_FRAMES = 10
 
 
 @cocotb.test()
 async def noisi_schedule_drift(dut):
-    """N 256, L 8, B 8, 16-QAM, K 16, echo at 3, 400 ppm either way: every
-    decision right after the first demodulated frame."""
+    """N 256, L 8, B 8, 16-QAM, K 16, echo at 3, 400 ppm either way: every window
+    ISI-free and every decision right after the first demodulated frame."""
     cfg = Config(n=256, l=8, b=8, d=12, bits=4, k=16)
     num_ant = int(dut.NUM_ANT.value)
     failures = []
     for seed, drift in DRIFT_ECHO_CASES[num_ant]:
         label = f"seed {seed} {drift * 1e6:+.0f} ppm: "
-        paths = echo_pair(np.random.default_rng(seed), num_ant, 3, 8.0)
+        paths = echo_pair(np.random.default_rng(seed), num_ant, DRIFT_ECHO_DELAY, 8.0)
         run = await offset_run(dut, [cfg] * DRIFT_ECHO_FRAMES, paths, label, seed, drift=drift)
         report = run["report"]
         if run["base"] is not None:
             judged = judged_frames(run, label)
+            check_labels(report, run, judged, label)
             located = scenario.window_offsets(run["stimulus"],
                                               scenario.demodulated(run["windows"]), run["base"])
             note_offsets(run, label, located)
+            check_isi_free(report, run, located, judged, -(cfg.l - DRIFT_ECHO_DELAY), label)
             check_decisions(report, run, judged, label)
         failures += report.failures
     scenario.finish(failures)

@@ -253,13 +253,15 @@ async def play_checked(harness, report, stimulus, cfg, ant_en, label, commit=Non
 
 
 async def jump_run(dut, configs, paths, changes, label, snr=None, writes=(), commit=None,
-                   drift=0.0):
+                   drift=0.0, seed=None):
     harness = await start(dut)
     report = Report(dut._log)
     num_ant = harness.num_ant
     ant_en = (1 << num_ant) - 1
-    stimulus, delay_of = jump_build(configs, num_ant, paths, changes, snr=snr,
-                                    seed=configs[0].n + len(configs), drift=drift)
+    if seed is None:
+        seed = configs[0].n + len(configs)
+    stimulus, delay_of = jump_build(configs, num_ant, paths, changes, snr=snr, seed=seed,
+                                    drift=drift)
     for name, value in writes:
         await harness.write(name, value)
     stats, windows, delivered, decoded, base, first_seq = await play_checked(

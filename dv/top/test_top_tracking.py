@@ -367,7 +367,8 @@ ECHO_DELAY = 28
 
 @cocotb.test()
 async def noisi_echo_new_n(dut):
-    """Echo at 28 against L 32, B 8, N 256 to 512: windows after the change ISI-free."""
+    """Echo at 28 against L 32, B 8, N 256 to 512: windows after the first demodulated
+    frame ISI-free."""
     # The ISI-free run of 4 samples is shorter than B, so every subblock over
     # the echo's ISI scores about the same and the best one need not end at
     # the prefix end.
@@ -415,12 +416,31 @@ async def noisi_echo_new_n(dut):
                  f"{len(bad)} windows of frames {sorted(after)} outside the ISI-free part "
                  f"[{lowest}, 0] of the prefix, first (frame, symbol, offset) {bad[:3]}")
 
+    # windows of the old frames after the first demodulated one
+    demodulated = scenario.demodulated(run["windows"])
+    shown = sorted({(d["frame"] - base) & 0xFFFF for d, _ in demodulated})
+    before = set(range(shown[0] + 1, change)) if shown else set()
+    old_windows = frame_windows(demodulated, base, before)
+    report.check(len(old_windows) == len(before) * (cfg.k + 1),
+                 f"{len(old_windows)} windows in frames {sorted(before)}, expected "
+                 f"{len(before) * (cfg.k + 1)}")
+    located = scenario.window_offsets(run["stimulus"], old_windows, base)
+    lowest = -(cfg.l - ECHO_DELAY)
+    bad = [((d["frame"] - base) & 0xFFFF, d["sym"], o) for d, o in located
+           if not lowest <= o <= 0]
+    report.check(not bad, f"{len(bad)} windows of frames {sorted(before)} outside the "
+                          f"ISI-free part [{lowest}, 0] of the prefix, first (frame, symbol, "
+                          f"offset) {bad[:3]}")
+
     # decisions
     counts = decisions_by_symbol(run["stimulus"], run["windows"], run["delivered"], base)
     for frame in range(1, len(configs)):
         rows = [counts[key] for key in counts if key[0] == frame]
         report.note(f"frame {frame} (N {configs[frame].n}): "
                     f"{sum(r[0] for r in rows)} of {sum(r[2] for r in rows)} decisions wrong")
+    if before:
+        check_clean(report, counts, {(f, j) for f in before for j in range(1, cfg.k + 1)},
+                    "before the change: ")
     judged = {(f, j) for f in after for j in range(1, new.k + 1)}
     check_clean(report, counts, judged, "after the change to N 512: ")
     report.done()
