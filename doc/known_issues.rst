@@ -455,6 +455,20 @@ the run.
        antenna's noise, refused every symbol under a drift not yet learned,
        and left the trackers' rates to learn from refused symbols (design
        review PC1 to PC9).
+   * - Lock on data symbols after a missed preamble (``top/reports_relock_ready``)
+     - At Ta 0.25 the pilots of the receiver's own data symbols, which repeat
+       at lag N/2, can hold the threshold for a reportable run. In one of four
+       realizations at N 256, L 32, D 12, 16-QAM and two antennas, noiseless,
+       the search after a preamble sent as zeros finds a 31-group run on data
+       symbols 14 and 15 (|P|/R up to 0.297, reference coefficient 0.083)
+       674 samples before the next preamble and locks there. Every estimate
+       of that lock then has no ISI-free region, the next preamble check is
+       missed and the receiver locks again one frame later, on both builds
+       (``make test-top``). A run is reported on Ta alone. A peak level on
+       the run's reference group above Ta would reject this run (data runs
+       reached 0.297 and 0.298, preambles at 5 dB went down to 0.387 in a
+       float model of 40 draws), but such a level was not designed or
+       calibrated.
    * - Correlator and acquisition sums over antennas without noise weight (``top/combining_noisy_antenna``, ``top/combining_cfo_noisy_antenna``)
      - The estimator weights its antenna sums by their noise (Channel
        Estimator, Antenna Weights), but the correlator of ``vz_sbc`` and the

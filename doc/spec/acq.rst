@@ -136,8 +136,9 @@ After a loss of lock the restart comes about N/2 + 16 groups after
 hold. The first valid metric then pairs only samples that the input stage
 read at its search gear, so an offset change while locked that has not
 settled at the locked gear cannot pass the threshold test through its older
-half. A lock lost through missed preambles is still regained at the next
-preamble at every K.
+half. The hold therefore still ends before the next preamble at every K
+after a lock lost through missed preambles, and that preamble is found
+unless a run on data symbols is reported first (see Threshold Test).
 
 Every sum after the hold holds only products whose older sample lies at
 least 2N + 8 - N/2 groups after the event, where the search gear has taken
