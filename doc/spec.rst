@@ -238,7 +238,9 @@ illegal configuration commit     rejected, error status, interrupt
 late configuration commit        applied at the next frame with the late flag
 output buffer full at SOS        whole symbol dropped, counted, drop flag on
                                  the next delivered symbol
-report FIFO full                 report dropped, counted
+report half with the early-half  report dropped, counted, only after the
+FIFO full                        report port was stalled (report assembler,
+                                 Drops)
 unmapped APB address             PSLVERR
 ===============================  ============================================
 

@@ -41,6 +41,9 @@ module vz_report_formal #(
   // flags compared on the watched report, all but the FFT saturation flag
   localparam [DESC_FLAG_W-1:0] FLAG_MASK = ~(8'd1 << FLAG_FFT_SAT);
 
+  // longest wait of a resolved head while the port runs with TREADY high
+  localparam HOLD_MAX = 3;
+
   wire                 rp_tvalid;
   wire [RP_DATA_W-1:0] rp_tdata;
   wire [RP_USER_W-1:0] rp_tuser;
@@ -119,10 +122,13 @@ module vz_report_formal #(
   reg [TAG_W-1:0]        w_tag;
   reg [DESC_FLAG_W-1:0]  w_flags;
   reg                    w_demod;
-  reg                    snr_seen;
-  reg [SNR_W-1:0]        snr_last;
+  reg                    w_joined;
+  reg                    w_got;
+  reg [SNR_W-1:0]        w_first;
+  reg                    w_sat_got;
   reg                    w_snr_seen;
   reg [SNR_W-1:0]        w_snr;
+  reg                    w_sat_seen;
 
 `ifdef VZ_FORMAL_FIELDS
   wire w_now     = in_take && !w_chosen && pick && (in_seq == w_key);
@@ -130,8 +136,15 @@ module vz_report_formal #(
   wire w_now     = in_take && !w_chosen && pick;
 `endif
   wire w_lost    = w_now && early_full;
-  wire w_refused = emit && out_full && (head_colour == COLOUR_WATCHED);
-  wire w_emit    = emit && !out_full && (head_colour == COLOUR_WATCHED);
+  wire w_emit    = emit && (head_colour == COLOUR_WATCHED);
+
+  // SNR and FFT saturation flag given for the watched half after the cycle
+  // it was taken and before its join, the first SNR and any flag
+  wire w_held    = w_chosen && !w_dropped && !w_joined;
+  wire w_snr_now = ce_snr_valid && ce_snr_seq == w_key && w_held;
+  wire w_sat_now = fft_valid && fft_sos && fft_desc[DESC_SEQ_LSB +: SEQ_W] == w_key &&
+                   fft_desc[DESC_FLAG_LSB + FLAG_FFT_SAT] &&
+                   !fft_desc[DESC_FLAG_LSB + FLAG_TRAIN] && w_held;
 
   always @* begin
     if (win_rpt_valid) begin
@@ -169,10 +182,13 @@ module vz_report_formal #(
       w_tag       <= {TAG_W{1'b0}};
       w_flags     <= {DESC_FLAG_W{1'b0}};
       w_demod     <= 1'b0;
-      snr_seen    <= 1'b0;
-      snr_last    <= {SNR_W{1'b0}};
+      w_joined    <= 1'b0;
+      w_got       <= 1'b0;
+      w_first     <= {SNR_W{1'b0}};
+      w_sat_got   <= 1'b0;
       w_snr_seen  <= 1'b0;
       w_snr       <= {SNR_W{1'b0}};
+      w_sat_seen  <= 1'b0;
       out_seen    <= 1'b0;
       out_beat    <= 2'd0;
       colour_last <= COLOUR_BEFORE;
@@ -185,19 +201,22 @@ module vz_report_formal #(
         w_flags  <= in_flags;
         w_demod  <= win_rpt_demod;
       end
-      if (w_lost || w_refused)
+      if (w_lost)
         w_dropped <= 1'b1;
-      w_drop_due <= w_lost || w_refused;
+      w_drop_due <= w_lost;
 
-      // SNR state when the watched half is joined
-      if (w_emit) begin
-        w_snr_seen <= snr_seen;
-        w_snr      <= snr_last;
+      // what the watched half is owed, and holds when it is joined
+      if (w_snr_now && !w_got) begin
+        w_got   <= 1'b1;
+        w_first <= ce_snr;
       end
-
-      if (ce_snr_valid && ce_snr_seq == w_key) begin
-        snr_seen <= 1'b1;
-        snr_last <= ce_snr;
+      if (w_sat_now)
+        w_sat_got <= 1'b1;
+      if (w_emit) begin
+        w_joined   <= 1'b1;
+        w_snr_seen <= w_got;
+        w_snr      <= w_first;
+        w_sat_seen <= w_sat_got;
       end
 
       if (xfer) begin
@@ -238,10 +257,20 @@ module vz_report_formal #(
   localparam EH_DEMOD = DESC_W + 2 * OFFSET_W + NCO_W;
   localparam RR_SNR   = EH_DEMOD + 1;
   localparam RR_SNROK = RR_SNR + SNR_W;
-  localparam RR_W     = RR_SNROK + 2;
+  localparam RR_SAT   = RR_SNROK + 1;
+  localparam RR_W     = RR_SAT + 1;
 
   wire [EH_DEMOD:0] early_word [0:EARLY_DEPTH-1];
   wire [RR_W-1:0]   out_word   [0:OUT_DEPTH-1];
+
+  // SNR and flag slots beside the early halves, by position from the head
+  wire [EARLY_AW-1:0] slot_rd = u_dut.slot_rd;
+  wire [EARLY_AW-1:0] slot_wr = u_dut.slot_wr;
+  wire [SEQ_W-1:0]    slot_seq_at [0:EARLY_DEPTH-1];
+  wire [SEQ_W-1:0]    slot_seq    [0:EARLY_DEPTH-1];
+  wire                slot_ok     [0:EARLY_DEPTH-1];
+  wire                slot_sat    [0:EARLY_DEPTH-1];
+  wire [SNR_W-1:0]    slot_snr    [0:EARLY_DEPTH-1];
 
   genvar e;
   generate
@@ -249,6 +278,14 @@ module vz_report_formal #(
       wire [EARLY_AW-1:0] slot = early_rd + e;
       assign early_word[e]   = u_dut.u_early.g_flops.mem[slot];
       assign early_colour[e] = early_word[e][DESC_FRAME_LSB +: 2];
+      assign slot_seq_at[e]  = u_dut.g_slot[e].g_held.seq;
+    end
+    for (e = 0; e < EARLY_DEPTH; e = e + 1) begin : g_held
+      wire [EARLY_AW-1:0] slot = early_rd + e;
+      assign slot_seq[e] = slot_seq_at[slot];
+      assign slot_ok[e]  = u_dut.slot_ok[slot];
+      assign slot_sat[e] = u_dut.slot_sat[slot];
+      assign slot_snr[e] = u_dut.slot_snr[slot*SNR_W +: SNR_W];
     end
     for (e = 0; e < OUT_DEPTH; e = e + 1) begin : g_out
       wire [OUT_AW-1:0] slot = out_rd + e;
@@ -314,26 +351,43 @@ module vz_report_formal #(
 `ifdef VZ_FORMAL_FIELDS
   reg early_fields_ok;
   reg out_fields_ok;
+  reg slots_aligned;
+  reg early_watched;
+  reg out_watched;
 
   always @* begin
     early_fields_ok = 1'b1;
     out_fields_ok   = 1'b1;
+    slots_aligned   = 1'b1;
+    early_watched   = 1'b0;
+    out_watched     = 1'b0;
     for (i = 0; i < EARLY_DEPTH; i = i + 1) begin
+      if (i < early_count && early_colour[i] == COLOUR_WATCHED)
+        early_watched = 1'b1;
+      if (i < early_count && slot_seq[i] != early_word[i][DESC_SEQ_LSB +: SEQ_W])
+        slots_aligned = 1'b0;
       if (i < early_count && early_colour[i] == COLOUR_WATCHED &&
           !(early_word[i][DESC_SEQ_LSB +: SEQ_W] == w_key &&
             early_word[i][DESC_TAG_LSB +: TAG_W] == w_tag &&
             (early_word[i][DESC_FLAG_LSB +: DESC_FLAG_W] & FLAG_MASK) == (w_flags & FLAG_MASK) &&
-            early_word[i][EH_DEMOD] == w_demod))
+            early_word[i][EH_DEMOD] == w_demod &&
+            early_word[i][DESC_FLAG_LSB + FLAG_FFT_SAT] == w_flags[FLAG_FFT_SAT] &&
+            slot_ok[i] == w_got && (!w_got || slot_snr[i] == w_first) &&
+            slot_sat[i] == w_sat_got))
         early_fields_ok = 1'b0;
     end
     for (i = 0; i < OUT_DEPTH; i = i + 1) begin
+      if (i < out_count && out_colour_q[i] == COLOUR_WATCHED)
+        out_watched = 1'b1;
       if (i < out_count && out_colour_q[i] == COLOUR_WATCHED &&
           !(out_word[i][DESC_SEQ_LSB +: SEQ_W] == w_key &&
             out_word[i][DESC_TAG_LSB +: TAG_W] == w_tag &&
             (out_word[i][DESC_FLAG_LSB +: DESC_FLAG_W] & FLAG_MASK) == (w_flags & FLAG_MASK) &&
             out_word[i][EH_DEMOD] == w_demod &&
-            (!out_word[i][RR_SNROK] ||
-             (w_demod && w_snr_seen && out_word[i][RR_SNR +: SNR_W] == w_snr))))
+            out_word[i][DESC_FLAG_LSB + FLAG_FFT_SAT] == w_flags[FLAG_FFT_SAT] &&
+            out_word[i][RR_SNROK] == (w_demod && w_snr_seen) &&
+            (!out_word[i][RR_SNROK] || out_word[i][RR_SNR +: SNR_W] == w_snr) &&
+            out_word[i][RR_SAT] == (w_demod && w_sat_seen)))
         out_fields_ok = 1'b0;
     end
   end
@@ -354,12 +408,14 @@ module vz_report_formal #(
       i_out_count: assert (out_count <= OUT_DEPTH &&
                            out_wr == out_rd + out_count[OUT_AW-1:0] &&
                            out_empty == (out_count == 0));
+      i_slot_ptr: assert (slot_rd == early_rd && slot_wr == early_wr);
 
       // colours held
       i_sorted: assert (held_sorted);
       i_watched_held: assert (held_watched == (w_chosen && !w_dropped && !w_popped));
       if (!w_chosen) begin
-        i_none_after: assert (!held_after && !w_shown && !w_dropped && !w_popped);
+        i_none_after: assert (!held_after && !w_shown && !w_dropped && !w_popped && !w_joined &&
+                              !w_got && !w_sat_got);
       end
       if (w_shown) begin
         i_none_before: assert (!held_before);
@@ -406,7 +462,9 @@ module vz_report_formal #(
                                  (out_flags & FLAG_MASK) ==
                                  (head_word[DESC_FLAG_LSB +: DESC_FLAG_W] & FLAG_MASK) &&
                                  out_demod == head_word[EH_DEMOD] &&
-                                 out_snr_ok == head_word[RR_SNROK]);
+                                 out_snr_ok == head_word[RR_SNROK] &&
+                                 out_flags[FLAG_FFT_SAT] ==
+                                 (head_word[DESC_FLAG_LSB + FLAG_FFT_SAT] || head_word[RR_SAT]));
 `endif
         end
 `ifdef VZ_FORMAL_FIELDS
@@ -425,12 +483,12 @@ module vz_report_formal #(
       // fields of the watched entry wherever it is held
       i_early_fields: assert (early_fields_ok);
       i_out_fields: assert (out_fields_ok);
-      if (u_dut.snr_pend && u_dut.snr_seq_q == w_key) begin
-        i_snr_held: assert (snr_seen && u_dut.snr_q == snr_last);
+      i_slots: assert (slots_aligned);
+      if (w_shown && !w_popped) begin
+        i_pkt_snr: assert (pkt_snr_ok == (w_demod && w_snr_seen));
       end
-      if (w_shown && !w_popped && pkt_snr_ok) begin
-        i_pkt_snr: assert (w_demod && w_snr_seen);
-      end
+      i_joined: assert (early_watched == (w_chosen && !w_dropped && !w_joined) &&
+                        (out_watched || w_popped) == (w_chosen && !w_dropped && w_joined));
 `endif
       if (w_shown && !w_popped) begin
         i_watched_head: assert (!out_empty && out_colour_q[0] == COLOUR_WATCHED);
@@ -451,18 +509,32 @@ module vz_report_formal #(
   reg quiet_q;
   reg valid_q;
   reg take_q;
+  reg refused_q;
+  reg [2:0] hold_run;
+
+  // A resolved head that is not joined waits for room in the output FIFO.
+  // The count restarts when TREADY is low or the port does not run.
+  wire head_waits = !u_dut.early_empty && u_dut.resolved && !emit;
+  wire port_runs  = rp_tready && !reg_srst_req && dut_state == 2'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_q   <= 1'b0;
-      quiet_q <= 1'b0;
-      valid_q <= 1'b0;
-      take_q  <= 1'b0;
+      req_q     <= 1'b0;
+      quiet_q   <= 1'b0;
+      valid_q   <= 1'b0;
+      take_q    <= 1'b0;
+      refused_q <= 1'b0;
+      hold_run  <= 3'd0;
     end else begin
-      req_q   <= reg_srst_req;
-      quiet_q <= rp_quiet;
-      valid_q <= rp_tvalid;
-      take_q  <= xfer;
+      req_q     <= reg_srst_req;
+      quiet_q   <= rp_quiet;
+      valid_q   <= rp_tvalid;
+      take_q    <= xfer;
+      refused_q <= win_rpt_valid && early_full;
+      if (head_waits && port_runs)
+        hold_run <= (hold_run == 3'd7) ? 3'd7 : hold_run + 3'd1;
+      else
+        hold_run <= 3'd0;
     end
   end
 
@@ -519,9 +591,11 @@ module vz_report_formal #(
           a_w_tag: assert (out_tag == w_tag);
           a_w_flags: assert ((out_flags & FLAG_MASK) == (w_flags & FLAG_MASK));
           a_w_demod: assert (out_demod == w_demod);
-          if (out_snr_ok) begin
-            a_w_snr_due: assert (w_demod && w_snr_seen);
-          end
+          // the SNR and flag given while it waited are neither lost nor
+          // taken from another symbol
+          a_w_snr_kept: assert (out_snr_ok == (w_demod && w_snr_seen));
+          a_w_sat: assert (out_flags[FLAG_FFT_SAT] ==
+                           (w_flags[FLAG_FFT_SAT] || (w_demod && w_sat_seen)));
         end
 `endif
       end
@@ -537,6 +611,18 @@ module vz_report_formal #(
       // a dropped watched half is signalled
       if (w_drop_due) begin
         a_w_drop_pulse: assert (rp_drop);
+      end
+
+      // the output FIFO never refuses a report, so a report is dropped only
+      // when its half finds the early-half FIFO full
+      a_out_room: assert (!(emit && out_full));
+      a_drop_cause: assert (rp_drop == refused_q);
+
+      // while the port runs with TREADY high, a resolved head is joined
+      // within HOLD_MAX + 1 cycles
+      a_hold_short: assert (hold_run <= HOLD_MAX);
+      if (hold_run != 3'd0 && out_full) begin
+        i_hold_beat: assert (dut_beat >= hold_run);
       end
     end
   end

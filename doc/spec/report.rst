@@ -44,30 +44,52 @@ Join
 
 Every window report half is pushed into the early-half FIFO with the CFO.
 Its depth is ceil((2·2^LOG2_NMAX + 64) / 263) + 1, which is 33 in the large
-build and 17 in the small one. Each ``fft_sos`` pushes its sequence number
-and saturation flag into an eight-entry FIFO, except that of a tracking-only
-symbol, which is never demodulated, and one that arrives while the early-half
-FIFO is empty, whose half has then already been reported. An SNR is held in one register
-until its symbol reaches the head of the early-half FIFO. All sequence
-comparisons take the difference modulo 2^16 as a signed number.
+build and 17 in the small one. Beside each entry a slot holds the half's
+sequence number, its SNR with a present bit and its FFT saturation flag. An
+SNR is written into every held slot with its sequence number that has no SNR
+yet, so the first one stays. Each ``fft_sos`` with FLAG_FFT_SAT, except that
+of a tracking-only symbol, sets the flag of every held slot with its sequence
+number. An SNR or flag that arrives in or before the cycle its half is taken,
+or after its half has left, is not kept. The sequence number of the latest
+SNR is also kept. All sequence comparisons take the difference modulo 2^16 as
+a signed number.
 
 In every cycle the head half is resolved as follows.
 
-1. A half with ``win_rpt_demod`` = 0 is reported at once, without SNR.
-2. A demodulated half whose SNR is held is reported with it, and the SNR is
-   consumed.
-3. A demodulated half while a newer SNR is held lost its own SNR, and is
-   reported without SNR. The held SNR stays for the next half.
-4. A held SNR older than the head demodulated half is discarded.
-5. Otherwise the head waits.
+1. A half with ``win_rpt_demod`` = 0 is reported without SNR and without
+   saturation flag.
+2. A demodulated half whose slot holds an SNR is reported with it and with
+   the slot's saturation flag.
+3. A demodulated half without SNR is reported without one, with the slot's
+   saturation flag, once the latest SNR is for its own or a newer symbol.
+4. Otherwise the head waits.
 
-Saturation entries older than the head demodulated half are discarded first.
-An entry with the head's sequence number sets FLAG_FFT_SAT in the report and
-is consumed with it. Reports therefore leave in the order of the window
-report halves. A report goes into an eight-entry output FIFO. When that FIFO
-is full, or when a half finds the early-half FIFO full, the report is
-dropped and ``rp_drop`` pulses once. Bound checks assert that the early-half
-and saturation FIFOs are never full when written.
+A latest SNR older than the head demodulated half is discarded. A resolved
+head enters the eight-entry output FIFO, and it is held in the early-half
+FIFO while the output FIFO is full. Reports therefore leave in the order of
+the window report halves, and a waiting half never loses an SNR or a flag.
+
+Drops
+-----
+
+A report is dropped only when its half arrives while the early-half FIFO is
+full. The half is not taken, and ``rp_drop`` pulses once in the next cycle.
+No report is ever dropped at the output FIFO.
+
+While TREADY is high and no soft reset is requested, a resolved head waits
+at most three cycles for room in the output FIFO. The port sends a report in
+three cycles, and halves arrive at least 263 pushes apart, which is at least
+1,052 cycles because a push takes a four-cycle frame. Every half therefore
+leaves the early-half FIFO within three cycles after the SNR latency that the
+depth above counts, and that depth leaves 160 pushes in the large build and
+48 in the small one beyond it. A half is refused only when TREADY was low or
+a soft reset was requested within the last 3·(EARLY_DEPTH + 8 + 1) cycles,
+which is 126 cycles in the large build and 78 in the small one.
+
+While the port is stalled, the output FIFO and the early-half FIFO hold
+8 + EARLY_DEPTH reports (41 in the large build, 25 in the small one),
+counting a report whose beats are being sent. Every later half is dropped
+until a report leaves the port.
 
 Packet
 ------
@@ -92,16 +114,16 @@ request stays high, until ``rst_n``.
 A request that falls before ``rst_n`` is withdrawn. A close-out that has
 begun still runs to its end, ``rp_quiet`` is not raised once the request is
 low and falls in the cycle after the request falls, and the port resumes
-with the next report in the output FIFO. Every report held in the three
+with the next report in the output FIFO. Every report held in the two
 FIFOs or joined while the request was high is delivered in order. Only the
 remaining beats of the cut report are lost, and the cut report counts as
-neither delivered nor dropped. A report refused by a full output or
-early-half FIFO while the request was high is counted by ``rp_drop`` as at
-any other time. The close-out states are those of the output buffer.
+neither delivered nor dropped. A half refused by a full early-half FIFO
+while the request was high is counted by ``rp_drop`` as at any other time.
+The close-out states are those of the output buffer.
 
 Reset
 -----
 
-``rst_n`` empties the three FIFOs, clears the held SNR, the beat counter, the
-port and the close-out state. TVALID is low while it is low, and a half in
+``rst_n`` empties both FIFOs and their slots, clears the latest SNR, the beat
+counter, the port and the close-out state. TVALID is low while it is low, and a half in
 the first cycle after reset is taken normally.

@@ -14,10 +14,33 @@ module vz_report_sva (
   input wire        reg_srst_req,
   input wire        win_rpt_valid,
   input wire        early_full,
-  input wire        fft_start,
-  input wire        sat_full,
+  input wire        emit,
+  input wire        out_full,
+  input wire [6:0]  early_count,
+  input wire [5:0]  slot_wr,
+  input wire [5:0]  slot_rd,
   input wire [1:0]  beat
 );
+
+  parameter EARLY_DEPTH = 33;
+  parameter OUT_DEPTH   = 8;
+
+  // Cycles after a stall within which the held reports can still fill the
+  // early-half FIFO
+  localparam STALL_SPAN = 3 * (EARLY_DEPTH + OUT_DEPTH + 1);
+  localparam SPAN_W     = $clog2(STALL_SPAN + 1);
+
+  // cycles in a row with TREADY high and no soft reset request
+  reg [SPAN_W-1:0] ready_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n)
+      ready_run <= {SPAN_W{1'b0}};
+    else if (!rp_tready || reg_srst_req)
+      ready_run <= {SPAN_W{1'b0}};
+    else if (ready_run != STALL_SPAN[SPAN_W-1:0])
+      ready_run <= ready_run + 1'b1;
+  end
 
   // AXI4-Stream: a presented beat stays, unchanged, until taken
   a_valid_held: assert property (@(posedge clk) disable iff (!rst_n)
@@ -49,15 +72,23 @@ module vz_report_sva (
   a_beat_range: assert property (@(posedge clk) disable iff (!rst_n)
     beat != 2'd3);
 
-  // the early-half FIFO is sized for every symbol in flight
+  // the output FIFO never refuses a report, and the early-half FIFO, sized
+  // for every symbol in flight, refuses a half only after a stall
+  a_out_room: assert property (@(posedge clk) disable iff (!rst_n)
+    emit |-> !out_full);
   a_early_room: assert property (@(posedge clk) disable iff (!rst_n)
-    win_rpt_valid |-> !early_full);
-  a_sat_room: assert property (@(posedge clk) disable iff (!rst_n)
-    fft_start |-> !sat_full);
+    (win_rpt_valid && early_full) |-> ready_run != STALL_SPAN[SPAN_W-1:0]);
+
+  // the SNR slots move with the early-half entries
+  a_slots_follow: assert property (@(posedge clk) disable iff (!rst_n)
+    (slot_wr + EARLY_DEPTH - slot_rd) % EARLY_DEPTH == early_count % EARLY_DEPTH);
 
 endmodule
 
-bind vz_report vz_report_sva u_vz_report_sva (
+bind vz_report vz_report_sva #(
+  .EARLY_DEPTH   (EARLY_DEPTH),
+  .OUT_DEPTH     (OUT_DEPTH)
+) u_vz_report_sva (
   .clk           (clk),
   .rst_n         (rst_n),
   .rp_tvalid     (rp_tvalid),
@@ -69,8 +100,11 @@ bind vz_report vz_report_sva u_vz_report_sva (
   .reg_srst_req  (reg_srst_req),
   .win_rpt_valid (win_rpt_valid),
   .early_full    (early_full),
-  .fft_start     (fft_valid & fft_sos & ~fft_desc[DESC_FLAG_LSB + FLAG_TRAIN]),
-  .sat_full      (sat_full),
+  .emit          (emit),
+  .out_full      (out_full),
+  .early_count   (7'(early_count)),
+  .slot_wr       (6'(slot_wr)),
+  .slot_rd       (6'(slot_rd)),
   .beat          (beat)
 );
 
@@ -80,8 +114,10 @@ bind vz_report vz_report_sva u_vz_report_sva (
 
 // The checker queues every half taken and every report sent, so each emitted
 // half is compared with the oldest one taken and each packet with the oldest
-// report kept. A close-out beat retires the report it cuts, and checking goes
-// on through a withdrawn request.
+// report kept. The SNR and saturation flag owed to a half are those given
+// after the cycle it was taken and before its join, the first SNR and any
+// flag. A close-out beat retires the report it cuts, and checking goes on
+// through a withdrawn request.
 module vz_report_order_sva (
   input wire        clk,
   input wire        rst_n,
@@ -90,9 +126,11 @@ module vz_report_order_sva (
   input wire [91:0] win_rpt_desc,
   input wire        win_rpt_demod,
   input wire        emit,
-  input wire        out_full,
   input wire [91:0] head_desc,
   input wire        head_demod,
+  input wire        fft_valid,
+  input wire        fft_sos,
+  input wire [91:0] fft_desc,
   input wire        ce_snr_valid,
   input wire [15:0] ce_snr_seq,
   input wire [15:0] ce_snr,
@@ -113,7 +151,7 @@ module vz_report_order_sva (
   localparam Q_N   = 1 << Q_A;
   localparam KEY_W = SEQ_W + TAG_W + DESC_FLAG_W + 1;
 
-  // flags compared on every report, all but the FFT saturation flag
+  // flags compared on every report key, all but the FFT saturation flag
   localparam [DESC_FLAG_W-1:0] FLAG_MASK = ~(8'd1 << FLAG_FFT_SAT);
 
   function automatic [KEY_W-1:0] half_key(input [91:0] desc, input demod);
@@ -124,12 +162,13 @@ module vz_report_order_sva (
   wire off = !rst_n;
 
   // ---------------------------------------------------------------------------
-  // Halves taken, reports kept and SNRs given
+  // Halves taken, reports kept, SNRs and flags owed
   // ---------------------------------------------------------------------------
-  reg [KEY_W-1:0] half_q   [0:Q_N-1];
-  reg [KEY_W-1:0] rpt_q    [0:Q_N-1];
-  reg             rpt_ok_q [0:Q_N-1];
+  reg [KEY_W-1:0] half_q    [0:Q_N-1];
+  reg [KEY_W-1:0] rpt_q     [0:Q_N-1];
+  reg             rpt_ok_q  [0:Q_N-1];
   reg [SNR_W-1:0] rpt_snr_q [0:Q_N-1];
+  reg             rpt_sat_q [0:Q_N-1];
   reg [Q_A:0]     half_wr;
   reg [Q_A:0]     half_rd;
   reg [Q_A:0]     rpt_wr;
@@ -138,16 +177,21 @@ module vz_report_order_sva (
   reg             pkt_ok;
   reg             drop_due;
 
-  // last SNR given for each of the 256 latest sequence numbers
-  reg             snr_known [0:255];
-  reg [SEQ_W-1:0] snr_seq   [0:255];
-  reg [SNR_W-1:0] snr_value [0:255];
+  // held halves by the low byte of their sequence number
+  reg             held      [0:255];
+  reg [SEQ_W-1:0] held_seq  [0:255];
+  reg             held_ok   [0:255];
+  reg [SNR_W-1:0] held_snr  [0:255];
+  reg             held_sat  [0:255];
 
   wire [KEY_W-1:0] head_key   = half_key(head_desc, head_demod);
   wire [KEY_W-1:0] half_front = half_q[half_rd[Q_A-1:0]];
   wire [KEY_W-1:0] rpt_front  = rpt_q[rpt_rd[Q_A-1:0]];
   wire [SEQ_W-1:0] head_seq   = head_desc[DESC_SEQ_LSB +: SEQ_W];
+  wire [SEQ_W-1:0] in_seq     = win_rpt_desc[DESC_SEQ_LSB +: SEQ_W];
+  wire [SEQ_W-1:0] fft_seq    = fft_desc[DESC_SEQ_LSB +: SEQ_W];
   wire             head_ok    = rp_tdata[RPD_SNROK_BIT];
+  wire             head_sat   = rp_tdata[RPD_FLAG_LSB + FLAG_FFT_SAT];
   wire [KEY_W-1:0] out_key    = {rp_tdata[RPD_SEQ_LSB +: SEQ_W], rp_tdata[RPD_TAG_LSB +: TAG_W],
                                  rp_tdata[RPD_FLAG_LSB +: DESC_FLAG_W] & FLAG_MASK,
                                  rp_tdata[RPD_DEMOD_BIT]};
@@ -155,10 +199,15 @@ module vz_report_order_sva (
   wire             cut        = rp_tvalid && rp_tready && rp_abort;
   wire             half_empty = half_wr == half_rd;
   wire             rpt_empty  = rpt_wr == rpt_rd;
+  wire             sat_given  = fft_valid && fft_sos && fft_desc[DESC_FLAG_LSB + FLAG_FFT_SAT] &&
+                                !fft_desc[DESC_FLAG_LSB + FLAG_TRAIN];
 
-  // SNR the joiner owes the emitted half, if any
+  // what the emitted half is owed
   wire [7:0]       head_index = head_seq[7:0];
-  wire             snr_due    = snr_known[head_index] && snr_seq[head_index] == head_seq;
+  wire             head_held  = held[head_index] && held_seq[head_index] == head_seq;
+  wire             owed_ok    = head_demod && head_held && held_ok[head_index];
+  wire             owed_sat   = head_desc[DESC_FLAG_LSB + FLAG_FFT_SAT] ||
+                                (head_demod && head_held && held_sat[head_index]);
 
   integer n;
 
@@ -172,25 +221,37 @@ module vz_report_order_sva (
       pkt_ok   <= 1'b0;
       drop_due <= 1'b0;
       for (n = 0; n < 256; n = n + 1)
-        snr_known[n] <= 1'b0;
+        held[n] <= 1'b0;
     end else begin
-      drop_due <= (emit && out_full) || early_lost;
+      drop_due <= early_lost;
+
+      // SNR and flag given while held, then the join and the take
+      if (ce_snr_valid && held[ce_snr_seq[7:0]] && !held_ok[ce_snr_seq[7:0]] &&
+          held_seq[ce_snr_seq[7:0]] == ce_snr_seq) begin
+        held_ok[ce_snr_seq[7:0]]  <= 1'b1;
+        held_snr[ce_snr_seq[7:0]] <= ce_snr;
+      end
+      if (sat_given && held[fft_seq[7:0]] && held_seq[fft_seq[7:0]] == fft_seq)
+        held_sat[fft_seq[7:0]] <= 1'b1;
+      if (emit && head_held)
+        held[head_index] <= 1'b0;
       if (early_push) begin
         half_q[half_wr[Q_A-1:0]] <= half_key(win_rpt_desc, win_rpt_demod);
         half_wr <= half_wr + 1'b1;
+        held[in_seq[7:0]]     <= 1'b1;
+        held_seq[in_seq[7:0]] <= in_seq;
+        held_ok[in_seq[7:0]]  <= 1'b0;
+        held_sat[in_seq[7:0]] <= 1'b0;
       end
+
       if (emit && !half_empty)
         half_rd <= half_rd + 1'b1;
-      if (emit && !out_full) begin
+      if (emit) begin
         rpt_q[rpt_wr[Q_A-1:0]]     <= head_key;
-        rpt_ok_q[rpt_wr[Q_A-1:0]]  <= snr_due && head_demod;
-        rpt_snr_q[rpt_wr[Q_A-1:0]] <= snr_value[head_index];
+        rpt_ok_q[rpt_wr[Q_A-1:0]]  <= owed_ok;
+        rpt_snr_q[rpt_wr[Q_A-1:0]] <= held_snr[head_index];
+        rpt_sat_q[rpt_wr[Q_A-1:0]] <= owed_sat;
         rpt_wr <= rpt_wr + 1'b1;
-      end
-      if (ce_snr_valid) begin
-        snr_known[ce_snr_seq[7:0]] <= 1'b1;
-        snr_seq[ce_snr_seq[7:0]]   <= ce_snr_seq;
-        snr_value[ce_snr_seq[7:0]] <= ce_snr;
       end
       if (take) begin
         beat <= rp_tlast ? 2'd0 : beat + 2'd1;
@@ -224,23 +285,26 @@ module vz_report_order_sva (
   a_packet_last: assert property (@(posedge clk) disable iff (off)
     (rp_tvalid && !rp_abort) |-> rp_tlast == (beat == 2'd2));
 
-  // an SNR is reported only with a demodulated half, and it is the latest one
-  // given for that sequence number before the join
+  // a demodulated half carries exactly the SNR and flag owed to it, so none
+  // is lost or overwritten while it waits
   a_snr_owed: assert property (@(posedge clk) disable iff (off)
-    (rp_tvalid && !rp_abort && beat == 2'd0 && !rpt_empty && head_ok) |->
-      rpt_ok_q[rpt_rd[Q_A-1:0]]);
+    (rp_tvalid && !rp_abort && beat == 2'd0 && !rpt_empty) |->
+      head_ok == rpt_ok_q[rpt_rd[Q_A-1:0]]);
   a_snr_value: assert property (@(posedge clk) disable iff (off)
     (rp_tvalid && !rp_abort && beat == 2'd1 && !rpt_empty) |->
       rp_tdata[RPD_SNR_LSB +: SNR_W] ==
       (pkt_ok ? rpt_snr_q[rpt_rd[Q_A-1:0]] : {SNR_W{1'b0}}));
+  a_sat_owed: assert property (@(posedge clk) disable iff (off)
+    (rp_tvalid && !rp_abort && beat == 2'd0 && !rpt_empty) |->
+      head_sat == rpt_sat_q[rpt_rd[Q_A-1:0]]);
 
   // a close-out beat only cuts an open packet
   a_cut_open: assert property (@(posedge clk) disable iff (off)
     (rp_tvalid && rp_abort) |-> (beat != 2'd0 && !rpt_empty));
 
-  // every report lost is signalled
+  // every half refused is signalled, and nothing else
   a_drop_signalled: assert property (@(posedge clk) disable iff (off)
-    drop_due |-> rp_drop);
+    rp_drop == drop_due);
 
 endmodule
 
@@ -252,9 +316,11 @@ bind vz_report vz_report_order_sva u_vz_report_order_sva (
   .win_rpt_desc  (win_rpt_desc),
   .win_rpt_demod (win_rpt_demod),
   .emit          (emit),
-  .out_full      (out_full),
   .head_desc     (early_head[EH_DESC +: DESC_W]),
   .head_demod    (head_demod),
+  .fft_valid     (fft_valid),
+  .fft_sos       (fft_sos),
+  .fft_desc      (fft_desc),
   .ce_snr_valid  (ce_snr_valid),
   .ce_snr_seq    (ce_snr_seq),
   .ce_snr        (ce_snr),

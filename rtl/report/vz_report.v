@@ -47,7 +47,6 @@ module vz_report #(
   // pipeline over the shortest symbol spacing of 263 groups
   localparam PIPE        = 64;
   localparam EARLY_DEPTH = (2 * (1 << LOG2_NMAX) + PIPE + 262) / 263 + 1;
-  localparam SAT_DEPTH   = 8;
   localparam OUT_DEPTH   = 8;
 
   // early half: {demod, cfo, spread, timing, descriptor}
@@ -64,7 +63,7 @@ module vz_report #(
   localparam RR_SAT      = RR_SNROK + 1;
   localparam RR_W        = RR_SAT + 1;
 
-  localparam SAT_W       = SEQ_W + 1;
+  localparam HELD_W      = $clog2(EARLY_DEPTH);
 
   // close-out states
   localparam [1:0] ST_RUN   = 2'd0;
@@ -85,7 +84,10 @@ module vz_report #(
   wire              early_push;
   wire              early_pop;
   wire              early_lost;
+  // Count kept for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(EARLY_DEPTH):0] early_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign early_push = win_rpt_valid & ~early_full;
   assign early_lost = win_rpt_valid & early_full;
@@ -106,58 +108,89 @@ module vz_report #(
   );
 
   // ===========================================================================
-  // FFT saturation flags by seq
+  // SNR and saturation flag of every held half
   // ===========================================================================
-  wire              sat_full;
-  wire              sat_empty;
-  wire [SAT_W-1:0]  sat_head;
-  wire              sat_push;
-  wire              sat_pop;
-  // Count kept for the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(SAT_DEPTH):0] sat_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The slots move with the early-half FIFO entries. An SNR is written only
+  // into a slot without one, because after a long stall an SNR of a symbol
+  // 2^16 later carries the same sequence number.
+  reg  [HELD_W-1:0]            slot_wr;
+  reg  [HELD_W-1:0]            slot_rd;
+  wire [(1<<HELD_W)-1:0]       slot_ok;
+  wire [(1<<HELD_W)-1:0]       slot_sat;
+  wire [(1<<HELD_W)*SNR_W-1:0] slot_snr;
+  wire                         sat_seen;
+  wire [SEQ_W-1:0]             sat_seq;
 
-  // A flag that arrives while no half is held belongs to a half that has
-  // already been reported, so it is not kept.
-  assign sat_push = fft_valid & fft_sos & ~sat_full
-                  & ~fft_desc[DESC_FLAG_LSB + FLAG_TRAIN]
-                  & (early_count != {($clog2(EARLY_DEPTH)+1){1'b0}});
+  assign sat_seen = fft_valid & fft_sos & ~fft_desc[DESC_FLAG_LSB + FLAG_TRAIN]
+                  & fft_desc[DESC_FLAG_LSB + FLAG_FFT_SAT];
+  assign sat_seq  = fft_desc[DESC_SEQ_LSB +: SEQ_W];
 
-  vz_fifo #(
-    .DEPTH   (SAT_DEPTH),
-    .WIDTH   (SAT_W)
-  ) u_sat (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .wr_en   (sat_push),
-    .wr_data ({fft_desc[DESC_FLAG_LSB + FLAG_FFT_SAT], fft_desc[DESC_SEQ_LSB +: SEQ_W]}),
-    .full    (sat_full),
-    .rd_en   (sat_pop),
-    .rd_data (sat_head),
-    .empty   (sat_empty),
-    .count   (sat_count)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_wr <= {HELD_W{1'b0}};
+      slot_rd <= {HELD_W{1'b0}};
+    end else begin
+      if (early_push)
+        slot_wr <= (slot_wr == EARLY_DEPTH[HELD_W-1:0] - 1'b1) ? {HELD_W{1'b0}} : slot_wr + 1'b1;
+      if (early_pop)
+        slot_rd <= (slot_rd == EARLY_DEPTH[HELD_W-1:0] - 1'b1) ? {HELD_W{1'b0}} : slot_rd + 1'b1;
+    end
+  end
 
-  // ===========================================================================
-  // SNR, held until its symbol reaches the head
-  // ===========================================================================
-  reg               snr_pend;
-  reg [SEQ_W-1:0]   snr_seq_q;
-  reg [SNR_W-1:0]   snr_q;
+  // slots past EARLY_DEPTH read as empty
+  genvar slot;
+  generate
+    for (slot = 0; slot < (1 << HELD_W); slot = slot + 1) begin : g_slot
+      if (slot < EARLY_DEPTH) begin : g_held
+        localparam [HELD_W-1:0] INDEX = slot;
+
+        reg  [SEQ_W-1:0] seq;
+        reg              ok;
+        reg  [SNR_W-1:0] snr;
+        reg              sat;
+        wire             taken   = early_push & (slot_wr == INDEX);
+        wire             snr_hit = ce_snr_valid & ~ok & (seq == ce_snr_seq);
+        wire             sat_hit = sat_seen & (seq == sat_seq);
+
+        always @(posedge clk) begin
+          if (taken) begin
+            seq <= win_rpt_desc[DESC_SEQ_LSB +: SEQ_W];
+            ok  <= 1'b0;
+            sat <= 1'b0;
+          end else begin
+            if (snr_hit) begin
+              ok  <= 1'b1;
+              snr <= ce_snr;
+            end
+            if (sat_hit)
+              sat <= 1'b1;
+          end
+        end
+
+        assign slot_ok[slot]                 = ok;
+        assign slot_sat[slot]                = sat;
+        assign slot_snr[slot*SNR_W +: SNR_W] = snr;
+      end else begin : g_none
+        assign slot_ok[slot]                 = 1'b0;
+        assign slot_sat[slot]                = 1'b0;
+        assign slot_snr[slot*SNR_W +: SNR_W] = {SNR_W{1'b0}};
+      end
+    end
+  endgenerate
 
   // ===========================================================================
   // Join
   // ===========================================================================
+  reg               snr_pend;
+  reg [SEQ_W-1:0]   snr_seq_q;
   wire [SEQ_W-1:0]  head_seq;
   wire              head_demod;
+  wire              head_ok;
   wire [SEQ_W-1:0]  snr_ahead;
-  wire [SEQ_W-1:0]  sat_ahead;
   wire              snr_match;
   wire              snr_newer;
   wire              snr_stale;
-  wire              sat_stale;
-  wire              sat_match;
+  wire              resolved;
   wire              emit;
   wire              emit_snr;
   wire [RR_W-1:0]   report;
@@ -172,41 +205,39 @@ module vz_report #(
 
   assign head_seq   = early_head[EH_DESC + DESC_SEQ_LSB +: SEQ_W];
   assign head_demod = early_head[EH_DEMOD];
+  assign head_ok    = slot_ok[slot_rd];
 
   // sequence distances modulo 2^16, read as signed
   assign snr_ahead  = snr_seq_q - head_seq;
-  assign sat_ahead  = sat_head[SEQ_W-1:0] - head_seq;
   assign snr_match  = snr_pend & (snr_ahead == {SEQ_W{1'b0}});
   assign snr_newer  = snr_pend & ~snr_ahead[SEQ_W-1] & ~snr_match;
   assign snr_stale  = snr_pend & ~early_empty & head_demod & snr_ahead[SEQ_W-1];
-  assign sat_stale  = ~sat_empty & ~early_empty & head_demod & sat_ahead[SEQ_W-1];
-  assign sat_match  = ~sat_empty & (sat_ahead == {SEQ_W{1'b0}});
 
-  // A demodulated symbol waits for its SNR; a newer SNR means its own was lost
-  assign emit       = ~early_empty & ~sat_stale
-                    & (~head_demod | snr_match | snr_newer);
+  // A demodulated half goes without SNR once the latest SNR is its own or a
+  // newer one and none was stored with it. The head is held, never dropped,
+  // while the output FIFO is full.
+  assign resolved   = ~head_demod | head_ok | snr_match | snr_newer;
+  assign emit       = ~early_empty & resolved & ~out_full;
   assign emit_snr   = head_demod & snr_match;
   assign early_pop  = emit;
-  assign sat_pop    = sat_stale | (emit & head_demod & sat_match);
 
-  assign report = {head_demod & sat_match & sat_head[SEQ_W], emit_snr,
-                   emit_snr ? snr_q : {SNR_W{1'b0}}, early_head};
+  assign report = {head_demod & slot_sat[slot_rd], head_demod & head_ok,
+                   (head_demod & head_ok) ? slot_snr[slot_rd*SNR_W +: SNR_W] : {SNR_W{1'b0}},
+                   early_head};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snr_pend  <= 1'b0;
       snr_seq_q <= {SEQ_W{1'b0}};
-      snr_q     <= {SNR_W{1'b0}};
       rp_drop   <= 1'b0;
     end else begin
       if (ce_snr_valid) begin
         snr_pend  <= 1'b1;
         snr_seq_q <= ce_snr_seq;
-        snr_q     <= ce_snr;
       end else if ((emit & emit_snr) | snr_stale) begin
         snr_pend  <= 1'b0;
       end
-      rp_drop <= (emit & out_full) | early_lost;
+      rp_drop <= early_lost;
     end
   end
 
@@ -216,7 +247,7 @@ module vz_report #(
   ) u_out (
     .clk     (clk),
     .rst_n   (rst_n),
-    .wr_en   (emit & ~out_full),
+    .wr_en   (emit),
     .wr_data (report),
     .full    (out_full),
     .rd_en   (out_pop),

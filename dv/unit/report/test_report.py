@@ -232,23 +232,95 @@ async def reports_without_snr(dut):
 
 
 @cocotb.test()
-async def output_fifo_full_drops(dut):
-    """With TREADY low, reports past the output FIFO are dropped and counted."""
+async def burst_behind_waiting_snr(dut):
+    """Halves queued behind one that waits for its SNR all leave, in order,
+    with TREADY high; SNRs and flags of queued halves arrive during the burst."""
     bench = await start(dut)
-    rng = random.Random(6)
-    halves = [Half(rng, 200 + i, demod=False) for i in range(20)]
+    log2 = int(dut.LOG2_NMAX.value)
+    rng = random.Random(20)
+    depth = EARLY_DEPTH[log2]
+    first = Half(rng, 700, sat=True)
+    halves = [first]
+    for i in range(1, depth):
+        halves.append(Half(rng, 700 + i, demod=i in (10, 13), sat=i == 13))
     for i, half in enumerate(halves):
-        bench.half(10 + 3 * i, half)
-    for c in range(0, 400):
+        bench.half(10 + 4 * i, half)
+    arrival = 10 + 4 * depth + 100
+    bench.fft(arrival - 30, first)
+    bench.snr(arrival, first)
+    # the later SNRs come while their halves wait for room in the output FIFO
+    for k, i in enumerate((10, 13)):
+        bench.fft(arrival + 3 + 4 * k, halves[i])
+        bench.snr(arrival + 5 + 4 * k, halves[i])
+    await bench.run(arrival + 3 * depth + 200)
+    check_reports(bench, halves)
+    assert not bench.drops, f"{len(bench.drops)} reports dropped with TREADY high"
+
+
+@cocotb.test()
+async def stall_keeps_snr_and_flags(dut):
+    """While the port is stalled, every held half keeps the SNR and the flag
+    that arrive for it, and every report leaves once TREADY rises."""
+    bench = await start(dut)
+    log2 = int(dut.LOG2_NMAX.value)
+    rng = random.Random(22)
+    count = OUT_DEPTH + EARLY_DEPTH[log2]
+    halves = [Half(rng, 900 + i, demod=i % 4 != 1, sat=i % 3 == 0) for i in range(count)]
+    halves[6].snr = None
+    spacing = 20
+    end = schedule_stream(bench, rng, halves, spacing=spacing, latency=8 * spacing)
+    stall_end = 10 + count * spacing + 8 * spacing + 100
+    for c in range(0, stall_end):
         bench.ready[c] = 0
-    await bench.run(600)
+    await bench.run(max(end, stall_end + 3 * count + 100))
+    check_reports(bench, halves)
+    assert not bench.drops, f"{len(bench.drops)} reports dropped within the capacity"
+
+
+@cocotb.test()
+async def early_snr_not_kept(dut):
+    """An SNR given with its half is not kept; the half leaves without SNR
+    even when it reaches the head while the output FIFO is full."""
+    bench = await start(dut)
+    rng = random.Random(24)
+    fill = [Half(rng, 400 + i, demod=False) for i in range(OUT_DEPTH)]
+    early = Half(rng, 400 + OUT_DEPTH)
+    late = Half(rng, 401 + OUT_DEPTH, demod=False)
+    for i, half in enumerate(fill):
+        bench.half(10 + 3 * i, half)
+    bench.half(60, early)
+    bench.snr(60, early)
+    bench.half(70, late)
+    for c in range(0, 200):
+        bench.ready[c] = 0
+    await bench.run(300)
+    early.snr = None
+    check_reports(bench, fill + [early, late])
+    assert not bench.drops
+
+
+@cocotb.test()
+async def stall_drops_beyond_capacity(dut):
+    """With TREADY low, the output and early-half FIFOs keep the first
+    OUT_DEPTH + EARLY_DEPTH reports and every later half is dropped once."""
+    bench = await start(dut)
+    log2 = int(dut.LOG2_NMAX.value)
+    rng = random.Random(6)
+    keep = OUT_DEPTH + EARLY_DEPTH[log2]
+    extra = 12
+    halves = [Half(rng, 200 + i, demod=i % 5 == 0, sat=i % 2 == 0) for i in range(keep + extra)]
+    spacing = 6
+    end = schedule_stream(bench, rng, halves, spacing=spacing, latency=5 * spacing)
+    stall_end = 10 + len(halves) * spacing + 200
+    for c in range(0, stall_end):
+        bench.ready[c] = 0
+    await bench.run(max(end, stall_end + 3 * keep + 100))
     packets, partial = bench.packets()
     assert not partial
     kept = [h for h in halves if any(p[0][1] & 0xFFFF == h.seq for p in packets)]
-    assert len(kept) == OUT_DEPTH, f"{len(kept)} reports kept"
-    assert kept == halves[:OUT_DEPTH]
+    assert kept == halves[:keep], f"{len(kept)} reports kept, expected the first {keep}"
     check_reports(bench, kept)
-    assert len(bench.drops) == len(halves) - OUT_DEPTH
+    assert len(bench.drops) == extra, f"{len(bench.drops)} drop pulses, expected {extra}"
 
 
 @cocotb.test()
@@ -305,8 +377,9 @@ async def soft_reset_withdrawn(dut):
     """A request withdrawn before the receive path is reset: the open report
     is closed by its abort beat and never delivered, the port leaves quiet
     when the request falls, and every report held or joined meanwhile
-    follows, except those refused by a full output FIFO, which are counted."""
+    follows, except those refused by a full early-half FIFO, which are counted."""
     bench = await start(dut)
+    log2 = int(dut.LOG2_NMAX.value)
     rng = random.Random(16)
     seq = 300
     cases = ("stalled_mid", "held_reports", "quiet_long", "snr_after", "late_flags",
@@ -356,20 +429,21 @@ async def soft_reset_withdrawn(dut):
                 bench.fft(srst + width + 60 + 8 * i, half)
                 bench.snr(srst + width + 64 + 8 * i, half)
         else:
-            # the cut report and seven more fill the output FIFO while the
-            # port is stalled through the request
-            extra = [Half(rng, seq + 1 + i, demod=False) for i in range(12)]
-            width = 60
+            # the cut report and the halves after it fill the output and
+            # early-half FIFOs while the port is stalled through the request
+            room = OUT_DEPTH - 1 + EARLY_DEPTH[log2]
+            extra = [Half(rng, seq + 1 + i, demod=False) for i in range(room + 5)]
+            width = 3 * len(extra) + 20
             for i, half in enumerate(extra):
                 bench.half(srst + 2 + 3 * i, half)
             for c in range(base + 4, srst + width + 40):
                 bench.ready[c] = 0
-            held = extra[:OUT_DEPTH - 1]
+            held = extra[:room]
             refused = len(extra) - len(held)
         for c in range(srst, srst + width):
             bench.srst[c] = 1
-        later = [Half(rng, seq + 20, demod=False), Half(rng, seq + 21, sat=True),
-                 Half(rng, seq + 22, demod=False), Half(rng, seq + 23, sat=True)]
+        later = [Half(rng, seq + 60, demod=False), Half(rng, seq + 61, sat=True),
+                 Half(rng, seq + 62, demod=False), Half(rng, seq + 63, sat=True)]
         first = srst + width + 200
         end = schedule_stream(bench, rng, later, first=first, spacing=60, latency=300)
         await bench.run(end)
@@ -390,7 +464,7 @@ async def soft_reset_withdrawn(dut):
         if case == "quiet_long":
             assert bench.quiet, "never quiet"
         assert not set(bench.quiet) & set(bench.valid)
-        seq += 40
+        seq += 80
 
 
 def check_reports_from(packets, halves, case):
