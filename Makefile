@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts test-top-long study-combining-loss study-seed-class study-dc-ratio study-dc-ratio-cases study-seed-chain study-cfo-weights $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-noisi-move study-weights study-weights-release study-weights-rtl study-wts test-top-long study-combining-loss study-seed-class study-dc-ratio study-dc-ratio-cases study-seed-chain study-cfo-weights $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -140,6 +140,10 @@ study-win-drift:
 study-noisi-schedule:
 	$(PYTHON) dv/unit/win/noisi_schedule_study.py
 	$(PYTHON) dv/unit/win/noisi_schedule_cases.py
+
+# lock-step bound and grid-referenced prefix end, model only
+study-noisi-move:
+	$(PYTHON) dv/unit/win/noisi_move_study.py
 
 # Antenna weights of acquisition and correlator: listed case, selection and target runs (model only)
 WEIGHT_PARTS ?= case select target
