@@ -63,7 +63,14 @@ module vz_win_sva #(
   input wire              tgt_noisi,
   input wire [15:0]       tgt_err,
   input wire [15:0]       tgt_half,
-  input wire [15:0]       tgt_l
+  input wire [15:0]       tgt_l,
+  input wire              off_valid,
+  input wire [15:0]       off_target,
+  input wire [15:0]       off_top,
+  input wire              step_skip,
+  input wire              step_wr,
+  input wire [15:0]       step_err,
+  input wire [15:0]       step_bound
 );
 
   // checker state: latest time base, last region and last report
@@ -80,6 +87,7 @@ module vz_win_sva #(
   reg [TIME_W-1:0] last_wstart_q;
   reg [12:0]       last_len_q;
   reg              have_win_q;
+  reg              skip_seen_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,6 +103,7 @@ module vz_win_sva #(
       last_wstart_q <= 0;
       last_len_q <= 0;
       have_win_q <= 0;
+      skip_seen_q <= 0;
     end else begin
       if (in_td_valid && in_td_slot == 2'd0)
         now_q <= in_td_time;
@@ -114,7 +123,10 @@ module vz_win_sva #(
         last_len_q    <= iss_len;
         have_win_q    <= 1'b1;
       end
+      if (step_skip)
+        skip_seen_q <= 1'b1;
       if (!seq_lock) begin
+        skip_seen_q <= 1'b0;
         have_rgn_q  <= 1'b0;
         pre_demod_q <= 1'b0;
         have_win_q  <= 1'b0;
@@ -237,6 +249,22 @@ module vz_win_sva #(
   a_guard_noisi: assert property (@(posedge clk) disable iff (!rst_n)
     tgt_valid && tgt_noisi |-> tgt_guard == tgt_l + tgt_err - tgt_half);
 
+  // A first estimate is set aside only beyond N/32 + 8 + L + 2B, at most once
+  // per lock and before any step, so demodulation is never withheld for good.
+  wire [15:0] bound_less_err = step_bound - step_err;
+  wire [15:0] err_plus_bound = step_err + step_bound;
+  a_skip_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    step_skip |-> bound_less_err[15] || err_plus_bound[15]);
+  a_skip_once: assert property (@(posedge clk) disable iff (!rst_n)
+    step_skip |-> !skip_seen_q && !step_done);
+  a_skip_no_step: assert property (@(posedge clk) disable iff (!rst_n)
+    step_skip |-> !step_wr);
+
+  // the window target never passes its limit, L or with an ISI-free region
+  // the last position end at or before L
+  a_target_top: assert property (@(posedge clk) disable iff (!rst_n)
+    off_valid |-> !off_target[15] && off_target <= off_top);
+
 endmodule
 
 bind vz_win vz_win_sva #(
@@ -290,5 +318,12 @@ bind vz_win vz_win_sva #(
   .tgt_noisi     (u_sched.noisi_q),
   .tgt_err       (u_sched.end_err_q),
   .tgt_half      ({11'd0, u_sched.frame_b[5:1]}),
-  .tgt_l         (u_sched.frame_l_ext)
+  .tgt_l         (u_sched.frame_l_ext),
+  .off_valid     (u_sched.state_q == u_sched.ST_OFFSET),
+  .off_target    (u_sched.u_place.target_q),
+  .off_top       (u_sched.u_place.target_top),
+  .step_skip     (u_est.step_skip),
+  .step_wr       (u_est.step_wr),
+  .step_err      (u_est.err_q),
+  .step_bound    (u_est.bound_q)
 );

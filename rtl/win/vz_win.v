@@ -125,6 +125,7 @@ module vz_win #(
   wire [SEQ_W-1:0]    step_min;
   wire [OFFSET_W-1:0] step_spread;
   wire                step_noisi;
+  wire                step_skip;
   wire                iss_valid;
   wire [SEQ_W-1:0]    iss_seq;
   wire [`VZ_DESC_W-1:0] iss_desc;
@@ -176,6 +177,7 @@ module vz_win #(
     .step_min        (step_min),
     .step_spread     (step_spread),
     .step_noisi      (step_noisi),
+    .step_skip       (step_skip),
     .epoch_seq       (epoch_seq),
     .epoch_m         (epoch_m),
     .step_done       (step_done),
@@ -247,6 +249,7 @@ module vz_win #(
     .step_min        (step_min),
     .step_spread     (step_spread),
     .step_noisi      (step_noisi),
+    .step_skip       (step_skip),
     .win_rpt_valid   (win_rpt_valid),
     .win_rpt_desc    (win_rpt_desc),
     .win_rpt_timing  (win_rpt_timing),

@@ -51,6 +51,7 @@ module vz_win_est (
   output reg  [`VZ_SEQ_W-1:0]        step_min,
   output reg  [`VZ_OFFSET_W-1:0]     step_spread,
   output reg                         step_noisi,
+  output reg                         step_skip,
 
   // report half
   output reg                         win_rpt_valid,
@@ -136,6 +137,10 @@ module vz_win_est (
   wire [BCODE_W-1:0] rec_bcode = rec_desc[DESC_B_LSB +: BCODE_W];
   wire [OFS_W-1:0]   rec_b     = {{(OFS_W-6){1'b0}}, 6'd8 << rec_bcode};
   wire [OFS_W-1:0]   rec_half  = {{(OFS_W-5){1'b0}}, 5'd4 << rec_bcode};
+  wire [NCODE_W-1:0] rec_ncode = rec_desc[DESC_N_LSB +: NCODE_W];
+
+  // L mod B/2 is nonzero only at B 32 with L an odd multiple of 8
+  wire               rec_grid  = (rec_bcode == 2'd2) && rec_l[3];
 
   // ===========================================================================
   // Evaluation registers
@@ -157,11 +162,17 @@ module vz_win_est (
   reg                held_demod_q;
   reg                held_first_q;
   reg                held_ok_q;
+  reg                grid_q;
+  reg  [OFS_W-1:0]   bound_base_q;
 
   // ISI-free run, prefix-end errors and delay spread
   reg  [OFS_W-1:0]   isi_used_q;
   reg  [OFS_W-1:0]   end_used_q;
   reg  [OFS_W-1:0]   err_q;
+  reg  [OFS_W-1:0]   err_move_q;
+  reg  [OFS_W-1:0]   bound_q;
+  reg                over_q;
+  reg                skip_used_q;
   reg  [OFS_W-1:0]   spread_raw_q;
   reg  [OFS_W-1:0]   spread_q;
   reg  [OFS_W-1:0]   stepped_raw_q;
@@ -201,7 +212,7 @@ module vz_win_est (
   wire [D_W-1:0]   m_move     = (move_last_q == 2'b01) ? {{(D_W-5){1'b0}}, epoch_m} :
                                 (move_last_q == 2'b11) ? (~{{(D_W-5){1'b0}}, epoch_m} + 1'b1) :
                                 {D_W{1'b0}};
-  wire signed [OFS_W+5:0] err_m_w  = $signed(err_q) * $signed({1'b0, epoch_m});
+  wire signed [OFS_W+5:0] err_m_w  = $signed(err_move_q) * $signed({1'b0, epoch_m});
   wire        [12:0]      hyst_m_w = reg_win_hyst * epoch_m;
   wire [X_W-1:0]   span_d_x   = {{(X_W-D_W){span_d_new_q[D_W-1]}}, span_d_new_q};
   wire [X_W-1:0]   x_plus_h   = x_q + hyst_scaled_q;
@@ -215,6 +226,10 @@ module vz_win_est (
   wire [OFS_W-1:0] isi_shift   = err_q[OFS_W-1] ? err_q : {OFS_W{1'b0}};
   wire [OFS_W-1:0] l_minus_raw = held_l_q - spread_raw_q;
   wire [OFS_W-1:0] l_minus_stepped = held_l_q - stepped_raw_q;
+
+  // lock step beyond N/32 + 8 + L + 2B either way
+  wire [OFS_W-1:0] bound_less_err  = bound_q - err_q;
+  wire [OFS_W-1:0] err_plus_bound  = err_q + bound_q;
 
   // the rings are indexed by the low sequence bits
   wire             unused_ok  = &{1'b0, iss_seq[SEQ_W-1:5]};
@@ -294,9 +309,15 @@ module vz_win_est (
       held_demod_q   <= 1'b0;
       held_first_q   <= 1'b0;
       held_ok_q      <= 1'b0;
+      grid_q         <= 1'b0;
+      bound_base_q   <= {OFS_W{1'b0}};
       isi_used_q     <= {OFS_W{1'b0}};
       end_used_q     <= {OFS_W{1'b0}};
       err_q          <= {OFS_W{1'b0}};
+      err_move_q     <= {OFS_W{1'b0}};
+      bound_q        <= {OFS_W{1'b0}};
+      over_q         <= 1'b0;
+      skip_used_q    <= 1'b0;
       spread_raw_q   <= {OFS_W{1'b0}};
       spread_q       <= {OFS_W{1'b0}};
       stepped_raw_q  <= {OFS_W{1'b0}};
@@ -335,6 +356,7 @@ module vz_win_est (
       step_min       <= {SEQ_W{1'b0}};
       step_spread    <= {OFS_W{1'b0}};
       step_noisi     <= 1'b0;
+      step_skip      <= 1'b0;
       win_rpt_valid  <= 1'b0;
     end else begin
       lock_q        <= seq_lock;
@@ -342,7 +364,11 @@ module vz_win_est (
       mv_rd_en      <= 1'b0;
       dec_wr        <= 1'b0;
       step_wr       <= 1'b0;
+      step_skip     <= 1'b0;
       win_rpt_valid <= 1'b0;
+
+      if (!seq_lock)
+        skip_used_q <= 1'b0;
 
       if (iss_valid) begin
         rec_valid_q[iss_seq[1:0]] <= 1'b1;
@@ -394,6 +420,9 @@ module vz_win_est (
             stand_in_q    <= stand_in;
             isi_used_q    <= stand_in ? (est_max_q + rec_half) : est_isi_q;
             end_used_q    <= stand_in ? (est_max_q + rec_b) : est_end_q;
+            grid_q        <= !stand_in && rec_grid;
+            bound_base_q  <= {{(OFS_W-8){1'b0}}, 8'd8 << rec_ncode} + {{(OFS_W-4){1'b0}}, 4'd8} +
+                             {rec_b[OFS_W-2:0], 1'b0};
             move_own_q    <= mv_rd_data;
             mv_rd_en      <= 1'b1;
             epoch_age_q   <= epoch_age;
@@ -401,8 +430,13 @@ module vz_win_est (
             state_q       <= ST_ERROR;
           end
 
+          // The move decision of the ISI-free state takes the prefix end
+          // against the last position end at or before L, so an L that is
+          // not a multiple of B/2 gets the same dead zone as any other.
           ST_ERROR: begin
             err_q        <= end_used_q - held_l_q;
+            err_move_q   <= end_used_q - held_l_q + {{(OFS_W-4){1'b0}}, grid_q, 3'b000};
+            bound_q      <= bound_base_q + held_l_q;
             first_step_q <= held_first_q && !step_done;
             state_q      <= ST_SPREAD;
           end
@@ -411,6 +445,7 @@ module vz_win_est (
             move_out_q    <= mv_rd_data;
             spread_raw_q  <= isi_used_q - isi_shift;
             stepped_raw_q <= isi_used_q - err_q;
+            over_q        <= bound_less_err[OFS_W-1] || err_plus_bound[OFS_W-1];
             usable_q      <= step_done && !epoch_age_q[SEQ_W-1] &&
                              (epoch_age_q >= {{(SEQ_W-5){1'b0}}, m_minus1});
             fill_q        <= (epoch_age_q == {{(SEQ_W-5){1'b0}}, m_minus1});
@@ -447,7 +482,13 @@ module vz_win_est (
             if (held_ok_q) begin
               rec_valid_q[est_seq_q[1:0]] <= 1'b0;
               win_rpt_valid  <= 1'b1;
-              if (first_step_q) begin
+              // A first estimate far beyond what acquisition can leave is set
+              // aside once per lock, and the next data symbol is correlated as
+              // a first region again.
+              if (first_step_q && over_q && !skip_used_q) begin
+                step_skip   <= 1'b1;
+                skip_used_q <= 1'b1;
+              end else if (first_step_q) begin
                 step_wr     <= 1'b1;
                 step_val    <= err_q;
                 step_min    <= est_seq_q + {{(SEQ_W-2){1'b0}}, 2'd2};

@@ -26,6 +26,7 @@ module vz_win_place (
   input  wire [9:0]                  reg_win_backoff,
   input  wire [4:0]                  half_b,
   input  wire [`VZ_OFFSET_W-1:0]     frame_l_ext,
+  input  wire                        frame_grid,
   input  wire [`VZ_OFFSET_W-1:0]     spread,
   input  wire                        noisi,
   input  wire [`VZ_OFFSET_W-1:0]     end_err,
@@ -83,11 +84,15 @@ module vz_win_place (
   // ===========================================================================
   // Comparisons
   // ===========================================================================
+  // With an ISI-free region the schedule can lie up to L mod B/2 late, so the
+  // window stays at or before the last position end at or before L.
+  wire [OFS_W-1:0] target_top          = (noisi || !frame_grid) ? frame_l_ext :
+                                         frame_l_ext - {{(OFS_W-4){1'b0}}, 4'd8};
   wire [OFS_W-1:0] sched_move_ext      = {{(OFS_W-1){sched_move[1]}}, sched_move[0]};
   wire [OFS_W-1:0] point_minus_guard   = backoff_point_q - guard_q;
   wire [OFS_W-1:0] half_minus_mid      = spread_half_q - spread_mid_q;
   wire [OFS_W-1:0] target_minus_offset = target_q - offset_prev_q;
-  wire [OFS_W-1:0] l_minus_target      = frame_l_ext - target_raw_q;
+  wire [OFS_W-1:0] l_minus_target      = target_top - target_raw_q;
   wire [OFS_W-1:0] margin_minus_guard  = margin_point_q - guard_q;
   wire [OFS_W-1:0] limit_minus_target  = limit_q - target_raw_q;
 
@@ -108,6 +113,7 @@ module vz_win_place (
   // No schedule move is taken without an ISI-free region, so there the
   // prefix end is placed at the held prefix-end error.
   wire [OFS_W-1:0] prefix_end     = noisi ? frame_l_ext + end_err : frame_l_ext;
+
 
   // ===========================================================================
   // Offset pipeline
@@ -179,7 +185,7 @@ module vz_win_place (
       if (place_limit)
         target_q <= target_raw_q[OFS_W-1]                      ? {OFS_W{1'b0}} :
                     (margin_use_q && limit_minus_target[OFS_W-1]) ? limit_q       :
-                    l_minus_target[OFS_W-1]                     ? frame_l_ext   : target_raw_q;
+                    l_minus_target[OFS_W-1]                     ? target_top    : target_raw_q;
 
       // The offset does not step back together with the schedule, so the
       // window starts stay at least N + L - 1 groups apart for the FFT.

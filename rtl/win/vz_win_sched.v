@@ -45,6 +45,7 @@ module vz_win_sched #(
   input  wire [`VZ_SEQ_W-1:0]        step_min,
   input  wire [`VZ_OFFSET_W-1:0]     step_spread,
   input  wire                        step_noisi,
+  input  wire                        step_skip,
 
   // state for the estimate path
   output wire [`VZ_SEQ_W-1:0]        epoch_seq,
@@ -174,6 +175,7 @@ module vz_win_sched #(
   // lock step
   reg                 scan_q;
   reg                 need_first_q;
+  reg                 refirst_q;
   reg                 lock_first_q;
   reg                 step_hit_q;
   reg                 step_hit_last_q;
@@ -248,6 +250,7 @@ module vz_win_sched #(
   wire             slot_used     = slot_ok && slot_upd;
 
   wire [OFS_W-1:0] frame_l_ext = {{(OFS_W-11){1'b0}}, frame_l};
+  wire             frame_grid  = (frame_bcode == 2'd2) && frame_l[3];
 
   wire [TIME_W-1:0] start_lead  = win_start_q - now_q - TRAIN_MARGIN[TIME_W-1:0];
 
@@ -273,7 +276,7 @@ module vz_win_sched #(
     desc_now[DESC_FLAG_LSB + FLAG_NOISI]      = noisi_q;
     desc_now[DESC_FLAG_LSB + FLAG_LATE]       = preamble_now && frame_late_q;
     desc_now[DESC_FLAG_LSB + FLAG_CFG_NEW]    = preamble_now && frame_cfg_new_q;
-    desc_now[DESC_FLAG_LSB + FLAG_LOCK_FIRST] = first_rgn_q;
+    desc_now[DESC_FLAG_LSB + FLAG_LOCK_FIRST] = first_rgn_q && !refirst_q;
     desc_now[DESC_FLAG_LSB + FLAG_TRAIN]      = train_q;
   end
 
@@ -340,6 +343,7 @@ module vz_win_sched #(
       win_frame_demod <= 1'b0;
       scan_q          <= 1'b0;
       need_first_q    <= 1'b0;
+      refirst_q       <= 1'b0;
       lock_first_q    <= 1'b0;
       step_hit_q      <= 1'b0;
       step_done       <= 1'b0;
@@ -405,8 +409,14 @@ module vz_win_sched #(
       if (unlock || lock_start || at_strobe)
         scan_q <= lock_start;
 
-      if (unlock || lock_start || first_clear)
-        need_first_q <= lock_start;
+      // A first estimate set aside makes the next data symbol a first region
+      // again. It comes after the first region's issue, so never with
+      // first_clear.
+      if (unlock || lock_start || first_clear || step_skip)
+        need_first_q <= lock_start || (step_skip && !unlock);
+
+      if (unlock || lock_start || step_skip)
+        refirst_q <= step_skip && !unlock;
 
       if (lock_start || at_strobe)
         lock_first_q <= lock_start;
@@ -522,6 +532,7 @@ module vz_win_sched #(
     .reg_win_backoff (reg_win_backoff),
     .half_b          (frame_b[5:1]),
     .frame_l_ext     (frame_l_ext),
+    .frame_grid      (frame_grid),
     .spread          (spread_q),
     .noisi           (noisi_q),
     .end_err         (end_err_q),

@@ -279,6 +279,91 @@ async def first_genuine_run_late_max(dut):
 
 
 # =============================================================================
+# Lock step beyond the acquisition bound
+# =============================================================================
+async def late_first_run(dut, name, late_estimates):
+    """N 1,024, L 8, B 8 on one path, acquisition 20 samples early. The first
+    late_estimates first estimates read the run 100 samples late."""
+    flat = Cfg(n=2, l=1, b=0, d=1, m=1, k=4)
+    env = Env(dut, name)
+    env.est_latency = flat.N + 40        # as late as the correlator delivers
+    await env.start(flat, backoff=8, hyst=2, avg=2)
+    state = {"n": 0}
+
+    def est(rgn):
+        isi, end, noisi, mx, truth = env.channel.estimate(rgn["sched"])
+        if rgn["first"]:
+            state["n"] += 1
+            if state["n"] <= late_estimates:
+                return isi + 100, end + 100, noisi, mx + 100
+        return isi, end, noisi, mx
+    env.est_fn = est
+    syms, ch, _ = await tracked_run(env, flat, {}, 6, err=-20, spread=0, backoff=8, avg=2)
+    return flat, syms, ch
+
+
+@cocotb.test()
+async def step_set_aside_once(dut):
+    """A first estimate 100 samples late at N 1,024, L 8, B 8 lies beyond
+    N/32 + 8 + L + 2B = 64. It is set aside without a step, the next data
+    symbol is correlated as a widened first region without FLAG_LOCK_FIRST,
+    and its estimate steps the schedule onto the true prefix."""
+    flat, syms, ch = await late_first_run(dut, "step_set_aside_once", 1)
+    firsts = [s for s in syms if s.first]
+    assert len(firsts) == 2, f"first regions {[(s.seq, s.frame, s.idx) for s in firsts]}"
+    assert firsts[0].flags & (1 << wm.FLAG_LOCK_FIRST), "the lock's first region is marked"
+    assert not firsts[1].flags & (1 << wm.FLAG_LOCK_FIRST), "the second first region is marked"
+    assert firsts[1].idx != 0, "a preamble was made a first region"
+    assert firsts[1].rgn_start == (firsts[1].sched - 2 * flat.B - flat.N // 16) % wm.TIME_MOD
+    steps = [s for s in syms if s.move not in (0, 1, -1, 2)]
+    assert len(steps) == 1 and steps[0].seq > firsts[1].seq, \
+        f"steps {[(s.seq, s.move) for s in steps]} against the second first region {firsts[1].seq}"
+    true, _, _, _ = ch.nearest(steps[0].sched)
+    assert sdiff(steps[0].sched, true) == 0, "step not onto the true prefix"
+    demod = [s for s in syms if s.demod]
+    assert demod and demod[0].idx == 0 and demod[0].seq > steps[0].seq - 1
+    assert_isi_free(ch, syms, 0)
+
+
+@cocotb.test()
+async def step_taken_after_set_aside(dut):
+    """When the second first estimate also lies beyond the bound, its step is
+    taken all the same, so demodulation is never withheld for good."""
+    flat, syms, ch = await late_first_run(dut, "step_taken_after_set_aside", 2)
+    firsts = [s for s in syms if s.first]
+    assert len(firsts) == 2, f"first regions {[(s.seq, s.frame, s.idx) for s in firsts]}"
+    steps = [s for s in syms if abs(s.move) > 2]
+    assert len(steps) == 1 and steps[0].move in range(118, 123), \
+        f"steps {[(s.seq, s.move) for s in steps]}"
+    assert any(s.demod for s in syms), "no frame demodulated"
+
+
+# =============================================================================
+# Prefix end against the position grid
+# =============================================================================
+@cocotb.test()
+async def grid_prefix_end(dut):
+    """N 512, L 88, B 32 with positions on the B/2 grid: the last subblock end
+    at or before the prefix end lies 8 samples before L or after it, never on
+    it. The move decision takes it against L - 8, so the schedule keeps still
+    instead of moving by one sample in every symbol, and with a backoff of 4
+    the window stays at or before L - 8."""
+    cfg = Cfg(n=1, l=11, b=2, d=1, m=1, k=4)
+    env = Env(dut, "grid_prefix_end")
+    await env.start(cfg, backoff=4, hyst=2, avg=4)
+    syms, ch, model = await tracked_run(env, cfg, {}, 6, err=+5, spread=12, backoff=4,
+                                        quant=True)
+    steps = [s for s in syms if abs(s.move) > 2]
+    later = syms[syms.index(steps[0]) + 1:] if steps else syms
+    moves = [model.mv_hist[s.seq] for s in later]
+    assert sum(1 for m in moves if m) <= 1, f"schedule moves {moves}"
+    for s in syms:
+        if s.demod and not s.flags & (1 << wm.FLAG_NOISI):
+            assert s.w <= cfg.L - 8, f"window {s.seq} at offset {s.w} past L - 8"
+    assert_isi_free(ch, syms, 12)
+
+
+# =============================================================================
 # First windows after a late first estimate
 # =============================================================================
 @cocotb.test()

@@ -41,6 +41,16 @@ ACQ_ERR_SHIFT = 4
 TIME_MOD = 1 << 32
 
 
+def step_bound(c):
+    """Largest lock step taken from a first estimate, N/32 + 8 + L + 2B."""
+    return c.N // 32 + 8 + c.L + 2 * c.B
+
+
+def grid_of(c):
+    """L mod B/2, the distance of the last position end at or before L."""
+    return c.L % (c.B // 2)
+
+
 def sdiff(a, b, width=32):
     """a - b as a signed number modulo 2**width."""
     d = (a - b) % (1 << width)
@@ -190,6 +200,7 @@ class WinModel:
         self.fchg = False
         self.scan = True
         self.need_first = True
+        self.set_aside = False      # a first estimate beyond the bound was set aside
         self.lock_first = True
         self.step = None            # (value, min seq, spread, no-ISI)
         self.report_frame = False
@@ -299,13 +310,16 @@ class WinModel:
         # without an ISI-free region the schedule is not moved, so the window
         # is placed from the held prefix end
         end = c.L + self.err if self.noisi else c.L
+        # with an ISI-free region the window stays at or before the last
+        # position end at or before L
+        top = c.L if self.noisi else c.L - grid_of(c)
         lb = end - backoff
         # B/2 from a measured ISI end, or the middle of a shorter ISI-free run,
         # or the centre of a subblock ending at the measured prefix end
         guard = (end - c.B // 2 if self.noisi else
                  min(self.spread + c.B // 2, (self.spread + c.L) >> 1))
         t1 = lb if lb >= guard else guard
-        wt = 0 if t1 < 0 else min(t1, c.L)
+        wt = 0 if t1 < 0 else min(t1, top)
         if margin:
             # no later than L - B until the first decision, unless the guard is
             wt = min(wt, max(c.L - c.B, guard))
@@ -347,7 +361,7 @@ class WinModel:
             flags |= 1 << FLAG_LATE
         if self.idx == 0 and self.fnew:
             flags |= 1 << FLAG_CFG_NEW
-        if first:
+        if first and not self.set_aside:
             flags |= 1 << FLAG_LOCK_FIRST
         if train:
             flags |= 1 << FLAG_TRAIN
@@ -390,14 +404,20 @@ class WinModel:
         rep = Report(seq=s, desc=desc, timing=r.w, spread=c.L if noisi else spread_s,
                      demod=r.demod)
         self.reports.append(rep)
-        if first:
+        if first and abs(e) > step_bound(c) and not self.set_aside:
+            # set aside once per lock, the next data symbol is a first region
+            self.set_aside = True
+            self.need_first = True
+        elif first:
             self.step = (e, s + 2, spread_step, stand_in)
         if usable:
             # at the fill the span holds one move, that of the epoch's first symbol
             wn = (self.mv_hist[self.epoch_seq] if fill else
                   self.wsum + self.mv_hist[s] - self.mv_hist.get(s - m, 0))
             dn = 0 if fill else self.dsum + m * self.mv_last - wn
-            x = m * e - dn
+            # the ISI-free decision measures the prefix end against the last
+            # position end at or before L
+            x = m * (e + (0 if stand_in else grid_of(c))) - dn
             dec = 1 if x > m * hyst else (-1 if x < -m * hyst else 0)
             if noisi:
                 dec = 0
