@@ -75,6 +75,10 @@ FIRST_MARGIN      8      a first region is strobed at least this far before
 TRAIN_MARGIN      4      a tracking-only window starts at least this far
                          after the time base at its issue
 STEP_MAX          256    largest part of the lock step taken by one symbol
+step bound        N/32   largest first-estimate step taken at once when no
+                  + 8    first estimate of the lock was set aside
+                  + L
+                  + 2B
 WIN_GAP           7      least window spacing beyond the previous window's N
 widening          N/16   first region widening on each side (N >> ACQ_ERR_SHIFT)
 ================  =====  ===================================================
@@ -142,7 +146,10 @@ win_rgn_first    0                           1
 
 The first region after lock is the first issued symbol. It is always a data
 symbol, so that it never precedes an application point. Its descriptor carries
-``FLAG_LOCK_FIRST`` and a move of 0. It may be strobed after its start (see
+``FLAG_LOCK_FIRST`` and a move of 0. A first estimate set aside for the step
+bound (see First estimate) makes the next data symbol issued a first region
+again. That region is widened and strobed as a first region, but its
+descriptor carries neither ``FLAG_LOCK_FIRST`` nor a move of 0. It may be strobed after its start (see
 Schedule). Every other region is strobed ahead of its start, a step part
 included, because its descriptor is issued when the time base reaches
 S - ISSUE_LEAD, ISSUE_LEAD - 2B groups (8 at B 32) before the region start.
@@ -231,6 +238,22 @@ starts all the same. The report of the first region carries d as for any
 other estimate, formed from the run that was used, and ``FLAG_NOISI`` only
 when ``sbc_est_noisi`` is set.
 
+**Step bound.** A first estimate whose prefix-end error lies beyond
+N/32 + 8 + L + 2B either way is set aside when it is the first such estimate
+of the lock. The bound is the acquisition error bound on flat channels, plus
+L for an echo up to the prefix length and 2B for the region around the
+prefix, so the step of a first region read on the prefix stays within it. The schedule is not
+moved, no step is expected from that estimate, a preamble waiting for it is
+reported at once, and the next data symbol issued is a first region again
+(see Region Descriptor). Its estimate steps the schedule whatever its size,
+so demodulation starts about one frame later and is never withheld. At
+N 2,048, L 8 and B 8 the bound is 96. A first region read across a delay
+jump of 56 samples gives a step of about 140, which is set aside, and the
+next first region, read on time, gives the step. The correlation order holds
+for that region, because it follows a normal region and
+r + N - (t_prev + N_prev) = N - 2B - N/16 - 2B_prev is at least 112 for
+every legal pair of configurations.
+
 **Epochs.** An epoch starts at each symbol that takes a step part, at the
 first issued symbol of a frame whose N, L or B differs from the previous frame
 (its preamble, or its first data symbol when the preamble was skipped), and at
@@ -253,7 +276,13 @@ registers, W and D, with mv(k) the move applied to symbol k:
 * otherwise W' = W + mv(s) - mv(s - M) and D' = D + M·mv(s+1) - W'.
 
 D equals the sum over the averaged symbols i of the moves made between i and
-s + 1, so x = M·e - D is M times the error relative to the schedule of s + 1.
+s + 1, so x = M·e_g - D is M times the error relative to the schedule of s + 1.
+With an ISI-free region the error is taken against the last position end at
+or before L, e_g = e + (L mod B/2), and otherwise e_g = e. L mod B/2 is 8 at
+B 32 with L an odd multiple of 8 and 0 in every other configuration. Position
+ends lie on the B/2 grid from S - 2B, so at L 88 and B 32 the last passing
+subblock ends at L - 8 or L + 8 and never at L. Taken against L, every
+estimate would exceed the hysteresis and move the schedule in every symbol.
 The move of symbol s + 2 is +1 when x > M·``reg_win_hyst``, -1 when
 x < -M·``reg_win_hyst``, and 0 otherwise or when the estimate has no ISI-free
 region. ``reg_win_hyst`` is sampled with the estimate.
@@ -298,7 +327,9 @@ Window Placement
 Only the prefix end moves the schedule. The window of a symbol starts at
 S + w, where w is the window offset in samples from the scheduled prefix start.
 Its target is the later of the backoff point L - backoff and the guard point g,
-limited to 0 to L. With d the stored spread,
+limited to 0 to L - (L mod B/2). The schedule can lie up to L mod B/2 late
+when e_g reads 0, and the limit keeps such a window at or before the prefix
+end. With d the stored spread,
 
     g = min(d + B/2, floor((d + L)/2))
 
@@ -442,7 +473,8 @@ demodulated. After a lock this is the lock frame, and also the next frame
 when its preamble is issued before the first estimate arrives (the first
 region is the last data symbol of the lock frame, which is every lock with
 K = 1), when a step part of that preamble was deferred (see First estimate),
-when the step still has parts left for its data symbols (a step of more
+when the first estimate was set aside for the step bound, when the step
+still has parts left for its data symbols (a step of more
 than STEP_MAX), or when the preamble is skipped for the correlation order or
 not windowed for the spacing. The first demodulated frame thus never starts from a preamble
 windowed from the acquisition timing. No symbol of a frame that is not
