@@ -2254,3 +2254,98 @@ fading case. The rule was not built.
      - minor
      - None, as CW1.
      - none
+
+Review of the No-ISI Schedule Moves
+===================================
+
+Five changes were proposed for the windows that nothing moves in the no-ISI
+state: the end of the run of positions around the maximum as the no-ISI
+prefix end, with two new correlator outputs, schedule moves in the no-ISI
+state, a no-ISI target that may pass L, the ISI-free prefix end taken
+against the position grid, and a lock-step bound with one more first region.
+The review ran the proposal's closed-loop model of the bit-exact correlator
+on seeds of its own. The last two changes were built and the first three
+were not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WD1
+     - N 512 then 1,024, L 32, B 8, K 3, paths at 0 and 28 (the second 6 dB
+       down), noiseless. Windows outside the ISI-free part after the first
+       demodulated frame in 9 of 20 realizations. The reading error, the dead
+       zone of the moves and the target margin together exceed the B/2 run,
+       and a first estimate read deep in the echo's ISI leaves the schedule
+       16 samples early for four frames.
+     - critical
+     - Not built. A mend needs positions finer than B/2 in no-ISI regions.
+       The case stays listed.
+     - top ``noisi_schedule_echo``, ``noisi_echo_new_n``, win
+       ``noisi_early_subblock_at_change`` (listed)
+   * - WD2
+     - N 256, L = B = 8, echo at 3, -400 ppm. The guard on late moves stays
+       clear while the schedule lies 4 to 6 samples early, so 12 of 119
+       windows lie in the echo's ISI.
+     - serious
+     - Not built. The case stays listed.
+     - top ``noisi_schedule_drift`` (listed)
+   * - WD3
+     - N 1,024, L = B = 16, paths at 0, 6 and 12 at -6, -3 and 0 dB. The run
+       of the maximum follows the dominant echo's correlation past the prefix
+       end, and the moves take the schedule onto that echo: 9 of 9 draws fail
+       against 5 of 9 in force.
+     - serious
+     - The run of the maximum and the no-ISI moves were not built.
+     - ``make study-noisi-move`` (late-echo family)
+   * - WD4
+     - N 1,024, L = B = 16, paths at 0 and 12, the first 6 dB below. The
+       proposal's claim that the placement in force is kept does not hold,
+       and L 64 with an echo at 60 is carried further late.
+     - serious
+     - Claim withdrawn with the rules of WD3.
+     - ``make study-noisi-move`` (late-echo family)
+   * - WD5
+     - N 512, L = B = 32, echo at 5, +400 ppm. The B/4 reading and a dead
+       zone equal to the margin put 77 to 123 of 130 windows past the body
+       start, against 2 to 47 in force.
+     - serious
+     - Not built, as WD3.
+     - none
+   * - WD6
+     - The study's seeds, candidates and a run-length rule changed after the
+       criteria were declared fixed.
+     - serious
+     - The built rules' study was committed with its seeds, families and
+       criteria before its only run.
+     - ``make study-noisi-move``
+   * - WD7
+     - Failures counted per family can hide a run that passes in force and
+       fails with the new rules, and the late-echo draws had no family.
+     - minor
+     - The study judges the legal families run by run and gives late echoes
+       and B 32 with L an odd multiple of 8 families of their own.
+     - ``make study-noisi-move``
+   * - WD8
+     - The model reads case A's jump into the first region only, so the
+       retried first region always reads a clean channel.
+     - remark
+     - Stated in the known issues. The second first estimate is taken
+       whatever its size.
+     - win ``step_taken_after_set_aside``
+   * - WD9
+     - Case B's channel at 8 dB and L = B = 8 at 5 dB with M 1: first
+       estimates that leave the schedule far off, recovered by neither
+       design.
+     - remark
+     - None.
+     - none
+
+The review found no fault in the grid reference (L 88 and L 40 at B 32,
+case D in 8 of 8 realizations) or in the step bound and the correlation
+order of the retried first region.
