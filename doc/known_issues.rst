@@ -99,47 +99,34 @@ the run.
        leaves at 5 dB turns the phase by 0.22 rad per symbol here. A gate or
        a first-frame tracker that takes such a seed was not designed.
    * - Schedule far from the prefix after the lock step
-     - Once the lock step leaves the schedule more than about 2B from the
-       true prefix, no later region holds the prefix, every estimate is
-       flagged without an ISI-free region, the schedule is never moved back
+     - A first estimate whose step exceeds N/32 + 8 + L + 2B is set aside once
+       per lock and the next data symbol is read as a first region, so a first
+       region read across a delay jump no longer steps the schedule off the
+       prefix (``top/late_lock_step_recovered`` and
+       ``top/late_lock_step_recovered_n4096``: the first region's step of about
+       140 at N 2,048 and 208 at N 4,096 is set aside, and the retried steps of
+       64 to 88 and 152 leave every decision right). What stays: a wrong first
+       estimate whose step lies inside the bound, or a second first estimate
+       that is wrong again, is taken. Once the schedule lies more than about 2B
+       from the true prefix, no later region holds the prefix, every estimate
+       is flagged without an ISI-free region, nothing moves the schedule back
        and the lock is kept, because the preamble checks still pass. A first
-       estimate taken from one symbol at 5 dB is weak whatever rule is used.
-       The first-estimate stand-in removes one cause of such steps and adds
-       another (``win/first_genuine_run_late_max``). No recovery rule is
-       implemented. A test of the preamble position that acquisition measures
-       reaches only a schedule lost by more than its bound N/32 + 8 (72 at
-       N 2,048), and a normal region carries nothing that tells a lost
+       estimate taken from one symbol at 5 dB is weak whatever rule is used
+       (``win/first_genuine_run_late_max``, whose step of 60 lies inside the
+       bound of 64). The model study reads the delay jump into the first region
+       only, so a cause that persists into the second first region is not
+       covered. In these top-level runs the lock preamble is timed up to 88
+       samples early at N 2,048 and 154 at N 4,096, beyond the acquisition
+       bounds of 72 and 136, which leaves 8 samples between the largest retried
+       step and the step bound (96 and 160). A retried step beyond the bound is
+       taken all the same. A normal region carries nothing that tells a lost
        schedule from the legal states that stay without an ISI-free region
        while every decision is right (L = B, or L 8 and B 8 with the prefix
-       between two subblock positions). A recovery needs a measurement by the
-       correlator over more than 2B, such as regions widened by N/16 and
-       averaged over M symbols in the no-ISI state with a loss of lock when
-       the prefix lies more than 2B from the schedule. At N 2,048, L 8 and
-       B 8 a first region measured across a 56-sample delay jump leaves the
-       schedule 56 samples late, and 11 (small build) and 12 (large build) of
-       19,140 decisions of the next three frames are wrong
-       (``top/late_lock_step_recovered``). At N 4,096 with 1024-QAM on the
-       large build the same jump gives a lock step of 208 against the bound
-       of 136, every later window starts 51 samples past the body start, and
-       37,231 of 191,370 decisions of the next three frames are wrong
-       (``top/late_lock_step_recovered_n4096``). A position test
-       in the preamble check must be sized on the check's own threshold
-       (reset 0.25, where the run middle is noisier than in the acquisition
-       bound table) and must not time a run that a DC residual in lock holds
-       past 2N groups. A loss of lock on the check position timed at the run's
-       peak, on one clean check or on the mean of 16, drops 95 to 97 % of
-       lost schedules within 22 preambles at 5 to 10 dB and no legal lock of
-       the study set (``make study-check``), but a strong echo late in the
-       prefix moves the peak far enough to drop legal locks on one check,
-       and at L = B schedules 9 to 17 samples off keep block means inside
-       the bound (design review LS1 to LS8). It is not built. A refined lock
-       step from the first used estimate and a loss of lock on regions
-       widened by N/16 brought every lost schedule of the window model back
-       (``make study-noisi-schedule``), but the refined step follows a
-       dominant late echo at L = B, the loss of lock drops legal locks behind
-       a strong echo at 56 of L 64, and demodulation never starts when every
-       frame changes the configuration at K 2 (design review W1 to W3). It
-       is not built.
+       between two subblock positions). The recovery rules studied so far, a
+       loss of lock on the preamble check position, a refined lock step and a
+       loss of lock on widened regions, dropped legal locks behind strong late
+       echoes or followed a dominant late echo (design review LS1 to LS8 and W1
+       to W3), and none is built.
    * - Sample-clock drift without an ISI-free region (``top/noisi_schedule_drift``)
      - At L = B a channel with any echo leaves every estimate without an
        ISI-free region, so no decision moves the schedule, and the no-ISI
@@ -159,6 +146,11 @@ the run.
        once the held prefix end reaches B/4 kept 1 to 8 of 102 windows
        outside the prefix in 8 of 12 such draws of the window model and were
        not built (``make study-noisi-schedule``, design review W1 to W9).
+       Moves from a prefix end read at the end of the run of near-maximal
+       positions, with a guard against late echoes, still left windows in the
+       echo's ISI in 1 of 20 model realizations, and carried legal schedules
+       onto a dominant late echo and, at N 512, L = B = 32 and +400 ppm, past
+       the body start. They were not built (design review WD2, WD3, WD5).
    * - Window one sample into an echo's ISI without an ISI-free region (``top/noisi_echo_new_n``, ``win/noisi_early_subblock_at_change``)
      - When an echo leaves an ISI-free run of only B/2 (L 32, B 8, echo at 28),
        the no-ISI target L + E - B/2 lies at the end of the echo's ISI with no
@@ -181,7 +173,11 @@ the run.
        in seven of the twelve (``top/noisi_schedule_echo``). The B/2 grid of
        the correlator's positions cannot place a window inside an ISI-free
        run of B/2, so a mend needs finer positions in no-ISI regions (design
-       review W4).
+       review W4). Reading the prefix end at the end of the run of
+       near-maximal positions, with a B/4 step when the run goes on past the
+       maximum, still left windows outside in 9 of 20 model realizations of
+       this case and followed dominant late echoes, and was not built (design
+       review WD1, WD3).
    * - No ISI-end estimate below about 0 dB
      - In the relative mode a preamble coefficient below 1/4 marks every region
        as without an ISI-free position, and the schedule then keeps the error of
@@ -206,7 +202,9 @@ the run.
        with one antenna, the rule fires on 44 of 386 first estimates with a run.
        It turns 10 of them (2.6 %) from a right step into one 15 to 100
        samples late and repairs 26 (6.7 %). These figures were run outside
-       the make targets. At N 256, L 8 the shares are 2.1 % and 3.0 %.
+       the make targets. At N 256, L 8 the shares are 2.1 % and 3.0 %. The
+       step bound of N/32 + 8 + L + 2B does not reach this test, whose step of
+       60 lies inside the bound of 64.
    * - Delay spread of the combined testbench
      - ``sbcwin/window_and_spread_figures`` reports the delay spread taken
        from the report stream in range for 94.9 % of 256 symbols, below the
