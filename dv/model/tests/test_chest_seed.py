@@ -433,17 +433,24 @@ def test_noisy_seed_without_drift(num_ant):
 
 
 def test_significance_takes_a_large_seed():
-    # 400 ppm at N 256 on four antennas at 25 dB: large against its noise
+    # 400 ppm at N 256 on four antennas at 25 dB: large against its noise. The
+    # seed error is about 4 % rms here, so the error is judged over eight
+    # realizations, each within three times that.
     cfg = Config(n=256, l=32, b=8, d=6, bits=10, k=8)
     step = 400e-6 * (cfg.n + cfg.l)
-    out, model = seed_run(cfg, 8, 0.01, step, num_ant=4, snr_db=25.0)
     slope = rate_units(2 * np.pi * step / cfg.n)
-    assert out["seed_significant"] and out["seed_kept"]
-    assert out["seed_significance"] == (2 * chest.log2_q10(abs(out["seed_angle"]))
-                                        + chest.log2_q10(out["seed_pairs"])
-                                        + chest.log2_q10(4) + out["seed_snr"])
-    assert abs(out["seed_rate"] - slope) < 0.05 * slope
-    assert model.r_rate == out["seed_rate"] & chest.M32
+    errors = []
+    for realization in range(5, 13):
+        out, model = seed_run(cfg, 8, 0.01, step, num_ant=4, snr_db=25.0,
+                              realization=realization)
+        assert out["seed_significant"] and out["seed_kept"]
+        assert out["seed_significance"] == (2 * chest.log2_q10(abs(out["seed_angle"]))
+                                            + chest.log2_q10(out["seed_pairs"])
+                                            + chest.log2_q10(4) + out["seed_snr"]
+                                            + out["seed_pair_term"])
+        assert model.r_rate == out["seed_rate"] & chest.M32
+        errors.append((out["seed_rate"] - slope) / slope)
+    assert np.sqrt(np.mean(np.square(errors))) < 0.05 and max(np.abs(errors)) < 0.12, errors
 
 
 def test_precision_takes_a_small_seed():
@@ -453,8 +460,10 @@ def test_precision_takes_a_small_seed():
     out, model = seed_run(cfg, 8, 0.0, step, num_ant=4, snr_db=40.0)
     slope = rate_units(2 * np.pi * step / cfg.n)
     assert out["seed_precise"] and out["seed_kept"]
+    # d 1 at N 256, D 6: the seed lag is 4 lambda, f' = 2
+    assert out["seed_lag"] == 4 * cfg.d << 2
     assert out["seed_precision"] == (chest.log2_q10(out["seed_pairs"]) + chest.log2_q10(4)
-                                     + out["seed_snr"])
+                                     + out["seed_snr"] + out["seed_pair_term"] + 2 * 2048)
     assert not bad_seed(cfg, out["seed_rate"], slope)
     assert model.r_rate == out["seed_rate"] & chest.M32
 

@@ -32,14 +32,15 @@ SEQ_MASK = 0xFFFF
 FLAG_LOCK_FIRST = 5
 RATE_BOUND_LOG2 = 22  # plausibility bound 2^min(22, 32 - log2 N)
 S_SAT = 32767         # preamble S/N when the odd subcarriers carry nothing
-GATE_W = 18           # significance and precision, two's complement
+GATE_W = 18           # common-phase significance and precision, two's complement
+SEED_GATE_W = 20      # slope significance and precision, two's complement
 
 # Seed calibration: SNR floor and gate constants of both seeds in Q.10 log2
 # units, the largest band-edge turn of a common-phase seed and its slope
 # limit E(N) by N code
-S_FLOOR = 510
-Q_SIG = 49872
-Q_ABS = 20013
+S_FLOOR = 0
+Q_SIG = 49049
+Q_ABS = 20502
 Q_SIG_P = 49397
 Q_ABS_P = 15965
 X_MAX = 0.4
@@ -96,6 +97,16 @@ def usable_term(mag, shift, v_old, e_sum, e_max, pilots, antennas):
 def rate_bound(log2n):
     """B(N) of the plausibility bound."""
     return 1 << min(RATE_BOUND_LOG2, 32 - log2n)
+
+
+def seed_lag_extra(log2n, log2g, shift, log2_nmax):
+    """Lag exponent of a seed over that of the trackers, f' of Slope Rate Seed.
+
+    The seed lag is 4 lambda/d, 3N/(8d), held to half the lag buffer of the
+    build.
+    """
+    q = max(0, log2n - log2g - 5)
+    return max(0, min(q + 2 - shift, log2_nmax - 6) - q)
 
 
 def phase_seed_limit(x_max, n):
@@ -270,21 +281,32 @@ def preamble_snr(a_sum, e_sum):
     return log2_q10(a_sum - e_sum) - log2_q10(e_sum)
 
 
-def gate_terms(snr, count, antennas, angle, shift):
-    """Significance and precision of a seed angle, 18 bits, two's complement."""
-    base = log2_q10(count) + log2_q10(antennas) + snr
-    significance = _wrap(2 * log2_q10(abs(angle)) + base, GATE_W)
-    precision = _wrap(base + 2048 * shift, GATE_W)
+def gate_terms(snr, count, antennas, angle, shift, extra=0, width=GATE_W):
+    """Significance and precision of a seed angle, two's complement of width bits."""
+    base = log2_q10(count) + log2_q10(antennas) + snr + extra
+    significance = _wrap(2 * log2_q10(abs(angle)) + base, width)
+    precision = _wrap(base + 2048 * shift, width)
     return significance, precision
 
 
-def seed_gate(snr, pairs, antennas, angle, shift):
+def pair_term(mag, norm, power):
+    """Pair-power term of the slope gate: 2 L2|Sd| - 2 L2(P) + 2048.
+
+    mag and norm are the CORDIC magnitude and normalization shift of Sd, power
+    the pair power P. The term is 0 for pairs of equal power and falls as the
+    two points of the pairs differ in power.
+    """
+    return 2 * (log2_q10(mag) + 1024 * norm - LOG2_K) - 2 * log2_q10(power) + 2048
+
+
+def seed_gate(snr, pairs, antennas, angle, shift, pair=0):
     """Floor, significance and precision decisions of a slope seed.
 
     snr is s from preamble_snr, pairs the count of pairs in Sd, angle the
-    CORDIC angle of Sd in 24-bit units and shift log2 d.
+    CORDIC angle of Sd in 24-bit units, shift log2 d plus the lag exponent f'
+    and pair the pair-power term.
     """
-    significance, precision = gate_terms(snr, pairs, antennas, angle, shift)
+    significance, precision = gate_terms(snr, pairs, antennas, angle, shift, pair, SEED_GATE_W)
     floor = snr >= S_FLOOR
     return dict(seed_floor=floor, seed_significance=significance,
                 seed_precision=precision, seed_significant=significance >= Q_SIG,
@@ -315,6 +337,7 @@ class Chest:
     def __init__(self, num_ant=4, log2_nmax=12):
         self.num_ant = num_ant
         self.depth = 1 << (log2_nmax - 1)
+        self.log2_nmax = log2_nmax
         self.reset()
 
     def reset(self):
@@ -748,11 +771,12 @@ class Chest:
         zq = ((lq * ai - li * aq) >> u[None, :]).sum(axis=1)
         ti = _sat((zi + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
         tq = _sat((zq + (1 << (ZT_SHIFT - 1))) >> ZT_SHIFT, 18)
-        lag = 3 * gsp << max(0, log2n - log2g - 5)
+        extra = seed_lag_extra(log2n, log2g, self.train_shift, self.log2_nmax)
+        lag = 3 * gsp << (max(0, log2n - log2g - 5) + extra)
         pk = grid[sel]
         pos = {int(kv): m for m, kv in enumerate(pk)}
 
-        sd_re = sd_im = 0
+        sd_re = sd_im = power = 0
         pairs = 0
         for m, kv in enumerate(pk):
             prev = pos.get(int(kv) - lag)
@@ -760,16 +784,19 @@ class Chest:
                 continue
             sd_re += int(ti[m] * ti[prev] + tq[m] * tq[prev])
             sd_im += int(tq[m] * ti[prev] - ti[m] * tq[prev])
+            power += int(ti[m] ** 2 + tq[m] ** 2 + ti[prev] ** 2 + tq[prev] ** 2)
             pairs += 1
-        _, ang_d, _ = angle_of(sd_re, sd_im)
+        mag_d, ang_d, norm_d = angle_of(sd_re, sd_im)
         e_r = _wrap(((ang_d * 21846) >> (8 + log2g + max(0, log2n - log2g - 5))) & M32, 32)
+        e_r >>= extra
         rate = e_r >> self.train_shift
 
-        # S/N gate and plausibility bound
-        if snr is None:
-            gate = dict(seed_floor=False, seed_gate=False)
+        # S/N gate, pair power and plausibility bound; a zero Sd seeds nothing
+        pair = pair_term(mag_d, norm_d, power)
+        if snr is None or mag_d == 0:
+            gate = dict(seed_floor=snr is not None and snr >= S_FLOOR, seed_gate=False)
         else:
-            gate = seed_gate(snr, pairs, antennas, ang_d, self.train_shift)
+            gate = seed_gate(snr, pairs, antennas, ang_d, self.train_shift + extra, pair)
         bound = rate_bound(log2n)
         plausible = -bound < rate < bound
         kept = gate["seed_gate"] and plausible
@@ -795,7 +822,8 @@ class Chest:
         phase_kept = (gate["seed_floor"] and plausible and in_range
                       and phase_gate["seed_phase_gate"])
         return dict(seed_rate=rate, seed_phase=_wrap(phase, 32), seed_e=e_r, seed_angle=ang_d,
-                    seed_beta=beta, seed_pairs=pairs, seed_points=points, seed_snr=snr,
+                    seed_beta=beta, seed_pairs=pairs, seed_lag=lag, seed_power=power,
+                    seed_pair_term=pair, seed_points=points, seed_snr=snr,
                     seed_plausible=plausible, seed_in_range=in_range, seed_kept=kept,
                     seed_phase_kept=phase_kept, **gate, **phase_gate)
 
