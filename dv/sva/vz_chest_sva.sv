@@ -5,7 +5,8 @@
 `include "vz_ports.vh"
 
 module vz_chest_sva #(
-  parameter NUM_ANT = 4
+  parameter NUM_ANT   = 4,
+  parameter LOG2_NMAX = 12
 ) (
   input wire                    clk,
   input wire                    rst_n,
@@ -48,8 +49,8 @@ module vz_chest_sva #(
   input wire [15:0]             seed_l2_pairs,
   input wire [15:0]             seed_l2_ants,
   input wire [15:0]             seed_l2_alpha,
-  input wire signed [17:0]      seed_gate_sig,
-  input wire signed [17:0]      seed_gate_prec,
+  input wire signed [19:0]      seed_gate_sig,
+  input wire signed [19:0]      seed_gate_prec,
   input wire                    phase_keep_step,
   input wire                    phase_beta_step,
   input wire [11:0]             seed_points,
@@ -58,6 +59,15 @@ module vz_chest_sva #(
   input wire signed [17:0]      seed_phase_sig,
   input wire signed [17:0]      seed_phase_prec,
   input wire signed [31:0]      seed_e_r,
+  input wire [1:0]              seed_lag_extra,
+  input wire [LOG2_NMAX-6:0]    seed_lag_pilots,
+  input wire [1:0]              seed_dcode,
+  input wire [15:0]             seed_l2_mag,
+  input wire [15:0]             seed_l2_power,
+  input wire [5:0]              seed_sh_sd,
+  input wire                    pair_next,
+  input wire                    pair_push,
+  input wire                    power_pending,
   input wire                    pair_wrap,
   input wire                    sts_capture,
   input wire                    z0_pending,
@@ -165,22 +175,49 @@ module vz_chest_sva #(
     (pre_rate_step && trk_seed && rate_seed_taken)
       |-> (seed_floor_pass && (seed_sig_pass || seed_prec_pass)));
 
-  // the gate terms stay within their ranges, so the 18-bit statistics never wrap
-  wire signed [19:0] sig_exact  = $signed({4'd0, seed_l2_alpha}) * 20'sd2
-                                  + $signed({4'd0, seed_l2_pairs}) + $signed({4'd0, seed_l2_ants})
-                                  + $signed({{3{seed_snr_s[16]}}, seed_snr_s});
-  wire signed [19:0] prec_exact = $signed({4'd0, seed_l2_pairs}) + $signed({4'd0, seed_l2_ants})
-                                  + $signed({{3{seed_snr_s[16]}}, seed_snr_s})
-                                  + $signed({7'd0, seed_shift, 11'd0});
+  // the gate terms stay within their ranges, so the 20-bit statistics never wrap
+  wire signed [21:0] pair_exact = $signed({6'd0, seed_l2_mag}) * 22'sd2
+                                  + $signed({5'd0, seed_sh_sd, 11'd0})
+                                  - $signed({6'd0, seed_l2_power}) * 22'sd2 + 22'sd574;
+  wire signed [21:0] sig_exact  = $signed({6'd0, seed_l2_alpha}) * 22'sd2
+                                  + $signed({6'd0, seed_l2_pairs}) + $signed({6'd0, seed_l2_ants})
+                                  + $signed({{5{seed_snr_s[16]}}, seed_snr_s}) + pair_exact;
+  wire signed [21:0] prec_exact = $signed({6'd0, seed_l2_pairs}) + $signed({6'd0, seed_l2_ants})
+                                  + $signed({{5{seed_snr_s[16]}}, seed_snr_s})
+                                  + $signed({9'd0, seed_shift, 11'd0})
+                                  + $signed({9'd0, seed_lag_extra, 11'd0}) + pair_exact;
 
   a_gate_log_range: assert property (@(posedge clk) disable iff (!rst_n)
     seed_keep_step |-> ((seed_l2_diff < 16'd49152) && (seed_l2_noise < 16'd49152)
                         && (seed_l2_pairs <= 16'd12282) && (seed_l2_ants <= 16'd2059)
-                        && (seed_l2_alpha <= 16'd23563)));
+                        && (seed_l2_alpha <= 16'd23563) && (seed_l2_mag <= 16'd24575)
+                        && (seed_l2_power < 16'd49152)));
   a_gate_sums: assert property (@(posedge clk) disable iff (!rst_n)
-    seed_keep_step |-> ((sig_exact == $signed({{2{seed_gate_sig[17]}}, seed_gate_sig}))
-                        && (prec_exact == $signed({{2{seed_gate_prec[17]}}, seed_gate_prec}))));
+    seed_keep_step |-> ((sig_exact == $signed({{2{seed_gate_sig[19]}}, seed_gate_sig}))
+                        && (prec_exact == $signed({{2{seed_gate_prec[19]}}, seed_gate_prec}))));
+
+  // the pair-power pass reuses the product's operands, so no point follows a
+  // pair's product within a cycle
+  a_pair_square: assert property (@(posedge clk) disable iff (!rst_n)
+    pair_next |-> !pair_push);
+
+  // the pair power is summed when the statistics are captured
+  a_power_whole: assert property (@(posedge clk) disable iff (!rst_n)
+    sts_capture |-> !power_pending);
   a_gate_pairs: assert property (@(posedge clk) disable iff (!rst_n) !pair_wrap);
+
+  // A seeding preamble pairs points 3N/(8d) apart, in pilots of spacing
+  // D = 3·2^(dcode + 1), and never more than half the lag buffer.
+  wire [5:0]  lag_want_exp = {3'd0, seed_ncode} + 6'd4 - {4'd0, seed_dcode} - {4'd0, seed_shift};
+  wire [5:0]  lag_top_exp  = LOG2_NMAX - 6;
+  wire [5:0]  lag_exp_use  = (lag_want_exp > lag_top_exp) ? lag_top_exp : lag_want_exp;
+  wire [5:0]  lag_tracker  = ({3'd0, seed_ncode} + 6'd2 > {4'd0, seed_dcode})
+                             ? ({3'd0, seed_ncode} + 6'd2 - {4'd0, seed_dcode}) : 6'd0;
+
+  a_seed_lag: assert property (@(posedge clk) disable iff (!rst_n)
+    (seed_keep_step && trk_seed)
+      |-> ((seed_lag_pilots == ({{(LOG2_NMAX-6){1'b0}}, 1'b1} << lag_exp_use))
+           && (lag_exp_use == lag_tracker + {4'd0, seed_lag_extra})));
 
   // both halves of Z0 are summed when the statistics are captured
   a_z0_whole: assert property (@(posedge clk) disable iff (!rst_n)
@@ -345,7 +382,8 @@ module vz_chest_sva #(
 endmodule
 
 bind vz_chest vz_chest_sva #(
-  .NUM_ANT      (NUM_ANT)
+  .NUM_ANT      (NUM_ANT),
+  .LOG2_NMAX    (LOG2_NMAX)
 ) u_vz_chest_sva (
   .clk          (clk),
   .rst_n        (rst_n),
@@ -380,7 +418,7 @@ bind vz_chest vz_chest_sva #(
   .seed_floor_pass (u_track.u_seed.floor_pass),
   .seed_sig_pass (u_track.u_seed.sig_pass),
   .seed_prec_pass (u_track.u_seed.prec_pass),
-  .seed_keep_step (u_track.fin_busy && (u_track.fin_step == 7'd36) && u_track.s_pre),
+  .seed_keep_step (u_track.fin_busy && (u_track.fin_step == 7'd37) && u_track.s_pre),
   .seed_shift   (u_track.u_seed.seed_shift),
   .seed_snr_s   (u_track.u_seed.snr_s),
   .seed_l2_diff (u_track.u_seed.l2_diff),
@@ -398,7 +436,16 @@ bind vz_chest vz_chest_sva #(
   .seed_l2_beta (u_track.u_seed.l2_beta),
   .seed_phase_sig (u_track.u_seed.phase_sig),
   .seed_phase_prec (u_track.u_seed.phase_prec),
-  .seed_e_r     (u_track.e_r),
+  .seed_e_r     (u_track.u_seed.seed_e),
+  .seed_lag_extra (u_track.u_seed.seed_extra),
+  .seed_lag_pilots (u_stats.lag_pilots),
+  .seed_dcode   (u_track.u_seed.train_dcode),
+  .seed_l2_mag  (u_track.u_seed.l2_mag),
+  .seed_l2_power (u_track.u_seed.l2_power),
+  .seed_sh_sd   (u_track.u_seed.sh_sd),
+  .pair_next    (u_stats.pair_t4),
+  .pair_push    (u_stats.push_t3),
+  .power_pending (u_stats.sq_t7 || u_stats.sq_t8),
   .pair_wrap    (u_stats.pair_t7 && (u_stats.pair_count == 12'hFFF)),
   .sts_capture  (u_stats.eos_dly[4]),
   .z0_pending   (u_stats.seed_t4 || u_stats.z0_hi_on_t5),

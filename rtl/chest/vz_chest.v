@@ -118,6 +118,9 @@ module vz_chest #(
   wire [11:0]                sts_n;
   wire [11:0]                sts_pairs;
   wire [11:0]                sts_points;
+  wire [1:0]                 sts_lag_extra;
+  wire [47:0]                sts_pair_power;
+  wire [1:0]                 trk_seed_dist_shift;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0]                 itp_occ;
@@ -195,6 +198,8 @@ module vz_chest #(
     .est_sos_p0    (est_sos_p0),
     .est_desc_p0   (est_desc_p0),
     .trk_w_shift   (trk_w_shift),
+    .seed_dist_shift (trk_seed_dist_shift),
+    .sts_lag_extra (sts_lag_extra),
     .est_valid_p7  (est_valid_p7),
     .est_sos_p7    (est_sos_p7),
     .est_end_p7    (est_end_p7),
@@ -223,7 +228,8 @@ module vz_chest #(
     .sts_z1_im     (sts_z1_im),
     .sts_n         (sts_n),
     .sts_pairs     (sts_pairs),
-    .sts_points    (sts_points)
+    .sts_points    (sts_points),
+    .sts_pair_power (sts_pair_power)
   );
 
   // ===========================================================================
@@ -250,6 +256,7 @@ module vz_chest #(
     .trk_slope          (trk_slope),
     .trk_seed           (trk_seed),
     .trk_seed_stagger   (trk_seed_stagger),
+    .trk_seed_dist_shift (trk_seed_dist_shift),
     .trk_wload          (trk_wload),
     .trk_w_man          (trk_w_man),
     .trk_w_exp          (trk_w_exp),
@@ -269,6 +276,8 @@ module vz_chest #(
     .sts_n              (sts_n),
     .sts_pairs          (sts_pairs),
     .sts_points         (sts_points),
+    .sts_lag_extra      (sts_lag_extra),
+    .sts_pair_power     (sts_pair_power),
     .ce_snr_valid       (ce_snr_valid),
     .ce_snr_seq         (ce_snr_seq),
     .ce_snr             (ce_snr)

@@ -27,6 +27,8 @@ module vz_chest_angle (
   output reg                zero_sp,
   output reg  [23:0]        mag_sp,
   output reg  signed [23:0] ang_sp,
+  output reg  [5:0]         sh_sd,
+  output reg  [23:0]        mag_sd,
   output reg  signed [23:0] ang_sd,
   output reg  signed [23:0] ang_seed
 );
@@ -50,7 +52,6 @@ module vz_chest_angle (
     end
   endfunction
 
-  reg  [5:0]  sh_sd;
   reg         zero_sd;
   reg  [47:0] nx_re;
   reg  [47:0] nx_im;
@@ -126,6 +127,7 @@ module vz_chest_angle (
         mag_sp <= zero_sp ? 24'd0 : cord_out_x;
         ang_sp <= zero_sp ? 24'sd0 : $signed(cord_out_angle);
       end else if (cord_cnt == 2'd1) begin
+        mag_sd <= zero_sd ? 24'd0 : cord_out_x;
         ang_sd <= zero_sd ? 24'sd0 : $signed(cord_out_angle);
       end else begin
         ang_seed <= $signed(cord_out_angle);

@@ -24,6 +24,10 @@ module vz_chest_seed (
   output reg  [31:0]              seed_moves,
   output reg  [5:0]               seed_bexp,
 
+  // seed lag: log2 d of the record, and the lag exponent over the trackers'
+  output wire [1:0]               seed_dist_shift,
+  input  wire [1:0]               sts_lag_extra,
+
   // finisher steps
   input  wire                     fin_busy,
   input  wire [6:0]               fin_step,
@@ -35,6 +39,9 @@ module vz_chest_seed (
   input  wire [47:0]              snr_sum_a,
   input  wire [47:0]              snr_sum_e,
   input  wire [2:0]               snr_ant_count,
+  input  wire [47:0]              sts_pair_power,
+  input  wire [23:0]              mag_sd,
+  input  wire [5:0]               sh_sd,
 
   // slope error and seed sums of the preamble
   input  wire [31:0]              e_r,
@@ -98,8 +105,11 @@ module vz_chest_seed (
   reg  [SEQ_W-1:0]       train_target;
   reg  [SEQ_W-1:0]       train_expect;
   reg  [1:0]             seed_shift;
+  reg  [1:0]             seed_extra;
 
   wire                   seq_next = (d_seq == train_expect);
+
+  assign seed_dist_shift = train_shift;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,6 +119,7 @@ module vz_chest_seed (
       seed_moves    <= 32'd0;
       seed_bexp     <= 6'd0;
       seed_shift    <= 2'd0;
+      seed_extra    <= 2'd0;
       train_valid   <= 1'b0;
       train_stagger <= 2'd0;
       train_ncode   <= {NCODE_W{1'b0}};
@@ -135,6 +146,7 @@ module vz_chest_seed (
         seed_moves   <= train_moves + sos_move;
         seed_bexp    <= train_bexp;
         seed_shift   <= train_shift;
+        seed_extra   <= sts_lag_extra;
         train_valid  <= 1'b0;
       end else if (d_train & ~d_abort) begin
         train_valid   <= distance_ok;
@@ -159,13 +171,15 @@ module vz_chest_seed (
   // Calibrated constants
   // ===========================================================================
   // SNR floor and gate thresholds, Q.10 log2 units
-  localparam signed [17:0] GATE_S_FLOOR = 18'sd510;
-  localparam signed [17:0] GATE_Q_SIG   = 18'sd49872;
-  localparam signed [17:0] GATE_Q_ABS   = 18'sd20013;
+  localparam signed [17:0] GATE_S_FLOOR = 18'sd0;
+  localparam signed [19:0] GATE_Q_SIG   = 20'sd49049;
+  localparam signed [19:0] GATE_Q_ABS   = 20'sd20502;
   localparam signed [17:0] PHASE_Q_SIG  = 18'sd49397;
   localparam signed [17:0] PHASE_Q_ABS  = 18'sd15965;
   // s of a preamble whose odd subcarriers are exactly zero
   localparam signed [16:0] SNR_SAT      = 17'sd32767;
+  // 2048 - 2·737, the CORDIC gain of |Sd| taken out twice
+  localparam signed [19:0] PAIR_OFFSET  = 20'sd574;
   // largest slope change E(N) of a common-phase seed, N = 256 to 4,096
   localparam [22:0] PHASE_E256 = 23'd2629097;
   localparam [22:0] PHASE_E512 = 23'd1314548;
@@ -182,21 +196,24 @@ module vz_chest_seed (
   localparam [6:0] STEP_L2N    = 7'd8;
   localparam [6:0] STEP_L2A    = 7'd9;
   localparam [6:0] STEP_L2M    = 7'd10;
+  localparam [6:0] STEP_L2P    = 7'd11;
   localparam [6:0] STEP_SNR    = 7'd13;
   localparam [6:0] STEP_BASE   = 7'd14;
   localparam [6:0] STEP_PREC   = 7'd15;
   localparam [6:0] STEP_PCMP   = 7'd16;
   localparam [6:0] STEP_ABS    = 7'd29;
   localparam [6:0] STEP_L2ANG  = 7'd30;
-  localparam [6:0] STEP_SIG    = 7'd34;
-  localparam [6:0] STEP_SCMP   = 7'd35;
+  localparam [6:0] STEP_L2MAG  = 7'd31;
+  localparam [6:0] STEP_PAIR   = 7'd35;
+  localparam [6:0] STEP_SIG    = 7'd36;
   localparam [6:0] STEP_RATE   = 7'd31;
   localparam [6:0] STEP_PROD   = 7'd32;
   localparam [6:0] STEP_PART   = 7'd33;
   localparam [6:0] STEP_SUM    = 7'd34;
   localparam [6:0] STEP_VEC    = 7'd35;
   localparam [6:0] STEP_NORM   = 7'd36;
-  localparam [6:0] STEP_KEEP   = 7'd36;
+  localparam [6:0] STEP_RANGE  = 7'd36;
+  localparam [6:0] STEP_KEEP   = 7'd37;
   localparam [6:0] STEP_LOAD   = 7'd37;
   localparam [6:0] STEP_BETA   = 7'd63;
   localparam [6:0] STEP_L2BETA = 7'd64;
@@ -211,8 +228,9 @@ module vz_chest_seed (
   wire step_prec  = fin_busy & (fin_step == STEP_PREC);
   wire step_pcmp  = fin_busy & (fin_step == STEP_PCMP);
   wire step_abs   = fin_busy & (fin_step == STEP_ABS);
+  wire step_pair  = fin_busy & (fin_step == STEP_PAIR);
   wire step_sig   = fin_busy & (fin_step == STEP_SIG);
-  wire step_scmp  = fin_busy & (fin_step == STEP_SCMP);
+  wire step_range = fin_busy & (fin_step == STEP_RANGE);
   wire step_rate  = fin_busy & (fin_step == STEP_RATE);
   wire step_prod  = fin_busy & (fin_step == STEP_PROD);
   wire step_keep  = fin_busy & (fin_step == STEP_KEEP);
@@ -225,7 +243,7 @@ module vz_chest_seed (
   wire step_pkeep = fin_busy & (fin_step == STEP_PKEEP);
 
   // ===========================================================================
-  // Seed gate, steps 5 to 16 and 29 to 35
+  // Seed gate, steps 5 to 15 and 29 to 37
   // ===========================================================================
   reg  [48:0]        snr_diff;
   reg                noise_zero;
@@ -238,13 +256,16 @@ module vz_chest_seed (
   reg  [15:0]        l2_pairs;
   reg  [15:0]        l2_ants;
   reg  [15:0]        l2_alpha;
+  reg  [15:0]        l2_power;
+  reg  [15:0]        l2_mag;
   reg  signed [16:0] snr_s;
-  reg  signed [17:0] gate_base;
-  reg  signed [17:0] gate_prec;
-  reg  signed [17:0] gate_sig;
+  reg  signed [19:0] gate_base;
+  reg  signed [19:0] gate_pair;
+  reg  signed [19:0] gate_prec;
+  reg  signed [19:0] gate_sig;
   reg                floor_pass;
-  reg                prec_pass;
-  reg                sig_pass;
+  wire               prec_pass;
+  wire               sig_pass;
   reg  [15:0]        l2_points;
   reg  [23:0]        beta_abs;
   reg  [15:0]        l2_beta;
@@ -252,6 +273,10 @@ module vz_chest_seed (
   reg  signed [17:0] phase_prec;
   reg  signed [17:0] phase_sig;
   reg                phase_prec_pass;
+
+  // the seed's e is eR taken at the seed lag
+  wire [2:0]         prec_shift = {1'b0, seed_shift} + {1'b0, seed_extra};
+  wire signed [31:0] seed_e     = $signed(e_r) >>> seed_extra;
 
   // Every result stays below 49,152, so the upper bits are always zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -273,7 +298,9 @@ module vz_chest_seed (
         STEP_L2N:    l2_in = {36'd0, sts_pairs};
         STEP_L2A:    l2_in = {45'd0, snr_ant_count};
         STEP_L2M:    l2_in = {36'd0, sts_points};
+        STEP_L2P:    l2_in = sts_pair_power;
         STEP_L2ANG:  l2_in = {24'd0, alpha_abs};
+        STEP_L2MAG:  l2_in = {24'd0, mag_sd};
         STEP_L2BETA: l2_in = {24'd0, beta_abs};
         default:     l2_in = 48'd0;
       endcase
@@ -293,24 +320,31 @@ module vz_chest_seed (
     if (fin_busy & (fin_step == STEP_L2A + L2_DELAY)) l2_ants <= l2_result[15:0];
     if (step_snr) snr_s <= noise_zero ? SNR_SAT : ($signed({1'b0, l2_diff}) - $signed({1'b0, l2_noise}));
 
-    // precision and SNR floor
-    if (step_base) gate_base <= $signed({2'b00, l2_pairs}) + $signed({2'b00, l2_ants})
-                                + $signed({snr_s[16], snr_s});
-    if (step_prec) begin
-      gate_prec  <= gate_base + $signed({5'd0, seed_shift, 11'd0});
-      floor_pass <= signal_pos & ($signed({snr_s[16], snr_s}) >= GATE_S_FLOOR);
-    end
-    if (step_pcmp) prec_pass <= (gate_prec >= GATE_Q_ABS);
+    // SNR floor and the S/N part of the gate
+    if (step_base) gate_base <= $signed({4'b0000, l2_pairs}) + $signed({4'b0000, l2_ants})
+                                + $signed({{3{snr_s[16]}}, snr_s});
+    if (step_prec) floor_pass <= signal_pos & ($signed({snr_s[16], snr_s}) >= GATE_S_FLOOR);
 
-    // significance of the angle of Sd
+    // pair power against the magnitude of Sd, 2 L2|Sd| - 2 L2(P) + 2048
+    if (fin_busy & (fin_step == STEP_L2P + L2_DELAY)) l2_power <= l2_result[15:0];
+    if (fin_busy & (fin_step == STEP_L2MAG + L2_DELAY)) l2_mag <= l2_result[15:0];
+    if (step_pair) gate_pair <= $signed({3'b000, l2_mag, 1'b0}) + $signed({3'b000, sh_sd, 11'd0})
+                                - $signed({3'b000, l2_power, 1'b0}) + PAIR_OFFSET;
+
+    // significance and precision of the angle of Sd
     if (step_abs) alpha_abs <= ang_sd[23] ? (~ang_sd + 24'd1) : ang_sd;
     if (fin_busy & (fin_step == STEP_L2ANG + L2_DELAY)) l2_alpha <= l2_result[15:0];
-    if (step_sig) gate_sig <= $signed({1'b0, l2_alpha, 1'b0}) + gate_base;
-    if (step_scmp) sig_pass <= (gate_sig >= GATE_Q_SIG);
+    if (step_sig) begin
+      gate_sig  <= $signed({3'b000, l2_alpha, 1'b0}) + gate_base + gate_pair;
+      gate_prec <= gate_base + $signed({6'd0, prec_shift, 11'd0}) + gate_pair;
+    end
   end
 
+  assign sig_pass  = (gate_sig >= GATE_Q_SIG);
+  assign prec_pass = (gate_prec >= GATE_Q_ABS);
+
   // ===========================================================================
-  // Slope-rate seed and its bounds, steps 31 and 36
+  // Slope-rate seed and its bounds, steps 31 and 37
   // ===========================================================================
   reg  [NCODE_W-1:0] seed_ncode;
   reg                rate_in_bound;
@@ -323,7 +357,7 @@ module vz_chest_seed (
   end
 
   always @(posedge clk) begin
-    if (step_rate) seed_rate <= $signed(e_r) >>> seed_shift;
+    if (step_rate) seed_rate <= seed_e >>> seed_shift;
   end
 
   // one sample per symbol, 2^22 at most
@@ -348,8 +382,8 @@ module vz_chest_seed (
       NCODE_2K:  phase_e = PHASE_E2K;
       default:   phase_e = PHASE_E4K;
     endcase
-    phase_in_range = ($signed(e_r) <= $signed({9'd0, phase_e}))
-                     & ($signed(e_r) >= -$signed({9'd0, phase_e}));
+    phase_in_range = (seed_e <= $signed({9'd0, phase_e}))
+                     & (seed_e >= -$signed({9'd0, phase_e}));
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -358,10 +392,10 @@ module vz_chest_seed (
       phase_range <= 1'b0;
       phase_kept  <= 1'b0;
     end else begin
-      if (step_keep) begin
-        seed_kept   <= floor_pass & (sig_pass | prec_pass) & rate_in_bound;
-        phase_range <= floor_pass & rate_in_bound & phase_in_range;
-      end
+      // a zero Sd has no angle to seed from
+      if (step_keep) seed_kept <= floor_pass & (mag_sd != 24'd0) & (sig_pass | prec_pass)
+                                  & rate_in_bound;
+      if (step_range) phase_range <= floor_pass & rate_in_bound & phase_in_range;
       // the significance decision is folded into the keep step
       if (step_pkeep) phase_kept <= phase_range & (phase_prec_pass | (phase_sig >= PHASE_Q_SIG));
     end
@@ -370,11 +404,11 @@ module vz_chest_seed (
   // ===========================================================================
   // Slope removal, steps 31 to 35
   // ===========================================================================
-  // A taken common-phase seed has |e_r| <= E(256) < 2^22, so the low 23 bits
+  // A taken common-phase seed has |e| <= E(256) < 2^22, so the low 23 bits
   // are the whole value and c fits 22 bits. Other values are never taken.
   // c and Z1 are split in halves to keep each product within 18 by 18 bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [40:0] c_full = $signed(e_r[22:0]) * $signed({1'b0, TWO_PI_Q13});
+  wire signed [40:0] c_full = $signed(seed_e[22:0]) * $signed({1'b0, TWO_PI_Q13});
   /* verilator lint_on UNUSEDSIGNAL */
   reg  signed [21:0] slope_c;
   reg  signed [30:0] pr_hh;

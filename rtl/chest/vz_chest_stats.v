@@ -13,10 +13,14 @@ module vz_chest_stats #(
 
   // symbol start
   input  wire                     est_sos_p0,
-  // only the N and D codes are used
+  // only the N, D and symbol fields are used
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire [`VZ_DESC_W-1:0]    est_desc_p0,
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // log2 d of the seed record, and the seed lag over the trackers' lag
+  input  wire [1:0]               seed_dist_shift,
+  output wire [1:0]               sts_lag_extra,
 
   // antenna weight shifts of the symbol
   input  wire [NUM_ANT*4-1:0]     trk_w_shift,
@@ -52,7 +56,8 @@ module vz_chest_stats #(
   output reg  [39:0]              sts_z1_im,
   output reg  [11:0]              sts_n,
   output reg  [11:0]              sts_pairs,
-  output reg  [11:0]              sts_points
+  output reg  [11:0]              sts_points,
+  output reg  [47:0]              sts_pair_power
 );
 
 // The shared include files hold constants for every unit
@@ -61,9 +66,10 @@ module vz_chest_stats #(
 `include "vz_desc.vh"
 /* verilator lint_on UNUSEDPARAM */
 
-  localparam LAG_AW   = LOG2_NMAX - 5;
-  localparam ANT_LAST = NUM_ANT - 1;
-  localparam ANT_AW   = (NUM_ANT > 2) ? 2 : 1;
+  localparam       LAG_AW   = LOG2_NMAX - 5;
+  localparam [4:0] LAG_TOP  = LAG_AW - 1;
+  localparam       ANT_LAST = NUM_ANT - 1;
+  localparam       ANT_AW   = (NUM_ANT > 2) ? 2 : 1;
 
   // ===========================================================================
   // Lag of the slope correlation
@@ -72,13 +78,21 @@ module vz_chest_stats #(
   wire [DCODE_W-1:0] in_dcode = est_desc_p0[DESC_D_LSB+:DCODE_W];
   wire signed [4:0]  lag_exp  = $signed({2'b00, in_ncode}) + 5'sd8 - $signed({3'b000, in_dcode})
                                 - 5'sd1 - 5'sd5;
+  wire               in_pre   = (est_desc_p0[DESC_SYM_LSB+:SYMIDX_W] == {SYMIDX_W{1'b0}});
+
+  // A seeding preamble pairs points 4/d lags apart, as far as half the lag
+  // buffer reaches. The extra exponent is valid with est_sos_p0.
+  wire [3:0]         lag_base = lag_exp[4] ? 4'd0 : lag_exp[3:0];
+  wire [1:0]         lag_want = in_pre ? (2'd2 - seed_dist_shift) : 2'd0;
+  wire [4:0]         lag_sum  = {1'b0, lag_base} + {3'b000, lag_want};
+  wire [3:0]         lag_use  = (lag_sum > LAG_TOP) ? LAG_TOP[3:0] : lag_sum[3:0];
   reg  [LAG_AW-1:0]  lag_pilots;
+
+  assign sts_lag_extra = lag_use[1:0] - lag_base[1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) lag_pilots <= {{(LAG_AW-1){1'b0}}, 1'b1};
-    else if (est_sos_p0)
-      lag_pilots <= (lag_exp[4] ? {{(LAG_AW-1){1'b0}}, 1'b1}
-                                : ({{(LAG_AW-1){1'b0}}, 1'b1} << lag_exp[3:0]));
+    else if (est_sos_p0) lag_pilots <= {{(LAG_AW-1){1'b0}}, 1'b1} << lag_use;
   end
 
   // ===========================================================================
@@ -524,6 +538,20 @@ module vz_chest_stats #(
   reg  [47:0]        sd_re;
   reg  [47:0]        sd_im;
   reg  [11:0]        pair_count;
+  reg                sq_t7;
+  reg                sq_t8;
+  reg  [35:0]        sq_ab_t8;
+  reg  [35:0]        sq_cd_t8;
+  reg  [47:0]        pair_power;
+
+  // The cycle after a pair's product, the same multipliers square its four
+  // parts. Points of one grid phase lie at least 24 cycles apart, so the
+  // operands still hold the pair.
+  wire               sq_t6 = pair_t6;
+  wire signed [17:0] op_a   = sq_t6 ? ti_t5 : pi_t5;
+  wire signed [17:0] op_b   = sq_t6 ? tq_t5 : pq_t5;
+  wire signed [17:0] op_c   = sq_t6 ? pi_t5 : tq_t5;
+  wire signed [17:0] op_d   = sq_t6 ? pq_t5 : ti_t5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -531,10 +559,14 @@ module vz_chest_stats #(
       pair_t6  <= 1'b0;
       pair_t7    <= 1'b0;
       pair_count <= 12'd0;
+      sq_t7      <= 1'b0;
+      sq_t8      <= 1'b0;
     end else begin
       pair_t5 <= pair_t4 & lag_q[36] & entry_t4[36];
       pair_t6 <= pair_t5;
       pair_t7 <= pair_t6;
+      sq_t7   <= sq_t6;
+      sq_t8   <= sq_t7;
       if (sos_t3) pair_count <= 12'd0;
       else if (pair_t7) pair_count <= pair_count + 12'd1;
     end
@@ -545,10 +577,10 @@ module vz_chest_stats #(
     tq_t5    <= entry_t4[17:0];
     pi_t5    <= lag_q[35:18];
     pq_t5    <= lag_q[17:0];
-    m_a_t6   <= ti_t5 * pi_t5;
-    m_b_t6   <= tq_t5 * pq_t5;
-    m_c_t6   <= tq_t5 * pi_t5;
-    m_d_t6   <= ti_t5 * pq_t5;
+    m_a_t6   <= ti_t5 * op_a;
+    m_b_t6   <= tq_t5 * op_b;
+    m_c_t6   <= op_c * pi_t5;
+    m_d_t6   <= op_d * pq_t5;
     sd_re_t7 <= {m_a_t6[35], m_a_t6} + {m_b_t6[35], m_b_t6};
     sd_im_t7 <= {m_c_t6[35], m_c_t6} - {m_d_t6[35], m_d_t6};
     if (sos_t3) begin
@@ -558,6 +590,12 @@ module vz_chest_stats #(
       sd_re <= sd_re + {{11{sd_re_t7[36]}}, sd_re_t7};
       sd_im <= sd_im + {{11{sd_im_t7[36]}}, sd_im_t7};
     end
+
+    // pair power, squares of at most 2^34
+    sq_ab_t8 <= m_a_t6[35:0] + m_b_t6[35:0];
+    sq_cd_t8 <= m_c_t6[35:0] + m_d_t6[35:0];
+    if (sos_t3) pair_power <= 48'd0;
+    else if (sq_t8) pair_power <= pair_power + {12'd0, sq_ab_t8} + {12'd0, sq_cd_t8};
   end
 
   // ===========================================================================
@@ -593,6 +631,7 @@ module vz_chest_stats #(
       sts_n     <= n_acc;
       sts_pairs <= pair_count;
       sts_points <= z0_count;
+      sts_pair_power <= pair_power;
     end
   end
 

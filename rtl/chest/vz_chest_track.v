@@ -32,6 +32,7 @@ module vz_chest_track #(
   output reg  [31:0]                 trk_slope,
   output wire                        trk_seed,
   output wire [1:0]                  trk_seed_stagger,
+  output wire [1:0]                  trk_seed_dist_shift,
 
   // per-symbol combiner weights
   output wire                        trk_wload,
@@ -55,6 +56,8 @@ module vz_chest_track #(
   input  wire [11:0]                 sts_n,
   input  wire [11:0]                 sts_pairs,
   input  wire [11:0]                 sts_points,
+  input  wire [1:0]                  sts_lag_extra,
+  input  wire [47:0]                 sts_pair_power,
 
   // SNR report
   output wire                        ce_snr_valid,
@@ -194,6 +197,8 @@ module vz_chest_track #(
   wire [47:0] snr_sum_e;
   wire [2:0]  snr_ant_count;
   wire signed [23:0] ang_sd;
+  wire [23:0]        mag_sd;
+  wire [5:0]         sh_sd;
   reg  signed [31:0] e_r;
   reg  [6:0]         fin_step;
   reg                fin_busy;
@@ -214,6 +219,11 @@ module vz_chest_track #(
     .seed_stagger (trk_seed_stagger),
     .seed_moves   (seed_moves),
     .seed_bexp    (seed_bexp),
+    .seed_dist_shift (trk_seed_dist_shift),
+    .sts_lag_extra (sts_lag_extra),
+    .sts_pair_power (sts_pair_power),
+    .mag_sd        (mag_sd),
+    .sh_sd         (sh_sd),
     .fin_busy     (fin_busy),
     .fin_step     (fin_step),
     .sts_pairs     (sts_pairs),
@@ -275,6 +285,8 @@ module vz_chest_track #(
     .zero_sp   (zero_sp),
     .mag_sp    (mag_sp),
     .ang_sp    (ang_sp),
+    .sh_sd     (sh_sd),
+    .mag_sd    (mag_sd),
     .ang_sd    (ang_sd),
     .ang_seed  (ang_seed)
   );
