@@ -861,6 +861,50 @@ async def seed_precision_small_drift(dut):
         f"5 ppm: seed {rate} off by {error:.4f} rad per symbol at the band edge"
 
 
+# Slope seeds of the offset cases at N 512: case per antenna count, then
+# (label, D, L, K, SNR, offset, channel spread). Every taken seed must lie
+# within SEED_OFFSET_TOLERANCE of the drift, below the 25 % that the release
+# loop gains carry through K 4 and 5 symbols.
+SEED_OFFSET_CASES = {
+    4: (("4 antennas 20 dB", 24, 64, 5, 20.0, -282e-6, 8),),
+    2: (("2 antennas 29 dB", 24, 80, 4, 29.0, 205e-6, 8),
+        ("2 antennas 20 dB D 6", 6, 80, 2, 20.0, 206e-6, 16)),
+}
+SEED_OFFSET_TOLERANCE = 0.2
+
+
+@cocotb.test()
+async def seed_offsets_n512(dut):
+    """N 512 with 1 to 3 short paths, 20 to 29 dB and 205 to 282 ppm with the drift's
+    interference: the slope seed of every realization is taken within 20 %."""
+    num_ant, log2_nmax = params(dut)
+    ant_en = (1 << num_ant) - 1
+    n = 512
+    cases = SEED_OFFSET_CASES[4 if num_ant >= 4 else 2]
+    for label, d, l, k, snr_db, offset, spread in cases:
+        for seed in (1301, 1302, 1303):
+            name = f"{label} seed {seed}"
+            drift = offset * (n + l)
+            ideal = drift / n * 2.0 ** 32
+            rng = np.random.default_rng(seed)
+            st = Stream(num_ant=num_ant, n=n, d=d, bits=4, k=k, snr_db=snr_db, seed=seed,
+                        taps=int(rng.integers(1, 4)), spread=spread, ici=True)
+            st.cfg = st.cfg.with_changes(l=l)
+            st.frame_symbols(first=k, train=True, drift=drift, drift_preamble=True)
+            st.frame_symbols(count=2, drift=drift, drift_preamble=True)
+            symbols = st.symbols
+            outs, _ = await run_exact(dut, symbols, label=name)
+            pre = first_preamble(outs)
+            out = outs[pre]
+            rate, phase = rates_after(symbols, pre, num_ant, log2_nmax, ant_en)
+            dut._log.info(f"{name}: rates {rate} {phase} against {ideal:.0f}, lag "
+                          f"{out.get('seed_lag')}, {gate_note(out)}")
+            assert out.get("seed_kept") and rate == out["seed_rate"], \
+                f"{name}: slope seed dropped, {gate_note(out)}"
+            assert abs(rate - ideal) < SEED_OFFSET_TOLERANCE * abs(ideal), \
+                f"{name}: slope rate {rate} against {ideal:.0f}"
+
+
 @cocotb.test()
 async def seed_l_change(dut):
     """L 256 in the record and L 64 at the preamble: neither rate is seeded."""
@@ -973,8 +1017,9 @@ async def common_phase_seed_from_lock(dut):
 @cocotb.test()
 async def common_phase_seed_no_drift(dut):
     """0.03 rad of common phase per symbol without drift, N 1,024, K 2: the common-phase rate
-    is seeded on its own gate noiseless and at 30 dB, the slope rate at 30 dB is not, and at
-    5 dB neither is; each run bit-exact."""
+    is seeded on its own gate noiseless and at 30 dB, the slope rate at 30 dB only on its
+    precision and then no worse than zero rates plus E_FLOOR, and at 5 dB neither is; each
+    run bit-exact."""
     num_ant, log2_nmax = params(dut)
     ant_en = (1 << num_ant) - 1
     n = 1024
@@ -1005,8 +1050,13 @@ async def common_phase_seed_no_drift(dut):
             assert out["seed_kept"] and out["seed_precise"] and rate == out["seed_rate"], \
                 f"{label}: slope rate {rate}, {gate_note(out)}"
             assert not worse_than_none(n, rate, 0.0), f"{label}: slope rate {rate}"
+        elif out["seed_kept"]:
+            assert out["seed_precise"] and not out["seed_significant"], \
+                f"{label}: slope rate {rate}, {gate_note(out)}"
+            assert rate == out["seed_rate"] and not worse_than_none(n, rate, 0.0), \
+                f"{label}: slope rate {rate}"
         else:
-            assert not out["seed_kept"] and rate == 0, f"{label}: slope rate {rate} seeded"
+            assert rate == 0, f"{label}: slope rate {rate} after a dropped seed"
 
 
 @cocotb.test()
