@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts test-top-long study-combining-loss study-seed-class study-dc-ratio study-dc-ratio-cases study-seed-chain study-cfo-weights $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts test-top-long study-combining-loss study-seed-class study-dc-ratio study-dc-ratio-cases study-seed-chain study-seed-lag study-cfo-weights $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -102,6 +102,13 @@ study-sbc:
 # Rate-seed gate constants of the channel estimator on held-out realizations (model only)
 study-seed:
 	$(PYTHON) dv/unit/chest/seed_gate_study.py
+	$(PYTHON) dv/unit/chest/seed_gate_study.py --check --small
+
+# Seed lag: its choice, the offset cases and the cells the lag buffer holds (model only)
+study-seed-lag:
+	$(PYTHON) dv/unit/chest/seed_lag_study.py --choose
+	$(PYTHON) dv/unit/chest/seed_lag_study.py
+	$(PYTHON) dv/unit/chest/seed_lag_study.py --small
 
 # Slope-seed gate constants by antenna count and the first-frame gear of the slope loop (model only)
 study-seed-class:

@@ -18,6 +18,10 @@ import seed_class_study as sc  # noqa: E402
 import seed_gate_study as st  # noqa: E402
 from vzmodel import chest as ch  # noqa: E402
 
+# measured against the release gate, at the trackers' lag
+st.release_setup()
+S_FLOOR, Q_SIG, Q_ABS = st.RELEASE_CONSTANTS
+
 M32 = (1 << 32) - 1
 L2 = ch.log2_q10
 
@@ -159,11 +163,11 @@ def chain_view(flat):
 
 
 def taken_release(flat):
-    return st.taken(flat, ch.S_FLOOR, ch.Q_SIG, ch.Q_ABS)
+    return st.taken(flat, S_FLOOR, Q_SIG, Q_ABS)
 
 
 def taken_chain(flat, q_sig, q_abs):
-    return st.taken(chain_view(flat), ch.S_FLOOR, q_sig, q_abs)
+    return st.taken(chain_view(flat), S_FLOOR, q_sig, q_abs)
 
 
 # -----------------------------------------------------------------------------
@@ -171,11 +175,11 @@ def taken_chain(flat, q_sig, q_abs):
 # -----------------------------------------------------------------------------
 def calibrate(cal):
     keys, flat, sizes = st.flatten(cal)
-    count, _, q_sig, q_abs = st.calibrate(chain_view(flat), sizes, floors=[ch.S_FLOOR])
+    count, _, q_sig, q_abs = st.calibrate(chain_view(flat), sizes, floors=[S_FLOOR])
     good = int((~flat["bad"]).sum())
     print(f"chosen on set {CAL_SET}: Q_SIG_C {q_sig}, Q_ABS_C {q_abs}, {count} of {good} "
           f"good seeds taken (release gate {int((taken_release(flat) & ~flat['bad']).sum())})")
-    mine = flat["s"] >= ch.S_FLOOR
+    mine = flat["s"] >= S_FLOOR
     print(f"predicted sigma, release over chain, median over seeds from S_FLOOR up: "
           f"{np.median(flat['ratio'][mine]):.2f}")
     return q_sig, q_abs
@@ -295,7 +299,7 @@ def main():
 
     print("criteria fixed before the study:")
     print(f"  seeds bad beyond |true| + {st.E_FLOOR} rad per symbol at the band edge, at most "
-          f"{st.P_BAD} of a cell's seeds taken and bad, S_FLOOR held at {ch.S_FLOOR}, one pair "
+          f"{st.P_BAD} of a cell's seeds taken and bad, S_FLOOR held at {S_FLOOR}, one pair "
           f"of constants for every antenna count")
     print("  C1 check set: in each antenna count no more cells beyond P_BAD than the release")
     print(f"  C2 item 5 targets at d 1: at least {TAKE_MIN} of the seeds taken, none bad")

@@ -18,6 +18,10 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 import seed_gate_study as st  # noqa: E402
 from vzmodel import chest as ch  # noqa: E402
 
+# measured against the release gate, at the trackers' lag
+st.release_setup()
+S_FLOOR, Q_SIG, Q_ABS = st.RELEASE_CONSTANTS
+
 # -----------------------------------------------------------------------------
 # Criteria, fixed before the study
 # -----------------------------------------------------------------------------
@@ -60,7 +64,7 @@ CHECK_ANTENNAS = (1, 2, 3, 4)
 SPREAD = 20.0       # dB, largest excess noise of one antenna in half of the seeds
 TARGET_TRIALS = 400
 
-RELEASE = {a: (ch.Q_SIG, ch.Q_ABS) for a in (1, 2, 3, 4)}
+RELEASE = {a: (Q_SIG, Q_ABS) for a in (1, 2, 3, 4)}
 
 # Fault-report cases. The two item 5 cases use 1 to 4 paths within 8 samples,
 # the item 6 case the channel of the drift test (exponential, 16 samples).
@@ -114,7 +118,7 @@ def subset(cells, antennas):
 def taken(flat, table):
     q_sig = np.array([table[a][0] for a in flat["ant"]])
     q_abs = np.array([table[a][1] for a in flat["ant"]])
-    return (flat["valid"] & flat["in_bound"] & (flat["s"] >= ch.S_FLOOR)
+    return (flat["valid"] & flat["in_bound"] & (flat["s"] >= S_FLOOR)
             & ((flat["sig"] >= q_sig) | (flat["prec"] >= q_abs)))
 
 
@@ -126,7 +130,7 @@ def calibrate(cal, share):
     for cls in CLASSES:
         members = [a for a, c in CLASS_OF.items() if c == cls and a in CAL_ANTENNAS]
         keys, flat, sizes = flatten(subset(cal, members))
-        count, _, q_sig, q_abs = st.calibrate(flat, sizes, floors=[ch.S_FLOOR])
+        count, _, q_sig, q_abs = st.calibrate(flat, sizes, floors=[S_FLOOR])
         good = int((~flat["bad"]).sum())
         k_sig = math.sqrt(2.0 ** (q_sig / 1024) * (2 * math.pi / 2 ** 24) ** 2 / 4)
         edge = 13 / 3 * math.sqrt(4 / 2.0 ** (q_abs / 1024))
@@ -397,7 +401,7 @@ def main():
 
     print("criteria fixed before the study:")
     print(f"  seeds bad beyond |true| + {st.E_FLOOR} rad per symbol at the band edge, at most "
-          f"{st.P_BAD} of a cell's seeds taken and bad, S_FLOOR held at {ch.S_FLOOR}")
+          f"{st.P_BAD} of a cell's seeds taken and bad, S_FLOOR held at {S_FLOOR}")
     print(f"  P1 no two- or four-antenna cell of the check set beyond P_BAD, one-antenna "
           f"cells no worse than the release constants")
     print(f"  P2 item 5 targets at d 1: at least {TAKE_MIN} of the seeds taken, none bad")

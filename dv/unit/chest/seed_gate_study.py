@@ -50,12 +50,31 @@ STEP_LARGE = 0.2
 SIZES = (256, 1024, 4096)
 SPACINGS = (6, 24)
 ANTENNAS = (1, 4)
-SNRS = (-10, -3, 0, 5, 10, 15, 20, 30, None)
+SNRS = (-10, -3, 0, 2, 3, 5, 10, 15, 20, 30, None)
 DISTANCES = (1, 2, 4)
-BANDS = ((0, 0), (0, 50), (50, 200), (200, 400))
-CHANNELS = ("flat", "two-path", "exponential")
+# LIMIT is the top tenth of the supported range, 0.45 to 0.5 sample per
+# symbol or 360 to 400 ppm, whichever is lower
+LIMIT = (-1, -1)
+BANDS = ((0, 0), (0, 50), (50, 200), (200, 400), LIMIT)
+CHANNELS = ("flat", "two-path", "exponential", "tilt")
+DESIGN_GRID = (SNRS, BANDS, CHANNELS)
 TRIALS = 100
 TRIALS_SHORT = 30
+
+# grid and constants of the release gate, for the studies of designs that
+# were measured against it
+RELEASE_SNRS = (-10, -3, 0, 5, 10, 15, 20, 30, None)
+RELEASE_BANDS = ((0, 0), (0, 50), (50, 200), (200, 400))
+RELEASE_CHANNELS = ("flat", "two-path", "exponential")
+RELEASE_CONSTANTS = (510, 49872, 20013)
+
+# lag buffer of the build whose seed lags are studied (--small takes 11), and
+# the release lag of the trackers in place of the seed lag when LAG_RULE is off
+LOG2_NMAX = 12
+LAG_RULE = True
+LAG_FORCE = None
+# the pair-power term of the slope gate, off for the release gate
+PAIR_TERM = True
 PHASE_TRIALS = 150
 
 
@@ -78,10 +97,11 @@ def response(path, n):
     return np.fft.fftshift(np.fft.fft(impulse))
 
 
-def short_paths(rng):
-    """One to four Rayleigh paths of equal mean power within 8 samples."""
+def short_paths(rng, span=8):
+    """One to four Rayleigh paths of equal mean power within span samples."""
     count = int(rng.integers(1, 5))
-    delays = np.concatenate([[0], np.sort(rng.choice(np.arange(1, 8), count - 1, replace=False))])
+    delays = np.concatenate([[0], np.sort(rng.choice(np.arange(1, span), count - 1,
+                                                     replace=False))])
     taps = rng.normal(size=count) + 1j * rng.normal(size=count)
     return channel.Multipath(delays.astype(np.int64), taps / np.sqrt(np.sum(np.abs(taps) ** 2)))
 
@@ -91,6 +111,15 @@ def channel_response(rng, kind, num_ant, n, prefix):
         return np.stack([np.full(n, np.exp(2j * np.pi * rng.uniform())) for _ in range(num_ant)])
     if kind == "short":
         return np.stack([response(short_paths(rng), n) for _ in range(num_ant)])
+    if kind == "short16":
+        return np.stack([response(short_paths(rng, 16), n) for _ in range(num_ant)])
+    if kind == "tilt":
+        # two paths of equal power 1 to 1.5 samples apart, one fade in the band
+        k = np.arange(-n // 2, n // 2)
+        delay = rng.uniform(1.0, 1.5, num_ant)
+        turn = rng.uniform(0, 2 * np.pi, (num_ant, 2))
+        return (np.exp(1j * turn[:, :1])
+                + np.exp(1j * turn[:, 1:] - 2j * np.pi * delay[:, None] * k[None, :] / n)) / math.sqrt(2)
     if kind == "exp16":
         return np.stack([response(channel.exponential_pdp(rng, 16, 3.0), n)
                          for _ in range(num_ant)])
@@ -124,7 +153,7 @@ def block_float_rows(y):
 def prefixes(n, band):
     """Prefixes whose supported offset range reaches into the band."""
     return [p for p in (n // 32, n // 8, n // 4)
-            if band[1] == 0 or min(400e-6, 0.5 / (n + p)) > band[0] * 1e-6]
+            if band[1] == 0 or band == LIMIT or min(400e-6, 0.5 / (n + p)) > band[0] * 1e-6]
 
 
 def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide, prefix_fixed=None,
@@ -154,6 +183,9 @@ def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide, prefix_fixed
     prefix = np.array([allowed[i] for i in rng.integers(0, len(allowed), trials)])
     if band[1] == 0:
         eps = np.zeros(trials)
+    elif band == LIMIT:
+        high = np.minimum(400e-6, 0.5 / (n + prefix))
+        eps = rng.uniform(0.9 * high, high) * rng.choice((-1, 1), trials)
     else:
         high = np.minimum(band[1] * 1e-6, np.minimum(400e-6, 0.5 / (n + prefix)))
         eps = rng.uniform(band[0] * 1e-6, high) * rng.choice((-1, 1), trials)
@@ -215,15 +247,39 @@ def draw(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide, prefix_fixed
 # -----------------------------------------------------------------------------
 # Seed arithmetic of the specification
 # -----------------------------------------------------------------------------
-def seed_grid(n, dsp, stagger):
-    """Grid points of the record and the index pairs that enter Sd."""
+def design_setup():
+    """Seeds at the seed lag with the pair term, on the calibration grid."""
+    global LAG_RULE, PAIR_TERM, SNRS, BANDS, CHANNELS
+    LAG_RULE, PAIR_TERM = True, True
+    SNRS, BANDS, CHANNELS = DESIGN_GRID
+
+
+def release_setup():
+    """Seeds at the trackers' lag without the pair term, on the release grid."""
+    global LAG_RULE, PAIR_TERM, SNRS, BANDS, CHANNELS
+    LAG_RULE, PAIR_TERM = False, False
+    SNRS, BANDS, CHANNELS = RELEASE_SNRS, RELEASE_BANDS, RELEASE_CHANNELS
+
+
+def lag_extra(n, dsp, dist):
+    """f' of the seed lag, as the model takes it."""
+    if LAG_FORCE is not None:
+        return LAG_FORCE
+    if not LAG_RULE:
+        return 0
+    log2g = (dsp // 3).bit_length() - 1
+    return ch.seed_lag_extra(n.bit_length() - 1, log2g, dist.bit_length() - 1, LOG2_NMAX)
+
+
+def seed_grid(n, dsp, stagger, extra=0):
+    """Grid points of the record and the index pairs that enter Sd at the seed lag."""
     log2n = n.bit_length() - 1
     gsp = dsp // 3
     log2g = gsp.bit_length() - 1
     ku = 13 * n // 32
     grid = np.arange(-ku, ku + 1, gsp)
     gk = grid[(np.mod(grid >> log2g, 3) == stagger) & (grid != 0)]
-    lag = dsp << max(0, log2n - log2g - 5)
+    lag = dsp << (max(0, log2n - log2g - 5) + extra)
     prev = np.searchsorted(gk, gk - lag)
     ok = (prev < gk.size) & (gk[np.minimum(prev, gk.size - 1)] == gk - lag)
     return gk, np.nonzero(ok)[0], prev[ok]
@@ -242,7 +298,8 @@ def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide=False, 
     bound = 1 << min(22, 32 - log2n)
     (ri, rq, b_rec), (pi_, pq, b_pre), stagger, drift, phase_step = draw(
         rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide, **options)
-    grids = [seed_grid(n, dsp, s) for s in range(3)]
+    extra = lag_extra(n, dsp, dist)
+    grids = [seed_grid(n, dsp, s, extra) for s in range(3)]
 
     # preamble S/N over the enabled antennas
     lsi = ch._sat(ref[None, None, :] * pi_, 16)
@@ -253,8 +310,8 @@ def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide=False, 
 
     limit = ch.PHASE_SEED_LIMIT[log2n - 8]
     out = {key: np.zeros(trials, np.int64)
-           for key in ("s", "sig", "prec", "pairs", "sig_p", "prec_p")}
-    for key in ("valid", "in_bound", "in_range"):
+           for key in ("s", "sig", "prec", "pairs", "pair", "sig_p", "prec_p")}
+    for key in ("valid", "live", "in_bound", "in_range"):
         out[key] = np.zeros(trials, bool)
     for key in ("err", "dev", "edge", "err_p", "edge_p"):
         out[key] = np.zeros(trials)
@@ -273,19 +330,23 @@ def cell_seeds(rng, n, dsp, num_ant, snr, dist, band, kind, trials, wide=False, 
         tq = ch._sat((zq + (1 << 15)) >> 16, 18)
         sd_re = int((ti[up] * ti[lo] + tq[up] * tq[lo]).sum())
         sd_im = int((tq[up] * ti[lo] - ti[up] * tq[lo]).sum())
-        _, alpha, _ = ch.angle_of(sd_re, sd_im)
-        e_r = ch._wrap(((alpha * 21846) >> (log2n + 3)) & M32, 32)
+        power = int((ti[up] ** 2 + tq[up] ** 2 + ti[lo] ** 2 + tq[lo] ** 2).sum())
+        mag, alpha, norm = ch.angle_of(sd_re, sd_im)
+        e_r = ch._wrap(((alpha * 21846) >> (log2n + 3)) & M32, 32) >> extra
         rho = e_r >> shift
 
         a_sum, e_sum = int(sum_a[t]), int(sum_e[t])
         s = S_SAT if e_sum == 0 else L2(a_sum - e_sum) - L2(e_sum)
-        base = L2(up.size) + L2(num_ant) + s
+        pair = ch.pair_term(mag, norm, power) if PAIR_TERM else 0
+        base = L2(up.size) + L2(num_ant) + s + pair
         out["s"][t] = s
         out["pairs"][t] = up.size
+        out["pair"][t] = pair
         out["valid"][t] = a_sum > e_sum
+        out["live"][t] = mag > 0
         out["in_bound"][t] = -bound < rho < bound
         out["sig"][t] = 2 * L2(abs(alpha)) + base
-        out["prec"][t] = base + 2048 * shift
+        out["prec"][t] = base + 2048 * (shift + extra)
         rho_true = -drift[t] * 2.0 ** 32 / n
         out["err"][t] = abs(rho - rho_true) * 2 * np.pi * ku / 2.0 ** 32
         out["edge"][t] = abs(rho_true) * 2 * np.pi * ku / 2.0 ** 32
@@ -349,7 +410,7 @@ def flatten(cells):
 # Calibration
 # -----------------------------------------------------------------------------
 def taken(flat, s_floor, q_sig, q_abs):
-    return (flat["valid"] & flat["in_bound"] & (flat["s"] >= s_floor)
+    return (flat["valid"] & flat["live"] & flat["in_bound"] & (flat["s"] >= s_floor)
             & ((flat["sig"] >= q_sig) | (flat["prec"] >= q_abs)))
 
 
@@ -445,7 +506,8 @@ def phase_seed(rng, n, dsp, num_ant, dist):
     rot = np.exp(-2j * np.pi * k * (delay + dist * drift) / n + 1j * (phase + dist * phase_step))
     pi_, pq, b_pre = block_float((h * (x * rot)[None, :]).T)
 
-    gk, up, lo = seed_grid(n, dsp, stagger)
+    extra = lag_extra(n, dsp, dist)
+    gk, up, lo = seed_grid(n, dsp, stagger, extra)
     idx = gk + n // 2
     refc = ref[:, None]
     wi, wq = ch._sat(refc[idx] * ri[idx], 16), ch._sat(refc[idx] * rq[idx], 16)
@@ -461,7 +523,7 @@ def phase_seed(rng, n, dsp, num_ant, dist):
     sd = (int((ti[up] * ti[lo] + tq[up] * tq[lo]).sum()),
           int((tq[up] * ti[lo] - ti[up] * tq[lo]).sum()))
     _, ang_d, _ = ch.angle_of(*sd)
-    e_r = ch._wrap(((ang_d * 21846) >> (log2n + 3)) & M32, 32)
+    e_r = ch._wrap(((ang_d * 21846) >> (log2n + 3)) & M32, 32) >> extra
     shift = dist.bit_length() - 1
 
     z0 = (int(zi.sum()), int(zq.sum()))
@@ -497,6 +559,10 @@ def calibrate_phase(trials):
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
+def band_name(band):
+    return "limit" if band == LIMIT else f"{band[0]}-{band[1]} ppm"
+
+
 def snr_name(snr):
     return "noiseless" if snr is None else f"{snr} dB"
 
@@ -520,13 +586,13 @@ def print_over(over, bad_taken, sizes):
 
 def print_snr_bands(title, keys, good_all, good_taken):
     print(title)
-    print("SNR         " + "".join(f"{b[0]:>4d}-{b[1]:<4d}" for b in BANDS) + "  all")
+    print("SNR       " + "".join(f"{band_name(b):>13s}" for b in BANDS) + "          all")
     for snr in SNRS:
         row = []
         for band in BANDS + (None,):
             ids = [i for i, c in enumerate(keys) if c[3] == snr and (band is None or c[5] == band)]
             total = good_all[ids].sum()
-            row.append(f"{good_taken[ids].sum() / total:9.3f}" if total else "        -")
+            row.append(f"{good_taken[ids].sum() / total:13.3f}" if total else "            -")
         print(f"{snr_name(snr):10s}" + "".join(row))
 
 
@@ -590,7 +656,7 @@ def report_phase(cells, s_floor, q_sig_p, q_abs_p, slope):
 
 def cell_name(cell):
     n, dsp, ant, snr, dist, band, kind = cell
-    return f"N {n} D {dsp} {ant} ant {snr_name(snr)} d {dist} {band[0]}-{band[1]} ppm {kind}"
+    return f"N {n} D {dsp} {ant} ant {snr_name(snr)} d {dist} {band_name(band)} {kind}"
 
 
 def phase_gate(s_floor, q_sig, q_abs, trials, jobs, calibrated=True):
@@ -638,7 +704,12 @@ def main():
                         help="common-phase gate only, on the model's slope constants")
     parser.add_argument("--check", action="store_true",
                         help="no calibration, the model's constants on the check sets only")
+    parser.add_argument("--small", action="store_true",
+                        help="seed lags of the small build's lag buffer")
     args = parser.parse_args()
+    global LOG2_NMAX
+    if args.small:
+        LOG2_NMAX = 11
     trials = TRIALS_SHORT if args.short else TRIALS
 
     if args.check or args.phase:
@@ -659,8 +730,9 @@ def main():
     print(f"Q_SIG   = {q_sig}")
     print(f"Q_ABS   = {q_abs}")
     print(f"calibration set: {count} of {good} good seeds taken")
-    k_sig = math.sqrt(2.0 ** (q_sig / 1024) * (2 * math.pi / 2 ** 24) ** 2 / 4)
-    sigma_abs = math.sqrt(4 / 2.0 ** (q_abs / 1024))
+    # sigma^2 = 2/(n a rho) for pairs of equal power, scaled by the pair term
+    k_sig = math.sqrt(2.0 ** (q_sig / 1024) * (2 * math.pi / 2 ** 24) ** 2 / 2)
+    sigma_abs = math.sqrt(2 / 2.0 ** (q_abs / 1024))
     print(f"significance at the threshold: |alpha| >= {k_sig:.2f} sigma; predicted band-edge "
           f"error at the precision threshold: {13 / 3 * sigma_abs:.4f} rad per symbol")
 
