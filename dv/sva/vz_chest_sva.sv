@@ -39,6 +39,7 @@ module vz_chest_sva #(
   input wire [31:0]             trk_p_rate,
   input wire [2:0]              seed_ncode,
   input wire                    seed_floor_pass,
+  input wire                    phase_floor_pass,
   input wire                    seed_sig_pass,
   input wire                    seed_prec_pass,
   input wire                    seed_keep_step,
@@ -239,8 +240,8 @@ module vz_chest_sva #(
 
   // A taken common-phase seed passed the floor, the slope range and one of
   // its own two rules, recomputed here from the logarithms.
-  localparam signed [19:0] PHASE_Q_SIG = 20'sd49397;
-  localparam signed [19:0] PHASE_Q_ABS = 20'sd15965;
+  localparam signed [19:0] PHASE_Q_SIG = 20'sd49613;
+  localparam signed [19:0] PHASE_Q_ABS = 20'sd14959;
 
   wire signed [19:0] phase_prec_exact = $signed({4'd0, seed_l2_points}) + $signed({4'd0, seed_l2_ants})
                                         + $signed({{3{seed_snr_s[16]}}, seed_snr_s})
@@ -255,7 +256,7 @@ module vz_chest_sva #(
 
   a_phase_gate: assert property (@(posedge clk) disable iff (!rst_n)
     (pre_phase_step && phase_seed_taken)
-      |-> (seed_floor_pass && (e_abs <= e_limit)
+      |-> (phase_floor_pass && (e_abs <= e_limit)
            && ((phase_sig_exact >= PHASE_Q_SIG) || (phase_prec_exact >= PHASE_Q_ABS))));
   a_phase_gate_terms: assert property (@(posedge clk) disable iff (!rst_n)
     phase_keep_step |-> ((seed_points <= 12'd555) && (seed_l2_points <= 16'd9338)
@@ -416,6 +417,7 @@ bind vz_chest vz_chest_sva #(
   .trk_p_rate   (u_track.p_rate),
   .seed_ncode   (u_track.u_seed.seed_ncode),
   .seed_floor_pass (u_track.u_seed.floor_pass),
+  .phase_floor_pass (u_track.u_seed.floor_p_pass),
   .seed_sig_pass (u_track.u_seed.sig_pass),
   .seed_prec_pass (u_track.u_seed.prec_pass),
   .seed_keep_step (u_track.fin_busy && (u_track.fin_step == 7'd37) && u_track.s_pre),

@@ -171,15 +171,16 @@ module vz_chest_seed (
   // Calibrated constants
   // ===========================================================================
   // SNR floor and gate thresholds, Q.10 log2 units
-  localparam signed [17:0] GATE_S_FLOOR = 18'sd0;
-  localparam signed [19:0] GATE_Q_SIG   = 20'sd49049;
-  localparam signed [19:0] GATE_Q_ABS   = 20'sd20502;
-  localparam signed [17:0] PHASE_Q_SIG  = 18'sd49397;
-  localparam signed [17:0] PHASE_Q_ABS  = 18'sd15965;
+  localparam signed [17:0] GATE_S_FLOOR  = 18'sd0;
+  localparam signed [19:0] GATE_Q_SIG    = 20'sd49049;
+  localparam signed [19:0] GATE_Q_ABS    = 20'sd20502;
+  localparam signed [17:0] PHASE_S_FLOOR = 18'sd850;
+  localparam signed [17:0] PHASE_Q_SIG   = 18'sd49613;
+  localparam signed [17:0] PHASE_Q_ABS   = 18'sd14959;
   // s of a preamble whose odd subcarriers are exactly zero
-  localparam signed [16:0] SNR_SAT      = 17'sd32767;
+  localparam signed [16:0] SNR_SAT       = 17'sd32767;
   // 2048 - 2·737, the CORDIC gain of |Sd| taken out twice
-  localparam signed [19:0] PAIR_OFFSET  = 20'sd574;
+  localparam signed [19:0] PAIR_OFFSET   = 20'sd574;
   // largest slope change E(N) of a common-phase seed, N = 256 to 4,096
   localparam [22:0] PHASE_E256 = 23'd2629097;
   localparam [22:0] PHASE_E512 = 23'd1314548;
@@ -264,6 +265,7 @@ module vz_chest_seed (
   reg  signed [19:0] gate_prec;
   reg  signed [19:0] gate_sig;
   reg                floor_pass;
+  reg                floor_p_pass;
   wire               prec_pass;
   wire               sig_pass;
   reg  [15:0]        l2_points;
@@ -323,7 +325,10 @@ module vz_chest_seed (
     // SNR floor and the S/N part of the gate
     if (step_base) gate_base <= $signed({4'b0000, l2_pairs}) + $signed({4'b0000, l2_ants})
                                 + $signed({{3{snr_s[16]}}, snr_s});
-    if (step_prec) floor_pass <= signal_pos & ($signed({snr_s[16], snr_s}) >= GATE_S_FLOOR);
+    if (step_prec) begin
+      floor_pass   <= signal_pos & ($signed({snr_s[16], snr_s}) >= GATE_S_FLOOR);
+      floor_p_pass <= signal_pos & ($signed({snr_s[16], snr_s}) >= PHASE_S_FLOOR);
+    end
 
     // pair power against the magnitude of Sd, 2 L2|Sd| - 2 L2(P) + 2048
     if (fin_busy & (fin_step == STEP_L2P + L2_DELAY)) l2_power <= l2_result[15:0];
@@ -395,7 +400,7 @@ module vz_chest_seed (
       // a zero Sd has no angle to seed from
       if (step_keep) seed_kept <= floor_pass & (mag_sd != 24'd0) & (sig_pass | prec_pass)
                                   & rate_in_bound;
-      if (step_range) phase_range <= floor_pass & rate_in_bound & phase_in_range;
+      if (step_range) phase_range <= floor_p_pass & rate_in_bound & phase_in_range;
       // the significance decision is folded into the keep step
       if (step_pkeep) phase_kept <= phase_range & (phase_prec_pass | (phase_sig >= PHASE_Q_SIG));
     end

@@ -247,6 +247,13 @@ def test_gate_arithmetic():
     assert not low["seed_floor"] and not low["seed_gate"]
     assert low["seed_significant"]
 
+    # the pair term adds to both terms, and is near 0 for pairs of equal power:
+    # |Sd| = 2^10 with the CORDIC gain against P = 2^11, within the table rounding
+    assert not chest.seed_gate(precise, 1, 1, 0, 0, pair=-1)["seed_precise"]
+    assert chest.seed_gate(precise - 5, 1, 1, 0, 0, pair=5)["seed_precise"]
+    assert abs(chest.pair_term(round(1.6467603 * 2 ** 10), 0, 1 << 11)) <= 32
+    assert chest.pair_term(round(1.6467603 * 2 ** 10), 0, 1 << 13) < -4000
+
     # L2 terms of the widest operands, and both sums within 18 bits
     assert chest.log2_q10(4095) == 12282 and chest.log2_q10(4) == 2059
     assert chest.log2_q10(1 << 23) == 23563
@@ -295,7 +302,7 @@ def grid_points(cfg, stagger):
 
 
 def test_phase_gate_arithmetic():
-    assert (chest.Q_SIG_P, chest.Q_ABS_P) == (49397, 15965)
+    assert (chest.S_FLOOR_P, chest.Q_SIG_P, chest.Q_ABS_P) == (850, 49613, 14959)
 
     # precision from Q_ABS_P on, 2048 per step of log2 d
     one = chest.log2_q10(1)
@@ -314,12 +321,14 @@ def test_phase_gate_arithmetic():
         gate = chest.phase_seed_gate(needed, 1, 1, sign * beta, 0)
         assert gate["seed_phase_significant"] and gate["seed_phase_gate"]
         assert not chest.phase_seed_gate(needed - 1, 1, 1, sign * beta, 0)["seed_phase_gate"]
-    # a seed below Q_SIG but above Q_SIG_P: the phase gate alone passes
-    sig = chest.seed_gate(needed, 1, 1, beta, 0)
-    assert sig["seed_floor"] and not sig["seed_gate"]
+    # an angle above Q_SIG but below Q_SIG_P: the slope gate alone passes
+    assert chest.Q_SIG < chest.Q_SIG_P
+    sig = chest.seed_gate(needed - 1, 1, 1, beta, 0)
+    assert sig["seed_floor"] and sig["seed_gate"]
+    assert not chest.phase_seed_gate(needed - 1, 1, 1, beta, 0)["seed_phase_gate"]
 
     # the floor is not part of the gate itself
-    assert chest.phase_seed_gate(chest.S_FLOOR - 1, 555, 4, 1 << 23, 2)["seed_phase_gate"]
+    assert chest.phase_seed_gate(chest.S_FLOOR_P - 1, 555, 4, 1 << 23, 2)["seed_phase_gate"]
 
     # widest operands: m of 555 at N 4,096 and D 6, |beta| of 2^23
     wide = Config(n=4096, l=1024, b=16, d=6, bits=10, k=2)

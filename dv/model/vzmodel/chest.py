@@ -41,8 +41,9 @@ SEED_GATE_W = 20      # slope significance and precision, two's complement
 S_FLOOR = 0
 Q_SIG = 49049
 Q_ABS = 20502
-Q_SIG_P = 49397
-Q_ABS_P = 15965
+S_FLOOR_P = 850
+Q_SIG_P = 49613
+Q_ABS_P = 14959
 X_MAX = 0.4
 PHASE_SEED_LIMIT = {0: 2629097, 1: 1314548, 2: 657274, 3: 328637, 4: 164318}
 
@@ -819,12 +820,13 @@ class Chest:
             phase_gate = dict(seed_phase_gate=False)
         else:
             phase_gate = phase_seed_gate(snr, points, antennas, beta, self.train_shift)
-        phase_kept = (gate["seed_floor"] and plausible and in_range
-                      and phase_gate["seed_phase_gate"])
+        phase_floor = snr is not None and snr >= S_FLOOR_P
+        phase_kept = phase_floor and plausible and in_range and phase_gate["seed_phase_gate"]
         return dict(seed_rate=rate, seed_phase=_wrap(phase, 32), seed_e=e_r, seed_angle=ang_d,
                     seed_beta=beta, seed_pairs=pairs, seed_lag=lag, seed_power=power,
                     seed_pair_term=pair, seed_points=points, seed_snr=snr,
                     seed_plausible=plausible, seed_in_range=in_range, seed_kept=kept,
+                    seed_phase_floor=phase_floor,
                     seed_phase_kept=phase_kept, **gate, **phase_gate)
 
     # -------------------------------------------------------------------------

@@ -31,10 +31,6 @@ X_CEIL = 0.4
 S_SAT = 32767
 Q_DISABLED = (1 << 17) - 1
 
-# derived common-phase thresholds lie this far below Q_SIG and Q_ABS
-SIG_P_OFFSET = 2048
-ABS_P_OFFSET = 6381
-
 # held-out realizations: generator seeds no test uses
 CAL_SET = 7341
 CHECK_SET = 7342
@@ -418,7 +414,8 @@ def phase_view(flat):
     """The common-phase terms under the names that calibrate() reads."""
     view = dict(flat)
     view.update(sig=flat["sig_p"], prec=flat["prec_p"], bad=flat["bad_p"],
-                in_bound=flat["in_bound"] & flat["in_range"])
+                in_bound=flat["in_bound"] & flat["in_range"],
+                live=np.ones_like(flat["live"]))
     return view
 
 
@@ -632,20 +629,20 @@ def report(cells, s_floor, q_sig, q_abs):
             print(f"  N {n:4d} D {dsp:2d} {ant} ant {snr_name(snr):9s} {lost:3d} of {total}")
 
 
-def report_phase(cells, s_floor, q_sig_p, q_abs_p, slope):
-    """Common-phase seeds under thresholds q_sig_p and q_abs_p, slope = (Q_SIG, Q_ABS)."""
+def report_phase(cells, s_floor_p, q_sig_p, q_abs_p, slope):
+    """Common-phase seeds under its floor and thresholds, slope = (S_FLOOR, Q_SIG, Q_ABS)."""
     keys, flat, sizes = flatten(cells)
-    pick = taken_p(flat, s_floor, q_sig_p, q_abs_p)
+    pick = taken_p(flat, s_floor_p, q_sig_p, q_abs_p)
     bad = flat["bad_p"]
     bad_taken, good_all, good_taken, over = cell_counts(keys, flat, sizes, pick, bad)
     sig = flat["sig_p"] >= q_sig_p
     prec = flat["prec_p"] >= q_abs_p
-    print(f"\ncommon-phase seeds, Q_SIG_P = {q_sig_p}, "
+    print(f"\ncommon-phase seeds, S_FLOOR_P = {s_floor_p}, Q_SIG_P = {q_sig_p}, "
           f"Q_ABS_P = {q_abs_p}: {pick.sum()} of {sizes.sum()} taken, "
           f"{(pick & bad).sum()} taken and bad, {(~bad).sum()} good")
     print(f"taken on significance alone {(pick & sig & ~prec).sum()}, on precision alone "
           f"{(pick & prec & ~sig).sum()}, on both {(pick & sig & prec).sum()}, "
-          f"without the slope seed {(pick & ~taken(flat, s_floor, *slope)).sum()}")
+          f"without the slope seed {(pick & ~taken(flat, *slope)).sum()}")
     print_over(over, bad_taken, sizes)
     worst = flat["err_p"][pick].max() if pick.any() else 0.0
     print(f"largest error of a taken seed: {worst:.4f} rad per symbol")
@@ -659,41 +656,36 @@ def cell_name(cell):
     return f"N {n} D {dsp} {ant} ant {snr_name(snr)} d {dist} {band_name(band)} {kind}"
 
 
-def phase_gate(s_floor, q_sig, q_abs, trials, jobs, calibrated=True):
-    """Common-phase thresholds, derived and calibrated, on the sets with large steps."""
-    slope = (q_sig, q_abs)
-    derived = (q_sig - SIG_P_OFFSET, q_abs - ABS_P_OFFSET)
+def phase_gate(slope, trials, jobs, calibrated=True):
+    """Common-phase floor and thresholds on the sets with large steps, slope = (S_FLOOR,
+    Q_SIG, Q_ABS)."""
     found = None
     if calibrated:
         cal = run_set(PHASE_CAL_SET, trials, jobs, wide=True)
         keys, flat, sizes = flatten(cal)
-        print(f"\ncommon-phase calibration set, steps up to {STEP_LARGE} rad per symbol, "
-              f"thresholds derived from Q_SIG and Q_ABS")
-        report_phase(cal, s_floor, *derived, slope)
-        found = calibrate(phase_view(flat), sizes, floors=[s_floor])
+        found = calibrate(phase_view(flat), sizes)
         if found is None:
-            print("\nno common-phase thresholds meet the criterion on the calibration set")
+            print("\nno common-phase constants meet the criterion on the calibration set")
         else:
-            count_p, _, q_sig_p, q_abs_p = found
+            count_p, s_floor_p, q_sig_p, q_abs_p = found
             good_p = int((~flat["bad_p"]).sum())
             k_sig = math.sqrt(2.0 ** (q_sig_p / 1024) * (2 * math.pi / 2 ** 24) ** 2)
             sigma_abs = math.sqrt(2.0 ** (-q_abs_p / 1024))
-            print(f"\nQ_SIG_P = {q_sig_p} (Q_SIG - {q_sig - q_sig_p}), "
-                  f"Q_ABS_P = {q_abs_p} (Q_ABS - {q_abs - q_abs_p})")
+            print(f"\ncommon-phase calibration set, steps up to {STEP_LARGE} rad per symbol")
+            print(f"S_FLOOR_P = {s_floor_p} ({s_floor_p * 10 / 1024 / math.log2(10):.1f} dB), "
+                  f"Q_SIG_P = {q_sig_p}, Q_ABS_P = {q_abs_p}")
             print(f"calibration set: {count_p} of {good_p} good seeds taken")
             print(f"significance at the threshold: |beta| >= {k_sig:.2f} sigma_P; predicted "
                   f"error at the precision threshold: {sigma_abs:.4f} rad per symbol")
-            report_phase(cal, s_floor, q_sig_p, q_abs_p, slope)
+            report_phase(cal, s_floor_p, q_sig_p, q_abs_p, slope)
+        del cal
 
     check = run_set(PHASE_CHECK_SET, trials, jobs, wide=True)
-    print("\ncommon-phase check set, thresholds derived from Q_SIG and Q_ABS")
-    report_phase(check, s_floor, *derived, slope)
     if found is not None:
-        print("\ncommon-phase check set, calibrated thresholds")
-        report_phase(check, s_floor, q_sig_p, q_abs_p, slope)
-    if hasattr(ch, "Q_SIG_P"):
-        print("\ncommon-phase check set, thresholds of the model")
-        report_phase(check, s_floor, ch.Q_SIG_P, ch.Q_ABS_P, slope)
+        print("\ncommon-phase check set, calibrated constants")
+        report_phase(check, *found[1:], slope)
+    print("\ncommon-phase check set, constants of the model")
+    report_phase(check, ch.S_FLOOR_P, ch.Q_SIG_P, ch.Q_ABS_P, slope)
 
 
 def main():
@@ -717,7 +709,9 @@ def main():
               f"{trials} seeds per cell")
         if args.check:
             report(run_set(CHECK_SET, trials, args.jobs), ch.S_FLOOR, ch.Q_SIG, ch.Q_ABS)
-        phase_gate(ch.S_FLOOR, ch.Q_SIG, ch.Q_ABS, trials, args.jobs, calibrated=args.phase)
+        phase_gate((ch.S_FLOOR, ch.Q_SIG, ch.Q_ABS), trials, args.jobs, calibrated=args.phase)
+        if args.phase:
+            report_x_max(args.short)
         return
 
     cal = run_set(CAL_SET, trials, args.jobs)
@@ -737,9 +731,13 @@ def main():
           f"error at the precision threshold: {13 / 3 * sigma_abs:.4f} rad per symbol")
 
     report(run_set(CHECK_SET, trials, args.jobs), s_floor, q_sig, q_abs)
-    phase_gate(s_floor, q_sig, q_abs, trials, args.jobs)
+    phase_gate((s_floor, q_sig, q_abs), trials, args.jobs)
 
-    x_max, worst, worst_c, count = calibrate_phase(PHASE_TRIALS // 5 if args.short else PHASE_TRIALS)
+    report_x_max(args.short)
+
+
+def report_x_max(short):
+    x_max, worst, worst_c, count = calibrate_phase(PHASE_TRIALS // 5 if short else PHASE_TRIALS)
     print(f"\nx_max = {x_max:.2f} rad from {count} pure-delay seeds, largest common-phase "
           f"rate error within it {worst:.4f} rad, largest |c| within E(256) {worst_c}")
     for n in (256, 512, 1024, 2048, 4096):
