@@ -396,13 +396,36 @@ phase, and the scale of z does not matter to the seed.
 
 With h the aligned value and LS the preamble's value at g,
 z(g) = Σa (LS·conj(h) >> u(a)), each part shifted by the weight shift of its
-antenna (Antenna Weights). Zt, Sd (same lag λ, the pair across subcarrier 0
-skipped in stagger phase 0), the CORDIC and eR follow Phase and Slope
-Trackers. The seed is ρ = eR >> log2 d (arithmetic). ρR takes the seed when
-the plausibility bound, the SNR floor and the seed gate below all pass.
-Otherwise the seed is dropped, and ρR follows the rate rule as at any other
-preamble. The preamble itself is processed as usual, and every preamble
-clears the record.
+antenna (Antenna Weights). Zt and Sd follow Phase and Slope Trackers with the
+seed lag λs in place of λ,
+
+    λs = D·2^(q + f'),  f' = min(q + 2 - log2 d, LOG2_NMAX - 6) - q,
+
+which is 3N/(8d) wherever the lag buffer of the statistics holds it. Pairs
+that far apart barely overlap at d of 1. At the trackers' lag λ every
+interior grid point would enter two pairs, the noise of the chain would
+cancel along it, and the seed would rest on the few points at the band edges,
+where the drift's own interference is largest. The slope change of d symbols
+turns a pair by at most 2π·(d/2)·λs/N = 0.375π within the supported offset
+range, so noise has a margin of 0.625π before the angle of Sd wraps. The
+pairs that would use the missing grid point 0 in stagger phase 0 are skipped
+as at λ. The table lists where the buffer holds the lag below 3N/(8d).
+
+=====  =================================  ===================
+Build  N and D                            λs at d of 1
+=====  =================================  ===================
+large  4,096 with D 6                     λ (3N/32)
+large  4,096 with D 12, 2,048 with D 6    2λ
+small  2,048 with D 6                     λ
+small  2,048 with D 12, 1,024 with D 6    2λ
+=====  =================================  ===================
+
+The seed error is e = eR >> f' (arithmetic), which is eR formed for the lag
+λs, and the seed is ρ = e >> log2 d. e takes the place of eR in Common-Phase
+Rate Seed. ρR takes the seed when the plausibility bound, the SNR floor and
+the seed gate below all pass. Otherwise the seed is dropped, and ρR follows
+the rate rule as at any other preamble. The preamble itself is processed as
+usual, and every preamble clears the record.
 
 **Preamble S/N.** The gate predicts the noise of the seed from the S/N of the
 seeding preamble,
@@ -417,33 +440,50 @@ counts both as noise. When ΣA ≤ ΣE the seed is dropped. When ΣE = 0 and
 ΣA > 0, s is the constant S_SAT = 32,767, so that the gate passes on the SNR.
 The SNR report of the preamble is not changed by this and stays (S + N)/N.
 
+**Pair power.** The statistics also sum the pair power
+
+    P = Σ (\|Zt(k)\|² + \|Zt(k - λs)\|²)
+
+over the pairs of Sd, exact in 48 bits. The two points of a pair 3N/8 apart
+often differ in power, and a pair of a strong and a weak point carries the
+noise of the weak one. With the noise of z taken as equal at every point,
+the angle of Sd has a variance of about P²/(2·n·a·ρs·\|Sd\|²) rad², where n
+is the number of pairs, a the number of enabled antennas and ρs = 2^(s/1024)
+the per-antenna S/N. For pairs of equal power this is 2/(n·a·ρs), and it
+grows as the powers of the two points of the pairs part. The noise of z
+grows with its power, so the equal-noise form overstates the variance on
+channels with fades, and the gate is conservative there.
+
 **Seed gate.** Let α be the CORDIC angle of Sd in 24-bit units (the angle
-from which eR is formed, 0 for a zero vector), n the number of pairs that
-enter Sd, and a the number of enabled antennas. With the per-antenna S/N
-ρs = 2^(s/1024) the angle of Sd has a variance of about
-σ² = 4/(n·a·ρs) rad². The gate forms
+from which eR is formed), M and sh the CORDIC magnitude of Sd and its
+normalization shift, so that L2\|Sd\| = L2(M) + 1024·sh - 737. The gate
+forms
 
-- base = L2(n) + L2(a) + s,
+- pair term = 2·L2\|Sd\| - 2·L2(P) + 2048,
+- base = L2(n) + L2(a) + s + pair term,
 - significance = 2·L2(\|α\|) + base,
-- precision = base + 2048·log2 d,
+- precision = base + 2048·(log2 d + f'),
 
-and passes when s ≥ S_FLOOR and either significance ≥ Q_SIG or
-precision ≥ Q_ABS, with the calibrated constants of Seed Calibration.
-L2 is the logarithm of Noise, Weights and SNR, and \|α\| of -2^23 is 2^23.
+and passes when s ≥ S_FLOOR, M > 0 and either significance ≥ Q_SIG or
+precision ≥ Q_ABS, with the calibrated constants of Seed Calibration. The
+pair term is 0 for pairs of equal power. L2 is the logarithm of Noise,
+Weights and SNR, and \|α\| of -2^23 is 2^23. A zero Sd gives M = 0 and
+seeds nothing.
 
 The significance rule takes a seed that is large against its noise,
 α² ≥ k²·σ², with the factors of the angle unit and of σ² folded into Q_SIG.
 Such a seed is better than zero rates even with an error of some tens of
 percent. The precision rule takes a seed whose predicted band-edge rate
-error (Ku/λ)·σ/d = (13/3)·σ/d is small in absolute terms, so a small drift
-measured at a high SNR is seeded although its angle is small. The SNR floor
-drops seeds whose noise the prediction no longer describes.
+error (Ku/λs)·σ/d = (13/3)·σ/(d·2^f') is small in absolute terms, so a small
+drift measured at a high SNR is seeded although its angle is small. The SNR
+floor drops seeds whose noise the prediction no longer describes.
 
 The terms are formed in the finisher steps of the table. Every L2 value lies
-below 49,152, L2(n) is at most 12,282 (n < 2^12), L2(a) at most 2,059 and
-L2(\|α\|) at most 23,563. s lies within ±49,146, so significance and
-precision lie within ±2^17 and are held in 18 bits, two's complement, as are
-the constants.
+below 49,152, L2(n) is at most 12,282 (n < 2^12), L2(a) at most 2,059,
+L2(\|α\|) at most 23,563 and L2(M) at most 24,575. s lies within ±49,146
+and sh is at most 27, so the pair term lies within ±2^17, significance and
+precision lie within ±2^18, and all three are held in 20 bits, two's
+complement, as are Q_SIG and Q_ABS.
 
 ==============================  ===========================  ======
 Term                            Width                        Step
@@ -453,14 +493,15 @@ Term                            Width                        Step
 L2(ΣA - ΣE), L2(ΣE)             16 bits                      9, 10
 L2(n), L2(a)                    14 and 12 bits               11, 12
 s                               17 bits, two's complement    13
-base                            18 bits, two's complement    14
-precision, SNR floor decision   18 bits, flag                15
-precision decision              flag                         16
+L2(P)                           16 bits                      14
+base without the pair term      20 bits, two's complement    14
+SNR floor decision              flag                         15
 \|α\|                           24 bits                      29
 L2(\|α\|)                       15 bits                      33
-significance                    18 bits, two's complement    34
-significance decision           flag                         35
-ρR takes its seed               flag                         36
+L2(M)                           15 bits                      34
+pair term                       20 bits, two's complement    35
+significance, precision         20 bits, two's complement    36
+ρR takes its seed               flag                         37
 ==============================  ===========================  ======
 
 **Plausibility bound.** The bound passes when -B(N) < ρ < B(N) with
@@ -477,7 +518,8 @@ symbol (about 0.013 rad per symbol at N 4,096). The same record therefore
 seeds ρP. The phase of Σz(g) carries the common-phase change ΔP and, through
 the power centroid of the channel in k, the slope change eR. The slope is
 removed to first order before the angle is taken, because
-z(g)·(1 - j·2π·g·eR·2^-32) has the phase ΔP alone.
+z(g)·(1 - j·2π·g·e·2^-32) has the phase ΔP alone, with e the seed error of
+Slope Rate Seed.
 
 Over the grid points g of the seed the unit sums z(g) and the rounded
 values Zt(g) of Slope Rate Seed:
@@ -485,8 +527,8 @@ values Zt(g) of Slope Rate Seed:
 - Z0 = Σg z(g),
 - Z1 = Σg g·Zt(g),
 
-each part exact in 48 and 40 bits (two's complement). With e the eR of the
-seed before the shift by log2 d,
+each part exact in 48 and 40 bits (two's complement). With e the seed error
+of Slope Rate Seed, before the shift by log2 d,
 
 - c = (e·51472) >> 16 (arithmetic, 51472 = round(2π·2^13)),
 - Ur = Re(Z0)·2^13 + c·Im(Z1),
@@ -510,9 +552,9 @@ Seed Calibration.
 Slope Rate Seed. It uses the CORDIC angle β of U in 24-bit units and the
 number m of grid points summed into Z0, which are the grid points of phase s
 other than 0. With ρs as in the seed gate the angle of Z0 has a variance of
-about σP² = 1/(m·a·ρs) rad². This is a quarter of the variance of the angle
-of Sd at equal counts, because each z(g) enters Z0 once and not in a product
-of two. The gate forms
+about σP² = 1/(m·a·ρs) rad². Each z(g) enters Z0 once, so Z0 has neither
+overlapping pairs nor pairs of unequal power, and the noise of Z0 grows with
+its total power alone, which s measures. The gate forms
 
 - baseP = L2(m) + L2(a) + s,
 - significanceP = 2·L2(\|β\|) + baseP,
@@ -524,16 +566,14 @@ whose angle is large against σP, and the precision rule a seed whose
 predicted error σP/d is small in rad per symbol. \|β\| of -2^23 is 2^23, and
 β is 0 when U is zero.
 
-The constants cannot be derived from Q_SIG and Q_ABS through the two
-variance models. The model of Sd overstates the variance of its angle, so
-Q_SIG and Q_ABS hold a margin that a model as close as σP does not. The
-slope removal also carries the noise of e into β through the power centroid
-of the channel in g, which σP leaves out.
+The constants and the floor S_FLOOR_P are calibrated on their own. The slope
+removal carries the noise of e into β through the power centroid of the
+channel in g, which σP leaves out.
 
 ρP takes the seed when all of the following hold:
 
 - the preamble seeds (the record rules of Slope Rate Seed),
-- ΣA > ΣE and s ≥ S_FLOOR,
+- ΣA > ΣE and s ≥ S_FLOOR_P, the common-phase floor,
 - the plausibility bound on ρ passes,
 - -E(N) ≤ e ≤ E(N),
 - the common-phase gate passes.
@@ -582,14 +622,16 @@ outside ±E(N), c, U and β are of no consequence and may wrap.
 Seed Calibration
 ----------------
 
-The SNR floor S_FLOOR, the gate constants Q_SIG and Q_ABS, the constants
-Q_SIG_P and Q_ABS_P of the common-phase gate and the largest band-edge turn
-x_max of the common-phase seed are chosen on channel realizations that no
-test uses (``dv/unit/chest/seed_gate_study.py``) and then fixed. The study
+The SNR floor S_FLOOR, the gate constants Q_SIG and Q_ABS, the floor S_FLOOR_P
+and constants Q_SIG_P and Q_ABS_P of the common-phase gate and the largest
+band-edge turn x_max of the common-phase seed are chosen on channel
+realizations that no test uses (``dv/unit/chest/seed_gate_study.py``) and then
+fixed. The study
 runs the seed arithmetic of Slope Rate Seed and Common-Phase Rate Seed on
-model spectra. The slope part takes about 8 minutes on two processes and the
-common-phase part (``--phase``) about 8 more. ``--short`` takes 30 seeds per
-cell.
+model spectra. The slope part takes about 40 minutes on two processes and
+the common-phase part (``--phase``) about as long. ``--short`` takes 30 seeds
+per cell, and ``--check --small`` measures the constants with the seed lags of
+the small build.
 
 A seed is bad when its band-edge rate error \|ρ - ρtrue\|·2π·Ku·2^-32
 exceeds the band-edge turn \|ρtrue\|·2π·Ku·2^-32 that zero rates would
@@ -602,10 +644,13 @@ in the same way from other realizations. The criterion was fixed before the
 study was run.
 
 A cell is one combination of N (256, 1,024 and 4,096), D (6 and 24), 1 or 4
-antennas, SNR (-10, -3, 0, 5, 10, 15, 20 and 30 dB and noiseless), d (1, 2
-and 4), offset band (0, 0 to 50, 50 to 200 and 200 to 400 ppm, within the
-supported range, of either sign) and channel kind (flat, two-path and
-exponential). Each seed draws its own realization of the channel, an L of
+antennas, SNR (-10, -3, 0, 2, 3, 5, 10, 15, 20 and 30 dB and noiseless), d
+(1, 2 and 4), offset band (0, 0 to 50, 50 to 200 and 200 to 400 ppm within
+the supported range, and the top tenth of the supported range, of either
+sign) and channel kind (flat, two-path, exponential, and two paths of equal
+power 1 to 1.5 samples apart, which leave one fade in the band). The lag
+buffer is that of the large build. Each seed draws its own realization of
+the channel, an L of
 N/32, N/8 or N/4 among those for which the band lies in the supported range,
 a stagger phase, a delay and a common-phase step of up to 0.02 rad per
 symbol. The drift within a symbol turns subcarrier k by up to π·k·ε on
@@ -629,11 +674,12 @@ E_FLOOR      0.016 rad per symbol (criterion)
 P_BAD        0.01 (criterion)
 E_PHASE      0.004 rad per symbol (criterion)
 S_SAT        32,767 (s when ΣE = 0, not calibrated)
-S_FLOOR      510 (1.5 dB)
-Q_SIG        49,872 (\|α\| ≥ 4.0·σ)
-Q_ABS        20,013 (predicted band-edge rate error 0.0099 rad per symbol)
-Q_SIG_P      49,397 (\|β\| ≥ 6.8·σP)
-Q_ABS_P      15,965 (predicted common-phase rate error 0.0045 rad per symbol)
+S_FLOOR      0 (0.0 dB)
+Q_SIG        49,049 (\|α\| ≥ 4.3·σ)
+Q_ABS        20,502 (predicted band-edge rate error 0.0059 rad per symbol)
+S_FLOOR_P    850 (2.5 dB)
+Q_SIG_P      49,613 (\|β\| ≥ 7.3·σP)
+Q_ABS_P      14,959 (predicted common-phase rate error 0.0063 rad per symbol)
 x_max        0.40 rad
 ===========  ==========================================================
 
@@ -649,86 +695,71 @@ N        E(N)
 4,096    164,318
 =======  ==========
 
-The calibration set holds 100 seeds per cell in 3,564 cells (the 200 to
+The calibration set holds 100 seeds per cell in 7,392 cells (the 200 to
 400 ppm band lies outside the supported range at N 4,096). The constants take
-106,348 of its 217,912 good seeds. On the second set 106,374 of 356,400 seeds
-are taken, 14 of them bad, and one cell exceeds P_BAD with 2 bad seeds of 100
-(N 4,096, D 6, one antenna, 5 dB, d 1, 0 to 50 ppm, exponential channel).
-The table gives the share of the good seeds of the second set that are
-taken, pooled over the other cell dimensions.
+259,835 of its 500,746 good seeds. On the second set 259,814 of 739,200 seeds
+are taken, 25 of them bad, and one cell exceeds P_BAD with 2 bad seeds of 100
+(N 256, D 6, four antennas, 30 dB, d 1, no drift, flat channel). The table
+gives the share of the good seeds of the second set that are taken, pooled
+over the other cell dimensions.
 
-=========  ======  =========  ==========  ===========
-SNR        0 ppm   0-50 ppm   50-200 ppm  200-400 ppm
-=========  ======  =========  ==========  ===========
-0 dB       0.000   0.000      0.000       0.000
-5 dB       0.000   0.196      0.414       0.297
-10 dB      0.000   0.251      0.487       0.400
-15 dB      0.051   0.315      0.559       0.513
-20 dB      0.151   0.397      0.633       0.630
-30 dB      0.407   0.573      0.792       0.845
-noiseless  1.000   0.990      0.962       0.942
-=========  ======  =========  ==========  ===========
+=========  ======  =========  ==========  ===========  =====
+SNR        0 ppm   0-50 ppm   50-200 ppm  200-400 ppm  limit
+=========  ======  =========  ==========  ===========  =====
+0 dB       0.000   0.027      0.063       0.064        0.080
+2 dB       0.000   0.119      0.301       0.258        0.430
+3 dB       0.000   0.146      0.348       0.298        0.487
+5 dB       0.000   0.194      0.439       0.363        0.572
+10 dB      0.000   0.306      0.578       0.524        0.721
+15 dB      0.000   0.393      0.650       0.663        0.824
+20 dB      0.039   0.475      0.727       0.820        0.913
+30 dB      0.522   0.680      0.904       0.964        0.983
+noiseless  1.000   0.995      0.990       0.987        0.991
+=========  ======  =========  ==========  ===========  =====
 
 No seed is taken at -10 and -3 dB. A good seed without drift has an error
 below E_FLOOR, and most of them are dropped because they are not significant.
-The criterion costs the weak cells their seeds. Of the 1,440 cells from 10 dB
-up with drift, 487 take less than a tenth of their good seeds. They are
-mostly at N 256, where nearly every cell from 10 to 20 dB and about half of
-those at 30 dB lose their seeds, and at N 1,024 with D 24 or one antenna up
-to 20 dB, where a fifth to two thirds of the cells do. Noiseless seeds at
-N 256, D 24 with one antenna and d 1 are dropped from 50 ppm up, because the
-interference of the drift sets their S/N near 31 dB whatever the drift.
-These frames start from zero rates. At N 256, D 6 with
-four antennas 99.5 % of the good noiseless and 30 dB seeds from 200 to
-400 ppm are taken.
+The criterion costs the weak cells their seeds. Of the 2,640 cells from 10 dB
+up with drift, 507 take less than a tenth of their good seeds. They are
+mostly at N 256, where a quarter to all of the cells from 10 to 20 dB lose
+their seeds, and at N 1,024 with one antenna or D 24 up to 20 dB, where up to
+half of the cells do. These frames start from zero rates.
 
 With x ≤ x_max the pure-delay seeds have a common-phase rate error of at most
-0.0030 rad per symbol.
+0.0031 rad per symbol.
 
-Q_SIG_P and Q_ABS_P are calibrated in the same way with S_FLOOR held, on two
-further sets of the same cells, after the slope constants. In these sets the
+S_FLOOR_P, Q_SIG_P and Q_ABS_P are calibrated in the same way, after the slope
+constants, on two further sets of the same cells. The common-phase gate has
+a floor of its own, because its model leaves out the noise that e carries
+into β through the power centroid of the channel in g, and that noise grows
+faster than the model towards 0 dB. With the slope floor of 0 dB the
+significance rule would have needed \|β\| ≥ 16.6·σP. In these sets the
 common-phase step is drawn up to 0.02 rad per symbol for half of the seeds
 and from 0.02 to 0.2 rad per symbol for the other half, which covers the
 carrier-offset residual of acquisition. A common-phase seed is bad when
 \|ρP - ρtrue\| exceeds \|ρtrue\| + E_FLOOR, both in rad per symbol, and the
-same P_BAD applies. The table compares the constants derived from Q_SIG and
-Q_ABS through the variance models (Q_SIG - 2048 and Q_ABS - 6381) with the
-calibrated ones on the second set, 356,400 seeds of which 250,394 are good.
+same P_BAD applies. The constants take 114,724 of the 480,288 good seeds of
+the calibration set. On the second set 114,801 of 739,200 seeds are taken,
+26 of them bad, and no cell exceeds P_BAD. Of the seeds taken 55,574 are
+taken without the slope seed. The table gives the share of the good seeds of
+the second set that are taken, pooled over the other cell dimensions.
 
-=================  ===========  ===========  ============  ===============  ==========
-Constants          Q_SIG_P      Q_ABS_P      Seeds taken   Taken and bad    Cells over
-=================  ===========  ===========  ============  ===============  ==========
-derived            47,824       13,632       100,582       303              54
-calibrated         49,397       15,965       79,679        20               3
-=================  ===========  ===========  ============  ===============  ==========
+=========  ======  =========  ==========  ===========  =====
+SNR        0 ppm   0-50 ppm   50-200 ppm  200-400 ppm  limit
+=========  ======  =========  ==========  ===========  =====
+2 dB       0.006   0.003      0.001       0.001        0.000
+3 dB       0.144   0.064      0.008       0.003        0.001
+5 dB       0.273   0.120      0.015       0.005        0.001
+10 dB      0.360   0.186      0.043       0.014        0.003
+15 dB      0.556   0.339      0.100       0.034        0.014
+20 dB      0.765   0.526      0.192       0.079        0.028
+30 dB      0.978   0.741      0.360       0.166        0.080
+noiseless  1.000   0.766      0.389       0.226        0.120
+=========  ======  =========  ==========  ===========  =====
 
-The derived constants fail in three ways. At the precision threshold the
-predicted error is 0.0099 rad per symbol, and with σP close to the measured
-error a seed of zero rate then exceeds E_FLOOR about once in ten. The
-significance rule asks for 4.0·σP, so a seed whose true angle is near 2·σP
-is taken with an error of about 2·σP in some 2 % of cases. On exponential
-channels the rms error of β reaches 1.4·σP (5 dB, no drift, pooled over N, D
-and antennas) against 1.0 to 1.1·σP on flat channels, because σP leaves out
-the noise of e and the spread of the channel power. The three cells over P_BAD with the calibrated constants have 2 bad
-seeds of 100 each (N 256, D 24, one antenna, d 1, exponential channel, at
-30 dB without drift and from 50 to 200 ppm, and noiseless from 200 to
-400 ppm). On the calibration set no cell exceeds P_BAD and 79,786 of 250,545
-good seeds are taken. The table gives the share of the good seeds of the
-second set that are taken, pooled over the other cell dimensions.
-
-=========  ======  =========  ==========  ===========
-SNR        0 ppm   0-50 ppm   50-200 ppm  200-400 ppm
-=========  ======  =========  ==========  ===========
-0 dB       0.000   0.000      0.000       0.000
-5 dB       0.217   0.105      0.019       0.006
-10 dB      0.373   0.205      0.046       0.014
-15 dB      0.559   0.348      0.102       0.037
-20 dB      0.733   0.496      0.178       0.073
-30 dB      0.924   0.683      0.305       0.151
-noiseless  1.000   0.766      0.378       0.193
-=========  ======  =========  ==========  ===========
-
-Of the 79,679 seeds taken 43,405 are taken without the slope seed.
+No common-phase seed is taken at 0 dB and below. Most seeds of the upper
+offset bands are dropped by the range test on e, because their band-edge
+turn exceeds x_max.
 
 Noise, Weights and SNR
 ----------------------
@@ -920,6 +951,10 @@ seed_range_400ppm             N 256, D 6, 400 ppm, noiseless, L 32 with d 1, 2 a
                               alone, off by at most the turn of zero rates plus E_FLOOR
 seed_precision_small_drift    N 256, D 6, L 64, 5 ppm at 40 dB, d 1: ρR seeded on its precision
                               alone, off by at most the turn of zero rates plus E_FLOOR
+seed_offsets_n512             N 512 with the drift's interference, three realizations each: four
+                              antennas at 20 dB, D 24, -282 ppm (large build), two antennas at
+                              29 dB, D 24, +205 ppm and at 20 dB, D 6, +206 ppm (small build),
+                              every ρR seeded within 20 % of the drift
 seed_l_change                 N 1,024 at 50 ppm, L 256 in the record and L 64 at the preamble:
                               neither rate seeded
 seed_sequence_gap             N 1,024 at 50 ppm: a moved symbol missing between record and
@@ -931,7 +966,8 @@ common_phase_seed_from_lock   0.03 rad of common phase per symbol and 5 ppm, K 2
 common_phase_seed_no_drift    0.03 rad of common phase per symbol without drift, N 1,024, K 2:
                               noiseless, ρP seeded within E_PHASE and ρR seeded on its precision
                               no worse than zero rates plus E_FLOOR, at 30 dB ρP seeded within
-                              E_FLOOR and ρR not seeded, and at 5 dB neither rate seeded
+                              E_FLOOR and ρR, if seeded, seeded on its precision alone and no
+                              worse than zero rates plus E_FLOOR, and at 5 dB neither rate seeded
 common_phase_seed_not_taken   distance 3 and an aborted tracking-only symbol: neither rate
                               seeded, N 1,024 at 300 ppm with d 4 (x beyond x_max): ρR seeded
                               within 5 % and ρP left to the rate rule by the range test alone,
