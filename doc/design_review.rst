@@ -2254,3 +2254,88 @@ fading case. The rule was not built.
      - minor
      - None, as CW1.
      - none
+
+Review of the Seed Lag and the Pair Power
+=========================================
+
+The slope-rate seed paired grid points λ = 3N/32 apart, as the trackers do.
+Every interior point then entered two pairs, the noise of the chain cancelled
+along it, and the seed rested on the points at the band edges, where the
+drift's own interference is largest. The gate's model of independent pairs
+overstated the noise of such seeds 2.3 to 2.7 times and dropped the seeds of
+``top/slope_seed_offsets``, and a taken seed still erred by 12 to 13 % rms.
+The change pairs the points of a seed 3N/(8d) apart, within half the lag
+buffer, and adds the pair power P to the gate. It was reviewed before its
+RTL, against the specification, the proposal and its study
+(``make study-seed-lag``), with model runs of the reviewer's own. The
+proposal had kept the gate's form and a lag of 3N/8 for d of 1 and 2. S1, S2
+and S6 changed the design, S3 and S4 the criteria. After the review the
+calibration set the slope floor at 0 dB, and the common-phase gate was given a
+floor of its own (Seed Calibration). The table gives the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - N 1,024, L 256, D 24, one antenna, d 2, exponential channel, 389 to
+       390.6 ppm (0.5 sample per symbol). At a lag of 3N/8 the pair turns by
+       0.75π, and noise wraps the angle of Sd. 42 of 1,000 seeds at 2 dB and
+       7 at 5 dB were taken with the wrong sign, against at most 1 at λ.
+     - serious
+     - The seed lag is 3N/(8d), so the turn stays within 0.375π at every d.
+       The calibration sets hold 2 and 3 dB and the top tenth of the offset
+       range.
+     - ``make study-seed``
+   * - S2
+     - N 1,024, L 128, D 24, one antenna, d 1, 50 to 200 ppm, two paths of
+       equal power 1 to 1.33 samples apart. Every pair joins a point of one
+       band half to one of the other, so a fade makes every pair strong
+       against weak, and the model of the average S/N overstates the
+       precision: 24 and 25 of 600 seeds taken and bad at 5 dB.
+     - serious
+     - The gate adds the pair term 2·L2\|Sd\| - 2·L2(P) + 2048, and the
+       calibration sets hold such a channel.
+     - ``make study-seed``, chest ``seed_offsets_n512``
+   * - S3
+     - The loop criterion was scored on a noiseless loop, which G4 had
+       named.
+     - minor
+     - The criterion takes the measurement noise of the trackers' own lag.
+     - ``make study-seed-lag``
+   * - S4
+     - The calibration criterion allowed as many cells beyond P_BAD as the
+       release had.
+     - minor
+     - No cell of the second set may exceed P_BAD, and any that does is
+       listed by name.
+     - ``make study-seed``
+   * - S5
+     - Where the lag buffer holds the seed lag below 3N/8 the pairs still
+       chain (large build N 4,096 with D 6, small build N 2,048 with D 6).
+     - minor
+     - The specification lists these cells, and the known issues give their
+       share of seeds taken.
+     - ``make study-seed-lag``
+   * - S6
+     - The proposal's text kept the precision of the release, while the
+       model and the RTL add 2048·f'.
+     - minor
+     - Slope Rate Seed states the precision and its band-edge error once.
+     - chest ``seed_offsets_n512``, assertion ``a_gate_sums``
+   * - R1
+     - The lag was chosen on draws that were not reproducible.
+     - remark
+     - ``seed_lag_study.py --choose`` holds the comparison on its own draws.
+     - ``make study-seed-lag``
+   * - R2
+     - The seed read the lag exponent of the statistics after the next
+       symbol start could have changed it.
+     - remark
+     - The seed holds f' from the preamble's start with log2 d.
+     - assertion ``a_seed_lag``
