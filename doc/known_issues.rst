@@ -232,36 +232,44 @@ the run.
        issue takes the step part is not observed from outside.
    * - Rate seeds dropped in weak configurations
      - The seed gate takes a seed only when it is significant against the noise
-       that the preamble's S/N predicts or precise in absolute terms. The drift's
-       own interference sets that S/N, so at N 256 from 10 to 20 dB, and at
-       N 1,024 with D 24 or one antenna, most drifting seeds are dropped and the
-       first frame converges from zero rates (487 of 1,440 cells from 10 dB up
-       take less than a tenth of their good seeds, ``make study-seed``). One cell
-       of the check set (N 4,096, D 6, one antenna, 5 dB, d 1, 0 to 50 ppm,
-       exponential channel) has 2 % of its seeds taken with an error above the
-       criterion against the 1 % allowed. The common-phase seed has a gate of
-       its own, which takes 79,679 of the 356,400 seeds of its check set, 20 of
-       them bad. Three of its cells (N 256, D 24, one antenna, d 1, exponential
-       channel) have 2 of 100 seeds taken with an error above the criterion.
-       At N 512, 16-QAM and D 24 with carrier, clock and DC offsets the slope
-       seed is dropped in two of three large-build realizations (four antennas
-       at 20 dB, -282 ppm) and one of three small-build ones (two antennas at
-       29 dB, +205 ppm). From zero rates 60 to 198 decisions after the first
-       demodulated frame are wrong, where the realizations whose seed is taken
-       have none wrong (``top/slope_seed_offsets``). The gate's noise model
-       treats the pairs of the slope sum as independent, while they overlap,
-       so it overstates the noise of these seeds 2.3 to 2.7 times. Two
-       designs were studied and neither is built. A first-frame gear of the
-       slope loop above a preamble S/N floor leaves the gear off in most
-       draws of the large-build case, and without the floor it triples the
-       rate noise at low SNR (design review G1 to G7). A gate on the chain
-       noise of the slope sum, one pair of constants for every antenna count,
-       takes 98.8 and 97.8 % of the two cases' seeds against 4.3 and 34.5 %,
-       none bad, and no check-set cell beyond the criterion, but from a taken
-       seed the release loop still leaves 4.7 and 6.2 % of draws failing at
-       the band edge in the second frame, against the 1 % allowed, and it
-       costs about 7,500 cells (``make study-seed-chain``). It was not
-       reviewed.
+       that the preamble's S/N and the pair power predict or precise in
+       absolute terms. The drift's own interference and the channel's fades
+       set that noise, so at N 256 from 10 to 20 dB, and at N 1,024 with one
+       antenna or D 24 up to 20 dB, many drifting seeds are still dropped and
+       the first frame converges from zero rates (507 of 2,640 cells from
+       10 dB up take less than a tenth of their good seeds, ``make
+       study-seed``). The pair term takes the noise of z as equal at every
+       point, which overstates the noise on channels with fades. One cell of
+       the check set (N 256, D 6, four antennas, 30 dB, d 1, no drift, flat
+       channel) has 2 % of its seeds taken with an error above the criterion
+       against the 1 % allowed. Where the lag buffer holds the seed lag below
+       3N/8 (large build N 4,096 with D 6 or 12 and N 2,048 with D 6, small
+       build N 2,048 with D 6 or 12 and N 1,024 with D 6), and at d of 2 and
+       4 with lags of 3N/16 and 3N/32, the pairs still chain and the gate
+       overstates their noise: one antenna at N 4,096, D 6 and 10 dB on a
+       short channel takes 53 % of its seeds, two antennas at N 1,024, D 6
+       and 10 dB on the small build 67 % (``make study-seed-lag``). The
+       common-phase gate has a floor and constants of its own and takes
+       114,801 of the 739,200 seeds of its check set, 26 of them bad, with no
+       cell beyond the criterion. Its noise model leaves out the noise that
+       e carries into the angle through the channel's power centroid, and in
+       the model test ``test_phase_seed_worse_than_none`` (N 1,024, D 6, four
+       antennas, 20 dB, no drift) 3 of 98 taken common-phase seeds have an
+       error above the criterion against the 1 % allowed (``make
+       test-model``).
+   * - Weak subcarriers under a clock offset at 20 dB (``top/slope_seed_offsets``)
+     - The slope seed is taken in every realization of the N 512 offset cases,
+       and every decision after the first demodulated frame is right at L 80,
+       D 24 and 29 dB. At 20 dB some are not. On the large build realization
+       5103 misses 5 of 23,928 decisions in frames 2 and 4, on subcarriers
+       134 to 197, where this channel's combined SNR is lowest (20.6 dB from
+       noise alone) and the interference of the drift within the symbol
+       lowers it to about 18 dB. The D 6 case of the small build (two
+       antennas, paths within 16 samples) misses 2, 3 and 42 of 16,656. The
+       float chain on the same windows, started at the true rates, misses 4,
+       and 3, 2 and 45, so the seed is not the cause. Without the clock offset
+       the large-build run misses none, and the D 6 runs miss 4 and 26 in
+       channel fades in two of the three realizations (``make test-top``).
    * - 5 ppm seed at N 256 on the small build (``chest/seed_precision_small_drift``)
      - With two antennas at 40 dB the precision term is 19,662 against Q_ABS
        20,013 (a predicted band-edge error of 0.0113 against 0.0099 rad per
