@@ -56,19 +56,21 @@ the run.
        frame misses 2 as its float chain does. No decision next to DC is
        wrong. The test requires exact decisions after the first frame.
    * - EVM after a schedule move at 400 ppm (``top/drift_schedule_moves``)
-     - At N 256, L 64, B 8, QPSK, K 16 and 400 ppm either way, two of the four
-       small-build realizations miss the target of an EVM after a schedule
-       move within 3 dB of the median, with -22.3 against -26.0 dB and -20.3
-       against -25.9 dB, both in the first demodulated frame. The four
-       large-build realizations meet it (worst -23.8 against -26.4 dB), and no
-       sliced value is wrong in any of the eight (``make test-top``). The slope
-       seed taken at lock is measured over one symbol and carries the drift's
-       own interference from the data around its pilots, 13 % rms of the rate
-       with 10.5 % of seeds more than 13 % high in the model, and the first
-       frame meets the target in about 70 % of model draws with the release
-       gains (``make study-seed-chain``). No gate can lower that error, and a
-       seed measured over two symbols, which would halve it, loses the
-       common-phase seed from 200 ppm up. It was not designed.
+     - At N 256, L 64, B 8, QPSK, K 16 and 400 ppm either way, one of the four
+       small-build realizations misses the target of an EVM after a schedule
+       move within 3 dB of the median, with -22.6 against -26.1 dB in the
+       first demodulated frame. The four large-build realizations meet it
+       (worst -24.2 against -26.4 dB), and no sliced value is wrong in any of
+       the eight (``make test-top``). The slope seed taken at lock is measured
+       over one symbol and carries the drift's own interference. On the
+       windows of the four small-build realizations it errs by 7 to 16 %
+       (11.9 % rms, every one high), against 16.7 % rms at the trackers' lag,
+       and the failing realization's seed is 15.8 % high. The model of
+       ``make study-seed-lag``, with the interference drawn as independent
+       noise, gives 5.0 % rms for this case, so it understates the seed error
+       at the top level. A seed measured over two symbols would halve the
+       error but loses the common-phase seed from 200 ppm up, and was not
+       designed.
    * - Deep fades on the 15-path channel (``top/chain_one_antenna_noiseless``)
      - On the noiseless 15-path channel at N 1,024, D 12, the float chain misses
        103 of 48,816 decisions and the design 37, with 164 soft bits zero, all in
@@ -270,12 +272,6 @@ the run.
        and 3, 2 and 45, so the seed is not the cause. Without the clock offset
        the large-build run misses none, and the D 6 runs miss 4 and 26 in
        channel fades in two of the three realizations (``make test-top``).
-   * - 5 ppm seed at N 256 on the small build (``chest/seed_precision_small_drift``)
-     - With two antennas at 40 dB the precision term is 19,662 against Q_ABS
-       20,013 (a predicted band-edge error of 0.0113 against 0.0099 rad per
-       symbol), so the slope seed is dropped where the test expects it taken.
-       Zero rates leave 0.0041 rad per symbol, below E_FLOOR. The large build
-       takes the seed.
    * - Cold-start convergence under clock drift
      - Both rates are seeded from a tracking-only window of a frame that is not
        demodulated. No such window exists when the first region is data symbol
