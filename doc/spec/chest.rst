@@ -699,9 +699,11 @@ The calibration set holds 100 seeds per cell in 7,392 cells (the 200 to
 400 ppm band lies outside the supported range at N 4,096). The constants take
 259,835 of its 500,746 good seeds. On the second set 259,814 of 739,200 seeds
 are taken, 25 of them bad, and one cell exceeds P_BAD with 2 bad seeds of 100
-(N 256, D 6, four antennas, 30 dB, d 1, no drift, flat channel). The table
-gives the share of the good seeds of the second set that are taken, pooled
-over the other cell dimensions.
+(N 256, D 6, four antennas, 30 dB, d 1, no drift, flat channel). With the
+seed lags of the small build the second set gives 256,266 seeds taken, 20 of
+them bad, and the same cell beyond P_BAD. The table gives the share of the
+good seeds of the second set that are taken with the lags of the large
+build, pooled over the other cell dimensions.
 
 =========  ======  =========  ==========  ===========  =====
 SNR        0 ppm   0-50 ppm   50-200 ppm  200-400 ppm  limit
@@ -740,8 +742,9 @@ carrier-offset residual of acquisition. A common-phase seed is bad when
 \|ρP - ρtrue\| exceeds \|ρtrue\| + E_FLOOR, both in rad per symbol, and the
 same P_BAD applies. The constants take 114,724 of the 480,288 good seeds of
 the calibration set. On the second set 114,801 of 739,200 seeds are taken,
-26 of them bad, and no cell exceeds P_BAD. Of the seeds taken 55,574 are
-taken without the slope seed. The table gives the share of the good seeds of
+26 of them bad, and no cell exceeds P_BAD (114,809 and 24 with the seed lags
+of the small build). Of the seeds taken 55,574 are taken without the slope
+seed. The table gives the share of the good seeds of
 the second set that are taken, pooled over the other cell dimensions.
 
 =========  ======  =========  ==========  ===========  =====
