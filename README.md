@@ -106,12 +106,15 @@ the relative threshold mode with T² 0.94.
 | Combined-constellation EVM, noiseless static channel, N 4,096 | ≤ -42 dB | -48.4 dB (large build, which alone takes N 4,096) | `make test-top` (`evm_n4096`) |
 | Noiseless 1024-QAM on a two-path channel | no wrong decision | none at N 256 on both builds and at N 4,096 on the large build (127,580 decisions) | `make test-top` (`qam1024_two_path_backoff`) |
 | Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel | `make test-top` (`reconfiguration_run`) |
+| Named-frame changes of N, L, B, D and modulation, each committed two frames ahead (N 256 to 512, L 8 to 88, B 8 and 32) | every decision right, lock kept | every window between the prefix start and the body start and every decision right on both builds | `make test-top` (`reconfiguration_run_decisions`) |
+| Per-symbol reports with the report port always ready, across losses of lock and CTRL restarts | every report delivered, in order, none dropped | every report delivered and RP_DROP 0 on both builds (four relock realizations, five CTRL restarts) | `make test-top` (`reports_relock_ready`, `reports_ctrl_toggle_ready`) |
 | Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); no wrong decision at N 256, N 2,048 (small, 95,680 decisions) and N 4,096 (large, 191,360) | `make test-top` (`throughput_decoder_stalls`) |
 | Lock step, window spacing and preamble placement after lock | every frame windowed whole or counted as skipped, preambles ahead of their regions | passes at N 256 to 4,096, K 1 to 3, steps up to the acquisition bound, N changes at the next preamble | `make test-top` (parts `lockstep`, `newn`, `spacing`, `shortn`, `seed`) |
 | Acquisition at 5 dB, N 1,024, L 256 | every window in the ISI-free region | passes on both builds | `make test-top` (`acquisition_isi_free_5db`) |
 | Coarse CFO, noiseless, one path or every path delay below L, every N | ≤ 0.0005 subcarrier | at most 0.00003 on both builds | `make test-acq` (`coarse_cfo_noiseless`) |
 | Coarse CFO in AWGN, 5 to 30 dB, two or four streams | ≤ 0.05 subcarrier | at most 0.0144 (N 512) | `make test-acq` (`search_sweep`) |
-| Sampling-clock offset of 400 ppm at N 256 from lock (L 64, B 8, QPSK, K 16, four realizations per build) | EVM after a schedule move within 3 dB of the median | missed on 2 of 8: -22.3 against -26.0 dB and -20.3 against -25.9 dB (small), the other six within it (worst -23.8 against -26.4 dB, large), no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
+| Sampling-clock offset of 400 ppm at N 256 from lock (L 64, B 8, QPSK, K 16, four realizations per build) | EVM after a schedule move within 3 dB of the median | missed on 1 of 8: -22.6 against -26.1 dB (small, realization 84), the other seven within it, no sliced value wrong | `make test-top` (`drift_schedule_moves`) |
+| Sampling-clock offset at N 512 with carrier and DC offsets (-282 ppm at 20 dB with four antennas, +205 and +206 ppm at 29 and 20 dB with two) | no wrong decision after the first demodulated frame | slope seed taken in all nine realizations; none wrong at 29 dB; at 20 dB 5 of 23,928 (large) and 2, 3 and 42 of 16,656 (small, D 6) wrong on the channels' weakest subcarriers, where the float chain at the true rates misses 4 and 3, 2 and 45 (missed, listed) | `make test-top` (`slope_seed_offsets`) |
 | 5 ppm at N 4,096, 1024-QAM, from the first demodulated frame | first frame within the float chain's count plus 0.5 %, none wrong after it | frame 2 exact, 2 wrong in frame 3 on subcarriers -1656 and -1603 at the band edge (float chain on the same windows 1), frame 1 within its bound, none next to DC (missed, listed) | `make test-top` (`drift_converged_from_lock`) |
 | DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 15,888 and 15,890 groups (small) and 15,885 and 15,925 (large) against 16,383; small build 15 and 31 wrong against the float chain's 15 and 26 (before the step and after settling) with offsets and 15 and 25 against 15 and 25 without, large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out on the current RTL: worst setup +76.6 ps (vz_input), worst hold +5.5 ps (vz_sbc), no router violation, every unit proved equal to its RTL; paths between units are not covered (see below) | `make pnr` |
@@ -260,6 +263,24 @@ still reads 0x10.
 - Three bound checkers that fired on right behaviour were mended (tap delay
   after a short reset, region order across a soft reset, DC gear dwell at
   g + n = 16).
+- The report assembler holds a joined report while its output FIFO is full
+  and keeps each held half's SNR and FFT saturation flag in a slot of its
+  own, so a report is dropped only when the MAC has stalled the port long
+  enough to fill the early-half FIFO (`make test-report`, `make test-top`,
+  `reports_relock_ready`, `reports_ctrl_toggle_ready`).
+- Window control sets aside a first estimate whose step exceeds
+  N/32 + 8 + L + 2B, once per lock, and reads the next data symbol as a
+  first region again (`late_lock_step_recovered`,
+  `late_lock_step_recovered_n4096`). With an ISI-free region the prefix end
+  is taken against the last position end at or before L, so at B 32 with L
+  an odd multiple of 8 the schedule no longer moves in every symbol
+  (`reconfiguration_run_decisions`). The no-ISI rules reviewed with them
+  were not built (design review WD1 to WD9).
+- The slope-rate seed pairs pilots 3N/(8d) apart instead of at the trackers'
+  lag, so its pairs no longer chain across the band, and its gate adds a
+  pair-power term. The gate constants and a floor of the common-phase gate
+  were calibrated again (`make study-seed`, `make study-seed-lag`, design
+  review S1 to S6).
 - `dv/known_failures.txt` lists each shortfall with its build and the line
   of the failure message it waives, so every other check of a listed test
   gates the run.
@@ -288,16 +309,19 @@ before using the block:
 - `ACQ_THRESH` resets to Ta 0.25, while the acquisition bounds were measured
   at 0.5. Below Ta 0.25 a DC pulse while searching can still lock the
   receiver on noise (`top/dc_pulses_in_search_low_thresh`).
-- A schedule left more than about 2B from the prefix by the lock step is
-  never moved back, and the lock is kept (`top/late_lock_step_recovered`,
-  `top/late_lock_step_recovered_n4096`).
-- Where an echo leaves an ISI-free run of only B/2 in the prefix, a window
-  without an ISI-free region can start one sample or more into the echo's ISI
-  (`top/noisi_echo_new_n`, 3, 3 and 1 of 33,280 256-QAM decisions wrong after
-  an N change on the small build).
-- At L = B with any echo no decision moves the schedule, so a sample-clock
-  offset of 400 ppm at N 256 puts the windows before the true prefix after
-  about 90 symbols (`make study-win-drift`).
+- A first estimate whose step exceeds N/32 + 8 + L + 2B is set aside once
+  per lock and read again, but a wrong step inside that bound, or a second
+  wrong one, still leaves a schedule more than about 2B from the prefix that
+  is never moved back while the lock is kept.
+- Without an ISI-free region no estimate moves the schedule. An echo that
+  leaves an ISI-free run of B/2 (`top/noisi_schedule_echo`,
+  `top/noisi_echo_new_n`) and a sample-clock offset at L = B with an echo
+  (`top/noisi_schedule_drift`, 400 to 2,231 of 97,664 16-QAM decisions
+  wrong at 400 ppm) put windows outside the ISI-free part with the lock
+  kept. The rules studied for it made legal channels worse and are not
+  built (design review WD1 to WD9).
+- A search after a missed preamble can lock on the pilots of data symbols at
+  Ta 0.25 and lose the lock again one frame later.
 - Two data symbols swamped by noise spoil the later symbols of their own
   frame through the time filter.
 - The correlator and acquisition sums carry no noise weight, so a much
