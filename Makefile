@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-noisi-move study-weights study-weights-release study-weights-rtl study-wts test-top-long study-combining-loss study-seed-class study-dc-ratio study-dc-ratio-cases study-seed-chain study-cfo-weights $(addprefix test-,$(UNITS)) study-seed-lag
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-noisi-move study-weights study-weights-release study-weights-rtl study-wts test-top-long study-combining-loss study-seed-class study-dc-ratio study-dc-ratio-cases study-seed-chain study-cfo-weights $(addprefix test-,$(UNITS)) study-seed-lag check-seed-spec
 
 BUILDS  := large small
 
@@ -109,6 +109,11 @@ study-seed-lag:
 	$(PYTHON) dv/unit/chest/seed_lag_study.py --choose
 	$(PYTHON) dv/unit/chest/seed_lag_study.py
 	$(PYTHON) dv/unit/chest/seed_lag_study.py --small
+
+# Rate seeds of the estimator model against the seed lag rule and against the specification text (model only)
+check-seed-spec:
+	$(PYTHON) dv/unit/chest/seed_spec_check.py
+	$(PYTHON) dv/unit/chest/seed_spec_check.py --rule text
 
 # Slope-seed gate constants by antenna count and the first-frame gear of the slope loop (model only)
 study-seed-class:
