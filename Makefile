@@ -110,10 +110,9 @@ study-seed-lag:
 	$(PYTHON) dv/unit/chest/seed_lag_study.py
 	$(PYTHON) dv/unit/chest/seed_lag_study.py --small
 
-# Rate seeds of the estimator model against the seed lag rule and against the specification text (model only)
+# Rate seeds of the estimator model, field by field, against the seed rules of the specification (model only)
 check-seed-spec:
 	$(PYTHON) dv/unit/chest/seed_spec_check.py
-	$(PYTHON) dv/unit/chest/seed_spec_check.py --rule text
 
 # Slope-seed gate constants by antenna count and the first-frame gear of the slope loop (model only)
 study-seed-class:

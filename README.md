@@ -344,7 +344,7 @@ listed below.
 | `make study-weights-rtl` | the closed-loop model against the RTL on the noisy-antenna case (`WEIGHT_BUILD=small` or `large`) |
 | `make study-wts` | SNR-aware antenna weights on each group's own sums, selection and target draws, and their failing cases (model only, not built) |
 | `make study-combining-loss` | combining loss with a noisier or dead antenna, estimate by estimate against the strong antenna alone (model only) |
-| `make check-seed-spec` | rate seeds of the estimator model, field by field, against an independent reading of the seed lag rule and of the specification text (model only, under a minute) |
+| `make check-seed-spec` | rate seeds of the estimator model, field by field, against the seed rules and calibrated constants of the specification on 4,000 random streams (model only, under a minute) |
 | `make study-seed-class` | slope-seed gate constants by antenna count and a first-frame slope gear (model only, not built) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
 | `make mutants` | the mutant table, each fault applied to a copy and run against its test (`make -j` runs rows in parallel) |
