@@ -151,7 +151,7 @@ sym            8      symbol index in the frame (0 is the preamble)
 tag            4      configuration tag
 N, L, B, D, M  18     configuration codes of the signal format section
 K              8      data symbols per frame
-move           8      signed window move since the previous symbol, samples
+move           12     signed window move since the previous symbol, samples
 flags          8      no ISI-free region, FFT saturation, abort, late
                       configuration, first of a configuration, first after
                       lock, tracking only (bits 0 to 6 in this order)
