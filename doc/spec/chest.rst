@@ -444,7 +444,7 @@ The SNR report of the preamble is not changed by this and stays (S + N)/N.
 
     P = Σ (\|Zt(k)\|² + \|Zt(k - λs)\|²)
 
-over the pairs of Sd, exact in 48 bits. The two points of a pair 3N/8 apart
+over the pairs of Sd, exact in 48 bits. The two points of a pair λs apart
 often differ in power, and a pair of a strong and a weak point carries the
 noise of the weak one. With the noise of z taken as equal at every point,
 the angle of Sd has a variance of about P²/(2·n·a·ρs·\|Sd\|²) rad², where n
