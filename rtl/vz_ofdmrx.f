@@ -32,6 +32,8 @@ acq/vz_acq.v
 acq/vz_acq_cfo.v
 acq/vz_acq_check.v
 acq/vz_acq_dcrun.v
+acq/vz_acq_ant.v
+acq/vz_acq_wvec.v
 acq/vz_acq_metric.v
 acq/vz_acq_plateau.v
 acq/vz_acq_ref.v

@@ -47,7 +47,8 @@ module vz_acq #(
     output wire [          15:0] acq_ref_num,
     output wire [           7:0] acq_ref_num_exp,
     output wire [          15:0] acq_ref_den,
-    output wire [           7:0] acq_ref_den_exp
+    output wire [           7:0] acq_ref_den_exp,
+    output wire [ 4*NUM_ANT-1:0] acq_ref_shift
 );
 
   // The shared includes hold constants for every unit
@@ -201,6 +202,18 @@ module vz_acq #(
   wire signed [DC_SUM_W-1:0] sum_dc_cur_q;
   wire signed [DC_SUM_W-1:0] sum_dc_half_i;
   wire signed [DC_SUM_W-1:0] sum_dc_half_q;
+  wire                     ant_valid;
+  wire        [       1:0] ant_slot;
+  wire                     ant_full;
+  wire        [TIME_W-1:0] ant_time;
+  wire signed [ SUM_W-1:0] ant_re;
+  wire signed [ SUM_W-1:0] ant_im;
+  wire signed [ SUM_W-1:0] ant_cur;
+  wire signed [ SUM_W-1:0] ant_half;
+  wire signed [DC_SUM_W-1:0] ant_dc_cur_i;
+  wire signed [DC_SUM_W-1:0] ant_dc_cur_q;
+  wire signed [DC_SUM_W-1:0] ant_dc_half_i;
+  wire signed [DC_SUM_W-1:0] ant_dc_half_q;
 
   vz_acq_sums #(
       .NUM_ANT(NUM_ANT)
@@ -230,7 +243,21 @@ module vz_acq #(
       .sum_dc_cur_i (sum_dc_cur_i),
       .sum_dc_cur_q (sum_dc_cur_q),
       .sum_dc_half_i(sum_dc_half_i),
-      .sum_dc_half_q(sum_dc_half_q)
+      .sum_dc_half_q(sum_dc_half_q),
+
+      .ant_valid(ant_valid),
+      .ant_slot (ant_slot),
+      .ant_full (ant_full),
+      .ant_time (ant_time),
+      .ant_re   (ant_re),
+      .ant_im   (ant_im),
+      .ant_cur  (ant_cur),
+      .ant_half (ant_half),
+
+      .ant_dc_cur_i (ant_dc_cur_i),
+      .ant_dc_cur_q (ant_dc_cur_q),
+      .ant_dc_half_i(ant_dc_half_i),
+      .ant_dc_half_q(ant_dc_half_q)
   );
 
   // ===========================================================================
@@ -261,6 +288,7 @@ module vz_acq #(
       .rst_n         (rst_n),
       .sum_valid     (sum_valid),
       .sum_full      (sum_full),
+      .sum_tag       (2'd0),
       .sum_time      (sum_time),
       .sum_re        (sum_re),
       .sum_im        (sum_im),
@@ -286,7 +314,14 @@ module vz_acq #(
       .sum_dc_half_q(sum_dc_half_q),
       .result_dc_man(metric_dc_man),
       .result_dc_exp(metric_dc_exp),
-      .result_p_exp (metric_p_exp)
+      .result_p_exp (metric_p_exp),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .result_tag   (),
+      .result_rm    (),
+      .result_shift (),
+      .result_g     (),
+      .result_g_exp ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ===========================================================================
@@ -352,6 +387,9 @@ module vz_acq #(
   wire chk_arm;
   wire chk_take;
   wire chk_confirm;
+  wire chk_open;
+  wire [TIME_W-1:0] chk_low;
+  wire [TIME_W-1:0] chk_high;
 
   vz_acq_check u_check (
       .clk             (clk),
@@ -370,7 +408,10 @@ module vz_acq #(
       .chk_take        (chk_take),
       .chk_confirm     (chk_confirm),
       .chk_valid       (acq_chk_valid),
-      .chk_ok          (acq_chk_ok)
+      .chk_ok          (acq_chk_ok),
+      .chk_open        (chk_open),
+      .chk_low         (chk_low),
+      .chk_high        (chk_high)
   );
 
   // ===========================================================================
@@ -378,6 +419,14 @@ module vz_acq #(
   // ===========================================================================
   wire cfo_launch;
   wire cfo_found;
+  wire                     sel_done;
+  wire        [TIME_W-1:0] sel_start;
+  wire        [TIME_W-1:0] sel_end;
+  wire signed [CSUM_W-1:0] sel_re;
+  wire signed [CSUM_W-1:0] sel_im;
+  wire signed [  PM_W-1:0] sel_ref_re;
+  wire signed [  PM_W-1:0] sel_ref_im;
+  wire                     sel_ref_high;
 
   // A result that completes during the DC hold is dropped, with its reference.
   wire cfo_search;
@@ -390,15 +439,14 @@ module vz_acq #(
       .seq_search  (cfo_search),
       .ncode       (ncode_q),
       .act_lcode   (act_lcode),
-      .run_done    (run_done),
-      .run_start   (run_start),
-      .run_end     (run_end),
-      .run_re      (run_re),
-      .run_im      (run_im),
-      .run_ref_re  (run_ref_re),
-      .run_ref_im  (run_ref_im),
-      .run_ref_high(run_ref_high),
-      .run_ref_dc  (run_dc),
+      .run_done    (sel_done),
+      .run_start   (sel_start),
+      .run_end     (sel_end),
+      .run_re      (sel_re),
+      .run_im      (sel_im),
+      .run_ref_re  (sel_ref_re),
+      .run_ref_im  (sel_ref_im),
+      .run_ref_high(sel_ref_high),
       .cfo_launch  (cfo_launch),
       .cfo_found   (cfo_found),
       .acq_found   (acq_found),
@@ -409,6 +457,9 @@ module vz_acq #(
   // ===========================================================================
   // Plateau reference
   // ===========================================================================
+  wire [47:0] run_pair;
+  wire [47:0] chk_pair;
+
   vz_acq_ref u_ref (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -421,20 +472,228 @@ module vz_acq #(
       .metric_den    (metric_den),
       .metric_den_exp(metric_den_exp),
       .run_first     (run_first),
-      .run_done      (run_done),
       .chk_arm       (chk_arm),
       .chk_take      (chk_take),
-      .chk_confirm   (chk_confirm),
-      .cfo_launch    (cfo_launch),
-      .cfo_found     (cfo_found),
       .run_ref_re    (run_ref_re),
       .run_ref_im    (run_ref_im),
       .run_ref_high  (run_ref_high),
-      .ref_valid     (acq_ref_valid),
-      .ref_num       (acq_ref_num),
-      .ref_num_exp   (acq_ref_num_exp),
-      .ref_den       (acq_ref_den),
-      .ref_den_exp   (acq_ref_den_exp)
+      .run_pair      (run_pair),
+      .chk_pair      (chk_pair)
+  );
+
+  // ===========================================================================
+  // Threshold test, runs and best groups of each antenna
+  // ===========================================================================
+  wire                        ant_res_valid;
+  wire                        ant_res_above;
+  wire                        ant_res_full;
+  wire        [   TIME_W-1:0] ant_res_time;
+  wire signed [     PM_W-1:0] ant_res_re;
+  wire signed [     PM_W-1:0] ant_res_im;
+  wire        [REF_MAN_W-1:0] ant_res_num;
+  wire signed [REF_EXP_W-1:0] ant_res_num_exp;
+  wire        [REF_MAN_W-1:0] ant_res_den;
+  wire signed [REF_EXP_W-1:0] ant_res_den_exp;
+  wire        [          1:0] ant_res_tag;
+  wire        [         16:0] ant_res_rm;
+  wire        [          4:0] ant_res_shift;
+  wire        [         15:0] ant_res_g;
+  wire signed [          7:0] ant_res_g_exp;
+  wire        [         11:0] ant_res_dc_man;
+  wire signed [          6:0] ant_res_dc_exp;
+  wire signed [          7:0] ant_res_p_exp;
+
+  // only the threshold test and the pair of each antenna are used
+  /* verilator lint_off PINCONNECTEMPTY */
+  vz_acq_metric u_ant_metric (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sum_valid     (ant_valid),
+      .sum_full      (ant_full),
+      .sum_tag       (ant_slot),
+      .sum_time      (ant_time),
+      .sum_re        (ant_re),
+      .sum_im        (ant_im),
+      .sum_cur       (ant_cur),
+      .sum_half      (ant_half),
+      .thresh        (reg_acq_thresh),
+      .result_valid  (ant_res_valid),
+      .result_above  (ant_res_above),
+      .result_full   (ant_res_full),
+      .result_time   (ant_res_time),
+      .result_re     (ant_res_re),
+      .result_im     (ant_res_im),
+      .result_num    (ant_res_num),
+      .result_num_exp(ant_res_num_exp),
+      .result_den    (ant_res_den),
+      .result_den_exp(ant_res_den_exp),
+      .ncode         (ncode_q),
+      .dc_on         (metric_dc_on),
+      .sum_dc_cur_i  (ant_dc_cur_i),
+      .sum_dc_cur_q  (ant_dc_cur_q),
+      .sum_dc_half_i (ant_dc_half_i),
+      .sum_dc_half_q (ant_dc_half_q),
+      .result_dc_man (ant_res_dc_man),
+      .result_dc_exp (ant_res_dc_exp),
+      .result_p_exp  (ant_res_p_exp),
+      .result_tag    (ant_res_tag),
+      .result_rm     (ant_res_rm),
+      .result_shift  (ant_res_shift),
+      .result_g      (ant_res_g),
+      .result_g_exp  (ant_res_g_exp)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire        [          1:0] rd_ant;
+  wire                        rd_energy;
+  wire                        rd_has;
+  wire                        rd_active;
+  wire        [LOG2_NMAX+1:0] rd_len;
+  wire        [   TIME_W-1:0] rd_start;
+  wire        [   TIME_W-1:0] rd_end;
+  wire signed [   CSUM_W-1:0] rd_sum_re;
+  wire signed [   CSUM_W-1:0] rd_sum_im;
+  wire        [         47:0] rd_pair;
+  wire signed [     PM_W-1:0] rd_re;
+  wire signed [     PM_W-1:0] rd_im;
+  wire        [         16:0] rd_rm;
+  wire        [          4:0] rd_shift;
+  wire                        rd_chk_has;
+  wire        [         47:0] rd_chk_pair;
+  wire signed [     PM_W-1:0] rd_chk_re;
+  wire signed [     PM_W-1:0] rd_chk_im;
+  wire        [         16:0] rd_chk_rm;
+  wire        [          4:0] rd_chk_shift;
+  wire        [         23:0] rd_g;
+  wire        [         42:0] rd_dc;
+  wire        [         23:0] rd_chk_g;
+  wire        [         42:0] rd_chk_dc;
+
+  vz_acq_ant #(
+      .NUM_ANT  (NUM_ANT),
+      .LOG2_NMAX(LOG2_NMAX)
+  ) u_ant (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_search      (seq_search),
+      .seq_search_start(search_restart),
+      .ncode           (ncode_q),
+      .res_valid       (ant_res_valid),
+      .res_ant         (ant_res_tag),
+      .res_above       (ant_res_above),
+      .res_full        (ant_res_full),
+      .res_time        (ant_res_time),
+      .res_re          (ant_res_re),
+      .res_im          (ant_res_im),
+      .res_num         (ant_res_num),
+      .res_num_exp     (ant_res_num_exp),
+      .res_den         (ant_res_den),
+      .res_den_exp     (ant_res_den_exp),
+      .res_rm          (ant_res_rm),
+      .res_shift       (ant_res_shift),
+      .res_g           (ant_res_g),
+      .res_g_exp       (ant_res_g_exp),
+      .res_dc_man      (ant_res_dc_man),
+      .res_dc_exp      (ant_res_dc_exp),
+      .res_p_exp       (ant_res_p_exp),
+      .chk_arm         (chk_arm),
+      .chk_open        (chk_open),
+      .chk_low         (chk_low),
+      .chk_high        (chk_high),
+      .rd_ant          (rd_ant),
+      .rd_energy       (rd_energy),
+      .rd_has          (rd_has),
+      .rd_active       (rd_active),
+      .rd_len          (rd_len),
+      .rd_start        (rd_start),
+      .rd_end          (rd_end),
+      .rd_sum_re       (rd_sum_re),
+      .rd_sum_im       (rd_sum_im),
+      .rd_pair         (rd_pair),
+      .rd_re           (rd_re),
+      .rd_im           (rd_im),
+      .rd_rm           (rd_rm),
+      .rd_shift        (rd_shift),
+      .rd_g            (rd_g),
+      .rd_dc           (rd_dc),
+      .rd_chk_has      (rd_chk_has),
+      .rd_chk_pair     (rd_chk_pair),
+      .rd_chk_re       (rd_chk_re),
+      .rd_chk_im       (rd_chk_im),
+      .rd_chk_rm       (rd_chk_rm),
+      .rd_chk_shift    (rd_chk_shift),
+      .rd_chk_g        (rd_chk_g),
+      .rd_chk_dc       (rd_chk_dc)
+  );
+
+  // ===========================================================================
+  // Shift vector, lead antenna and the values of a result
+  // ===========================================================================
+  vz_acq_wvec #(
+      .NUM_ANT  (NUM_ANT),
+      .LOG2_NMAX(LOG2_NMAX)
+  ) u_wvec (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_search     (seq_search),
+      .search_restart (search_restart),
+      .ncode          (ncode_q),
+      .act_bcode      (reg_act_cfg[CFG_B_LSB+:BCODE_W]),
+      .reg_acq_plateau(reg_acq_plateau),
+      .run_done       (run_done),
+      .run_dc         (run_dc),
+      .run_start      (run_start),
+      .run_end        (run_end),
+      .run_re         (run_re),
+      .run_im         (run_im),
+      .run_ref_re     (run_ref_re),
+      .run_ref_im     (run_ref_im),
+      .run_ref_high   (run_ref_high),
+      .run_pair       (run_pair),
+      .chk_confirm    (chk_confirm),
+      .chk_pair       (chk_pair),
+      .metric_valid   (metric_valid),
+      .metric_time    (metric_time),
+      .rd_ant         (rd_ant),
+      .rd_energy      (rd_energy),
+      .rd_has         (rd_has),
+      .rd_active      (rd_active),
+      .rd_len         (rd_len),
+      .rd_start       (rd_start),
+      .rd_end         (rd_end),
+      .rd_sum_re      (rd_sum_re),
+      .rd_sum_im      (rd_sum_im),
+      .rd_pair        (rd_pair),
+      .rd_re          (rd_re),
+      .rd_im          (rd_im),
+      .rd_rm          (rd_rm),
+      .rd_shift       (rd_shift),
+      .rd_g           (rd_g),
+      .rd_dc          (rd_dc),
+      .rd_chk_has     (rd_chk_has),
+      .rd_chk_pair    (rd_chk_pair),
+      .rd_chk_re      (rd_chk_re),
+      .rd_chk_im      (rd_chk_im),
+      .rd_chk_rm      (rd_chk_rm),
+      .rd_chk_shift   (rd_chk_shift),
+      .rd_chk_g       (rd_chk_g),
+      .rd_chk_dc      (rd_chk_dc),
+      .sel_done       (sel_done),
+      .sel_start      (sel_start),
+      .sel_end        (sel_end),
+      .sel_re         (sel_re),
+      .sel_im         (sel_im),
+      .sel_ref_re     (sel_ref_re),
+      .sel_ref_im     (sel_ref_im),
+      .sel_ref_high   (sel_ref_high),
+      .cfo_launch     (cfo_launch),
+      .cfo_found      (cfo_found),
+      .ref_valid      (acq_ref_valid),
+      .ref_num        (acq_ref_num),
+      .ref_num_exp    (acq_ref_num_exp),
+      .ref_den        (acq_ref_den),
+      .ref_den_exp    (acq_ref_den_exp),
+      .ref_shift      (acq_ref_shift)
   );
 
 endmodule

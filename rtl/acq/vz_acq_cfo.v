@@ -20,7 +20,6 @@ module vz_acq_cfo (
     input wire signed [          17:0] run_ref_re,
     input wire signed [          17:0] run_ref_im,
     input wire                         run_ref_high,
-    input wire                         run_ref_dc,
 
     output wire                  cfo_launch,
     output wire                  cfo_found,
@@ -65,11 +64,9 @@ module vz_acq_cfo (
   assign abs_im  = cfo_im[CSUM_W-1] ? -cfo_im : cfo_im;
   assign n_force = {{(TIME_W - 1) {1'b0}}, 1'b1} << (LOG2_NMIN + ncode);
 
-  // A run that holds the residual of a DC change is dropped here, before it
-  // can take the CORDIC from a later run.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) e1_valid <= 1'b0;
-    else e1_valid <= run_done & ~run_ref_dc;
+    else e1_valid <= run_done;
   end
 
   // offset (N - 1) + L/2 from the midpoint back to the prefix start

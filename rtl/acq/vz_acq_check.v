@@ -24,7 +24,11 @@ module vz_acq_check (
     output wire chk_take,
     output wire chk_confirm,
     output wire chk_valid,
-    output wire chk_ok
+    output wire chk_ok,
+
+    output wire                  chk_open,
+    output wire [`VZ_TIME_W-1:0] chk_low,
+    output wire [`VZ_TIME_W-1:0] chk_high
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -111,5 +115,8 @@ module vz_acq_check (
   assign chk_confirm = judge & past_window & seen_q;
   assign chk_valid   = valid_q;
   assign chk_ok      = result_q;
+  assign chk_open    = track & pending_q;
+  assign chk_low     = low_q;
+  assign chk_high    = high_q;
 
 endmodule

@@ -9,6 +9,7 @@ module vz_acq_metric (
     input  wire                         rst_n,
     input  wire                         sum_valid,
     input  wire                         sum_full,
+    input  wire        [           1:0] sum_tag,
     input  wire        [`VZ_TIME_W-1:0] sum_time,
     input  wire signed [          45:0] sum_re,
     input  wire signed [          45:0] sum_im,
@@ -33,7 +34,12 @@ module vz_acq_metric (
     output wire signed [           7:0] result_den_exp,
     output wire        [          11:0] result_dc_man,
     output wire signed [           6:0] result_dc_exp,
-    output wire signed [           7:0] result_p_exp
+    output wire signed [           7:0] result_p_exp,
+    output wire        [           1:0] result_tag,
+    output wire        [          16:0] result_rm,
+    output wire        [           4:0] result_shift,
+    output wire        [          15:0] result_g,
+    output wire signed [           7:0] result_g_exp
 );
 
   localparam TIME_W = `VZ_TIME_W;
@@ -420,6 +426,83 @@ module vz_acq_metric (
         {1'b0, m6_dc_base} + 7'd12 - {2'b00, m6_dc_lz};
     m7_p_exp  <= m6_num_exp + {2'b00, m6_shift, 1'b0};
   end
+
+  // ===========================================================================
+  // Side values of the group: tag, R mantissa and shift
+  // ===========================================================================
+  reg [        1:0] m1_tag;
+  reg [        1:0] m2_tag;
+  reg [        1:0] m3_tag;
+  reg [        1:0] m4_tag;
+  reg [        1:0] m5_tag;
+  reg [        1:0] m6_tag;
+  reg [        1:0] m7_tag;
+  reg [  MAN_W-1:0] m4_rm;
+  reg [  MAN_W-1:0] m5_rm;
+  reg [  MAN_W-1:0] m6_rm;
+  reg [  MAN_W-1:0] m7_rm;
+  reg [SHIFT_W-1:0] m7_shift;
+
+  always @(posedge clk) begin
+    m1_tag   <= sum_tag;
+    m2_tag   <= m1_tag;
+    m3_tag   <= m2_tag;
+    m4_tag   <= m3_tag;
+    m5_tag   <= m4_tag;
+    m6_tag   <= m5_tag;
+    m7_tag   <= m6_tag;
+    m4_rm    <= m3_r;
+    m5_rm    <= m4_rm;
+    m6_rm    <= m5_rm;
+    m7_rm    <= m6_rm;
+    m7_shift <= m6_shift;
+  end
+
+  // E_cur·E_half on the mantissas of R's shift, reduced as the pair
+  reg  [  SUM_W-1:0] m2_cur;
+  reg  [  SUM_W-1:0] m2_half;
+  reg  [  MAN_W-1:0] m3_cur;
+  reg  [  MAN_W-1:0] m3_half;
+  reg  [  DEN_W-1:0] m4_g;
+  reg  [  DEN_W-1:0] m5_g;
+  reg  [  LHS_W-1:0] m6_g;
+  reg  [   LZ_W-1:0] m6_g_lz;
+  reg  [  RED_W-1:0] m7_g;
+  reg  [ REXP_W-1:0] m7_g_exp;
+  reg  [  SUM_W-1:0] m1_cur;
+  reg  [  SUM_W-1:0] m1_half;
+  // only the mantissa bits are left after the shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  SUM_W-1:0] m2_cur_norm;
+  wire [  SUM_W-1:0] m2_half_norm;
+  wire [  LHS_W-1:0] m6_g_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m2_cur_norm  = m2_cur >> m2_shift;
+  assign m2_half_norm = m2_half >> m2_shift;
+  assign m6_g_norm    = m6_g << m6_g_lz;
+
+  always @(posedge clk) begin
+    m1_cur   <= sum_cur;
+    m1_half  <= sum_half;
+    m2_cur   <= m1_cur;
+    m2_half  <= m1_half;
+    m3_cur   <= m2_cur_norm[MAN_W-1:0];
+    m3_half  <= m2_half_norm[MAN_W-1:0];
+    m4_g     <= m3_cur * m3_half;
+    m5_g     <= m4_g;
+    m6_g     <= {{(LHS_W - DEN_W) {1'b0}}, m5_g};
+    m6_g_lz  <= leading_zeros({{(LHS_W - DEN_W) {1'b0}}, m5_g});
+    m7_g     <= m6_g_norm[LHS_W-1-:RED_W];
+    m7_g_exp <= (m6_g_lz == LHS_W[LZ_W-1:0]) ? {REXP_W{1'b0}} :
+                LHS_W[REXP_W-1:0] - RED_W[REXP_W-1:0] - {{(REXP_W - LZ_W) {1'b0}}, m6_g_lz};
+  end
+
+  assign result_g     = m7_g;
+  assign result_g_exp = m7_g_exp;
+  assign result_tag   = m7_tag;
+  assign result_rm    = m7_rm;
+  assign result_shift = m7_shift;
 
   assign result_valid   = m7_valid;
   assign result_above   = m7_above;

@@ -18,22 +18,14 @@ module vz_acq_ref (
     input wire signed [ 7:0] metric_den_exp,
 
     input wire run_first,
-    input wire run_done,
     input wire chk_arm,
     input wire chk_take,
-    input wire chk_confirm,
-    input wire cfo_launch,
-    input wire cfo_found,
 
     output wire signed [17:0] run_ref_re,
     output wire signed [17:0] run_ref_im,
     output wire               run_ref_high,
-
-    output wire               ref_valid,
-    output wire        [15:0] ref_num,
-    output wire signed [ 7:0] ref_num_exp,
-    output wire        [15:0] ref_den,
-    output wire signed [ 7:0] ref_den_exp
+    output wire        [47:0] run_pair,
+    output wire        [47:0] chk_pair
 );
 
   localparam PM_W = 18;
@@ -231,39 +223,11 @@ module vz_acq_ref (
     end
   end
 
-  // ===========================================================================
-  // Reference of a reported run or a confirmed check
-  // ===========================================================================
-  // A run's pair follows its time and CFO sum to the CORDIC and is held there
-  // with them, so a run dropped while the CORDIC is busy leaves no trace.
-  reg [PAIR_W-1:0] done_pair_q;
-  reg [PAIR_W-1:0] launch_pair_q;
-  reg              ref_valid_q;
-  reg [PAIR_W-1:0] ref_pair_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_pair_q   <= {PAIR_W{1'b0}};
-      launch_pair_q <= {PAIR_W{1'b0}};
-      ref_valid_q   <= 1'b0;
-      ref_pair_q    <= {PAIR_W{1'b0}};
-    end else begin
-      if (run_done) done_pair_q <= run_best_q;
-      if (cfo_launch) launch_pair_q <= done_pair_q;
-      ref_valid_q <= cfo_found | chk_confirm;
-      if (cfo_found) ref_pair_q <= launch_pair_q;
-      else if (chk_confirm) ref_pair_q <= chk_best_q;
-    end
-  end
-
   assign run_ref_re   = run_best_re_q;
   assign run_ref_im   = run_best_im_q;
   assign run_ref_high = run_best_high_q;
 
-  assign ref_valid    = ref_valid_q;
-  assign ref_num      = ref_pair_q[NUM_LSB+:MAN_W];
-  assign ref_num_exp  = ref_pair_q[NUM_EXP_LSB+:EXP_W];
-  assign ref_den      = ref_pair_q[DEN_LSB+:MAN_W];
-  assign ref_den_exp  = ref_pair_q[0+:EXP_W];
+  assign run_pair     = run_best_q;
+  assign chk_pair     = chk_best_q;
 
 endmodule

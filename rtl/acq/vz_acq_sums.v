@@ -33,7 +33,20 @@ module vz_acq_sums #(
     output wire signed [          29:0] sum_dc_cur_i,
     output wire signed [          29:0] sum_dc_cur_q,
     output wire signed [          29:0] sum_dc_half_i,
-    output wire signed [          29:0] sum_dc_half_q
+    output wire signed [          29:0] sum_dc_half_q,
+
+    output wire                         ant_valid,
+    output wire        [           1:0] ant_slot,
+    output wire                         ant_full,
+    output wire        [  `VZ_TIME_W-1:0] ant_time,
+    output wire signed [          45:0] ant_re,
+    output wire signed [          45:0] ant_im,
+    output wire signed [          45:0] ant_cur,
+    output wire signed [          45:0] ant_half,
+    output wire signed [          29:0] ant_dc_cur_i,
+    output wire signed [          29:0] ant_dc_cur_q,
+    output wire signed [          29:0] ant_dc_half_i,
+    output wire signed [          29:0] ant_dc_half_q
 );
 
   localparam SAMPLE_W = `VZ_SAMPLE_W;
@@ -46,6 +59,7 @@ module vz_acq_sums #(
   localparam HIGH_W = SUM_W - LOW_W;
   localparam DC_DELTA_W = SAMPLE_W + 1;  // entering minus leaving sample
   localparam DC_SUM_W = 30;  // sample sums over N/2 groups of every slot
+  localparam ANT_AW = (NUM_ANT > 2) ? 2 : 1;
 
   // ===========================================================================
   // A0: tap register
@@ -55,6 +69,7 @@ module vz_acq_sums #(
   reg                       a0_sub;
   reg                       a0_end;
   reg                       a0_full;
+  reg        [         1:0] a0_slot;
   reg        [  TIME_W-1:0] a0_time;
   reg signed [SAMPLE_W-1:0] a0_ci;
   reg signed [SAMPLE_W-1:0] a0_cq;
@@ -77,6 +92,7 @@ module vz_acq_sums #(
     a0_clear <= tap_clear;
     a0_sub   <= tap_sub;
     a0_full  <= tap_full;
+    a0_slot  <= tap_slot;
     a0_time  <= tap_time;
     a0_ci    <= tap_cur_i;
     a0_cq    <= tap_cur_q;
@@ -94,6 +110,7 @@ module vz_acq_sums #(
   reg                     a1_sub;
   reg                     a1_end;
   reg                     a1_full;
+  reg        [       1:0] a1_slot;
   reg        [TIME_W-1:0] a1_time;
   reg signed [PROD_W-1:0] a1_ci_hi;
   reg signed [PROD_W-1:0] a1_cq_hq;
@@ -124,6 +141,7 @@ module vz_acq_sums #(
     a1_clear <= a0_clear;
     a1_sub   <= a0_sub;
     a1_full  <= a0_full;
+    a1_slot  <= a0_slot;
     a1_time  <= a0_time;
     a1_ci_hi <= a0_ci * a0_hi;
     a1_cq_hq <= a0_cq * a0_hq;
@@ -169,6 +187,7 @@ module vz_acq_sums #(
   reg                      a2_sub;
   reg                      a2_end;
   reg                      a2_full;
+  reg        [        1:0] a2_slot;
   reg        [ TIME_W-1:0] a2_time;
   reg signed [DELTA_W-1:0] a2_new_re;
   reg signed [DELTA_W-1:0] a2_new_im;
@@ -192,6 +211,7 @@ module vz_acq_sums #(
     a2_clear  <= a1_clear;
     a2_sub    <= a1_sub;
     a2_full   <= a1_full;
+    a2_slot   <= a1_slot;
     a2_time   <= a1_time;
     a2_new_re <= wide(a1_ci_hi) + wide(a1_cq_hq);
     a2_new_im <= wide(a1_cq_hi) - wide(a1_ci_hq);
@@ -229,6 +249,7 @@ module vz_acq_sums #(
   reg                      a3_clear;
   reg                      a3_end;
   reg                      a3_full;
+  reg        [        1:0] a3_slot;
   reg        [ TIME_W-1:0] a3_time;
   reg signed [DELTA_W-1:0] a3_d_re;
   reg signed [DELTA_W-1:0] a3_d_im;
@@ -248,6 +269,7 @@ module vz_acq_sums #(
   always @(posedge clk) begin
     a3_clear  <= a2_clear;
     a3_full   <= a2_full;
+    a3_slot   <= a2_slot;
     a3_time   <= a2_time;
     a3_d_re   <= a2_new_re - (a2_sub ? a2_old_re : {DELTA_W{1'b0}});
     a3_d_im   <= a2_new_im - (a2_sub ? a2_old_im : {DELTA_W{1'b0}});
@@ -419,6 +441,164 @@ module vz_acq_sums #(
   assign sum_im    = {high_im_q, a5_low_im};
   assign sum_cur   = {high_cur_q, a5_low_cur};
   assign sum_half  = {high_half_q, a5_low_half};
+
+  // ===========================================================================
+  // Sums of each antenna
+  // ===========================================================================
+  // Each slot adds its own terms to its antenna's sums in the split form of
+  // the sums above. The restart clears at slot 0 only, so the later slots of
+  // that group are told by a flag held over the group.
+  reg               a3_clear_hold_q;
+  wire              a3_ant_clear;
+  reg  [ LOW_W-1:0] ant_low_re_q  [0:NUM_ANT-1];
+  reg  [ LOW_W-1:0] ant_low_im_q  [0:NUM_ANT-1];
+  reg  [ LOW_W-1:0] ant_low_cur_q [0:NUM_ANT-1];
+  reg  [ LOW_W-1:0] ant_low_half_q[0:NUM_ANT-1];
+  reg  [HIGH_W-1:0] ant_high_re_q  [0:NUM_ANT-1];
+  reg  [HIGH_W-1:0] ant_high_im_q  [0:NUM_ANT-1];
+  reg  [HIGH_W-1:0] ant_high_cur_q [0:NUM_ANT-1];
+  reg  [HIGH_W-1:0] ant_high_half_q[0:NUM_ANT-1];
+  reg               b4_valid;
+  reg               b4_clear;
+  reg               b4_full;
+  reg  [       1:0] b4_slot;
+  reg  [TIME_W-1:0] b4_time;
+  reg  [HIGH_W-1:0] b4_d_re;
+  reg  [HIGH_W-1:0] b4_d_im;
+  reg  [HIGH_W-1:0] b4_d_cur;
+  reg  [HIGH_W-1:0] b4_d_half;
+  reg  [       3:0] b4_carry;
+  reg               b5_valid;
+  reg               b5_full;
+  reg  [       1:0] b5_slot;
+  reg  [TIME_W-1:0] b5_time;
+  reg  [ LOW_W-1:0] b5_low_re;
+  reg  [ LOW_W-1:0] b5_low_im;
+  reg  [ LOW_W-1:0] b5_low_cur;
+  reg  [ LOW_W-1:0] b5_low_half;
+  wire [   LOW_W:0] b3_low_re;
+  wire [   LOW_W:0] b3_low_im;
+  wire [   LOW_W:0] b3_low_cur;
+  wire [   LOW_W:0] b3_low_half;
+  wire              a3_ant_ok;
+
+  assign a3_ant_clear = a3_clear | ((a3_slot != 2'd0) & a3_clear_hold_q);
+  assign a3_ant_ok    = a3_valid & ({1'b0, a3_slot} < NUM_ANT[2:0]);
+  assign b3_low_re    = {1'b0, ant_low_re_q[a3_slot[ANT_AW-1:0]]} + {1'b0, a3_d_re[LOW_W-1:0]};
+  assign b3_low_im    = {1'b0, ant_low_im_q[a3_slot[ANT_AW-1:0]]} + {1'b0, a3_d_im[LOW_W-1:0]};
+  assign b3_low_cur   = {1'b0, ant_low_cur_q[a3_slot[ANT_AW-1:0]]} + {1'b0, a3_d_cur[LOW_W-1:0]};
+  assign b3_low_half  = {1'b0, ant_low_half_q[a3_slot[ANT_AW-1:0]]} + {1'b0, a3_d_half[LOW_W-1:0]};
+
+  integer ka;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a3_clear_hold_q <= 1'b0;
+      b4_valid        <= 1'b0;
+      b5_valid        <= 1'b0;
+      for (ka = 0; ka < NUM_ANT; ka = ka + 1) begin
+        ant_low_re_q[ka]    <= {LOW_W{1'b0}};
+        ant_low_im_q[ka]    <= {LOW_W{1'b0}};
+        ant_low_cur_q[ka]   <= {LOW_W{1'b0}};
+        ant_low_half_q[ka]  <= {LOW_W{1'b0}};
+        ant_high_re_q[ka]   <= {HIGH_W{1'b0}};
+        ant_high_im_q[ka]   <= {HIGH_W{1'b0}};
+        ant_high_cur_q[ka]  <= {HIGH_W{1'b0}};
+        ant_high_half_q[ka] <= {HIGH_W{1'b0}};
+      end
+    end else begin
+      if (a3_valid && a3_slot == 2'd0) a3_clear_hold_q <= a3_clear;
+      b4_valid <= a3_ant_ok;
+      b5_valid <= b4_valid;
+      if (a3_ant_ok) begin
+        ant_low_re_q[a3_slot[ANT_AW-1:0]]   <= a3_ant_clear ? a3_d_re[LOW_W-1:0] : b3_low_re[LOW_W-1:0];
+        ant_low_im_q[a3_slot[ANT_AW-1:0]]   <= a3_ant_clear ? a3_d_im[LOW_W-1:0] : b3_low_im[LOW_W-1:0];
+        ant_low_cur_q[a3_slot[ANT_AW-1:0]]  <= a3_ant_clear ? a3_d_cur[LOW_W-1:0] : b3_low_cur[LOW_W-1:0];
+        ant_low_half_q[a3_slot[ANT_AW-1:0]] <= a3_ant_clear ? a3_d_half[LOW_W-1:0] : b3_low_half[LOW_W-1:0];
+      end
+      if (b4_valid) begin
+        ant_high_re_q[b4_slot[ANT_AW-1:0]]   <= (b4_clear ? {HIGH_W{1'b0}} : ant_high_re_q[b4_slot[ANT_AW-1:0]]) + b4_d_re +
+                                    {{(HIGH_W - 1) {1'b0}}, b4_carry[0]};
+        ant_high_im_q[b4_slot[ANT_AW-1:0]]   <= (b4_clear ? {HIGH_W{1'b0}} : ant_high_im_q[b4_slot[ANT_AW-1:0]]) + b4_d_im +
+                                    {{(HIGH_W - 1) {1'b0}}, b4_carry[1]};
+        ant_high_cur_q[b4_slot[ANT_AW-1:0]]  <= (b4_clear ? {HIGH_W{1'b0}} : ant_high_cur_q[b4_slot[ANT_AW-1:0]]) + b4_d_cur +
+                                    {{(HIGH_W - 1) {1'b0}}, b4_carry[2]};
+        ant_high_half_q[b4_slot[ANT_AW-1:0]] <= (b4_clear ? {HIGH_W{1'b0}} : ant_high_half_q[b4_slot[ANT_AW-1:0]]) + b4_d_half +
+                                    {{(HIGH_W - 1) {1'b0}}, b4_carry[3]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    b4_clear  <= a3_ant_clear;
+    b4_full   <= a3_full;
+    b4_slot   <= a3_slot;
+    b4_time   <= a3_time;
+    b4_d_re   <= high_part(a3_d_re);
+    b4_d_im   <= high_part(a3_d_im);
+    b4_d_cur  <= high_part(a3_d_cur);
+    b4_d_half <= high_part(a3_d_half);
+    b4_carry  <= a3_ant_clear ? 4'd0 :
+                 {b3_low_half[LOW_W], b3_low_cur[LOW_W], b3_low_im[LOW_W], b3_low_re[LOW_W]};
+    b5_full   <= b4_full;
+    b5_slot   <= b4_slot;
+    b5_time   <= b4_time;
+    b5_low_re   <= ant_low_re_q[b4_slot[ANT_AW-1:0]];
+    b5_low_im   <= ant_low_im_q[b4_slot[ANT_AW-1:0]];
+    b5_low_cur  <= ant_low_cur_q[b4_slot[ANT_AW-1:0]];
+    b5_low_half <= ant_low_half_q[b4_slot[ANT_AW-1:0]];
+  end
+
+  // sample sums of each antenna
+  reg signed [DC_SUM_W-1:0] ant_dc_ci_q[0:NUM_ANT-1];
+  reg signed [DC_SUM_W-1:0] ant_dc_cq_q[0:NUM_ANT-1];
+  reg signed [DC_SUM_W-1:0] ant_dc_hi_q[0:NUM_ANT-1];
+  reg signed [DC_SUM_W-1:0] ant_dc_hq_q[0:NUM_ANT-1];
+  reg signed [DC_SUM_W-1:0] b5_dc_ci;
+  reg signed [DC_SUM_W-1:0] b5_dc_cq;
+  reg signed [DC_SUM_W-1:0] b5_dc_hi;
+  reg signed [DC_SUM_W-1:0] b5_dc_hq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (ka = 0; ka < NUM_ANT; ka = ka + 1) begin
+        ant_dc_ci_q[ka] <= {DC_SUM_W{1'b0}};
+        ant_dc_cq_q[ka] <= {DC_SUM_W{1'b0}};
+        ant_dc_hi_q[ka] <= {DC_SUM_W{1'b0}};
+        ant_dc_hq_q[ka] <= {DC_SUM_W{1'b0}};
+      end
+    end else if (a3_ant_ok) begin
+      ant_dc_ci_q[a3_slot[ANT_AW-1:0]] <= (a3_ant_clear ? {DC_SUM_W{1'b0}} : ant_dc_ci_q[a3_slot[ANT_AW-1:0]]) +
+                                          dc_wide(a3_dc_cur_i);
+      ant_dc_cq_q[a3_slot[ANT_AW-1:0]] <= (a3_ant_clear ? {DC_SUM_W{1'b0}} : ant_dc_cq_q[a3_slot[ANT_AW-1:0]]) +
+                                          dc_wide(a3_dc_cur_q);
+      ant_dc_hi_q[a3_slot[ANT_AW-1:0]] <= (a3_ant_clear ? {DC_SUM_W{1'b0}} : ant_dc_hi_q[a3_slot[ANT_AW-1:0]]) +
+                                          dc_wide(a3_dc_half_i);
+      ant_dc_hq_q[a3_slot[ANT_AW-1:0]] <= (a3_ant_clear ? {DC_SUM_W{1'b0}} : ant_dc_hq_q[a3_slot[ANT_AW-1:0]]) +
+                                          dc_wide(a3_dc_half_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    b5_dc_ci <= ant_dc_ci_q[b4_slot[ANT_AW-1:0]];
+    b5_dc_cq <= ant_dc_cq_q[b4_slot[ANT_AW-1:0]];
+    b5_dc_hi <= ant_dc_hi_q[b4_slot[ANT_AW-1:0]];
+    b5_dc_hq <= ant_dc_hq_q[b4_slot[ANT_AW-1:0]];
+  end
+
+  assign ant_dc_cur_i  = b5_dc_ci;
+  assign ant_dc_cur_q  = b5_dc_cq;
+  assign ant_dc_half_i = b5_dc_hi;
+  assign ant_dc_half_q = b5_dc_hq;
+
+  assign ant_valid = b5_valid;
+  assign ant_slot  = b5_slot;
+  assign ant_full  = b5_full;
+  assign ant_time  = b5_time;
+  assign ant_re    = {ant_high_re_q[b5_slot[ANT_AW-1:0]], b5_low_re};
+  assign ant_im    = {ant_high_im_q[b5_slot[ANT_AW-1:0]], b5_low_im};
+  assign ant_cur   = {ant_high_cur_q[b5_slot[ANT_AW-1:0]], b5_low_cur};
+  assign ant_half  = {ant_high_half_q[b5_slot[ANT_AW-1:0]], b5_low_half};
 
   assign sum_dc_cur_i  = a5_dc_cur_i;
   assign sum_dc_cur_q  = a5_dc_cur_q;

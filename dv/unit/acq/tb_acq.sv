@@ -59,6 +59,7 @@ module tb_acq #(
   wire [7:0]  acq_ref_num_exp;
   wire [15:0] acq_ref_den;
   wire [7:0]  acq_ref_den_exp;
+  wire [4*NUM_ANT-1:0] acq_ref_shift;
 
   vz_acq #(
     .NUM_ANT          (NUM_ANT),
@@ -94,7 +95,8 @@ module tb_acq #(
     .acq_ref_num      (acq_ref_num),
     .acq_ref_num_exp  (acq_ref_num_exp),
     .acq_ref_den      (acq_ref_den),
-    .acq_ref_den_exp  (acq_ref_den_exp)
+    .acq_ref_den_exp  (acq_ref_den_exp),
+    .acq_ref_shift    (acq_ref_shift)
   );
 
   // events with their cycle, and the threshold decision of every group

@@ -14,6 +14,8 @@ TB_FILES          := rtl/common/vz_cordic.v \
                      rtl/acq/vz_acq_cfo.v \
                      rtl/acq/vz_acq_ref.v \
                      rtl/acq/vz_acq_dcrun.v \
+                     rtl/acq/vz_acq_ant.v \
+                     rtl/acq/vz_acq_wvec.v \
                      rtl/acq/vz_acq.v \
                      dv/sva/vz_acq_sva.sv \
                      dv/unit/acq/tb_acq.sv

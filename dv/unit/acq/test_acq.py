@@ -7,6 +7,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
+import acq_ant_model as aam
 import acq_model as am
 from vzmodel import channel
 
@@ -14,7 +15,6 @@ MASK32 = am.MASK32
 CFO_NOISELESS = 0.0005  # subcarrier, one path or every delay below L
 TRMS = 12.0             # decay of the 15-path profile in samples
 BASE = 8               # reset rows before the first group
-FOUND_LATENCY = 36     # last slot of the group ending the run to acq_found
 CHECK_LATENCY = 14     # last slot of the deciding group to acq_chk_valid
 RESULT_LATENCY = 13    # last slot of a group to its threshold decision
 
@@ -186,12 +186,21 @@ class Scenario:
             mask = np.zeros(self.groups, dtype=bool)
             mask[event["window"]] = True
             event["ref"] = am.plateau_reference(prm, pim, rm, mask)
-        for f in found:
-            f["cycle"] = int(result_cycle[f["index"]]) + FOUND_LATENCY - RESULT_LATENCY
-        # a result after a cycle of DC hold is dropped with its reference
-        found = [f for f in found if not self.hold[min(f["cycle"], self.cycles) - 1]]
         for r_ in results:
             r_["cycle"] = int(result_cycle[r_["index"]]) + CHECK_LATENCY - RESULT_LATENCY
+        # antenna measures: vector, lead and weighted sums, and their cycles;
+        # a result after a cycle of DC hold is dropped with its reference
+        found, results = aam.apply(
+            found, results, self.groups, self.ants, (ci, cq, hi, hq, fi, fq), restarts,
+            n_after, valid, times, search, kill, skip, n_at,
+            [(g0, lo, hi_t) for g0, lo, hi_t in check_groups], thresh,
+            int(self.plateau[BASE]), l_search, 8 << ((int(self.cfg[BASE]) >> 11) & 3),
+            result_cycle, starts, self.hold, self.cycles, self.search)
+        for f in found:
+            f["ref"] = f.get("ref_pair", f["ref"])
+        for r_ in results:
+            if r_["ok"]:
+                r_["ref"] = r_.get("ref_pair", r_["ref"])
         return found, results, trace
 
 
@@ -386,9 +395,12 @@ async def coarse_cfo_noiseless(dut):
     assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
 
 
-def tracked(dut, rng, n1, n2, l, frames1, frames2, missing=(), snr=20, k_data=1):
+def tracked(dut, rng, n1, n2, l, frames1, frames2, missing=(), snr=20, k_data=1, snrs=None,
+            gains=None, dc=None):
     """Search at n1, then tracking with region descriptors; the taps switch
-    to n2 at the first n2 preamble region start."""
+    to n2 at the first n2 preamble region start. snrs and gains give each
+    antenna its own noise and channel gain; dc = (antenna, first, last,
+    amplitude) adds a constant over those samples."""
     ants = int(dut.NUM_ANT.value)
     cfo = 0.3
     lead = 3 * n1 // 2
@@ -408,11 +420,14 @@ def tracked(dut, rng, n1, n2, l, frames1, frames2, missing=(), snr=20, k_data=1)
         body = am.preamble_body(n) if (j == 0 and p not in missing) else am.data_body(n, rng)
         clean[p:p + l + n] = np.concatenate([body[-l:], body])
     clean *= np.exp(2j * np.pi * cfo * np.arange(total) / n1)
-    std = 3000 / np.sqrt(10 ** (snr / 10))
     r_i = np.zeros((total, ants), dtype=np.int64)
     r_q = np.zeros((total, ants), dtype=np.int64)
     for a in range(ants):
-        x = clean * 3000 + rng.normal(0, std / np.sqrt(2), total) + 1j * rng.normal(0, std / np.sqrt(2), total)
+        std = 3000 / np.sqrt(10 ** ((snr if snrs is None else snrs[a]) / 10))
+        gain = 1.0 if gains is None else gains[a] * np.exp(2j * np.pi * rng.random())
+        x = clean * 3000 * gain + rng.normal(0, std / np.sqrt(2), total) + 1j * rng.normal(0, std / np.sqrt(2), total)
+        if dc is not None and dc[0] == a:
+            x[dc[1]:dc[2]] += dc[3]
         r_i[:, a] = np.clip(np.round(x.real), -32768, 32767)
         r_q[:, a] = np.clip(np.round(x.imag), -32768, 32767)
     scen = Scenario(ants, r_i, r_q, t_off=5000)
@@ -593,24 +608,33 @@ async def lone_sample_in_silence(dut):
 # -----------------------------------------------------------------------------
 # Plateau reference
 # -----------------------------------------------------------------------------
-async def watch_references(dut, refs):
-    """Every acq_ref_valid with its four values, in order."""
+async def watch_references(dut, refs, vectors=None):
+    """Every acq_ref_valid with its four values, in order, and the shift
+    vector with it when vectors is given."""
+    ants = int(dut.NUM_ANT.value)
     while True:
         await FallingEdge(dut.clk)
         if int(dut.acq_ref_valid.value):
             refs.append(((int(dut.acq_ref_num.value), s8(int(dut.acq_ref_num_exp.value))),
                          (int(dut.acq_ref_den.value), s8(int(dut.acq_ref_den_exp.value)))))
+            if vectors is not None:
+                word = int(dut.acq_ref_shift.value)
+                vectors.append([(word >> (4 * a)) & 15 for a in range(ants)])
 
 
 def s8(x):
     return x - 256 if x >= 128 else x
 
 
-def expected_references(scen):
+def expected_references(scen, with_vectors=False):
     found, results, _ = scen.model()
-    events = sorted([(f["cycle"], f["ref"]) for f in found] +
-                    [(r["cycle"], r["ref"]) for r in results if r["ok"]], key=lambda e: e[0])
-    return [ref for _, ref in events]
+    events = sorted([(f["cycle"], f["ref"], f["u"]) for f in found] +
+                    [(r["ref_cycle"], r["ref"], r["u"]) for r in results
+                     if r["ok"] and r.get("ok_ref", True)],
+                    key=lambda e: e[0])
+    if with_vectors:
+        return [ref for _, ref, _ in events], [u[:scen.ants] for _, _, u in events]
+    return [ref for _, ref, _ in events]
 
 
 @cocotb.test()
@@ -1213,4 +1237,134 @@ async def dc_run_test_preambles(dut):
                 if len(got[0]) != len(t0s) and "multipath" not in kind:
                     failures.append(f"{label}: {len(got[0])} found events for {len(t0s)} preambles")
     dut._log.info(f"{count} preambles, worst position error {worst_pos}, worst CFO error {worst_cfo}")
+    assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
+
+
+# -----------------------------------------------------------------------------
+# Antenna measures
+# -----------------------------------------------------------------------------
+def antenna_stream(rng, n, l, frames, lead, cfo, gains, snrs, k_data=1):
+    """Groups of antennas with their own channel gain and noise (dB against
+    the unit-gain signal; None for no noise), and the true t0 list."""
+    r_i, r_q, t0s = am.make_stream(n, l, k_data, frames, lead, rng, 300.0, cfo, len(gains),
+                                   tail=n, paths=[np.array([g * np.exp(2j * np.pi * rng.random())])
+                                                  for g in gains])
+    for a, snr in enumerate(snrs):
+        if snr is None:
+            continue
+        std = 3000.0 / np.sqrt(10 ** (snr / 10))
+        for part in (r_i, r_q):
+            noisy = part[:, a] + rng.normal(0, std / np.sqrt(2), part.shape[0])
+            part[:, a] = np.clip(np.round(noisy), -32768, 32767)
+    return r_i, r_q, t0s
+
+
+def search_play(ants, r_i, r_q, n, l, t_off, thresh=0.25):
+    scen = Scenario(ants, r_i, r_q, t_off)
+    scen.lag[:] = n
+    scen.cfg[:] = cfg_word(n, l)
+    scen.thresh[:] = int(thresh * 65536)
+    scen.plateau[:] = 16
+    return scen
+
+
+@cocotb.test()
+async def antenna_lead_and_weights(dut):
+    """Antennas of unequal S/N: a strong antenna beside one 20 dB noisier
+    gives its own position, coarse CFO and reference, the same as with the
+    strong antenna alone; a silent antenna with 20 dB less noise is left out
+    and never the lead; antennas 6 to 10 dB apart are weighted; equal
+    antennas keep the zero vector. Events, references and vectors are those
+    of the model."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(4107)
+    refs, vectors = [], []
+    cocotb.start_soon(watch_references(dut, refs, vectors))
+    failures = []
+    cases = [("strong and 20 dB noisier", [1.0, 1.0, 1.0, 1.0], [24.0, 4.0, 4.0, 4.0], "lead"),
+             ("silent and 20 dB quieter", [1.0, 0.0, 0.0, 1.0], [12.0, 32.0, 32.0, 12.0], None),
+             ("8 dB apart", [1.0, 1.0, 1.0, 1.0], [22.0, 14.0, 22.0, 14.0], "weighted"),
+             ("equal", [1.0] * 4, [15.0] * 4, "zero")]
+    for label, gains, snrs, mode in cases:
+        for n, l in ((256, 32), (1024, 64)):
+            cfo = float(rng.uniform(-0.9, 0.9))
+            lead = int(rng.integers(n, 2 * n))
+            r_i, r_q, t0s = antenna_stream(rng, n, l, 2, lead, cfo, gains[:ants], snrs[:ants])
+            scen = search_play(ants, r_i, r_q, n, l, 2 ** 32 - lead - n)
+            refs.clear()
+            vectors.clear()
+            got = await play(dut, scen)
+            name = f"{label} N={n}"
+            differ, e_found, _ = mismatches(scen, got, name)
+            failures += differ
+            want_refs, want_vec = expected_references(scen, with_vectors=True)
+            if refs != want_refs or vectors != want_vec:
+                failures.append(f"{name}: references {refs} vectors {vectors}, expected "
+                                f"{want_refs} {want_vec}")
+            modes = [f["mode"] for f in e_found]
+            dut._log.info("%s: vectors %s, modes %s", name, vectors, modes)
+            if len(e_found) != len(t0s):
+                failures.append(f"{name}: {len(e_found)} found events for {len(t0s)} preambles")
+            if mode is not None and any(m != ("own" if mode == "lead" else mode) for m in modes):
+                failures.append(f"{name}: modes {modes}, expected {mode}")
+            if label.startswith("silent"):
+                quiet = [a for a in range(ants) if gains[a] == 0.0]
+                if any(v[a] != aam.U_FAR for v in vectors for a in quiet):
+                    failures.append(f"{name}: a silent antenna is not left out: {vectors}")
+            if mode == "lead":
+                # the strong antenna alone gives the same position and CFO
+                alone_i, alone_q = r_i.copy(), r_q.copy()
+                alone_i[:, 1:], alone_q[:, 1:] = 0, 0
+                alone = search_play(ants, alone_i, alone_q, n, l, 2 ** 32 - lead - n)
+                got_alone = await play(dut, alone)
+                pairs = [(f["pre"], f["inc"]) for f in got[0]]
+                pairs_alone = [(f["pre"], f["inc"]) for f in got_alone[0]]
+                if pairs != pairs_alone:
+                    failures.append(f"{name}: position and CFO {pairs}, strong antenna alone "
+                                    f"{pairs_alone}")
+    assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
+
+
+@cocotb.test()
+async def antenna_checks_in_lock(dut):
+    """While tracking: the vector of every confirmed check against the model;
+    antennas 12 dB noisier than the first, at a class boundary, change the
+    vector at most once in eight checks of a static channel; equal antennas at 30 to 40 dB keep the zero vector; a DC step on
+    a silent antenna with 20 dB less noise never makes it the lead."""
+    await start(dut)
+    ants = int(dut.NUM_ANT.value)
+    rng = np.random.default_rng(4307)
+    refs, vectors = [], []
+    cocotb.start_soon(watch_references(dut, refs, vectors))
+    failures = []
+    n, l = 256, 32
+    lead = 3 * n // 2
+    frame = 2 * (n + l)
+    cases = [("12 dB noisier", dict(snrs=[24.0, 12.0, 12.0, 12.0][:ants]), None),
+             ("equal 30 dB", dict(snrs=[30.0] * ants), "zero"),
+             ("equal 40 dB", dict(snrs=[40.0] * ants), "zero"),
+             ("DC on a silent antenna", dict(snrs=[24.0] + [44.0] * (ants - 1),
+                                              gains=[1.0] + [0.0] * (ants - 1),
+                                              dc=(1, lead + 3 * frame, lead + 3 * frame + n + l,
+                                                  3000.0)), None)]
+    for label, extra, mode in cases:
+        scen, expect = tracked(dut, rng, n, n, l, 8, 0, **extra)
+        refs.clear()
+        vectors.clear()
+        got = await play(dut, scen)
+        differ, _, e_checks = mismatches(scen, got, label)
+        failures += differ
+        want_refs, want_vec = expected_references(scen, with_vectors=True)
+        if refs != want_refs or vectors != want_vec:
+            failures.append(f"{label}: references {refs} vectors {vectors}, expected "
+                            f"{want_refs} {want_vec}")
+        dut._log.info("%s: vectors %s", label, vectors)
+        if mode == "zero" and any(any(v) for v in vectors):
+            failures.append(f"{label}: vectors {vectors}, expected zero")
+        changes = sum(a != b for a, b in zip(vectors, vectors[1:]))
+        if label.startswith("12 dB") and changes > 1:
+            failures.append(f"{label}: the vector changes on a static channel: {vectors}")
+        if label.startswith("DC") and any(v[0] != 0 for v in vectors):
+            failures.append(f"{label}: the live antenna is not the lead: {vectors}")
     assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)
