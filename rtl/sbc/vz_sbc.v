@@ -38,6 +38,7 @@ module vz_sbc #(
     input wire [ 7:0] acq_ref_num_exp,
     input wire [15:0] acq_ref_den,
     input wire [ 7:0] acq_ref_den_exp,
+    input wire [4*NUM_ANT-1:0] acq_ref_shift,
 
     // ---------------------------------------------------------------------------
     // Region descriptor
@@ -116,6 +117,7 @@ module vz_sbc #(
   wire [   SEQ_W-1:0] ctx_seq;
   wire [   TAG_W-1:0] ctx_tag;
   wire [  TIME_W-1:0] ctx_rgn_start;
+  wire [4*NUM_ANT-1:0] ctx_shift;
 
   wire                tri_valid;
   wire [   TRI_W-1:0] tri_cr;
@@ -196,6 +198,8 @@ module vz_sbc #(
       .dl_slot          (sbc_tap_slot),
       .dl_time          (sbc_tap_time),
       .seq_lock         (seq_lock),
+      .acq_ref_valid    (acq_ref_valid),
+      .acq_ref_shift    (acq_ref_shift),
       .reg_act_cfg      (reg_act_cfg),
       .reg_sbc_thresh   (reg_sbc_thresh),
       .reg_sbc_mode     (reg_sbc_mode),
@@ -229,6 +233,7 @@ module vz_sbc #(
       .ctx_seq          (ctx_seq),
       .ctx_tag          (ctx_tag),
       .ctx_rgn_start    (ctx_rgn_start),
+      .ctx_shift        (ctx_shift),
       .rgn_active       (rgn_active),
       .rgn_count        (rgn_count),
       .rgn_drop         (rgn_drop),
@@ -251,6 +256,7 @@ module vz_sbc #(
       .dl_lag_i     (dl_lag_i),
       .dl_lag_q     (dl_lag_q),
       .in_ant_en    (in_ant_en),
+      .ctx_shift    (ctx_shift),
       .grp_acc      (grp_acc),
       .grp_clear    (grp_clear),
       .grp_half_end (grp_half_end),

@@ -18,6 +18,7 @@ module vz_sbc_bank #(
     input wire [`VZ_SAMPLE_W-1:0] dl_lag_i,
     input wire [`VZ_SAMPLE_W-1:0] dl_lag_q,
     input wire [     NUM_ANT-1:0] in_ant_en,
+    input wire [   4*NUM_ANT-1:0] ctx_shift,
 
     input wire                    grp_acc,
     input wire                    grp_clear,
@@ -78,13 +79,20 @@ module vz_sbc_bank #(
   // Stage 2: products
   // ---------------------------------------------------------------------------
   reg     b1_enabled;
+  reg     [3:0] b1_shift;
   wire    b1_first_slot;
   wire    b1_last_slot;
   integer a;
 
+  // an antenna with shift 15 is left out like a disabled one
   always @(*) begin
     b1_enabled = 1'b0;
-    for (a = 0; a < NUM_ANT; a = a + 1) if (b1_slot == a[SLOT_W-1:0]) b1_enabled = in_ant_en[a];
+    b1_shift   = 4'd0;
+    for (a = 0; a < NUM_ANT; a = a + 1)
+    if (b1_slot == a[SLOT_W-1:0]) begin
+      b1_enabled = in_ant_en[a] & (ctx_shift[4*a+:4] != 4'd15);
+      b1_shift   = ctx_shift[4*a+:4];
+    end
   end
 
   assign b1_first_slot = b1_valid && (b1_slot == {SLOT_W{1'b0}});
@@ -94,6 +102,7 @@ module vz_sbc_bank #(
   reg                     b2_clear;
   reg                     b2_half_end;
   reg                     b2_emit;
+  reg        [       3:0] b2_shift;
   reg        [SIDE_W-1:0] b2_side;
   reg signed [PROD_W-1:0] b2_xiyi;
   reg signed [PROD_W-1:0] b2_xqyq;
@@ -120,6 +129,7 @@ module vz_sbc_bank #(
 
   always @(posedge clk) begin
     b2_side <= {grp_pos_first, grp_pos_last, grp_pos, grp_off};
+    b2_shift <= b1_shift;
     b2_xiyi <= b1_xi * b1_yi;
     b2_xqyq <= b1_xq * b1_yq;
     b2_xqyi <= b1_xq * b1_yi;
@@ -136,6 +146,7 @@ module vz_sbc_bank #(
   reg                     b3_clear;
   reg                     b3_half_end;
   reg                     b3_emit;
+  reg        [       3:0] b3_shift;
   reg        [SIDE_W-1:0] b3_side;
   reg signed [TERM_W-1:0] b3_cr;
   reg signed [TERM_W-1:0] b3_ci;
@@ -154,13 +165,21 @@ module vz_sbc_bank #(
     end
   end
 
+  // The weight shift of the antenna rounds here and shifts in front of the
+  // accumulators, so each term is (v + 2^(u-1)) >> u.
+  wire [TERM_W-1:0] b2_round;
+
+  assign b2_round = (b2_shift == 4'd0) ? {TERM_W{1'b0}} :
+                    ({{(TERM_W - 1) {1'b0}}, 1'b1} << (b2_shift - 1'b1));
+
   always @(posedge clk) begin
-    b3_side <= b2_side;
+    b3_side  <= b2_side;
+    b3_shift <= b2_shift;
     if (b2_use) begin
-      b3_cr <= {b2_xiyi[PROD_W-1], b2_xiyi} + {b2_xqyq[PROD_W-1], b2_xqyq};
-      b3_ci <= {b2_xqyi[PROD_W-1], b2_xqyi} - {b2_xiyq[PROD_W-1], b2_xiyq};
-      b3_e1 <= {b2_xixi[PROD_W-1], b2_xixi} + {b2_xqxq[PROD_W-1], b2_xqxq};
-      b3_e2 <= {b2_yiyi[PROD_W-1], b2_yiyi} + {b2_yqyq[PROD_W-1], b2_yqyq};
+      b3_cr <= {b2_xiyi[PROD_W-1], b2_xiyi} + {b2_xqyq[PROD_W-1], b2_xqyq} + b2_round;
+      b3_ci <= {b2_xqyi[PROD_W-1], b2_xqyi} - {b2_xiyq[PROD_W-1], b2_xiyq} + b2_round;
+      b3_e1 <= {b2_xixi[PROD_W-1], b2_xixi} + {b2_xqxq[PROD_W-1], b2_xqxq} + b2_round;
+      b3_e2 <= {b2_yiyi[PROD_W-1], b2_yiyi} + {b2_yqyq[PROD_W-1], b2_yqyq} + b2_round;
     end else begin
       b3_cr <= {TERM_W{1'b0}};
       b3_ci <= {TERM_W{1'b0}};
@@ -194,12 +213,22 @@ module vz_sbc_bank #(
     end
   end
 
+  wire signed [TERM_W-1:0] b3_cr_w;
+  wire signed [TERM_W-1:0] b3_ci_w;
+  wire signed [TERM_W-1:0] b3_e1_w;
+  wire signed [TERM_W-1:0] b3_e2_w;
+
+  assign b3_cr_w = b3_cr >>> b3_shift;
+  assign b3_ci_w = b3_ci >>> b3_shift;
+  assign b3_e1_w = b3_e1 >>> b3_shift;
+  assign b3_e2_w = b3_e2 >>> b3_shift;
+
   always @(posedge clk) begin
     b4_side <= b3_side;
-    acc_cr  <= (b3_clear ? {TRI_W{1'b0}} : acc_cr) + {{EXT_W{b3_cr[TERM_W-1]}}, b3_cr};
-    acc_ci  <= (b3_clear ? {TRI_W{1'b0}} : acc_ci) + {{EXT_W{b3_ci[TERM_W-1]}}, b3_ci};
-    acc_e1  <= (b3_clear ? {TRI_W{1'b0}} : acc_e1) + {{EXT_W{b3_e1[TERM_W-1]}}, b3_e1};
-    acc_e2  <= (b3_clear ? {TRI_W{1'b0}} : acc_e2) + {{EXT_W{b3_e2[TERM_W-1]}}, b3_e2};
+    acc_cr  <= (b3_clear ? {TRI_W{1'b0}} : acc_cr) + {{EXT_W{b3_cr_w[TERM_W-1]}}, b3_cr_w};
+    acc_ci  <= (b3_clear ? {TRI_W{1'b0}} : acc_ci) + {{EXT_W{b3_ci_w[TERM_W-1]}}, b3_ci_w};
+    acc_e1  <= (b3_clear ? {TRI_W{1'b0}} : acc_e1) + {{EXT_W{b3_e1_w[TERM_W-1]}}, b3_e1_w};
+    acc_e2  <= (b3_clear ? {TRI_W{1'b0}} : acc_e2) + {{EXT_W{b3_e2_w[TERM_W-1]}}, b3_e2_w};
   end
 
   // ---------------------------------------------------------------------------

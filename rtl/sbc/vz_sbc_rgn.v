@@ -4,8 +4,6 @@
 
 `include "vz_ports.vh"
 
-// NUM_ANT is unused here and kept for a uniform parameter list
-/* verilator lint_off UNUSEDPARAM */
 module vz_sbc_rgn #(
     parameter NUM_ANT   = 4,
     parameter LOG2_NMAX = 12
@@ -21,6 +19,8 @@ module vz_sbc_rgn #(
     input wire [`VZ_TIME_W-1:0] dl_time,
 
     input wire                 seq_lock,
+    input wire                 acq_ref_valid,
+    input wire [4*NUM_ANT-1:0] acq_ref_shift,
     // only the N field of the configuration and a few descriptor fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`VZ_CFG_W-1:0] reg_act_cfg,
@@ -62,13 +62,13 @@ module vz_sbc_rgn #(
     output reg [`VZ_TAG_W-1:0] ctx_tag,
 
     output reg [`VZ_TIME_W-1:0] ctx_rgn_start,
+    output reg [ 4*NUM_ANT-1:0] ctx_shift,
 
     output wire       rgn_active,
     output wire [2:0] rgn_count,
     output wire       rgn_drop,
     output wire       rgn_pop_unstarted
 );
-  /* verilator lint_on UNUSEDPARAM */
 
   // Shared include files hold constants for every unit
   /* verilator lint_off UNUSEDPARAM */
@@ -377,6 +377,21 @@ module vz_sbc_rgn #(
 
   assign head_npos = q_halves[rd_idx] - 1'b1;
   assign head_use_hist = !q_first[rd_idx] && (head_npos <= J_MAX);
+  // Antenna shift vector of the reference. It is taken with the reference,
+  // so a region correlates with the vector strobed in or before the cycle of
+  // its start. A new vector keeps the history, because weights move no
+  // position.
+  reg  [4*NUM_ANT-1:0] shift_q;
+  wire [4*NUM_ANT-1:0] shift_now;
+
+  assign shift_now = acq_ref_valid ? acq_ref_shift : shift_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) shift_q <= {(4 * NUM_ANT) {1'b0}};
+    else if (acq_ref_valid) shift_q <= acq_ref_shift;
+    else if (lock_fall) shift_q <= {(4 * NUM_ANT) {1'b0}};
+  end
+
   assign head_key = {
     q_ncode[rd_idx], q_lcode[rd_idx], q_bcode[rd_idx], q_avg[rd_idx], q_off[rd_idx], q_len[rd_idx]
   };
@@ -406,6 +421,7 @@ module vz_sbc_rgn #(
       ctx_seq        <= q_seq[rd_idx];
       ctx_tag        <= q_tag[rd_idx];
       ctx_rgn_start <= q_start[rd_idx];
+      ctx_shift     <= shift_now;
     end
   end
 

@@ -164,6 +164,7 @@ module vz_ofdmrx #(
   wire [REF_EXP_W-1:0]        acq_ref_num_exp;
   wire [REF_MAN_W-1:0]        acq_ref_den;
   wire [REF_EXP_W-1:0]        acq_ref_den_exp;
+  wire [4*NUM_ANT-1:0]        acq_ref_shift;
 
   // sequencer
   wire                        seq_search;
@@ -338,6 +339,7 @@ module vz_ofdmrx #(
     .acq_ref_num_exp  (acq_ref_num_exp),
     .acq_ref_den      (acq_ref_den),
     .acq_ref_den_exp  (acq_ref_den_exp),
+    .acq_ref_shift    (acq_ref_shift),
     .win_rgn_valid    (win_rgn_valid),
     .win_rgn_start    (win_rgn_start),
     .win_rgn_end      (win_rgn_end),
@@ -402,7 +404,8 @@ module vz_ofdmrx #(
     .acq_ref_num      (acq_ref_num),
     .acq_ref_num_exp  (acq_ref_num_exp),
     .acq_ref_den      (acq_ref_den),
-    .acq_ref_den_exp  (acq_ref_den_exp)
+    .acq_ref_den_exp  (acq_ref_den_exp),
+    .acq_ref_shift    (acq_ref_shift)
   );
 
   // ===========================================================================

@@ -17,6 +17,7 @@ MAN_W = 16
 CFO_W = 50
 CFO_IN_W = 18
 HIST_DEPTH = 16
+SHIFT_OUT = 15       # antenna shift that leaves the antenna out
 TIME_MOD = 1 << 32
 FLOOR_SCALE = 4
 
@@ -258,6 +259,7 @@ class Sbc:
         self.num_ant = num_ant
         self.j_max = (1 << log2_nmax) // 16 + 7
         self.ref = None
+        self.shifts = [0] * num_ant
         self.empty()
 
     def empty(self):
@@ -265,14 +267,16 @@ class Sbc:
         self.stored = []
 
     def reset(self):
-        """Reset or loss of lock: history and reference emptied."""
+        """Reset or loss of lock: history, reference and shift vector emptied."""
         self.empty()
         self.ref = None
+        self.shifts = [0] * self.num_ant
 
-    def take_reference(self, ref):
+    def take_reference(self, ref, shifts=None):
         """Plateau reference ((Nr mantissa, exponent), (Dr mantissa, exponent))
-        for the regions evaluated from now on."""
+        and antenna shift vector for the regions started from now on."""
         self.ref = ref
+        self.shifts = list(shifts) if shifts is not None else [0] * self.num_ant
 
     # -------------------------------------------------------------------------
     # Triples of one region
@@ -285,16 +289,19 @@ class Sbc:
         halves = length // half
         base = time_diff(rgn.start, t0)
         idx = base + np.arange(halves * half)
+        # every term of antenna a is (v + 2^(u-1)) >> u, and u = 15 leaves it out
+        u = np.array(self.shifts, dtype=np.int64)
         mask = np.array([(ant_en >> a) & 1 for a in range(self.num_ant)],
-                        dtype=np.int64)
+                        dtype=np.int64) * (u != SHIFT_OUT)
+        rnd = np.where(u > 0, 1 << np.maximum(u - 1, 0), 0) * mask
         xi = i_arr[idx] * mask
         xq = q_arr[idx] * mask
         yi = i_arr[idx + rgn.n] * mask
         yq = q_arr[idx + rgn.n] * mask
-        cr = (xi * yi + xq * yq).sum(axis=1)
-        ci = (xq * yi - xi * yq).sum(axis=1)
-        e1 = (xi * xi + xq * xq).sum(axis=1)
-        e2 = (yi * yi + yq * yq).sum(axis=1)
+        cr = ((xi * yi + xq * yq + rnd) >> u).sum(axis=1)
+        ci = ((xq * yi - xi * yq + rnd) >> u).sum(axis=1)
+        e1 = ((xi * xi + xq * xq + rnd) >> u).sum(axis=1)
+        e2 = ((yi * yi + yq * yq + rnd) >> u).sum(axis=1)
         hs = [np.add.reduceat(v, np.arange(0, halves * half, half))
               for v in (cr, ci, e1, e2)]
         out = []

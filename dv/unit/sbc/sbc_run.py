@@ -54,7 +54,8 @@ def expected(plan, sbc=None, skip=(), empty_before=(), ant_en=None, at_start=Fal
         # references strobed up to the cycle of the region's correlation start
         start = plan.start_cycle(rgn)
         while refs and plan.reference_cycle(refs[0][0]) <= start:
-            sbc.take_reference(refs.pop(0)[1])
+            group, ref = refs.pop(0)
+            sbc.take_reference(ref, plan.reference_shifts.get(group))
         if k in skip:
             continue
         if at_start:

@@ -199,6 +199,7 @@ class Plan:
     issue_frames: list = field(default_factory=list)
     references: list = field(default_factory=list)
     reference_slots: dict = field(default_factory=dict)
+    reference_shifts: dict = field(default_factory=dict)
 
     def __post_init__(self):
         frames = self.stream.i.shape[0]
@@ -248,12 +249,14 @@ class Plan:
         self.issue_frames.append(p - lead)
         return rgn
 
-    def reference(self, group, ref, slot=0):
+    def reference(self, group, ref, slot=0, shifts=None):
         """Plateau reference strobed in the frame of group, in the cycle of
-        slot; None strobes a zero pair."""
+        slot, with the antenna shift vector (zero when None); None strobes a
+        zero pair."""
         assert 0 <= slot < SLOTS
         self.references.append((group, ref))
         self.reference_slots[group] = slot
+        self.reference_shifts[group] = list(shifts) if shifts else [0] * self.num_ant
 
     def reference_cycle(self, group):
         """Player cycle of the reference strobe in the frame of group."""
@@ -317,9 +320,10 @@ class Plan:
             rl.append(f"{word:056x}")
         (folder / "sbc_rgn.hex").write_text("\n".join(rl or ["0"]) + "\n")
         refs = []
-        for _, ref in sorted(self.references, key=lambda r: r[0]):
+        for group, ref in sorted(self.references, key=lambda r: r[0]):
             (num, num_exp), (den, den_exp) = ref or ((0, 0), (0, 0))
-            refs.append(f"{num | (num_exp & 0xFF) << 16 | den << 24 | (den_exp & 0xFF) << 40:012x}")
+            vec = sum(u << (4 * a) for a, u in enumerate(self.reference_shifts.get(group, [])))
+            refs.append(f"{num | (num_exp & 0xFF) << 16 | den << 24 | (den_exp & 0xFF) << 40 | vec << 48:016x}")
         (folder / "sbc_ref.hex").write_text("\n".join(refs or ["0"]) + "\n")
         (folder / "sbc_cfg.hex").write_text(
             f"{len(fg):08x}\n{self.t0 % TIME_MOD:08x}\n{int(cap_taps):08x}\n0\n")

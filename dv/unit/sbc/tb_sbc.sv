@@ -18,7 +18,7 @@ module tb_sbc #(
   localparam FRAME_W = 192;
   localparam RGN_W   = 224;
   localparam SAMP2_W = 32;
-  localparam REF_W   = 48;
+  localparam REF_W   = 64;
 
   // ---------------------------------------------------------------------------
   // Stimulus memories
@@ -62,6 +62,7 @@ module tb_sbc #(
   reg  [7:0]                    acq_ref_num_exp;
   reg  [15:0]                   acq_ref_den;
   reg  [7:0]                    acq_ref_den_exp;
+  reg  [4*NUM_ANT-1:0]          acq_ref_shift;
   reg  [4:0]                    reg_sbc_avg;
   reg                           win_rgn_valid;
   reg  [`VZ_TIME_W-1:0]         win_rgn_start;
@@ -140,6 +141,7 @@ module tb_sbc #(
         acq_ref_num_exp <= refs[ref_index][23:16];
         acq_ref_den     <= refs[ref_index][39:24];
         acq_ref_den_exp <= refs[ref_index][47:40];
+        acq_ref_shift   <= refs[ref_index][48+:4*NUM_ANT];
         ref_index       <= ref_index + 1;
       end
 
@@ -219,6 +221,7 @@ module tb_sbc #(
     .acq_ref_num_exp (acq_ref_num_exp),
     .acq_ref_den     (acq_ref_den),
     .acq_ref_den_exp (acq_ref_den_exp),
+    .acq_ref_shift   (acq_ref_shift),
     .reg_sbc_avg     (reg_sbc_avg),
     .win_rgn_valid   (win_rgn_valid),
     .win_rgn_start   (win_rgn_start),

@@ -770,3 +770,98 @@ async def target_figures_realizations(dut):
         further.append((seed, *await target_run(dut, seed, FURTHER_SYMBOLS)))
     dut._log.info("FIGURE delay spread in range, %d symbols per seed: %s", FURTHER_SYMBOLS,
                   ", ".join(f"{s}: {p:.1f} %" for s, _, p in further))
+
+
+# -----------------------------------------------------------------------------
+# Antenna shift vector
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def antenna_shift_vector(dut):
+    """The shift vector strobed with the reference weights every term of an
+    antenna by a rounded 2^-u, and 15 leaves the antenna out: estimates as
+    the model's, a left-out noisy antenna gives the estimates of the strong
+    antenna alone, a new vector keeps the history, and a far antenna at
+    2^-10 carries the estimates when the strong one falls silent."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(4211)
+    st = stim.build_stream(rng, [(256, 32)] * 16, num_ant, None, 24)
+    # antenna 1 with 20 dB more noise
+    sigma = stim.RMS * np.sqrt(10 ** (-4 / 10) / 2)
+    for part in (st.i, st.q):
+        part[:, 1] = np.clip(part[:, 1] + np.rint(sigma * rng.normal(size=part.shape[0])),
+                             -stim.SAMPLE_MAX - 1, stim.SAMPLE_MAX)
+    ref = plateau(24)
+
+    def planned(vectors):
+        plan = stim.Plan(st, t0=0xFFFF_FF00, num_ant=num_ant, log2_nmax=log2_nmax)
+        plan.act_n[:] = 0
+        plan.avg[:] = 4
+        plan.mode[:] = 1
+        plan.thresh[:] = T2_DEFAULT
+        track(plan, 8)
+        plan.reference(plan.issue_frames[0] - 40, ref, shifts=vectors[0])
+        for k, vec in vectors[1:]:
+            plan.reference_after(k - 1, ref)
+            plan.reference_shifts[plan.references[-1][0]] = vec
+        return plan
+
+    rest = [0] * (num_ant - 2)
+    left = [0, 15] + rest
+    cases = [("left out", [left]),
+             ("rounded shifts", [[0, 3] + [2] * (num_ant - 2)]),
+             ("vector changes", [[0, 0] + rest, (5, [0, 2] + rest), (10, left)])]
+    results = {}
+    for name, vectors in cases:
+        plan = planned(vectors)
+        got = await play(dut, plan)
+        want = expected(plan)
+        assert compare(dut._log, got, want) == 0, name
+        results[name] = want
+        dut._log.info("%s: %s", name, [e.key()[2:] for e in want[:6]])
+
+    # left out equals the strong antenna alone
+    plan = planned([[0] * num_ant])
+    plan.ant_en[:] = 1 | (((1 << num_ant) - 1) & ~3)
+    alone = expected(plan, ant_en=1 | (((1 << num_ant) - 1) & ~3))
+    got = await play(dut, plan)
+    assert compare(dut._log, got, alone) == 0
+    assert [e.key() for e in results["left out"]] == [e.key() for e in alone]
+    # a vector that differs from the release sums changes some estimate
+    release = expected(planned([[0] * num_ant]))
+    assert any(a.key() != b.key() for a, b in zip(results["rounded shifts"], release))
+
+
+@cocotb.test()
+async def antenna_far_after_fade(dut):
+    """The strong antenna falls silent in the middle of a run: with the
+    second antenna far (u 10) its terms carry the positions and the CFO
+    estimates on, where with it left out (u 15) every later region has no
+    position above the threshold."""
+    num_ant, log2_nmax = build(dut)
+    rng = np.random.default_rng(4231)
+    nsym = 16
+    st = stim.build_stream(rng, [(256, 32)] * nsym, num_ant, None, 30)
+    sigma = stim.RMS * np.sqrt(10 ** (-15 / 10) / 2)
+    for part in (st.i, st.q):
+        part[:, 1:] = np.clip(part[:, 1:] + np.rint(sigma * rng.normal(size=part[:, 1:].shape)),
+                              -stim.SAMPLE_MAX - 1, stim.SAMPLE_MAX)
+    fade = st.prefix[8] - 64
+    st.i[fade:, 0] = 0
+    st.q[fade:, 0] = 0
+    ref = plateau(30)
+    after = {}
+    for far in (10, 15):
+        plan = stim.Plan(st, t0=0x0000_1000, num_ant=num_ant, log2_nmax=log2_nmax)
+        plan.act_n[:] = 0
+        plan.avg[:] = 1
+        plan.mode[:] = 1
+        plan.thresh[:] = T2_DEFAULT
+        track(plan, 8)
+        plan.reference(plan.issue_frames[0] - 40, ref, shifts=[0] + [far] * (num_ant - 1))
+        got = await play(dut, plan)
+        want = expected(plan)
+        assert compare(dut._log, got, want) == 0, f"u {far}"
+        after[far] = [e for e in want[9:]]
+        dut._log.info("u %d after the fade: %s", far, [e.key()[2:] for e in after[far]])
+    assert all(e.noisi and not e.cfo_ok for e in after[15])
+    assert sum(not e.noisi and e.cfo_ok for e in after[10]) >= len(after[10]) - 1

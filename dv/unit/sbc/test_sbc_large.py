@@ -10,8 +10,10 @@ import sbc_stim as stim
 from sbc_run import compare, expected, play, read_taps
 
 # Run the start-cycle test here as well, where four antennas fill every slot
-# of a frame, including the one before the start.
-from test_sbc import relative_reference_at_start  # noqa: F401
+# of a frame, including the one before the start, and the shift vector test
+# with four antennas.
+from test_sbc import (antenna_far_after_fade, antenna_shift_vector,  # noqa: F401
+                      relative_reference_at_start)
 
 
 @cocotb.test()

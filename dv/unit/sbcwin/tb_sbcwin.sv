@@ -449,6 +449,7 @@ module tb_sbcwin #(
     .acq_ref_num_exp (acq_ref_num_exp),
     .acq_ref_den     (acq_ref_den),
     .acq_ref_den_exp (acq_ref_den_exp),
+    .acq_ref_shift   ({(4 * NUM_ANT) {1'b0}}),
     .reg_sbc_avg     (reg_sbc_avg),
     .win_rgn_valid   (win_rgn_valid),
     .win_rgn_start   (win_rgn_start),
