@@ -76,6 +76,7 @@ module vz_chest_noise #(
   localparam [5:0]  NL6       = NL[5:0];
   // usable-symbol threshold on 2s + L2(n) + L2(a), Q.10 log2 units
   localparam signed [33:0] Q_USE = 34'sd9024;
+  localparam signed [21:0] T_MIN = 22'sd1024;  // S/N per pilot of 0 dB, log2(1 + S/N) = 1
 
   // ===========================================================================
   // Descriptor fields
@@ -132,17 +133,24 @@ module vz_chest_noise #(
   // whole steps of log2 by which its noise exceeds the least noise of the
   // enabled antennas. The shifts stay 0 from a reset or a change of the
   // enables until a preamble has measured every antenna.
+  // An antenna whose last preamble showed S/N per pilot below 0 dB adds
+  // noise to the sums without signal, so it takes the largest shift and
+  // sets no reference, as long as some enabled antenna carries signal.
   reg  signed [19:0] lam_min;
   reg                lam_all;
   reg  [NUM_ANT-1:0] en_q;
   reg  signed [19:0] lam_low;
   reg  [3:0]         w_shift  [0:NUM_ANT-1];
+  reg  [NUM_ANT-1:0] sig_q;
+  wire               sig_any;
   integer            lm;
+
+  assign sig_any = |(sig_q & in_ant_en);
 
   always @(*) begin
     lam_low = 20'sd524287;
     for (lm = 0; lm < NUM_ANT; lm = lm + 1)
-      if (in_ant_en[lm] && (lam_c[lm] < lam_low)) lam_low = lam_c[lm];
+      if (in_ant_en[lm] && (sig_q[lm] || !sig_any) && (lam_c[lm] < lam_low)) lam_low = lam_c[lm];
   end
 
   genvar gw;
@@ -155,7 +163,9 @@ module vz_chest_noise #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire signed [11:0] steps  = excess[21:10];
       always @(*) begin
-        if (!lam_all || (steps < 12'sd0)) w_shift[gw] = 4'd0;
+        if (!lam_all) w_shift[gw] = 4'd0;
+        else if (sig_any && !sig_q[gw]) w_shift[gw] = 4'd15;
+        else if (steps < 12'sd0) w_shift[gw] = 4'd0;
         else if (steps > 12'sd15) w_shift[gw] = 4'd15;
         else w_shift[gw] = steps[3:0];
       end
@@ -294,6 +304,7 @@ module vz_chest_noise #(
       trk_use      <= 1'b0;
       trk_w_shift  <= {(NUM_ANT*4){1'b0}};
       lam_all      <= 1'b0;
+      sig_q        <= {NUM_ANT{1'b0}};
       en_q         <= {NUM_ANT{1'b0}};
       g_exp        <= 6'sd0;
       for (i = 0; i < 3; i = i + 1) lab_v[i] <= 17'd65536;
@@ -424,6 +435,9 @@ module vz_chest_noise #(
                                                   : $signed({{2{lam_floor[19]}}, lam_floor}));
           end
           6'd40: begin
+            if (s_pre) begin
+              for (a = 0; a < NUM_ANT; a = a + 1) sig_q[a] <= (t_val[a] >= T_MIN);
+            end
             snr_prod <= s_acc * DB_PER_L2;
             t_max    <= t_best;
             use_t    <= $signed({s_acc[31], s_acc, 1'b0}) + $signed({14'd0, l2v[2*NUM_ANT]})

@@ -53,16 +53,23 @@ USE_W = 34            # T of the usable-symbol gate, two's complement
 S_ZERO = -(1 << 30)   # s of a zero common-phase sum
 RT_BITS = 25          # RT(i) = round(2^25 / (512 + i))
 Q_USE = 9024          # usable-symbol threshold, Tracker Gate Calibration
+T_MIN = 1024          # log2(1 + S/N) per pilot of a preamble below which an antenna has no signal
 
 
-def weight_shifts(lam, lam_floor, enabled):
-    """u(a) from the noise state at a symbol start; zero when no antenna is enabled."""
+def weight_shifts(lam, lam_floor, enabled, sig=None):
+    """u(a) from the noise state at a symbol start; zero when no antenna is
+    enabled. sig flags the antennas whose last preamble showed S/N per pilot
+    of 0 dB or more; while an enabled one does, the others take U_MAX and
+    set no reference."""
     level = [max(v, lam_floor) for v in lam]
-    live = [v for v, on in zip(level, enabled) if on]
+    sig = sig if sig is not None else [True] * len(lam)
+    any_sig = any(s_ and on for s_, on in zip(sig, enabled))
+    live = [v for v, on, s_ in zip(level, enabled, sig) if on and (s_ or not any_sig)]
     if not live:
         return np.zeros(len(lam), dtype=np.int64)
     low = min(live)
-    return np.array([min(U_MAX, max(0, (v - low) >> 10)) for v in level], dtype=np.int64)
+    return np.array([U_MAX if any_sig and not s_ else min(U_MAX, max(0, (v - low) >> 10))
+                     for v, s_ in zip(level, sig)], dtype=np.int64)
 
 
 def rate_table(i):
@@ -351,6 +358,7 @@ class Chest:
         self.seq_break = False
         self.weigh = False
         self.en_last = None
+        self.sig = [False] * na
 
     # -------------------------------------------------------------------------
     def symbol(self, desc, r, ant_en, tf_shift, floor):
@@ -391,7 +399,7 @@ class Chest:
         if en != self.en_last:
             self.weigh = False
         self.en_last = en
-        u = (weight_shifts(self.lam, lam_floor, en) if self.weigh
+        u = (weight_shifts(self.lam, lam_floor, en, self.sig) if self.weigh
              else np.zeros(na, dtype=np.int64))
         move_sh = (desc["move"] << (32 - log2n)) & M32
         # a stored tracking-only symbol opens a new record instead
@@ -448,7 +456,7 @@ class Chest:
         addr = (grid >> log2g) & (self.depth - 1)
 
         out = dict(kind=kind.astype(np.int64), w_man=w_man, w_exp=w_exp,
-                   g_exp=g_exp, snr=None, seq=desc["seq"])
+                   g_exp=g_exp, snr=None, seq=desc["seq"], u=[int(v) for v in u])
         h = np.zeros((n, na, 2), dtype=np.int64)
 
         if not est_ok:
@@ -664,6 +672,9 @@ class Chest:
         ln = log2_q10(n_stat)
         t = [log2_q10(a_sum[a]) - ln - max(self.lam[a], lam_floor)
              for a in range(na) if en[a]]
+        if pre:
+            self.sig = [log2_q10(a_sum[a]) - ln - max(self.lam[a], lam_floor) >= T_MIN
+                        for a in range(na)]
         n_en = len(t)
         if n_en:
             clog = (n_en - 1).bit_length()

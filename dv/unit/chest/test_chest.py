@@ -1074,3 +1074,31 @@ async def move_field_beyond_127(dut):
     wrong = decisions(symbols[pre:], outs[pre:], num_ant, 8)
     dut._log.info(f"wrong decisions per data symbol {wrong}")
     assert not any(wrong), f"wrong decisions {wrong}"
+
+
+@cocotb.test()
+async def antennas_without_signal(dut):
+    """A dead antenna at equal noise and a silent antenna with 20 dB less
+    noise beside a live antenna: from the first preamble on both take shift
+    15 in the tracker sums and the silent one never sets the reference, so
+    the live antenna keeps shift 0; equal antennas keep the shifts of the
+    noise alone."""
+    num_ant, _ = params(dut)
+    for label, setup in (("dead", "dead"), ("silent", "silent")):
+        st = Stream(num_ant=num_ant, n=256, d=12, bits=4, k=6, snr_db=20, seed=83)
+        st.gains[1:] = 0.0
+        st.frame_symbols()
+        st.frame_symbols()
+        if setup == "silent":
+            for sym in st.symbols:
+                sym["r"][:, 1:, :] = np.round(sym["r"][:, 1:, :] / 10.0).astype(np.int64)
+        outs, _ = await run_exact(dut, st.symbols, label=label)
+        shifts = [o["u"] for o in outs]
+        dut._log.info(f"{label}: shifts {shifts}")
+        assert all(u[0] == 0 and all(v == 15 for v in u[1:]) for u in shifts[1:]), \
+            f"{label}: shifts {shifts}"
+    st = Stream(num_ant=num_ant, n=256, d=12, bits=4, k=6, snr_db=20, seed=84)
+    st.frame_symbols()
+    st.frame_symbols()
+    outs, _ = await run_exact(dut, st.symbols, label="equal")
+    assert all(not any(o["u"]) for o in outs), [o["u"] for o in outs]
