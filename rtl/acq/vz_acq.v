@@ -328,6 +328,7 @@ module vz_acq #(
   // Plateau runs
   // ===========================================================================
   wire                     run_first;
+  wire                     run_take;
   wire                     run_long;
   wire                     run_done;
   wire        [TIME_W-1:0] run_start;
@@ -354,6 +355,7 @@ module vz_acq #(
       .metric_re       (metric_re),
       .metric_im       (metric_im),
       .run_first       (run_first),
+      .run_take_out    (run_take),
       .run_long        (run_long),
       .run_done        (run_done),
       .run_start       (run_start),
@@ -547,6 +549,7 @@ module vz_acq #(
   wire        [          1:0] rd_ant;
   wire                        rd_energy;
   wire                        rd_has;
+  wire                        rd_own_has;
   wire                        rd_active;
   wire        [LOG2_NMAX+1:0] rd_len;
   wire        [   TIME_W-1:0] rd_start;
@@ -596,6 +599,9 @@ module vz_acq #(
       .res_dc_man      (ant_res_dc_man),
       .res_dc_exp      (ant_res_dc_exp),
       .res_p_exp       (ant_res_p_exp),
+      .rel_valid       (metric_valid),
+      .rel_take        (run_take),
+      .rel_first       (run_take & run_first),
       .chk_arm         (chk_arm),
       .chk_open        (chk_open),
       .chk_low         (chk_low),
@@ -603,6 +609,7 @@ module vz_acq #(
       .rd_ant          (rd_ant),
       .rd_energy       (rd_energy),
       .rd_has          (rd_has),
+      .rd_own_has      (rd_own_has),
       .rd_active       (rd_active),
       .rd_len          (rd_len),
       .rd_start        (rd_start),
@@ -657,6 +664,7 @@ module vz_acq #(
       .rd_ant         (rd_ant),
       .rd_energy      (rd_energy),
       .rd_has         (rd_has),
+      .rd_own_has     (rd_own_has),
       .rd_active      (rd_active),
       .rd_len         (rd_len),
       .rd_start       (rd_start),

@@ -34,6 +34,10 @@ module vz_acq_ant #(
     input wire signed [           6:0] res_dc_exp,
     input wire signed [           7:0] res_p_exp,
 
+    input wire rel_valid,
+    input wire rel_take,
+    input wire rel_first,
+
     input wire                  chk_arm,
     input wire                  chk_open,
     input wire [`VZ_TIME_W-1:0] chk_low,
@@ -42,6 +46,7 @@ module vz_acq_ant #(
     input  wire [                 1:0] rd_ant,
     output wire                        rd_energy,
     output wire                        rd_has,
+    output wire                        rd_own_has,
     output wire                        rd_active,
     output wire [     LOG2_NMAX+1:0] rd_len,
     output wire [      `VZ_TIME_W-1:0] rd_start,
@@ -162,6 +167,7 @@ module vz_acq_ant #(
   reg         [FILL_W-1:0] fill_q    [0:NUM_ANT-1];
   reg                      active_q  [0:NUM_ANT-1];
   reg                      has_q     [0:NUM_ANT-1];
+  reg                      whas_q    [0:NUM_ANT-1];
   reg                      energy_q  [0:NUM_ANT-1];
   reg         [ RUN_W-1:0] len_q     [0:NUM_ANT-1];
   reg         [TIME_W-1:0] start_q   [0:NUM_ANT-1];
@@ -183,6 +189,28 @@ module vz_acq_ant #(
   reg  signed [  PM_W-1:0] chk_im_q  [0:NUM_ANT-1];
   reg         [  RM_W-1:0] chk_rm_q  [0:NUM_ANT-1];
   reg         [  SH_W-1:0] chk_sh_q  [0:NUM_ANT-1];
+
+  // ===========================================================================
+  // Window of the reported run
+  // ===========================================================================
+  // An antenna's best group and DC maxima are taken over the groups of each
+  // run of the sums over all antennas, one group late: the result of a group
+  // of the sums comes up to three cycles after those of its antennas.
+  reg win_q;
+  reg wfirst_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_q    <= 1'b0;
+      wfirst_q <= 1'b0;
+    end else if (seq_search_start) begin
+      win_q    <= 1'b0;
+      wfirst_q <= 1'b0;
+    end else if (rel_valid) begin
+      win_q    <= rel_take & seq_search;
+      wfirst_q <= rel_first & seq_search;
+    end
+  end
 
   // ===========================================================================
   // R1: products against the antenna's best pair
@@ -207,6 +235,8 @@ module vz_acq_ant #(
   reg                     r1_full;
   reg                     r1_energy;
   reg                     r1_chk;
+  reg                     r1_win;
+  reg                     r1_wfirst;
   reg        [TIME_W-1:0] r1_time;
   reg signed [  PM_W-1:0] r1_re;
   reg signed [  PM_W-1:0] r1_im;
@@ -234,6 +264,8 @@ module vz_acq_ant #(
     r1_full      <= res_full;
     r1_energy    <= (res_rm != {RM_W{1'b0}});
     r1_chk       <= chk_open & res_above & ~low_diff[TIME_W-1] & ~high_diff[TIME_W-1];
+    r1_win       <= win_q;
+    r1_wfirst    <= wfirst_q;
     r1_time      <= res_time;
     r1_re        <= res_re;
     r1_im        <= res_im;
@@ -280,6 +312,7 @@ module vz_acq_ant #(
         fill_q[k]    <= {FILL_W{1'b0}};
         active_q[k]  <= 1'b0;
         has_q[k]     <= 1'b0;
+        whas_q[k]    <= 1'b0;
         energy_q[k]  <= 1'b0;
         len_q[k]     <= {RUN_W{1'b0}};
         chk_has_q[k] <= 1'b0;
@@ -297,6 +330,7 @@ module vz_acq_ant #(
           if (r1_full && !r1_above && fill_q[r1_idx] == FILL_SEEN) armed_q[r1_idx] <= 1'b1;
         end
         if (r1_chk) chk_has_q[r1_idx] <= 1'b1;
+        if (r1_win && (r1_wfirst || r1_above)) whas_q[r1_idx] <= r1_above;
       end
       if (chk_arm) begin
         for (k = 0; k < NUM_ANT; k = k + 1) chk_has_q[k] <= 1'b0;
@@ -307,6 +341,7 @@ module vz_acq_ant #(
           fill_q[k]   <= {FILL_W{1'b0}};
           active_q[k] <= 1'b0;
           has_q[k]    <= 1'b0;
+          whas_q[k]   <= 1'b0;
         end
       end
     end
@@ -329,9 +364,11 @@ module vz_acq_ant #(
         sum_im_q[r1_idx] <= sum_im_q[r1_idx] + r1_im_wide;
       end
       end_q[r1_idx] <= r1_time;
-      dc_q[r1_idx]  <= dc_max(dc_q[r1_idx], r1_dc_man, r1_dc_exp, r1_pair[NUM_LSB+:MAN_W], r1_p_exp,
-                              r2_first);
-      if (r2_first || (seq_search && r2_greater)) begin
+    end
+    if (r1_valid && r1_win && r1_above) begin
+      dc_q[r1_idx] <= dc_max(dc_q[r1_idx], r1_dc_man, r1_dc_exp, r1_pair[NUM_LSB+:MAN_W], r1_p_exp,
+                             r1_wfirst | ~whas_q[r1_idx]);
+      if (r1_wfirst || !whas_q[r1_idx] || r2_greater) begin
         g_q[r1_idx]     <= r1_g;
         pair_q[r1_idx]  <= r1_pair;
         re_q[r1_idx]    <= r1_re;
@@ -366,7 +403,8 @@ module vz_acq_ant #(
   assign rd_full_idx  = rd_ant;
   assign rd_idx       = rd_full_idx[ANT_AW-1:0];
   assign rd_energy    = energy_q[rd_idx];
-  assign rd_has       = has_q[rd_idx];
+  assign rd_has       = whas_q[rd_idx];
+  assign rd_own_has   = has_q[rd_idx];
   assign rd_active    = active_q[rd_idx];
   assign rd_len       = len_q[rd_idx];
   assign rd_start     = start_q[rd_idx];

@@ -23,6 +23,7 @@ module vz_acq_plateau #(
     input wire signed [          17:0] metric_im,
 
     output wire                         run_first,
+    output wire                         run_take_out,
     output wire                         run_long,
     output wire                         run_done,
     output wire        [`VZ_TIME_W-1:0] run_start,
@@ -111,6 +112,7 @@ module vz_acq_plateau #(
   end
 
   assign run_first = (run_length_q == {RUN_W{1'b0}});
+  assign run_take_out = run_take;
   assign run_long  = (run_next >= hold);
   assign run_done  = fire_q;
   assign run_start = run_start_q;

@@ -37,6 +37,7 @@ module vz_acq_wvec #(
     output wire        [             1:0] rd_ant,
     input  wire                           rd_energy,
     input  wire                           rd_has,
+    input  wire                           rd_own_has,
     input  wire                           rd_active,
     input  wire        [   LOG2_NMAX+1:0] rd_len,
     input  wire        [  `VZ_TIME_W-1:0] rd_start,
@@ -277,14 +278,8 @@ module vz_acq_wvec #(
   assign read_chk = busy_q ? chk_mode_q : take_chk;
   assign rd_ant   = reading ? read_ant : lead_q;
 
-  wire [TIME_W-1:0] own_lead;
-  wire [TIME_W-1:0] own_lag;
-  wire              run_present;
   wire              ant_ok;
 
-  assign own_lead    = (busy_q ? t_end_q : run_end) - rd_start;
-  assign own_lag     = rd_end - (busy_q ? t_start_q : run_start);
-  assign run_present = rd_has & ~own_lead[TIME_W-1] & (rd_active | ~own_lag[TIME_W-1]);
   assign ant_ok      = ({1'b0, read_ant} < NUM_ANT[2:0]);
 
   reg                     p_valid;
@@ -315,7 +310,7 @@ module vz_acq_wvec #(
   always @(posedge clk) begin
     p_idx     <= read_ant;
     p_energy  <= ant_ok & rd_energy;
-    p_present <= ant_ok & (read_chk ? rd_chk_has : run_present);
+    p_present <= ant_ok & (read_chk ? rd_chk_has : rd_has);
     p_pair    <= read_chk ? rd_chk_pair : rd_pair;
     p_shift   <= read_chk ? rd_chk_shift : rd_shift;
     p_g       <= read_chk ? rd_chk_g : rd_g;
@@ -620,7 +615,7 @@ module vz_acq_wvec #(
   // once it has ended, within N/4 groups of the reported run's end.
   wire             lead_usable;
 
-  assign lead_usable = rd_has & ~rd_active & (rd_len >= hold_len) & (rd_len <= run_max);
+  assign lead_usable = rd_own_has & ~rd_active & (rd_len >= hold_len) & (rd_len <= run_max);
 
   reg                     own_q;
   reg        [TIME_W-1:0] own_start_q;

@@ -118,6 +118,7 @@ class AntState:
         self.restarted = True
         self.active = False
         self.has = False
+        self.whas = False
         self.energy = False
         self.length = 0
         self.start = self.end = 0
@@ -134,8 +135,11 @@ class AntState:
         return other
 
 
-def update(st, k, metric, valid, t, search, run_max):
-    """One group of one antenna: arming, run, best group and DC maxima."""
+def update(st, k, metric, valid, t, search, run_max, win=False, wfirst=False):
+    """One group of one antenna: arming and run, and the best group and DC
+    maxima of the window, which holds the groups that follow a group taken
+    into a run of the sums over all antennas (win), from the one after the
+    run's first group (wfirst)."""
     up = bool(valid[k] and metric.above[k])
     hit = up and st.armed
     if not valid[k]:
@@ -144,20 +148,22 @@ def update(st, k, metric, valid, t, search, run_max):
         st.armed = True
     st.energy = int(metric.rm[k]) != 0
     cap = metric.capture(k)
+    if win and up:
+        restart = wfirst or not st.whas
+        st.dc = dc_max(st.dc, metric.dc_terms(k), restart)
+        if restart or am.ratio_greater(cap.pair, st.best.pair):
+            st.best = cap
+    if win and (wfirst or up):
+        st.whas = up
     if hit:
         first = not st.active
         length = 0 if first else st.length
-        st.dc = dc_max(st.dc, metric.dc_terms(k), first)
         if first:
             st.start = t
             st.s_re, st.s_im = cap.re, cap.im
-            st.best = cap
-        else:
-            if length <= run_max:
-                st.s_re += cap.re
-                st.s_im += cap.im
-            if search[k] and am.ratio_greater(cap.pair, st.best.pair):
-                st.best = cap
+        elif length <= run_max:
+            st.s_re += cap.re
+            st.s_im += cap.im
         st.length = length if length > run_max else length + 1
         st.end = t
         st.active = True
@@ -167,9 +173,11 @@ def update(st, k, metric, valid, t, search, run_max):
     return up, cap
 
 
-def simulate(groups, ants, metrics, valid, times, search, kill, skip, n_at, checks, wanted):
+def simulate(groups, ants, metrics, valid, times, search, kill, skip, n_at, checks, wanted,
+             takes):
     """Walks the groups and returns {group index: [state of each antenna]}
-    after the wanted groups. checks: (arm group, lo, hi, result group)."""
+    after the wanted groups. checks: (arm group, lo, hi, result group);
+    takes[k]: (taken, first of its run) of the sums over all antennas."""
     states = [AntState() for _ in range(ants)]
     snaps = {}
     check_at = {}
@@ -177,13 +185,16 @@ def simulate(groups, ants, metrics, valid, times, search, kill, skip, n_at, chec
         check_at.setdefault(arm, []).append((lo, hi, res))
     open_checks = []
     wanted = set(wanted)
+    win = wfirst = False
     for k in range(groups):
         if k in kill:
+            win = wfirst = False
             for st in states:
                 st.active = False
                 st.armed = False
                 st.restarted = False
                 st.has = False
+                st.whas = False
         for lo, hi, res in check_at.get(k, []):
             open_checks = [(lo, hi, res)]
             for st in states:
@@ -193,7 +204,8 @@ def simulate(groups, ants, metrics, valid, times, search, kill, skip, n_at, chec
             open_checks = [c for c in open_checks if c[2] > k]
             for a in range(ants):
                 st = states[a]
-                up, cap = update(st, k, metrics[a], valid, t, search, 2 * int(n_at[k]))
+                up, cap = update(st, k, metrics[a], valid, t, search, 2 * int(n_at[k]), win,
+                                 wfirst)
                 for lo, hi, res in open_checks:
                     if (not search[k] and up and ((t - lo) & MASK32) < 2 ** 31
                             and ((hi - t) & MASK32) < 2 ** 31):
@@ -201,6 +213,8 @@ def simulate(groups, ants, metrics, valid, times, search, kill, skip, n_at, chec
                         st.chk_dc = dc_max(st.chk_dc, metrics[a].dc_terms(k), first)
                         if first or am.ratio_greater(cap.pair, st.chk.pair):
                             st.chk = cap
+            taken, first = takes.get(k, (False, False))
+            win, wfirst = taken and bool(search[k]), first and bool(search[k])
         if k in wanted:
             snaps[k] = [st.copy() for st in states]
     return snaps
@@ -301,7 +315,7 @@ def weighted(caps, sums, u, energy):
 # -----------------------------------------------------------------------------
 def apply(found, results, groups, ants, cols, restarts, n_after, valid, times, search, kill,
           skip, n_at, checks, thresh, plateau, l_search, b_search, result_cycle, request_cycles,
-          hold, cycles, search_cycles, dc_on=True):
+          hold, cycles, search_cycles, takes, dc_on=True):
     """Found events and check results with the antenna measures applied.
 
     cols: (cur_i, cur_q, half_i, half_q, full_i, full_q), groups x antennas.
@@ -319,7 +333,7 @@ def apply(found, results, groups, ants, cols, restarts, n_after, valid, times, s
             check_list.append((arm, lo, hi_t, res["index"]))
     wanted = [f["index"] for f in found] + [r["index"] for r in results]
     snaps = simulate(groups, ants, metrics, valid, times, search, kill, skip, n_at, check_list,
-                     wanted)
+                     wanted, takes)
     requests = np.array(sorted(request_cycles), dtype=np.int64)
     events = sorted([(int(result_cycle[f["index"]]) + 1, "found", j) for j, f in enumerate(found)]
                     + [(int(result_cycle[r["index"]]), "check", j)
@@ -342,9 +356,8 @@ def apply(found, results, groups, ants, cols, restarts, n_after, valid, times, s
             states = snaps[k]
             t_s, t_e = times[f["window"][0]], times[f["window"][-1]]
             n = int(n_at[k])
-            present = [st.has and ((t_e - st.start) & MASK32) < 2 ** 31
-                       and (st.active or ((st.end - t_s) & MASK32) < 2 ** 31) for st in states]
-            caps = [st.best if st.has else None for st in states]
+            present = [st.whas for st in states]
+            caps = [st.best if st.whas else None for st in states]
             rows = levels(caps, present, [st.energy for st in states],
                           [st.dc for st in states], [st.length > 2 * n for st in states],
                           n.bit_length() - 9)
@@ -353,7 +366,7 @@ def apply(found, results, groups, ants, cols, restarts, n_after, valid, times, s
             own = None
             if mode == "lead":
                 limit = min(n // 4, n // 2 - 2 * b_search - 32)
-                proceed, own = lead_wait(k, lead, states[lead], metrics[lead], proceed,
+                proceed, own = lead_wait(k, lead, states[lead], metrics[lead], proceed, takes,
                                          result_cycle, times, t_e, n, limit, ants, plateau,
                                          valid, search, n_at)
             final = proceed + TAIL - 1
@@ -428,7 +441,7 @@ def has_request(requests, first, last):
     return j < requests.size and requests[j] <= last
 
 
-def lead_wait(k, lead, state, metric, proceed, result_cycle, times, t_e, n, limit, ants,
+def lead_wait(k, lead, state, metric, proceed, takes, result_cycle, times, t_e, n, limit, ants,
               plateau, valid, search, n_at):
     """Cycle at which the wait for the lead's own run ends, and that run
     when it can give the position (None otherwise). The lead's state after
@@ -444,7 +457,9 @@ def lead_wait(k, lead, state, metric, proceed, result_cycle, times, t_e, n, limi
             late = (times[g] - t_e - limit) & MASK32
             if late != 0 and late < 2 ** 31:
                 timeout = int(result_cycle[g]) + 1
-        update(st, g, metric, valid, times[g], search, 2 * int(n_at[g]))
+        prev = takes.get(g - 1, (False, False))
+        update(st, g, metric, valid, times[g], search, 2 * int(n_at[g]),
+               prev[0] and bool(search[g - 1]), prev[1] and bool(search[g - 1]))
         seen.append((visible(g), st.copy()))
         if timeout is not None and visible(g) > max(timeout, proceed):
             break

@@ -254,7 +254,7 @@ def dc_run_flag(dc, first, stop):
 
 
 def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, checks,
-              kill=(), skip=(), dc=None):
+              kill=(), skip=(), dc=None, takes=None):
     """Group-by-group run logic. n_at[k]: N in force at group k. checks: list
     of (first group index at which the check is armed, lo, hi). Returns found
     events and check results, each with the group index that produced it, and
@@ -272,7 +272,8 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
     restart. Results still in flight from the old sums do not count, so the
     first such metric comes after the invalid groups of the restart.
     Above-threshold groups before it form no run, give no check hit and no
-    reference."""
+    reference. takes, when given, receives per group (taken into a run,
+    first of its run)."""
     hold = max(1, hold)
     armed = False
     restarted = True
@@ -317,6 +318,8 @@ def run_logic(times, above, valid, prm, pim, rm, hold, n_at, l_search, search, c
                 pending = None
         elif search[k]:
             pending = None
+        if takes is not None:
+            takes[k] = (hit, hit and run == 0)
         if hit:
             if run == 0:
                 start = times[k]

@@ -179,8 +179,10 @@ class Scenario:
         rm = r >> np.maximum(0, am.bitlen(r) - am.NORM_W)
         self.dc_terms = am.dc_run_values(am.dc_run_terms(pr, pi, r, dc_sums, n_at))
         dc = {"run": self.dc_terms, "share": am.dc_flag(r, dc_sums, n_at), None: None}[dc_rule]
+        takes = {}
         found, results = am.run_logic(times, above, valid, prm, pim, rm, int(self.plateau[BASE]),
-                                      n_at, l_search, search, check_groups, kill, skip, dc)
+                                      n_at, l_search, search, check_groups, kill, skip, dc,
+                                      takes=takes)
         trace = {self.time_of(g): bool(above[g] and valid[g]) for g in range(self.groups)}
         for event in found + results:
             mask = np.zeros(self.groups, dtype=bool)
@@ -195,7 +197,7 @@ class Scenario:
             n_after, valid, times, search, kill, skip, n_at,
             [(g0, lo, hi_t) for g0, lo, hi_t in check_groups], thresh,
             int(self.plateau[BASE]), l_search, 8 << ((int(self.cfg[BASE]) >> 11) & 3),
-            result_cycle, starts, self.hold, self.cycles, self.search)
+            result_cycle, starts, self.hold, self.cycles, self.search, takes)
         for f in found:
             f["ref"] = f.get("ref_pair", f["ref"])
         for r_ in results:
