@@ -550,6 +550,9 @@ module vz_acq #(
   wire                        rd_energy;
   wire                        rd_has;
   wire                        rd_own_has;
+  wire        [         47:0] rd_own_pair;
+  wire signed [     PM_W-1:0] rd_own_re;
+  wire signed [     PM_W-1:0] rd_own_im;
   wire                        rd_active;
   wire        [LOG2_NMAX+1:0] rd_len;
   wire        [   TIME_W-1:0] rd_start;
@@ -610,6 +613,9 @@ module vz_acq #(
       .rd_energy       (rd_energy),
       .rd_has          (rd_has),
       .rd_own_has      (rd_own_has),
+      .rd_own_pair     (rd_own_pair),
+      .rd_own_re       (rd_own_re),
+      .rd_own_im       (rd_own_im),
       .rd_active       (rd_active),
       .rd_len          (rd_len),
       .rd_start        (rd_start),
@@ -665,6 +671,9 @@ module vz_acq #(
       .rd_energy      (rd_energy),
       .rd_has         (rd_has),
       .rd_own_has     (rd_own_has),
+      .rd_own_pair    (rd_own_pair),
+      .rd_own_re      (rd_own_re),
+      .rd_own_im      (rd_own_im),
       .rd_active      (rd_active),
       .rd_len         (rd_len),
       .rd_start       (rd_start),

@@ -47,6 +47,9 @@ module vz_acq_ant #(
     output wire                        rd_energy,
     output wire                        rd_has,
     output wire                        rd_own_has,
+    output wire [                47:0] rd_own_pair,
+    output wire signed [         17:0] rd_own_re,
+    output wire signed [         17:0] rd_own_im,
     output wire                        rd_active,
     output wire [     LOG2_NMAX+1:0] rd_len,
     output wire [      `VZ_TIME_W-1:0] rd_start,
@@ -180,6 +183,9 @@ module vz_acq_ant #(
   reg         [  RM_W-1:0] rm_q      [0:NUM_ANT-1];
   reg         [  SH_W-1:0] shift_q   [0:NUM_ANT-1];
   reg         [   G_W-1:0] g_q       [0:NUM_ANT-1];
+  reg         [PAIR_W-1:0] own_pair_q[0:NUM_ANT-1];
+  reg  signed [  PM_W-1:0] own_re_q  [0:NUM_ANT-1];
+  reg  signed [  PM_W-1:0] own_im_q  [0:NUM_ANT-1];
   reg         [  DC_W-1:0] dc_q      [0:NUM_ANT-1];
   reg         [   G_W-1:0] chk_g_q   [0:NUM_ANT-1];
   reg         [  DC_W-1:0] chk_dc_q  [0:NUM_ANT-1];
@@ -252,6 +258,10 @@ module vz_acq_ant #(
   reg        [DIFF_W-1:0] r1_diff;
   reg                     r1_cand_zero;
   reg                     r1_best_zero;
+  reg        [PROD_W-1:0] r1_own_cand;
+  reg        [PROD_W-1:0] r1_own_best;
+  reg        [DIFF_W-1:0] r1_own_diff;
+  reg                     r1_own_zero;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) r1_valid <= 1'b0;
@@ -282,6 +292,11 @@ module vz_acq_ant #(
                              best_pair[0+:EXP_W]);
     r1_cand_zero <= (res_num == {MAN_W{1'b0}});
     r1_best_zero <= (best_pair[NUM_LSB+:MAN_W] == {MAN_W{1'b0}});
+    r1_own_cand  <= res_num * own_pair_q[res_idx][DEN_LSB+:MAN_W];
+    r1_own_best  <= own_pair_q[res_idx][NUM_LSB+:MAN_W] * res_den;
+    r1_own_diff  <= exp_diff(res_num_exp, res_den_exp, own_pair_q[res_idx][NUM_EXP_LSB+:EXP_W],
+                             own_pair_q[res_idx][0+:EXP_W]);
+    r1_own_zero  <= (own_pair_q[res_idx][NUM_LSB+:MAN_W] == {MAN_W{1'b0}});
   end
 
   // ===========================================================================
@@ -296,7 +311,12 @@ module vz_acq_ant #(
   wire [ RUN_W-1:0] r2_len;
   wire [ RUN_W-1:0] r2_next;
 
+  // one comparison against the best group of the window or of the check,
+  // one against that of the antenna's own run
+  wire r2_own_greater;
+
   assign r2_greater = greater(r1_cand_prod, r1_best_prod, r1_diff, r1_cand_zero, r1_best_zero);
+  assign r2_own_greater = greater(r1_own_cand, r1_own_best, r1_own_diff, r1_cand_zero, r1_own_zero);
   assign run_max    = {{(RUN_W - 1) {1'b0}}, 1'b1} << (LOG2_NMIN + 1 + ncode);
   assign r2_take    = r1_above & armed_q[r1_idx];
   assign r2_first   = ~active_q[r1_idx];
@@ -364,6 +384,11 @@ module vz_acq_ant #(
         sum_im_q[r1_idx] <= sum_im_q[r1_idx] + r1_im_wide;
       end
       end_q[r1_idx] <= r1_time;
+      if (r2_first || (seq_search && r2_own_greater)) begin
+        own_pair_q[r1_idx] <= r1_pair;
+        own_re_q[r1_idx]   <= r1_re;
+        own_im_q[r1_idx]   <= r1_im;
+      end
     end
     if (r1_valid && r1_win && r1_above) begin
       dc_q[r1_idx] <= dc_max(dc_q[r1_idx], r1_dc_man, r1_dc_exp, r1_pair[NUM_LSB+:MAN_W], r1_p_exp,
@@ -405,6 +430,9 @@ module vz_acq_ant #(
   assign rd_energy    = energy_q[rd_idx];
   assign rd_has       = whas_q[rd_idx];
   assign rd_own_has   = has_q[rd_idx];
+  assign rd_own_pair  = own_pair_q[rd_idx];
+  assign rd_own_re    = own_re_q[rd_idx];
+  assign rd_own_im    = own_im_q[rd_idx];
   assign rd_active    = active_q[rd_idx];
   assign rd_len       = len_q[rd_idx];
   assign rd_start     = start_q[rd_idx];

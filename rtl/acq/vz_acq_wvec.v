@@ -38,6 +38,9 @@ module vz_acq_wvec #(
     input  wire                           rd_energy,
     input  wire                           rd_has,
     input  wire                           rd_own_has,
+    input  wire        [            47:0] rd_own_pair,
+    input  wire signed [            17:0] rd_own_re,
+    input  wire signed [            17:0] rd_own_im,
     input  wire                           rd_active,
     input  wire        [   LOG2_NMAX+1:0] rd_len,
     input  wire        [  `VZ_TIME_W-1:0] rd_start,
@@ -786,9 +789,9 @@ module vz_acq_wvec #(
       own_end_q    <= rd_end;
       own_re_q     <= rd_sum_re;
       own_im_q     <= rd_sum_im;
-      own_ref_re_q <= rd_re;
-      own_ref_im_q <= rd_im;
-      own_pair_q   <= rd_pair;
+      own_ref_re_q <= rd_own_re;
+      own_ref_im_q <= rd_own_im;
+      own_pair_q   <= rd_own_pair;
     end
   end
 

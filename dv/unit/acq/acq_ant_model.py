@@ -124,6 +124,7 @@ class AntState:
         self.start = self.end = 0
         self.s_re = self.s_im = 0
         self.best = None
+        self.own_best = None
         self.dc = None
         self.chk = None
         self.chk_dc = None
@@ -161,9 +162,13 @@ def update(st, k, metric, valid, t, search, run_max, win=False, wfirst=False):
         if first:
             st.start = t
             st.s_re, st.s_im = cap.re, cap.im
-        elif length <= run_max:
-            st.s_re += cap.re
-            st.s_im += cap.im
+            st.own_best = cap
+        else:
+            if length <= run_max:
+                st.s_re += cap.re
+                st.s_im += cap.im
+            if search[k] and am.ratio_greater(cap.pair, st.own_best.pair):
+                st.own_best = cap
         st.length = length if length > run_max else length + 1
         st.end = t
         st.active = True
@@ -479,7 +484,7 @@ def lead_wait(k, lead, state, metric, proceed, takes, result_cycle, times, t_e, 
             hold = max(1, plateau)
             if cur.has and hold <= cur.length <= 2 * n:
                 return c, dict(start=cur.start, end=cur.end, s_re=cur.s_re, s_im=cur.s_im,
-                               best=cur.best)
+                               best=cur.own_best)
             return c, None
         if timeout is not None and c >= timeout:
             return c, None
