@@ -23,7 +23,7 @@ include dv/mutants/mutants.mk
 
 UNITS   := $(patsubst dv/unit/%/test.mk,%,$(wildcard dv/unit/*/test.mk)) top
 
-.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts test-top-long study-combining-loss study-seed-class study-dc-ratio study-dc-ratio-cases study-seed-chain study-cfo-weights $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab test-model study-acq study-check study-sbc study-chest study-dc study-dft study-seed study-track study-commit study-win-drift study-noisi-schedule study-weights study-weights-release study-weights-rtl study-wts test-top-long study-combining-loss study-seed-class study-dc-ratio study-dc-ratio-cases study-seed-chain study-cfo-weights study-antenna-weights $(addprefix test-,$(UNITS))
 
 BUILDS  := large small
 
@@ -176,6 +176,12 @@ study-wts:
 CFO_WEIGHT_PARTS ?= select target
 study-cfo-weights:
 	$(PYTHON) dv/top/cfo_weight_study.py $(addprefix --part ,$(CFO_WEIGHT_PARTS))
+
+# Antenna measures through the closed loop: held-out case draws, the top-level
+# seeds, loop draws and the fading case (model only)
+ANTENNA_WEIGHT_PARTS ?= held target loop fade
+study-antenna-weights:
+	$(PYTHON) dv/unit/acq/antenna_weight_study.py $(addprefix --part ,$(ANTENNA_WEIGHT_PARTS))
 
 # Acquisition at every N and SNR on both builds, outside the CI selection
 test-top-long:

@@ -2254,3 +2254,103 @@ fading case. The rule was not built.
      - minor
      - None, as CW1.
      - none
+
+Review of the Antenna Measures
+==============================
+
+The table gives the findings on the antenna measures of the acquisition (a
+shift vector from each antenna's own best group, the lead antenna's own run
+for position, coarse CFO and reference, and the vector weighting the
+correlator's terms) and on the estimator's shift for antennas without
+signal, reviewed before the RTL was written. Every fix was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AV1
+     - Equal antennas at 30 to 40 dB, N 256, flat channel. A level from
+       R² - \|P\|² with R the larger half energy is set by the random
+       imbalance of the two half windows, so one antenna took u = 2 in 4 to
+       17 of 60 checks.
+     - serious
+     - The level uses the Cauchy-Schwarz gap E_cur·E_half - \|P\|², in which
+       the signal terms of the half energies cancel.
+     - acq ``antenna_checks_in_lock``, ``antenna_lead_and_weights``
+   * - AV2
+     - Static channel, antenna 1 9 to 14 dB noisier than antenna 0. The
+       vector took up to four values over 40 checks, and with the vector in
+       the correlator's history key most preambles would empty the history.
+     - serious
+     - A shift is held while the level lies within half a step of its
+       class, and the vector is not part of the history key.
+     - acq ``antenna_checks_in_lock``, sbc ``antenna_shift_vector``
+   * - AV3
+     - A DC step of 0.5 to 2 signal rms on a silent antenna with 20 dB less
+       noise in lock. The DC passes that antenna's own test with a/b near 1,
+       and it became the lead in 20 of 20 draws.
+     - serious
+     - An antenna whose capture carries DC by the DC run test on its own
+       maxima, or whose own run is longer than 2N, is not visible.
+     - acq ``antenna_checks_in_lock``
+   * - AV4
+     - Antenna 0 at 30 dB and antenna 1 at 15 dB, K 255, 400 ppm, antenna 0
+       fades early in a frame. With antenna 1 left out, the correlator had no
+       signal until the next confirmed check.
+     - serious
+     - Far antennas keep the shift 10 in the correlator, so their terms
+       carry the estimates after a fade of the lead.
+     - sbc ``antenna_far_after_fade``, ``make study-antenna-weights`` (F1)
+   * - AV5
+     - N 256, B 32, K 1, an antenna 30 dB noisier. The wait for the lead's
+       own run, up to N/4, can push the found event past the last moment at
+       which the lock frame's first data symbol can be correlated.
+     - minor
+     - The wait is limited to min(N/4, N/2 - 2B - 32) groups.
+     - none
+   * - AV6
+     - The held-out criterion allowed 2 of 40 listed-case draws below the
+       strong antenna alone, and the exploration had looked at the target
+       seeds.
+     - serious
+     - The criterion was made every draw at or above the strong antenna
+       alone, and the target seeds are reported apart from the held-out
+       draws. One held-out draw in 40 stays 0.02 dB below, with a front end
+       equal to the strong antenna's, and is listed as a known issue.
+     - ``make study-antenna-weights`` (H1)
+   * - AV7
+     - A silent antenna in the estimator. With a calibrated S/N mark of
+       0.25 or 0.5 in log2, noise alone would pass in 11 % or 0.6 % of
+       preambles and make that antenna the reference.
+     - minor
+     - The mark is fixed at 1 (0 dB S/N per pilot), five standard deviations
+       of noise alone at N 256, and is not calibrated.
+     - chest ``antennas_without_signal``
+   * - AV8
+     - The cost was quoted against the small build's cell count, and the
+       latencies of the draft differed from the model's.
+     - minor
+     - The specification gives one latency per event, taken from the
+       RTL-checked model.
+     - acq unit tests (cycle-exact against the model)
+   * - AV9
+     - Two noiseless antennas of equal power, one with a DC residual of 3 to
+       8 % of rms at the taps. The vector is nonzero, so equal antennas do
+       not give the release values there.
+     - remark
+     - The specification states that a DC residual on one antenna can make it
+       not visible or lower its weight.
+     - none
+   * - AV10
+     - The SNR report of the estimator would have changed its meaning for
+       unequal antennas under an S/N weight.
+     - remark
+     - The estimator keeps the noise weights for antennas with signal, and
+       the specification states that antennas without signal leave the
+       sums, the SNR report and the seed gates.
+     - chest ``antennas_without_signal``

@@ -455,43 +455,46 @@ the run.
        antenna's noise, refused every symbol under a drift not yet learned,
        and left the trackers' rates to learn from refused symbols (design
        review PC1 to PC9).
-   * - Correlator and acquisition sums over antennas without noise weight (``top/combining_noisy_antenna``, ``top/combining_cfo_noisy_antenna``)
-     - The estimator weights its antenna sums by their noise (Channel
-       Estimator, Antenna Weights), but the correlator of ``vz_sbc`` and the
-       acquisition sum their timing and carrier-offset terms over the enabled
-       antennas with equal weight, and these set the window and the NCO of
-       every antenna. With a 24 dB and a 4 dB antenna (N 256, 64-QAM) the
-       combined SNR is 15.11 to 22.09 dB against 21.98 to 22.64 dB with the
-       strong antenna alone in all six realizations on both builds, and the
-       NCO error is 0.0023 to 0.0169 subcarrier rms against 0.0002 to 0.0024.
-       At a carrier offset of 0.2 subcarrier six further realizations give
-       15.94 to 22.32 dB against 21.56 to 22.47 dB (``make test-top``). A closed-loop model of the
-       input stage, acquisition, correlator and window control, which matches
-       the RTL on this case estimate for estimate (``make study-weights-rtl``),
-       places the loss in the correlator's CFO sum, whose estimates spread
-       ten times wider with both antennas and swing the NCO in the first
-       demodulated frame. Beside a best antenna at 6 to 10 dB per subcarrier
-       the same model finds worse cases (``make study-weights-release``):
-       with antennas 20 dB noisier the receiver locks in none of 18
-       realizations where the best antenna alone locks in all, and with four
-       antennas at 5 dB, three of them on a channel 20 dB weaker or without
-       signal at equal noise, acquisition misses 16 to 18 of 18 preambles at
-       Ta 0.5 and the reference lies below the correlator's floor in 15 to 18
-       of 18 at Ta 0.25. With acquisition and the correlator fed by the
-       strong antenna alone the same model gives 0.02 to 0.08 dB above the
-       strong antenna alone in all six realizations (``make
-       study-combining-loss``), so the loss lies in the front end, and on
-       the listed case mostly in the coarse CFO of the found run, which the
-       fine-CFO loop works off at 1/16 per symbol. Four weightings were
-       studied and none is built: noise shifts at lock (design review AW1 to
-       AW9), shifts that follow each antenna's own SNR (``make
-       study-weights``, 14 of 200 target realizations missed), the same on
-       each group's own sums (SW1 to SW8, runs on noise at low thresholds
-       and silent antennas taking the weight), and weights for the coarse
-       and fine CFO alone from a found run's best group (CW1 to CW6, ``make
-       study-cfo-weights``), which met the listed case on every target draw
-       but restarted its weighted best on a run's flank, and with the
-       review's fix met it in only 4 of 24 runs.
+   * - Search on the sums over all antennas beside much noisier antennas
+     - Every search decision is made on the sums over all antennas, because
+       searches on weighted or per-antenna sums raised runs on noise at low
+       thresholds (design review SW1). Beside a best antenna at 6 to 10 dB
+       per subcarrier with the other antennas 20 dB noisier, these sums find
+       no preamble in runs of the closed-loop model where the best antenna
+       alone locks (``make study-weights-release``), and the antenna
+       measures, which act only on a reported run, cannot help there. With
+       a 24 dB antenna beside a 4 dB one the sums find every preamble.
+   * - Combining a much noisier antenna by its estimated channel
+     - With the front end equal to that of the strong antenna alone (same
+       windows, position and coarse CFO, NCO within 10^-5 subcarrier), the
+       combined SNR of the listed case of a 24 dB and a 4 dB antenna lay
+       0.02 dB below the strong antenna alone in 1 of 40 held-out
+       realizations on each build, and 0 to 0.10 dB above it in the others
+       (``make study-antenna-weights``, H1). The expected gain of the 4 dB
+       antenna is 0.04 dB, and its channel estimate carries about a tenth of
+       its power as error, which the maximum-ratio weights 2^g/σ² do not
+       take into account. Forcing the antenna out of the tracker sums
+       changed the draw by 0.01 dB, so the loss lies in the combiner.
+   * - Lead antenna fading between two preamble checks
+     - The shift vector is formed at each confirmed check. Far antennas keep
+       the weight 2^-10 in the correlator, so after a fade of the lead their
+       terms carry the estimates, but until the next confirmed check the
+       relative threshold keeps the reference of the lead, which a weaker
+       antenna may not reach. The fading case of ``make
+       study-antenna-weights`` (F1: the 30 dB lead falls silent at symbol 5 of
+       a K 32 frame beside a 15 dB antenna, 400 ppm) stayed within 0.25 dB of
+       the sums over all antennas in 24 of 24 draws. Longer frames were not
+       run.
+   * - Weak antennas below the visibility bound
+     - An antenna whose best coefficient a/b lies below 32/N, about -3 dB of
+       S/N per sample at N 256, counts as without signal and is far. Beside
+       a best antenna near 6 dB such an antenna adds at most a few tenths of
+       a dB, which the weights then forgo.
+   * - Tone on an antenna without signal in a check
+     - A tone or another periodic signal on an antenna without preamble
+       passes that antenna's own test with a coefficient near 1 and can make
+       it the lead of a check. Only a DC residual is tested. No test drives
+       such a case.
    * - First demodulated frame with a much weaker second antenna
      - In runs of the closed-loop model of the input stage, acquisition,
        correlator and window control with the bit-exact chain behind it, a
@@ -502,22 +505,7 @@ the run.
        were made outside the make targets, and the case was neither
        reproduced nor run at the top level. In the draws of ``make
        study-combining-loss`` an exponent per antenna changed the combined
-       SNR by at most 0.7 dB, and the losses after the FFT came from the
-       trackers (next item).
-   * - Tracker sums over antennas weighted by noise alone
-     - The estimator's tracker sums weight each antenna by 1/σ², so a dead
-       or much noisier antenna adds noise to the common-phase sum without
-       adding signal. The usable-symbol gate then refuses data symbols that
-       the strong antenna alone would take (8 of 13, and 12 of 12 in one
-       draw), the trackers lag, and the combined SNR falls 0.3 to 0.9 dB
-       below the strong antenna alone in 6 of 200 loop-model draws with
-       dead, silent or 20 dB noisier antennas, with acquisition and the
-       correlator fed by the strong antenna alone (``make
-       study-combining-loss``). Silent antennas with 20 dB less noise also
-       become the weight reference there. Tracker sums weighted by
-       ρ/(σ²(1 + ρ)) with ρ from each symbol's own pilots recovered four of
-       the six draws in the model and were not built. These draws were used
-       to find the cause, so the figures are not held-out measurements.
+       SNR by at most 0.7 dB.
    * - DFT-domain interpolation of release 1.1 not complete
      - The specification (DFT-Domain Interpolation, Transform Engine), the
        transform engine with its testbench (``make test-chest_engine``), the

@@ -6,7 +6,11 @@ exact running sums of the lag-N/2 autocorrelation over the delay-line taps,
 detects the plateau of the normalized metric, rejects runs that carry the
 residual of a DC change, times the preamble from the middle of the
 above-threshold interval and measures the coarse CFO with the shared CORDIC.
-While tracking it checks every scheduled preamble.
+While tracking it checks every scheduled preamble. Beside these sums over
+all antennas it measures each antenna on its own, and from these measures
+forms the antenna shift vector that weights the correlator, and the
+position, coarse CFO and reference of a preamble when the antennas differ
+in S/N (section Antenna Measures).
 
 Ports
 -----
@@ -38,11 +42,13 @@ acq_ref_num         16          out   reference numerator mantissa
 acq_ref_num_exp     8           out   its exponent, signed
 acq_ref_den         16          out   reference denominator mantissa
 acq_ref_den_exp     8           out   its exponent, signed
+acq_ref_shift       4·NUM_ANT   out   antenna shift vector, 4 bits per antenna
 ==================  ==========  ====  ==============================================
 
 ``acq_pre_time`` and ``acq_cfo_inc`` hold their values until the next
 ``acq_found``. ``acq_chk_ok`` is valid with ``acq_chk_valid``. The reference
-outputs hold their values until the next ``acq_ref_valid``.
+outputs and ``acq_ref_shift`` hold their values until the next
+``acq_ref_valid``.
 
 Structure
 ---------
@@ -59,8 +65,11 @@ Module              Function
 ``vz_acq_plateau``  run length, run bounds and P sum of the plateau
 ``vz_acq_check``    preamble check while tracking
 ``vz_acq_cfo``      preamble time and coarse CFO of a finished run (E1 to E3)
-``vz_acq_ref``      reference of a reported run or a confirmed check (R1, R2),
-                    P of the run's reference group
+``vz_acq_ref``      best pair of a run and of a check window (R1, R2), P of the
+                    run's reference group
+``vz_acq_ant``      runs, best groups and DC maxima of each antenna
+``vz_acq_wvec``     shift vector, lead antenna, weighted sums, and the values
+                    and reference of a reported run or a confirmed check
 ``vz_acq_dcrun``    DC run test of a search run (D1 to D3)
 ==================  ==============================================================
 
@@ -420,6 +429,10 @@ the reported position is as follows (L from ``reg_act_cfg``, modulo 2^32).
 
     acq_pre_time = m - (N - 1) - L/2
 
+This section gives the position, coarse CFO and reference of the sums over
+all antennas, which a zero shift vector reports. A nonzero vector replaces
+them as Antenna Measures states.
+
 The coarse CFO comes from one of two sources, chosen by the coefficient a/b
 of the run's reference group, the group of the largest coefficient defined in
 Plateau Reference. When a/b >= 3/4 it is the angle of that group's P
@@ -475,10 +488,12 @@ A sum over the plateau alone is not formed. The midpoint is known only when
 the run ends, up to N groups after the plateau, so a sum centred there would
 need the P of every group of the run in storage.
 
-The range is ±1 subcarrier. ``acq_found`` pulses 36 cycles after the tap
-cycle of the last slot of the group that ends the run. Only one result is in
-flight at a time, so a run that ends within 20 cycles of a reported one is
-dropped, which needs a run shorter than five groups.
+The range is ±1 subcarrier. ``acq_found`` pulses 57 cycles after the tap
+cycle of the last slot of the group that ends the run, or in the lead mode
+of Antenna Measures 48 cycles after the tap cycle of the lead's slot of the
+group that ends the lead's own run, when that is later. Only one result is
+in flight at a time, so a run that ends while a result is formed is
+dropped, which needs a run shorter than six groups outside the lead mode.
 
 Preamble check
 --------------
@@ -513,9 +528,11 @@ a/b in the window, compared exactly by cross-multiplication, the earliest
 group winning a tie. The window is the run that is reported by
 ``acq_found`` in search, and in a preamble check the groups of the check
 window that are above the threshold. ``acq_ref_valid`` pulses with
-``acq_found`` and with every ``acq_chk_valid`` whose ``acq_chk_ok`` is 1,
-in the same cycle, and carries the reference of that window. A missed check
-gives no reference. After reset the four reference outputs are zero.
+``acq_found``, and 21 cycles after every ``acq_chk_valid`` whose
+``acq_chk_ok`` is 1 unless ``seq_search`` rises in between, and carries the
+reference of that window, or the reference that Antenna Measures gives for
+a nonzero vector, with the vector on ``acq_ref_shift``. A missed check gives
+no reference. After reset the reference outputs and the vector are zero.
 
 The groups of a window are taken in time order. The first one sets the
 pair, and a later group c replaces the pair r when the numerator of c is
@@ -560,6 +577,115 @@ not start on a run that carries DC.
 On a noiseless channel the reference is 1 within the mantissa rounding. In
 AWGN it is about (SNR/(1 + SNR))², slightly raised by taking the largest of
 the window's groups, which are averages over N/2 groups each.
+
+Antenna Measures
+----------------
+
+Beside the sums over all slots the unit keeps, for each antenna a, the exact
+window sums P_a, E_cur,a, E_half,a, D_cur,a and D_half,a with the same
+windows and restarts. ``vz_acq_sums`` adds each slot's terms to its own
+antenna's sums, a second ``vz_acq_metric`` takes the antennas one per cycle
+in slot order, and every measure below is formed from these per-antenna
+values exactly as the section named for it forms it from the sums over all
+antennas. The sums over all antennas make every decision of search and of
+the preamble check. These measures change only the position, the coarse
+CFO, the reference and the vector.
+
+Each group gives every antenna its own threshold test (Threshold Test, with
+R_a = max(E_cur,a, E_half,a) and the own shift s_a), its own pair
+(a_a, b_a) and DC terms, and a third value g_a = (E_cur,a >> s_a)·(E_half,a
+>> s_a) reduced like b (16-bit mantissa and exponent). Each antenna follows
+its own runs by the rules of Threshold Test, the arming after a restart
+included, and for its latest run it keeps the first and last group, the
+length up to 2N + 1 and the sum S_a of its P mantissas over the first
+2N + 1 groups.
+
+Over each run of the sums over all antennas in search, taken one group late
+(the groups that follow a group taken into the run, from the one after its
+first group to the group that ends it), each antenna keeps the best group
+of Plateau Reference among the groups at which its own test passes (its
+pair, g_a, P mantissas, Rm_a and s_a) and the DC maxima of DC Run Test over
+the same groups. The lag of one group is needed because the result of a
+group of the sums comes up to three cycles after those of its antennas. A
+preamble check keeps the same best group and DC maxima per antenna over the
+groups of the check window at which the antenna's own test passes.
+
+Shift vector
+~~~~~~~~~~~~
+
+A reported run and a confirmed check form the vector from each antenna's
+measures of that window, taken after the group that ends the run or the
+check. An enabled antenna is visible when it has a best group in the window
+and
+
+* its pair holds a/b >= 32/N, four times the rms of the coefficient of noise
+  alone over N/2 groups, so that an antenna without signal is never visible,
+* its window does not carry DC by the test of DC Run Test on its own maxima,
+  and in search its latest own run is at most 2N groups long.
+
+An antenna whose R is zero at the last group has no energy and takes u = 0.
+The level of a visible antenna is the Q.10 logarithm of its inverse weight
+(E_cur·E_half - \|P\|²)/\|P\|, the variance of its correlation over its mean,
+
+    level = max(L2(d) + 1024·(x_g + 2s), Bmax - 10,240) - 1024·s - (L2(m_a) + 1024·x_a)/2
+
+with d = m_g - (m_a >> (x_g - x_a)) (d taken as zero when x_a > x_g or when
+it is not positive), the logarithm L2 of Noise, Weights and SNR in the
+channel estimator, and Bmax the largest L2(m_b) + 1024·(x_b + 2s) of the
+visible antennas. The Cauchy-Schwarz gap E_cur·E_half - \|P\|² cancels the
+signal terms of the two half energies, and the floor caps the S/N of the
+measure at 30 dB, so antennas of equal S/N get equal levels whatever the
+rounding. The division by two is an arithmetic shift.
+
+The lead is the visible antenna of the lowest level, the lowest index on a
+tie. With e the excess of an antenna's level over the lead's, its class is
+0 for e below 2,048 (two steps), floor(e/1,024) for e from 2,048 to 4,095,
+and 10 (far) from 4,096. A visible antenna takes its class, except that the
+shift of the last result (reset by a search start or a DC hold in search)
+is kept while e lies within 512 of the range of that shift's class, so that a
+static channel keeps its vector. An antenna with energy that is not visible
+takes 10, and with no visible antenna every u is 0.
+
+======================  ==========================================================
+Vector                  Position, coarse CFO and reference of a reported run
+======================  ==========================================================
+every u 0               those of the sums over all antennas
+every other antenna 10  lead mode: position and run sum from the lead's own
+                        run, group P and reference from its best group, by the
+                        rules of Preamble Position and Coarse CFO and of
+                        Plateau Reference
+other                   position of the sums, coarse CFO and reference of the
+                        weighted sums
+======================  ==========================================================
+
+In lead mode the lead's own run gives the position when it has ended at most
+W = min(N/4, N/2 - 2B - 32) groups after the reported run and is
+``reg_acq_plateau`` to 2N groups long, B from ``reg_act_cfg``. ``acq_found``
+then waits for that end. W keeps the widened region of the lock frame's
+first data symbol correlatable after the found event. Otherwise the run is
+treated as the last row of the table. A confirmed check gives the
+reference by the same table, the lead mode taking the lead's pair of the
+window.
+
+Weighted sums. With e_a = s_a - u(a), e_max the largest over the antennas
+with energy and u below 10, and k_a = e_max - e_a,
+
+* X = Σ (Pm_a·2^8) >> k_a (each part), Y = Σ (Rm_a·2^8) >> k_a and
+  Z = Σ (S_a·2^6) >> k_a, arithmetic shifts,
+* the reference is the pair of X and Y formed as in Plateau Reference after
+  a common shift max(0, bitlen(Y) - 17),
+* the coarse CFO is the angle of X when that pair is at least 3/4, and of Z
+  otherwise, Z first shifted right by max(0, bitlen(\|Z_re\| OR \|Z_im\|) -
+  30). A check has no Z.
+
+Far antennas add nothing to these sums. In the correlator they keep the
+weight 2^-10, so a fade of the lead between two checks leaves the other
+antennas' terms in the sums.
+
+Antennas of equal S/N therefore give the zero vector and the values of the
+sums over all antennas, bit for bit. A DC residual on one antenna of equal
+power can make it not visible or lower its weight, because its correlation
+then holds the residual.
 
 Timing error bound
 ------------------

@@ -783,11 +783,22 @@ The sums over antennas that steer every antenna are weighted. These are z of
 the trackers, C of the preamble slope, z(g) of the seeds, and ΣA and ΣE of
 the SNR and the seed gates. Antenna a enters with the weight 2^-u(a), the
 maximum-ratio weight against the antenna of least noise rounded to a power of
-two. At the start of every symbol, with λ'(a) = max(λ(a), λfl) as for the
-combiner weights,
+two. An antenna that carries no usable signal takes the largest shift. At
+every preamble the unit notes for each antenna whether its
+t(a) = L2(A) - L2(n) - max(λ, λfl), log2 of (S + N)/N per pilot of that
+preamble, is at least 1,024 (S/N of 0 dB). At the start of every symbol,
+with λ'(a) = max(λ(a), λfl) as for the combiner weights,
 
-- λmin is the smallest λ'(a) of the enabled antennas,
-- u(a) = (λ'(a) - λmin) >> 10, clamped to 15.
+- an enabled antenna below that mark takes u(a) = 15 while some enabled
+  antenna reaches it,
+- λmin is the smallest λ'(a) of the other enabled antennas,
+- u(a) = (λ'(a) - λmin) >> 10, clamped to 15, for those antennas.
+
+A dead antenna, or a silent one with far less noise than the live one, adds
+its noise to the sums without signal, and the second would otherwise set
+λmin and shift the live antenna down. Noise alone reaches the mark in about
+one preamble in 10^4 at N 256, where t of noise alone has a standard
+deviation of about 0.2 in log2 over the 104 even and 104 odd subcarriers.
 
 u counts whole steps, so antennas of equal noise keep u = 0 unless their
 smoothed λ differ by a factor of two. Every u is 0 when no antenna is enabled,
@@ -798,10 +809,12 @@ stage and adds nothing. The first preamble after a reset or an enable change
 therefore sums with equal weights.
 
 With weights in proportion to 1/σ², Σa w·S / Σa w·N is the mean of the
-per-antenna S/N. The SNR reports and the preamble S/N s keep that meaning,
-and L2(n) + L2(a) + s of the seed gates becomes the S/N of a maximum-ratio
-sum. With equal noise every u is 0 but for rare excursions of λ, which gives
-the sums of equal weights on which Seed Calibration was made.
+per-antenna S/N of the antennas that carry signal. The SNR reports and the
+preamble S/N s keep that meaning, and L2(n) + L2(a) + s of the seed gates
+becomes the S/N of a maximum-ratio sum. With equal noise and signal on every
+antenna every u is 0 but for rare excursions of λ, which gives the sums of
+equal weights on which Seed Calibration was made. Where an antenna carries
+no signal the seed gates now see the sums without it.
 
 Tracker Gate Calibration
 ------------------------

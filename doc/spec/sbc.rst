@@ -55,6 +55,7 @@ acq_ref_num        16                     in    reference numerator mantissa
 acq_ref_num_exp    8                      in    its exponent, signed
 acq_ref_den        16                     in    reference denominator mantissa
 acq_ref_den_exp    8                      in    its exponent, signed
+acq_ref_shift      4·NUM_ANT              in    antenna shift vector, 4 bits per antenna
 reg_sbc_avg        5                      in    moving-average length M
 win_rgn_valid      1                      in    region descriptor strobe
 win_rgn_start      TIME_W                 in    first group of the region
@@ -161,7 +162,11 @@ with x = r_a(t) and y = r_a(t + N), the unit forms
 * e1 = xi² + xq² and e2 = yi² + yq²
 
 and sums them over the enabled antennas and over half-subblocks of B/2
-groups. Half-subblock h covers the groups s + h·B/2 to s + (h+1)·B/2 - 1. With
+groups. Each of c, e1 and e2 of antenna a enters as (v + 2^(u-1)) >> u
+(arithmetic, v itself for u = 0), with u(a) the antenna's shift in the
+region's vector, and an antenna with u = 15 adds nothing, as a disabled one.
+The vector is taken with the plateau reference (Threshold Test), so equal
+antennas, whose vector is zero, give the plain sums. Half-subblock h covers the groups s + h·B/2 to s + (h+1)·B/2 - 1. With
 H = floor((e - s)/(B/2)) complete half-subblocks, the region has J = H - 1
 positions. Position j is the subblock made of half-subblocks j and j+1, which
 is the first correlator bank for even j and the second bank, offset by B/2,
@@ -248,7 +253,11 @@ preamble found in search, which precedes lock, and at every confirmed
 preamble check while tracking. It holds the pair until the next one. Reset and a fall of
 ``seq_lock`` empty it, except that a strobe in the cycle of the fall is
 taken. A reference taken while a region
-is being evaluated applies from the next region on.
+is being evaluated applies from the next region on. The antenna shift vector
+``acq_ref_shift`` is taken, held and emptied (to zero) with the pair, and a
+region correlates with the vector in force in the tap-bus cycle of slot 0 of
+group s + N. A new vector does not change the history key, because weights
+move no position.
 
 *Relative test* (mode 1). With a reference, a value (num, den) passes at level
 T when den > 0 and

@@ -243,8 +243,12 @@ still reads 0x10.
 - After a search start or a DC hold, acquisition starts a run only after a
   valid metric below the threshold, so it no longer locks on the falling
   flank of a cut preamble.
+- Acquisition measures each antenna on its own and weights the coarse CFO,
+  the plateau reference and the correlator's terms by a shift vector from
+  those measures; a strong antenna beside much noisier ones gives its own
+  position and coarse CFO.
 - The channel estimator weights each antenna's term by its noise in every
-  sum over the antennas, learns the tracking rates only from symbols whose
+  sum over the antennas, leaves antennas without signal out of them, learns the tracking rates only from symbols whose
   pilots are significant, and converts the rates at a change of N or L
   instead of clearing them (design review TK1 to TK6).
 - The combiner carries each symbol's output shift, data flag and descriptor
@@ -300,11 +304,10 @@ before using the block:
   about 90 symbols (`make study-win-drift`).
 - Two data symbols swamped by noise spoil the later symbols of their own
   frame through the time filter.
-- The correlator and acquisition sums carry no noise weight, so a much
-  noisier antenna lowers the combined SNR slightly, and beside a best
-  antenna at 6 to 10 dB per subcarrier, antennas 20 dB noisier, weaker or
-  without signal can keep the receiver from locking (`make
-  study-weights-release`). Enable only the antennas that carry signal.
+- Search decides on the sums over all antennas, so beside a best antenna at
+  6 to 10 dB per subcarrier, antennas 20 dB noisier, weaker or without
+  signal can keep the receiver from locking (`make study-weights-release`).
+  Enable only the antennas that carry signal.
 - A transmitter carrier 20 to 6 dB below the signal makes the DC run test
   reject about 2 % of preambles (`make study-dc-ratio`).
 - The large build is synthesized and timed whole but not laid out.
@@ -343,6 +346,7 @@ listed below.
 | `make study-weights-release` | the same model with the release sums beside a weak best antenna (model only) |
 | `make study-weights-rtl` | the closed-loop model against the RTL on the noisy-antenna case (`WEIGHT_BUILD=small` or `large`) |
 | `make study-wts` | SNR-aware antenna weights on each group's own sums, selection and target draws, and their failing cases (model only, not built) |
+| `make study-antenna-weights` | antenna measures of the acquisition and the correlator's weighted terms through the closed loop: held-out noisy-antenna draws, the top-level seeds, loop draws and a fading case (model only) |
 | `make study-combining-loss` | combining loss with a noisier or dead antenna, estimate by estimate against the strong antenna alone (model only) |
 | `make study-seed-class` | slope-seed gate constants by antenna count and a first-frame slope gear (model only, not built) |
 | `make formal` | SymbiYosys proofs of the output buffer, FIFO, report joiner and FFT descriptor path |
