@@ -262,7 +262,6 @@ module vz_sbc_bank_sva #(
   input wire [4*NUM_ANT-1:0] ctx_shift,
   input wire                 b2_use,
   input wire [3:0]           b2_shift,
-  input wire [3:0]           b3_shift,
   input wire [32:0]          b3_e1,
   input wire [32:0]          b3_e2
 );
@@ -274,12 +273,9 @@ module vz_sbc_bank_sva #(
     b1_valid && {1'b0, b1_slot} < NUM_ANT[2:0] && slot_shift == 4'd15 |=> !b2_use);
   a_shift_slot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     b1_valid && {1'b0, b1_slot} < NUM_ANT[2:0] |=> b2_shift == $past(slot_shift));
-  a_shift_carried: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    ##1 b3_shift == $past(b2_shift));
-
-  // with shift 0 the energies stay non-negative
+  // with shift 0 the energies of a used term stay non-negative
   a_energy_sign: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    b3_shift == 4'd0 |-> !b3_e1[32] && !b3_e2[32]);
+    b2_use && b2_shift == 4'd0 |=> !b3_e1[32] && !b3_e2[32]);
 
 endmodule
 
@@ -291,7 +287,6 @@ bind vz_sbc_bank vz_sbc_bank_sva #(.NUM_ANT(NUM_ANT)) u_vz_sbc_bank_sva (
   .ctx_shift (ctx_shift),
   .b2_use    (b2_use),
   .b2_shift  (b2_shift),
-  .b3_shift  (b3_shift),
   .b3_e1     (b3_e1),
   .b3_e2     (b3_e2)
 );

@@ -386,10 +386,17 @@ module vz_sbc_rgn #(
 
   assign shift_now = acq_ref_valid ? acq_ref_shift : shift_q;
 
+  // The bank reads the region's vector from reset on, before any region
+  // starts, so it is reset like the held one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) shift_q <= {(4 * NUM_ANT) {1'b0}};
     else if (acq_ref_valid) shift_q <= acq_ref_shift;
     else if (lock_fall) shift_q <= {(4 * NUM_ANT) {1'b0}};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctx_shift <= {(4 * NUM_ANT) {1'b0}};
+    else if (start_now) ctx_shift <= shift_now;
   end
 
   assign head_key = {
@@ -421,7 +428,6 @@ module vz_sbc_rgn #(
       ctx_seq        <= q_seq[rd_idx];
       ctx_tag        <= q_tag[rd_idx];
       ctx_rgn_start <= q_start[rd_idx];
-      ctx_shift     <= shift_now;
     end
   end
 
