@@ -743,16 +743,14 @@ module vz_acq_wvec #(
       own_q      <= 1'b0;
     end else begin
       if (metric_valid && !late_diff[TIME_W-1] && late_diff != {TIME_W{1'b0}}) timeout_q <= 1'b1;
+      // the lead mode of a search waits for the lead's own run to end
+      wait_q <= wait_q ? ~(chk_mode_q | ~mode_lead_q | ~rd_active | timeout_q)
+                       : ~sum_q & (tail_q == {CNT_W{1'b0}}) & (step_q == 5'd8);
       if (!wait_q && !sum_q && tail_q == {CNT_W{1'b0}}) begin
-        if (step_q == 5'd8) begin
-          wait_q <= 1'b1;
-        end else begin
+        if (step_q != 5'd8)
           step_q <= step_q + 1'b1;
-        end
       end else if (wait_q) begin
-        // the lead mode of a search waits for the lead's own run to end
         if (chk_mode_q || !mode_lead_q || !rd_active || timeout_q) begin
-          wait_q  <= 1'b0;
           sum_q   <= 1'b1;
           sum_idx <= 2'd0;
           own_q   <= ~chk_mode_q & mode_lead_q & lead_usable;
@@ -780,9 +778,9 @@ module vz_acq_wvec #(
       t_ref_re_q   <= run_ref_re;
       t_ref_im_q   <= run_ref_im;
       t_ref_high_q <= run_ref_high;
-      t_pair_q     <= run_pair;
-    end else if (!busy_q && take_chk) begin
-      t_pair_q <= chk_pair;
+    end
+    if (!busy_q && (take_run || take_chk)) begin
+      t_pair_q     <= take_run ? run_pair : chk_pair;
     end
     if (busy_q && wait_q) begin
       own_start_q  <= rd_start;
