@@ -62,6 +62,12 @@ export PLACE_DENSITY         ?= 0.60
 # repair works on, and small misses of under 1 ps remained without it.
 export HOLD_SLACK_MARGIN      = 10
 
+# In vz_chest a path into a RAM macro's write data missed hold by 2.3 ps after
+# routing with the margin of 10, so that unit is repaired with 20.
+ifeq ($(DESIGN_NAME),vz_chest)
+export HOLD_SLACK_MARGIN      = 20
+endif
+
 # -----------------------------------------------------------------------------
 # Sign-off figures
 # -----------------------------------------------------------------------------
