@@ -108,6 +108,7 @@ the relative threshold mode with T² 0.94.
 | Reconfiguration at N 256 with random changes at frame boundaries | no symbol lost, duplicated or mislabelled, lock kept through prefix-only changes | 40 frames on both builds, all five modulations: no symbol lost, duplicated or mislabelled, lock kept, no wrong decision on the noiseless channel | `make test-top` (`reconfiguration_run`) |
 | Named-frame changes of N, L, B, D and modulation, each committed two frames ahead (N 256 to 512, L 8 to 88, B 8 and 32) | every decision right, lock kept | every window between the prefix start and the body start and every decision right on both builds | `make test-top` (`reconfiguration_run_decisions`) |
 | Per-symbol reports with the report port always ready, across losses of lock and CTRL restarts | every report delivered, in order, none dropped | every report delivered and RP_DROP 0 on both builds (four relock realizations, five CTRL restarts) | `make test-top` (`reports_relock_ready`, `reports_ctrl_toggle_ready`) |
+| Maximum-ratio combining with a 24 dB antenna beside a 4 dB one through 20 dB more noise (N 256, L 32, 64-QAM, K 6; seven realizations, and six more at a carrier offset of 0.2 subcarrier) | combined SNR at least that of the strong antenna alone | 0.01 to 0.13 dB above it in all 13 realizations on both builds, over the first two demodulated frames and the two after the first | `make test-top` (`combining_noisy_antenna`, `combining_cfo_noisy_antenna`) |
 | Full-rate input with decoder stalls up to 2,048 cycles | no overflow, no drop | no overflow and no drop at N 256 and at the largest N of each build (L 8, D 24, 1024-QAM, a stall across every symbol boundary); no wrong decision at N 256, N 2,048 (small, 95,680 decisions) and N 4,096 (large, 191,360) | `make test-top` (`throughput_decoder_stalls`) |
 | Lock step, window spacing and preamble placement after lock | every frame windowed whole or counted as skipped, preambles ahead of their regions | passes at N 256 to 4,096, K 1 to 3, steps up to the acquisition bound, N changes at the next preamble | `make test-top` (parts `lockstep`, `newn`, `spacing`, `shortn`, `seed`) |
 | Acquisition at 5 dB, N 1,024, L 256 | every window in the ISI-free region | passes on both builds | `make test-top` (`acquisition_isi_free_5db`) |
@@ -251,8 +252,8 @@ still reads 0x10.
   those measures; a strong antenna beside much noisier ones gives its own
   position and coarse CFO.
 - The channel estimator weights each antenna's term by its noise in every
-  sum over the antennas, leaves antennas without signal out of them, learns the tracking rates only from symbols whose
-  pilots are significant, and converts the rates at a change of N or L
+  sum over the antennas, leaves antennas without signal out of them, learns
+  the tracking rates only from symbols whose pilots are significant, and converts the rates at a change of N or L
   instead of clearing them (design review TK1 to TK6).
 - The combiner carries each symbol's output shift, data flag and descriptor
   with its items.
@@ -368,7 +369,7 @@ listed below.
 | `make study-noisi-schedule` | schedule moves, a refined lock step and a loss of lock without an ISI-free region, and their failing cases (model only, not built) |
 | `make study-weights` | closed-loop model of the input stage, acquisition, correlator and window control with two antenna-weight rules on selection and target sets (model only) |
 | `make study-weights-release` | the same model with the release sums beside a weak best antenna (model only) |
-| `make study-weights-rtl` | the closed-loop model against the RTL on the noisy-antenna case (`WEIGHT_BUILD=small` or `large`) |
+| `make study-weights-rtl` | the closed-loop model of the release sums against the RTL on the noisy-antenna case (`WEIGHT_BUILD=small` or `large`); the RTL now reports a found run 21 cycles later and weights its sums by the antenna measures, so the two no longer agree estimate for estimate |
 | `make study-wts` | SNR-aware antenna weights on each group's own sums, selection and target draws, and their failing cases (model only, not built) |
 | `make study-antenna-weights` | antenna measures of the acquisition and the correlator's weighted terms through the closed loop: held-out noisy-antenna draws, the top-level seeds, loop draws and a fading case (model only) |
 | `make study-combining-loss` | combining loss with a noisier or dead antenna, estimate by estimate against the strong antenna alone (model only) |
