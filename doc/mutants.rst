@@ -84,6 +84,11 @@ each row gave the result it had before. File paths
 are relative to ``rtl``, and a killed row names the tests that failed or the
 assertion that stopped the simulator.
 
+The line numbers of rows 3 to 6, 8, 11, 12, 14, 15, 19, 20 and 27 to 29
+and 31 were set to the current line of their exact text after the report
+hold, the step bound, the seed lag and the antenna measures had moved them,
+row 6 by 58 lines. No row's text, operator or test changed.
+
 The ``.ci/run`` of release 1.0 on a fresh clone ran every row again with
 ``make mutants``: 26 killed, 3 proved equivalent (rows 8, 18 and 25) and 1
 waived (row 11), none surviving. Every row found its line, where edits had
