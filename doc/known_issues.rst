@@ -438,12 +438,20 @@ the run.
        slower than Verilator, past the time budget of a landing. Unit tests
        run on both.
    * - Hold margins below 10 ps
-     - Seven units end between +5.5 ps (vz_sbc) and +9.5 ps of hold slack at
-       the fast corner (``make pnr``), below the 10 ps margin that hold repair
-       aims at. Every hold check passes. An input minimum delay of 52 ps
+     - Six units end between +7.8 ps (vz_acq) and +9.5 ps of hold slack at
+       the fast corner (``make pnr``, ``make pnr-unit``), below the 10 ps
+       margin that hold repair aims at. Every hold check passes. vz_chest is
+       repaired with a margin of 20 ps, because with 10 ps a path into a RAM
+       macro's write data missed by 2.3 ps after routing. An input minimum delay of 52 ps
        against about 300 ps of clock insertion makes hold repair pad every path from
        an input, and in vz_sbc these buffers had put a path from ``in_td_time`` 2.2
        ps past the clock until the region start test was registered.
+   * - Cost of the antenna measures
+     - The per-antenna sums, threshold tests, runs and best groups of
+       acquisition more than double vz_acq, from 30,429 to 64,527 cells in the
+       small build's layout, and its setup slack at WC falls from +120.8 to
+       +32.2 ps (``make pnr-unit UNIT=vz_acq``). The large build's
+       acquisition was synthesized only (64,537 cells).
    * - Noisy data symbols corrupt the rest of their frame (``top/noisy_data_symbols_same_frame``)
      - A data symbol writes its pilots through the time filter while it
        streams, before the usable-symbol decision of its statistics. With
