@@ -71,9 +71,9 @@ Clock relaxed                     no
 ================================  ==============================================
 
 The reset run and the one-frame run under Verilator were repeated on the
-netlist of the current RTL, with the DC run test of search runs and the
-output buffer and report assembler without the flush (339,603 cells,
-estimate +23 ps, ``syn/results.rst`` section 4). Both passed, with the
+netlist of the current RTL, with the report hold, the lock-step bound, the
+seed lag and the antenna measures (379,242 cells, estimate +27 ps,
+``syn/results.rst`` section 4). Both passed, with the
 results given below for them. The one-frame run on the event simulator was
 not repeated.
 
@@ -102,9 +102,9 @@ Verilator             frame, no overflow or drop, the 8 data symbols of the
 (``gate-top-frame``)  frame delivered once with matching reports, and 3,056
                       soft bits with no wrong sign and none at zero, as on
                       the RTL. The test ends at 154,865 ns (59,472 cycles).
-                      The target took 1,060 s after flattening, of which
-                      the test run took 251 s, on a machine shared with
-                      other jobs. The release netlist passed the same way.
+                      The target took 2,404 s, of which the test run took
+                      929 s, on a machine shared with layout and test jobs.
+                      The release netlist passed the same way.
 ====================  ======================================================
 
 The wall times of the one-frame run under Verilator are listed in the table
