@@ -302,6 +302,7 @@ class SpecUnit:
         self.noise_floor = l2(noise_floor)
         self.noise = [0] * num_ant
         self.measured = False
+        self.usable = [True] * num_ant
         self.bexp = 0
         self.record = None
         self.stored = None
@@ -310,9 +311,14 @@ class SpecUnit:
         if not self.measured or not any(self.enabled):
             return [0] * self.num_ant
         level = [max(v, self.noise_floor) for v in self.noise]
-        low = min(v for v, on in zip(level, self.enabled) if on)
-        # a disabled antenna carries zero, so its shift only has to be legal
-        return [max(0, min(15, (v - low) >> 10)) for v in level]
+        marked = [on and ok for on, ok in zip(self.enabled, self.usable)]
+        if not any(marked):
+            marked = list(self.enabled)
+        low = min(v for v, on in zip(level, marked) if on)
+        # an enabled antenna below the S/N mark takes the largest shift; a
+        # disabled antenna carries zero, so its shift only has to be legal
+        return [15 if on and not ok else max(0, min(15, (v - low) >> 10))
+                for v, on, ok in zip(level, self.enabled, marked)]
 
     def symbol(self, desc, received):
         log2n = 8 + desc["n_code"]
@@ -386,6 +392,8 @@ class SpecUnit:
         # noise of the preamble
         count = int((used & (k % 2 == 0)).sum())
         self.noise = [wrap(l2(int(odd[a])) - l2(count), LAMBDA_BITS) for a in range(self.num_ant)]
+        self.usable = [l2(int(even[a])) - l2(count) - max(self.noise[a], self.noise_floor) >= 1024
+                       for a in range(self.num_ant)]
         self.measured = True
         return result
 
