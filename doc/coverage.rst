@@ -155,14 +155,14 @@ builds as ``make test`` ran it with coverage, then merged and judged by
 ``make coverage-report``, in the last ``.ci/run`` on a fresh clone. Every
 unit's tests passed apart from their listed known issues, and the top-level
 runs failed only tests listed in ``dv/known_failures.txt``. The line figure
-is 95.6 % in release 1.0 and 91.0 % now, over 23,462 design points against
+is 95.6 % in release 1.0 and 91.5 % now, over 25,159 design points against
 about 18,700 then. Which lines account for the fall was not analysed.
 
 ==========================================  =============================
 Figure                                      Value
 ==========================================  =============================
-Line coverage (``--filter-type line``)      91.0 % (8,546 of 9,395)
-Branch coverage (``--filter-type branch``)  96.6 % (13,587 of 14,067)
+Line coverage (``--filter-type line``)      91.5 % (9,249 of 10,104)
+Branch coverage (``--filter-type branch``)  96.7 % (14,557 of 15,055)
 Design points kept, excluded                23,462, 32 by 9 rows
 Cover points hit                            39 of 39
 ==========================================  =============================

@@ -120,7 +120,7 @@ the relative threshold mode with T² 0.94.
 | DC offset of 3 to 5 % of full scale per antenna from reset, and a 5 % step on one antenna while searching or locked | no false lock and no lost lock, settling after a step in lock as specified, decisions within the float chain's count | one lock and no loss on both builds in all three tests; time constants after the step in lock 15,888 and 15,890 groups (small) and 15,885 and 15,925 (large) against 16,383; small build 15 and 31 wrong against the float chain's 15 and 26 (before the step and after settling) with offsets and 15 and 25 against 15 and 25 without, large build none wrong | `make test-top` (`dc_offset_per_antenna`, `dc_step_in_search`, `dc_step_in_lock`) |
 | Timing at 384 MHz, small build unit by unit after layout | no negative slack at WC and BC | all fourteen units laid out on the current RTL: worst setup +32.2 ps (vz_acq), worst hold +7.8 ps (vz_acq), no router violation, every unit proved equal to its RTL; paths between units are not covered (see below) | `make pnr` |
 | Full large build, synthesis estimate | no negative slack | +85 ps, 395,036 cells (the whole small build +27 ps, 379,242 cells, `make synth-small`) | `make synth` |
-| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 91.0 % lines, 96.6 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
+| Line and branch coverage of the RTL, unit testbenches and top-level selection | ≥ 90 % | 91.5 % lines, 96.7 % branches, 39 of 39 cover points hit | `make test`, then `make coverage` |
 | Synthesized small build from unknown state through reset | every control output known | passes on the netlist of the current RTL | `make gate-top-reset` |
 | Synthesized small build, one frame at N 256 | top-level test passes | passes under Verilator on the netlist of the current RTL; on the event simulator from X the release netlist was stopped after 81 minutes, its last captured transfer in cycle 11,083, with no unknown control output flagged, and the later netlists were not run there | `make gate-top-frame`, `make gate-top-event` |
 
