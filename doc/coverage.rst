@@ -163,7 +163,7 @@ Figure                                      Value
 ==========================================  =============================
 Line coverage (``--filter-type line``)      91.5 % (9,249 of 10,104)
 Branch coverage (``--filter-type branch``)  96.7 % (14,557 of 15,055)
-Design points kept, excluded                23,462, 32 by 9 rows
+Design points kept, excluded                25,159, by the rows of dv/coverage_waivers.tsv
 Cover points hit                            39 of 39
 ==========================================  =============================
 
